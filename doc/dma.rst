@@ -1,0 +1,123 @@
+Line output and the descriptor ring
+-----------------------------------
+
+Every beam of every firing produces one line. The DMA writes each line into a
+host buffer and then publishes it by writing back one descriptor of a ring in
+host memory. A line is either published whole, with every data write
+acknowledged OKAY, or dropped and counted. The host never sees part of a line.
+
+Descriptor ring
+~~~~~~~~~~~~~~~
+
+The ring is ``2^RING_SIZE_LOG2`` descriptors of 32 bytes at ``RING_BASE``
+(32-byte aligned). Descriptors are numbered by a 16-bit count that wraps, and
+descriptor number ``i`` sits in slot ``i mod 2^RING_SIZE_LOG2``.
+
+To give buffers to the block, you fill descriptors in slot order with a buffer
+address and capacity and with the DONE bit clear, then write the count of
+descriptors given so far to ``RING_PROD``. The DMA fetches descriptors from its
+fetch count up to ``RING_PROD`` into a pool of free buffers. It reads each
+descriptor with one 2-beat burst.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - as given by the host
+     - as written back by the DMA
+   * - 0
+     - buffer address bits 31:0 (16-byte aligned)
+     - buffer address bits 31:0
+   * - 1
+     - buffer address bits 39:32
+     - buffer address bits 39:32
+   * - 2
+     - capacity in bytes
+     - bytes written
+   * - 3
+     - reserved
+     - 0
+   * - 4
+     - reserved
+     - firing number
+   * - 5
+     - reserved
+     - firing start frame ``T_k``
+   * - 6
+     - reserved
+     - bits 15:0 line index, 17:16 beam, 18 bank, 27:20 receive profile, 29:28 format, 31:30 decimation
+   * - 7
+     - bit 31 (DONE) clear
+     - bits 15:0 sample count, 23:16 flags, 31 DONE set
+
+The flags are, from bit 16 up: RX_ERROR, DELAY_RANGE, SUM_SAT, TX_FAULT,
+TX_ABORTED.
+
+Publishing
+~~~~~~~~~~
+
+The DMA writes back descriptors in slot order, starting at descriptor number 0
+after reset or a restart. A line is published by writing all 32 bytes of the
+next descriptor in one 2-beat INCR burst, after the last data write of the line
+has its OKAY response. DONE is in the last beat. Lines are published in the
+order in which they complete, which between beams of one firing is free. The
+count of published descriptors is in ``RING_DONE``. A descriptor is written back
+only after at least as many descriptors have been fetched, so the DMA never
+writes a slot that the host has not given.
+
+Line data
+~~~~~~~~~
+
+The samples of a line are written from the buffer address, depth ``start``
+first, as 16-bit little-endian words in RF format (eight per 16-byte beat) and
+as 32-bit words with I in bits 15:0 and Q in bits 31:16 in IQ format. The last
+beat is padded with zero. Bytes written is the sample count times the sample
+size, rounded up to 16. Data bursts are INCR, 16 bytes per beat, at most 16
+beats, never across a 4 KB boundary, with every byte strobe set. Every write
+uses AXI ID 0 and every read uses AXI ID 0. Up to eight write bursts are
+outstanding, and a burst's address is issued only when its data is in the
+output buffer.
+
+Drops
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - counter
+   * - no free buffer when the line's first sample arrives
+     - ``DROP_NOBUF``
+   * - the buffer's capacity is below the line's bytes
+     - ``DROP_SIZE``
+   * - the beam's queue in the output buffer overflows (the host stalls writes)
+     - ``DROP_OVERFLOW``
+   * - a data write of the line gets an error response
+     - ``DROP_BRESP``
+   * - the line writer is halted or draining
+     - ``DROP_HALTED``
+
+A dropped line that had taken a buffer returns it to the pool, and its
+descriptor is not written back. Writes of a dropped line that were already
+issued may have changed the buffer.
+
+An error response on a descriptor fetch or write-back halts the line writer and
+the descriptor prefetch, sets ``DMA_STATUS.HALTED`` and raises the DMA_HALT
+interrupt. Lines are dropped (``DROP_HALTED``) until you write the restart bit.
+A restart empties the pool and sets the fetch and done counts to zero, so you
+rebuild the ring from slot 0 and write ``RING_PROD`` again. Table fetches are
+served while the writer is halted.
+
+The drain bit stops the writer from taking new lines (they count as
+``DROP_HALTED``) and stops the descriptor prefetch. Lines already started are
+finished. ``DMA_STATUS.IDLE`` is set when no AW, W, B, AR or R transfer is
+outstanding and no line is in progress.
+
+Ordering on the AXI4 port
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reads serve descriptor prefetch and table fetches. Their order against each
+other is free. A table fetch is never blocked by a halted writer. Writes are
+line data and descriptor write-backs. The write-back of a line is issued after
+the B responses of all its data bursts, so a host that sees DONE sees the
+line's data.

@@ -1,0 +1,113 @@
+Internal interfaces
+===================
+
+This is the design guide for the units inside ``szb_top``. The types are in
+``rtl/pkg/szb_pkg.sv``. Every receive interface carries one record per frame,
+and none of them has back-pressure.
+
+Time base
+---------
+
+``szb_seq`` drives ``szb_time_t`` (slot 0 to 9 and the frame count) to every
+unit from reset. The frame count increments when the slot wraps from 9 to 0.
+All fixed-slot rules below use this slot number.
+
+Receiver to coarse delay
+------------------------
+
+``szb_rxin`` drives, in slot 0 of every frame, ``elem_valid``, the element
+vector ``elem_sample[e]`` (14-bit signed, indexed by element), ``elem_index``
+(the global sample index of the vector, equal to the current frame count) and
+``elem_error``. Before lock ``elem_valid`` is still pulsed with zero samples and
+``elem_error`` set, so the rings are written in every frame.
+
+Delay generator to coarse delay
+-------------------------------
+
+``szb_dgen`` drives, in slot 0 of every frame, one record: ``dly_kind``
+(``szb_rec_e``), ``dly_line`` (``szb_line_t``) and ``dly_tap[e][b]``
+(``szb_tap_t``). For a line with first depth ``m0`` the records are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - frame
+     - kind
+     - taps for depth
+   * - ``T_k + L + m0 - 2``
+     - ``RecPrime0``
+     - ``m0``
+   * - ``T_k + L + m0 - 1``
+     - ``RecPrime1``
+     - ``m0``
+   * - ``T_k + L + m``
+     - ``RecSample``
+     - ``m``, for ``m`` from ``m0`` to ``m0 + count - 1``
+
+``dly_line.newest`` is the absolute index ``T_k + L + m`` of the record's
+depth, ``first`` marks ``m0`` and ``last`` marks the last depth. Beams at or
+above the firing's beam count carry zero weight. In other frames the kind is
+``RecIdle``.
+
+Coarse delay to interpolators
+-----------------------------
+
+``szb_cdly`` writes the element vector into each ring in slot 0 and reads the
+new window samples in slots 1 to 8. In slot 0 of the next frame it drives
+``win_valid``, ``win_line`` and ``win[e][b]`` (``szb_win_t``), with the weight
+already forced to zero for a tap that is not good, and ``win_delay_range[b]``
+for the depth. The window registers hold for the whole frame.
+
+Interpolators to summation
+--------------------------
+
+Slice ``s`` of ``szb_fdly`` handles element ``8s + j`` in slot ``j``. Once per
+frame it drives ``part_valid``, ``part_line``, ``part_delay_range[b]`` and
+``part_sum[s][b]`` (20-bit signed) for all slices together.
+
+Summation to DMA
+----------------
+
+``szb_sum`` drives one ``szb_beam_t`` per beam, at most one sample per frame.
+``tag`` is valid with ``first`` and ``flags`` with ``last``. Until the
+demodulator exists, ``szb_sum`` drives the DMA directly and only the RF format
+is produced.
+
+Firing and load bus
+-------------------
+
+At the boundary ``szb_seq`` applies a pending swap (``swap_req`` from
+``szb_cfg``, answered by ``swap_ack`` in the boundary cycle), reads the next
+list entry and then drives ``firing`` (``szb_firing_t``) with ``valid`` high for
+one cycle. ``szb_cfg`` then streams the load bus: image words 16 to 255, the
+transmit profile to load addresses 256 to 383 and the receive profile to 384
+to 447, one word per cycle at most, and pulses ``load_done`` after the last
+word, at most 64 frames after the boundary. The receive units capture
+``firing`` and the words they need and start the line's own setup after
+``load_done``.
+
+Register bus
+------------
+
+``szb_cfg`` forwards APB accesses to the DMA region (``0x100``) and the receiver
+region (``0x800``) as ``szb_reg_req_t`` with the 12-bit register offset. The
+unit answers with ``szb_reg_rsp_t``: ``ready`` for one cycle, with ``rdata`` and
+``error``. A request is held until ``ready``.
+
+Configuration and sequencer
+---------------------------
+
+``szb_cfg`` owns both banks (image RAMs and list RAMs). ``szb_seq`` reads the
+active list through ``list_rd_req`` (valid, index) and ``list_rd_rsp`` (valid,
+64-bit entry) with a fixed latency of two cycles, and takes the active list
+length from ``list_length``. ``szb_cfg`` drives ``run_req`` and ``stop_req``
+pulses and ``holdoff``. ``szb_seq`` reports ``seq_idle``, ``boundary`` (one
+cycle) and ``firing_count``.
+
+Configuration and DMA
+---------------------
+
+Table fetches use ``fetch_req`` (valid, host address, beat count, target image
+or list) with ``fetch_ack``, then ``fetch_beat`` (valid, 128-bit data) with
+``fetch_beat_ready`` from ``szb_cfg``, and ``fetch_done`` with ``fetch_error``.
+The DMA register block is inside ``szb_dma``.

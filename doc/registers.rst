@@ -1,0 +1,207 @@
+Registers
+---------
+
+The APB4 subordinate has an 18-bit byte address. Registers are 32 bits wide
+at word addresses. Reads of reserved bits return zero. A byte strobe of zero
+leaves that byte of a read-write register unchanged. An access to an address
+that is not listed gets PSLVERR and increments ``REFUSED_COUNT``, and so does a
+refused write. Refused writes change nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - region
+   * - ``0x00000`` to ``0x000FF``
+     - control, commit and status
+   * - ``0x00100`` to ``0x001FF``
+     - DMA
+   * - ``0x00800`` to ``0x00FFF``
+     - receiver
+   * - ``0x10000`` to ``0x1FFFF``
+     - inactive image window, word ``i`` at ``0x10000 + 4i``
+   * - ``0x20000`` to ``0x27FFF``
+     - inactive list window, entry ``j`` word 0 at ``0x20000 + 8j`` and word 1 at ``+4``
+
+Window accesses beyond the build's image RAM get PSLVERR. Writes to a window
+with some byte strobes clear are read-modify-write. Window accesses insert wait
+states.
+
+Control, commit and status
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - contents
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x535A0001``
+   * - ``0x004``
+     - ``BUILD``
+     - RO
+     - bits 7:0 channels, 15:8 lanes, 19:16 beams, 31:24 profiles per bank
+   * - ``0x008``
+     - ``CTRL``
+     - W
+     - bit 0 RUN, bit 1 STOP (write 1 to request; reads 0). RUN while the holdoff is set gets PSLVERR
+   * - ``0x00C``
+     - ``STATUS``
+     - RO
+     - bit 0 RUNNING, 1 ACTIVE_BANK, 2 BANK_VALID, 3 HOLDOFF, 4 RX_LOCKED, 5 DMA_IDLE, 6 DMA_HALTED, 7 COMMIT_BUSY, 8 COMMIT_WAITING, 9 SWAP_PENDING, 10 DELAY_RANGE, 11 TX_FAULT, bits 23:16 synchronized probe ID
+   * - ``0x010``
+     - ``STICKY``
+     - W1C
+     - bit 0 DELAY_RANGE, 1 SUM_SAT, 2 RX_ERROR
+   * - ``0x014``
+     - ``IRQ_STATUS``
+     - W1C
+     - bit 0 COMMIT_DONE, 1 COMMIT_FAIL, 2 LINE_DONE, 3 DMA_HALT, 4 LINE_DROP, 5 RX_ERROR, 6 DELAY_RANGE, 7 TX_FAULT, 8 HOLDOFF
+   * - ``0x018``
+     - ``IRQ_ENABLE``
+     - RW
+     - one enable per ``IRQ_STATUS`` bit
+   * - ``0x020``
+     - ``COMMIT``
+     - W
+     - bit 0 fetch image, bit 1 fetch list, bits 15:8 tag. PSLVERR when the queue is full
+   * - ``0x024``
+     - ``COMMIT_IMAGE_ADDR_LO``
+     - RW
+     - host address bits 31:0 of the image fetch
+   * - ``0x028``
+     - ``COMMIT_IMAGE_ADDR_HI``
+     - RW
+     - bits 7:0 host address bits 39:32
+   * - ``0x02C``
+     - ``COMMIT_IMAGE_WORDS``
+     - RW
+     - bits 15:0 words to fetch
+   * - ``0x030``
+     - ``COMMIT_LIST_ADDR_LO``
+     - RW
+     - host address bits 31:0 of the list fetch
+   * - ``0x034``
+     - ``COMMIT_LIST_ADDR_HI``
+     - RW
+     - bits 7:0 host address bits 39:32
+   * - ``0x038``
+     - ``COMMIT_LIST_ENTRIES``
+     - RW
+     - bits 12:0 entries to fetch
+   * - ``0x03C``
+     - ``COMMIT_RESULT``
+     - RO
+     - bits 7:0 tag, 15:8 error code, 16 VALID, 31:24 completed commands (wrapping)
+   * - ``0x040``
+     - ``REFUSED_COUNT``
+     - RO, write clears
+     - APB accesses answered with PSLVERR
+   * - ``0x044``
+     - ``COMMIT_FULL_COUNT``
+     - RO, write clears
+     - ``COMMIT`` writes refused because the queue was full
+   * - ``0x050``
+     - ``FIRING_COUNT``
+     - RO
+     - firing number of the latest firing
+   * - ``0x054``
+     - ``SUM_SAT_COUNT``
+     - RO, write clears
+     - summation and gain saturations
+
+DMA
+~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - contents
+   * - ``0x100``
+     - ``DMA_CTRL``
+     - RW
+     - bit 0 ENABLE, bit 1 DRAIN, bit 2 RESTART (write 1; reads 0)
+   * - ``0x104``
+     - ``DMA_STATUS``
+     - RO
+     - bit 0 IDLE, 1 HALTED, 2 fetch error, 3 write-back error
+   * - ``0x108``
+     - ``RING_BASE_LO``
+     - RW
+     - ring address bits 31:0 (32-byte aligned)
+   * - ``0x10C``
+     - ``RING_BASE_HI``
+     - RW
+     - bits 7:0 ring address bits 39:32
+   * - ``0x110``
+     - ``RING_SIZE_LOG2``
+     - RW
+     - bits 3:0, 1 to 12
+   * - ``0x114``
+     - ``RING_PROD``
+     - RW
+     - bits 15:0 descriptors given by the host
+   * - ``0x118``
+     - ``RING_FETCH``
+     - RO
+     - bits 15:0 descriptors fetched
+   * - ``0x11C``
+     - ``RING_DONE``
+     - RO
+     - bits 15:0 descriptors written back
+   * - ``0x120`` to ``0x130``
+     - ``DROP_NOBUF``, ``DROP_OVERFLOW``, ``DROP_BRESP``, ``DROP_HALTED``, ``DROP_SIZE``
+     - RO, write clears
+     - drop counters, 32 bits, saturating
+   * - ``0x134``
+     - ``LINES_PUBLISHED``
+     - RO, write clears
+     - lines published
+
+The ring registers may be changed only while ``DMA_CTRL.ENABLE`` is clear.
+
+Receiver
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - contents
+   * - ``0x800``
+     - ``RX_CTRL``
+     - RW
+     - bit 0 TRACK (DC estimate tracking), bits 7:4 SHIFT
+   * - ``0x804``
+     - ``RX_STATUS``
+     - RO
+     - bit 0 LOCKED, bits 31:16 lanes in sync (one bit per lane)
+   * - ``0x808``
+     - ``RX_LOCK_INDEX``
+     - RO
+     - global index of the latest alignment
+   * - ``0x80C``
+     - ``LANE_ERROR_COUNT``
+     - RO, write clears
+     - lane resynchronization events
+   * - ``0x810``
+     - ``RX_SAT_CLEAR``
+     - W
+     - any write clears every saturation counter
+   * - ``0xA00 + 4c``
+     - ``RX_DC[c]``
+     - RW
+     - bits 13:0 integer part of the DC estimate of channel ``c``, signed
+   * - ``0xC00 + 4c``
+     - ``RX_SAT[c]``
+     - RO
+     - bits 15:0 saturation count of channel ``c``

@@ -1,0 +1,1 @@
+rtl/pkg/szb_pkg.sv

@@ -1,0 +1,54 @@
+// Two-port RAM wrapper, one read and one write port
+
+module szb_ram_1r1w #(
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 128,
+    localparam int unsigned AddrWidth = $clog2(Depth)
+) (
+    input  logic                 clk_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] waddr_i,
+    input  logic [    Width-1:0] wdata_i,
+    input  logic                 re_i,
+    input  logic [AddrWidth-1:0] raddr_i,
+    output logic [    Width-1:0] rdata_o
+);
+
+`ifdef SZB_ASAP7_MACROS
+  localparam int unsigned Bits = Depth * Width;
+
+  if (Bits > 4096) begin : g_macro
+    szb_ram_1r1w_tiled #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_tiled (
+        .clk_i  (clk_i),
+        .we_i   (we_i),
+        .waddr_i(waddr_i),
+        .wdata_i(wdata_i),
+        .re_i   (re_i),
+        .raddr_i(raddr_i),
+        .rdata_o(rdata_o)
+    );
+  end else begin : g_flops
+`else
+  begin : g_flops
+`endif
+    logic [Width-1:0] mem_q[Depth];
+
+    // Write port
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    // Read port, old data on a collision
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_o <= mem_q[raddr_i];
+      end
+    end
+  end
+
+endmodule
