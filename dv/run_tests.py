@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+"""Run the test list and report one line per test."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+
+
+def read_list(path):
+    tests = []
+    for raw in path.read_text().splitlines():
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, command = [part.strip() for part in line.split("|", 1)]
+        tests.append((name, command))
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if not path.exists():
+        return known
+    for raw in path.read_text().splitlines():
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, reason = [part.strip() for part in line.split("|", 1)]
+        known[name] = reason
+    return known
+
+
+def run_one(name, command, log_dir, timeout):
+    log_path = log_dir / f"{name}.log"
+    start = time.monotonic()
+    with log_path.open("w") as log:
+        try:
+            result = subprocess.run(command, shell=True, cwd=ROOT, stdout=log,
+                                    stderr=subprocess.STDOUT, timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            log.write(f"\nTIMEOUT after {timeout} s\n")
+            code = -1
+    return name, code, time.monotonic() - start, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default="dv/tests/tests.list")
+    parser.add_argument("--known", default="dv/tests/known_failures.txt")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--log-dir", default="build/test_logs")
+    parser.add_argument("filter", nargs="*")
+    args = parser.parse_args()
+
+    tests = read_list(ROOT / args.list)
+    known = read_known(ROOT / args.known)
+    if args.filter:
+        tests = [t for t in tests if any(f in t[0] for f in args.filter)]
+    if not tests:
+        print("test: no test selected")
+        return 1
+    log_dir = ROOT / args.log_dir
+    log_dir.mkdir(parents=True, exist_ok=True)
+
+    print(f"test: running {len(tests)} tests with {args.jobs} jobs", flush=True)
+    passed, failed, xfailed, xpassed = [], [], [], []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, name, command, log_dir, args.timeout)
+                   for name, command in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, code, seconds, log_path = future.result()
+            if code == 0 and name in known:
+                xpassed.append(name)
+                verdict = "PASS (listed as a known failure)"
+            elif code == 0:
+                passed.append(name)
+                verdict = "PASS"
+            elif name in known:
+                xfailed.append(name)
+                verdict = f"FAIL, known issue: {known[name]}"
+            else:
+                failed.append(name)
+                verdict = "FAIL"
+            print(f"test: {name}: {verdict} ({seconds:.0f} s, log {log_path.relative_to(ROOT)})",
+                  flush=True)
+            if code != 0 and name not in known:
+                tail = log_path.read_text().splitlines()[-15:]
+                for line in tail:
+                    print(f"    {line}")
+
+    for name in sorted(xfailed):
+        print(f"test: known failure {name}: {known[name]}")
+    for name in sorted(xpassed):
+        print(f"test: {name} passes but is listed as a known failure")
+    if xfailed and not failed:
+        print(f"test: every failure is a listed known issue ({len(xfailed)})")
+    print(f"{len(passed) + len(xpassed)} passed, {len(failed) + len(xfailed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

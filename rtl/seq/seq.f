@@ -1,0 +1,1 @@
+rtl/seq/szb_seq.sv

@@ -1,0 +1,231 @@
+// Firing sequencer and time base
+
+module szb_seq
+  import szb_pkg::*;
+#(
+    parameter szb_cfg_t Cfg = SzbCfgFull
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    output szb_time_t           time_o,
+    input  logic                run_req_i,
+    input  logic                stop_req_i,
+    input  logic                holdoff_i,
+    input  logic                bank_valid_i,
+    input  logic                active_bank_i,
+    input  logic         [12:0] list_length_i,
+    output szb_list_req_t       list_rd_req_o,
+    input  szb_list_rsp_t       list_rd_rsp_i,
+    input  logic                swap_req_i,
+    output logic                swap_ack_o,
+    output szb_firing_t         firing_o,
+    output logic                boundary_o,
+    output logic                seq_idle_o,
+    output logic                running_o,
+    output logic         [31:0] firing_count_o,
+    output logic         [ 1:0] tx_flags_o
+);
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StArmed,
+    StWait,
+    StSwap,
+    StRead,
+    StFetch
+  } state_e;
+
+  localparam int unsigned IndexWidth = $clog2(Cfg.ListDepth);
+  localparam int unsigned ListReadLatency = 2;
+
+  state_e state_q;
+  logic [SlotWidth-1:0] slot_q;
+  logic [FrameWidth-1:0] frame_q;
+  logic frame_start;
+  logic [FrameWidth-1:0] boundary_frame_q;
+  logic at_boundary;
+  logic stop_pending_q;
+  logic restart_list_q;
+  logic [IndexWidth-1:0] index_q;
+  logic [31:0] firing_count_q;
+  szb_firing_t firing_q;
+  logic holdoff_q;
+  logic aborted_q;
+
+  logic [ProfileIndexWidth-1:0] entry_tx;
+  logic [ProfileIndexWidth-1:0] entry_rx;
+  logic [LineIndexWidth-1:0] entry_line;
+  logic [PriWidth-1:0] entry_pri;
+  logic [2:0] entry_beams;
+
+  // Time base
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_q  <= '0;
+      frame_q <= '0;
+    end else if (slot_q == SlotWidth'(SlotsPerFrame - 1)) begin
+      slot_q  <= '0;
+      frame_q <= frame_q + 1'b1;
+    end else begin
+      slot_q <= slot_q + 1'b1;
+    end
+  end
+
+  assign time_o.slot = slot_q;
+  assign time_o.frame = frame_q;
+  assign frame_start = (slot_q == '0);
+  assign at_boundary = frame_start && (frame_q == boundary_frame_q);
+
+  // Decode the list entry
+  assign entry_tx = list_rd_rsp_i.entry[7:0];
+  assign entry_rx = list_rd_rsp_i.entry[15:8];
+  assign entry_line = list_rd_rsp_i.entry[31:16];
+  assign entry_pri = list_rd_rsp_i.entry[32+:PriWidth];
+  assign entry_beams = list_rd_rsp_i.entry[52+:3];
+
+  // Firing control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q          <= StIdle;
+      boundary_frame_q <= '0;
+      stop_pending_q   <= 1'b0;
+      restart_list_q   <= 1'b0;
+      index_q          <= '0;
+      firing_count_q   <= '0;
+      firing_q         <= '0;
+    end else begin
+      firing_q.valid <= 1'b0;
+
+      if (stop_req_i && state_q != StIdle) begin
+        stop_pending_q <= 1'b1;
+      end
+
+      unique case (state_q)
+        StIdle: begin
+          stop_pending_q <= 1'b0;
+          if (run_req_i && bank_valid_i && !holdoff_i) begin
+            state_q <= StArmed;
+          end
+        end
+
+        // Make the next frame start a boundary
+        StArmed: begin
+          if (frame_start) begin
+            boundary_frame_q <= frame_q;
+            restart_list_q   <= 1'b1;
+            state_q          <= StSwap;
+          end
+        end
+
+        StWait: begin
+          if (at_boundary) begin
+            state_q <= StSwap;
+          end
+        end
+
+        // Apply a pending swap in the boundary cycle
+        StSwap: begin
+          if (stop_pending_q || holdoff_i || !bank_valid_i) begin
+            state_q <= StIdle;
+          end else begin
+            if (swap_req_i) begin
+              restart_list_q <= 1'b1;
+            end
+            state_q <= StRead;
+          end
+        end
+
+        // Read the entry from the active list, which is settled by now
+        StRead: begin
+          if (restart_list_q) begin
+            index_q <= '0;
+          end
+          restart_list_q <= 1'b0;
+          state_q        <= StFetch;
+        end
+
+        StFetch: begin
+          if (list_rd_rsp_i.valid) begin
+            firing_count_q         <= firing_count_q + 1'b1;
+            firing_q.valid         <= 1'b1;
+            firing_q.firing        <= firing_count_q + 1'b1;
+            firing_q.start_frame   <= boundary_frame_q + FrameWidth'(SetupFrames);
+            firing_q.line          <= entry_line;
+            firing_q.beam_count    <= entry_beams;
+            firing_q.tx_profile    <= entry_tx;
+            firing_q.rx_profile    <= entry_rx;
+            firing_q.bank          <= active_bank_i;
+            boundary_frame_q       <= boundary_frame_q + FrameWidth'(entry_pri);
+            if ({1'b0, index_q} + 1'b1 >= list_length_i) begin
+              index_q <= '0;
+            end else begin
+              index_q <= index_q + 1'b1;
+            end
+            state_q <= StWait;
+          end
+        end
+
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  assign list_rd_req_o.valid = (state_q == StRead);
+  assign list_rd_req_o.index = restart_list_q ? '0 : index_q;
+  assign swap_ack_o = (state_q == StSwap) && swap_req_i && !stop_pending_q && !holdoff_i
+      && bank_valid_i;
+  assign boundary_o = (state_q == StSwap);
+  assign firing_o = firing_q;
+  assign seq_idle_o = (state_q == StIdle);
+  assign running_o = (state_q != StIdle);
+  assign firing_count_o = firing_count_q;
+
+  // Flag the current firing when the holdoff cuts it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holdoff_q <= 1'b0;
+      aborted_q <= 1'b0;
+    end else begin
+      holdoff_q <= holdoff_i;
+      if (firing_q.valid) begin
+        aborted_q <= 1'b0;
+      end else if (holdoff_i && !holdoff_q && state_q != StIdle) begin
+        aborted_q <= 1'b1;
+      end
+    end
+  end
+
+  assign tx_flags_o = {aborted_q, 1'b0};
+
+`ifndef SYNTHESIS
+  // The list read answers within its latency
+  property p_list_answer;
+    @(posedge clk_i) disable iff (!rst_ni) list_rd_req_o.valid |-> ##ListReadLatency list_rd_rsp_i.valid;
+  endproperty
+  a_list_answer :
+  assert property (p_list_answer);
+
+  // A swap is acknowledged only at a boundary
+  property p_swap_at_boundary;
+    @(posedge clk_i) disable iff (!rst_ni) swap_ack_o |-> boundary_o && swap_req_i;
+  endproperty
+  a_swap_at_boundary :
+  assert property (p_swap_at_boundary);
+
+  // The next firing starts after the setup window of this one
+  property p_firing_in_future;
+    @(posedge clk_i) disable iff (!rst_ni)
+      firing_o.valid |-> (firing_o.start_frame - frame_q) <= FrameWidth'(SetupFrames);
+  endproperty
+  a_firing_in_future :
+  assert property (p_firing_in_future);
+
+  // Slots wrap at ten
+  property p_slot_range;
+    @(posedge clk_i) disable iff (!rst_ni) slot_q < SlotWidth'(SlotsPerFrame);
+  endproperty
+  a_slot_range :
+  assert property (p_slot_range);
+`endif
+
+endmodule

@@ -1,0 +1,354 @@
+// Szolnok-BF beamformer top level
+
+module szb_top
+  import szb_pkg::*;
+#(
+    parameter szb_cfg_t Cfg = SzbCfgFull,
+    parameter type axis_req_t = szb_axis_req_t,
+    parameter type axis_rsp_t = szb_axis_rsp_t,
+    parameter type apb_req_t = szb_apb_req_t,
+    parameter type apb_rsp_t = szb_apb_rsp_t,
+    parameter type axi_req_t = szb_axi_req_t,
+    parameter type axi_rsp_t = szb_axi_rsp_t
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  axis_req_t        [  Cfg.NumLanes-1:0] lane_req_i,
+    output axis_rsp_t        [  Cfg.NumLanes-1:0] lane_rsp_o,
+    output logic             [Cfg.NumChannels-1:0][1:0] pulser_o,
+    output logic             [               1:0] hv_sel_o,
+    input  szb_safe_limits_t                      safe_limits_i,
+    input  logic             [ ProbeIdWidth-1:0]  probe_id_i,
+    input  apb_req_t                              apb_req_i,
+    output apb_rsp_t                              apb_rsp_o,
+    output axi_req_t                              axi_req_o,
+    input  axi_rsp_t                              axi_rsp_i,
+    output logic                                  irq_o
+);
+
+  localparam int unsigned NumChannels = Cfg.NumChannels;
+  localparam int unsigned NumBeams = Cfg.NumBeams;
+  localparam int unsigned NumSlices = NumChannels / ElemsPerSlice;
+
+  logic rst_n;
+  logic [ProbeIdWidth-1:0] probe_id;
+
+  // Time base and firing
+  szb_time_t time_base;
+  szb_firing_t firing;
+  logic boundary;
+  logic seq_idle;
+  logic running;
+  logic [31:0] firing_count;
+  logic [1:0] tx_flags;
+
+  // Configuration to sequencer
+  logic run_req;
+  logic stop_req;
+  logic holdoff;
+  logic bank_valid;
+  logic active_bank;
+  logic [12:0] list_length;
+  szb_list_req_t list_rd_req;
+  szb_list_rsp_t list_rd_rsp;
+  logic swap_req;
+  logic swap_ack;
+
+  // Setup load bus
+  szb_load_t load;
+  logic load_done;
+
+  // Table fetch
+  szb_fetch_req_t fetch_req;
+  logic fetch_ack;
+  logic fetch_beat_valid;
+  logic [AxiDataW-1:0] fetch_beat_data;
+  logic fetch_beat_ready;
+  logic fetch_done;
+  logic fetch_error;
+
+  // Unit register buses
+  szb_reg_req_t dma_reg_req;
+  szb_reg_rsp_t dma_reg_rsp;
+  szb_reg_req_t rx_reg_req;
+  szb_reg_rsp_t rx_reg_rsp;
+
+  // Receive chain
+  logic elem_valid;
+  logic signed [NumChannels-1:0][SampleWidth-1:0] elem_sample;
+  logic [FrameWidth-1:0] elem_index;
+  logic elem_error;
+  logic rx_locked;
+  logic rx_lane_error;
+  szb_rec_e dly_kind;
+  szb_line_t dly_line;
+  szb_tap_t [NumChannels-1:0][NumBeams-1:0] dly_tap;
+  logic win_valid;
+  szb_line_t win_line;
+  szb_win_t [NumChannels-1:0][NumBeams-1:0] win;
+  logic [NumBeams-1:0] win_delay_range;
+  logic win_rx_error;
+  logic delay_range;
+  logic part_valid;
+  szb_line_t part_line;
+  logic signed [NumSlices-1:0][NumBeams-1:0][PartialWidth-1:0] part_sum;
+  logic [NumBeams-1:0] part_delay_range;
+  logic part_rx_error;
+  szb_beam_t [NumBeams-1:0] beam;
+  logic sum_sat;
+
+  // DMA status
+  logic dma_idle;
+  logic dma_halted;
+  logic dma_line_done;
+  logic dma_line_drop;
+  logic dma_halt;
+
+  // Synchronize reset release and the probe identifier
+  szb_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  szb_sync #(
+      .Width(ProbeIdWidth)
+  ) u_probe_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .d_i   (probe_id_i),
+      .q_o   (probe_id)
+  );
+
+  szb_seq #(
+      .Cfg(Cfg)
+  ) u_seq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .time_o        (time_base),
+      .run_req_i     (run_req),
+      .stop_req_i    (stop_req),
+      .holdoff_i     (holdoff),
+      .bank_valid_i  (bank_valid),
+      .active_bank_i (active_bank),
+      .list_length_i (list_length),
+      .list_rd_req_o (list_rd_req),
+      .list_rd_rsp_i (list_rd_rsp),
+      .swap_req_i    (swap_req),
+      .swap_ack_o    (swap_ack),
+      .firing_o      (firing),
+      .boundary_o    (boundary),
+      .seq_idle_o    (seq_idle),
+      .running_o     (running),
+      .firing_count_o(firing_count),
+      .tx_flags_o    (tx_flags)
+  );
+
+  szb_cfg #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_cfg (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .apb_req_i         (apb_req_i),
+      .apb_rsp_o         (apb_rsp_o),
+      .probe_id_i        (probe_id),
+      .safe_limits_i     (safe_limits_i),
+      .time_i            (time_base),
+      .run_req_o         (run_req),
+      .stop_req_o        (stop_req),
+      .holdoff_o         (holdoff),
+      .bank_valid_o      (bank_valid),
+      .active_bank_o     (active_bank),
+      .list_length_o     (list_length),
+      .list_rd_req_i     (list_rd_req),
+      .list_rd_rsp_o     (list_rd_rsp),
+      .swap_req_o        (swap_req),
+      .swap_ack_i        (swap_ack),
+      .seq_idle_i        (seq_idle),
+      .running_i         (running),
+      .firing_count_i    (firing_count),
+      .firing_i          (firing),
+      .load_o            (load),
+      .load_done_o       (load_done),
+      .fetch_req_o       (fetch_req),
+      .fetch_ack_i       (fetch_ack),
+      .fetch_beat_valid_i(fetch_beat_valid),
+      .fetch_beat_data_i (fetch_beat_data),
+      .fetch_beat_ready_o(fetch_beat_ready),
+      .fetch_done_i      (fetch_done),
+      .fetch_error_i     (fetch_error),
+      .dma_reg_req_o     (dma_reg_req),
+      .dma_reg_rsp_i     (dma_reg_rsp),
+      .rx_reg_req_o      (rx_reg_req),
+      .rx_reg_rsp_i      (rx_reg_rsp),
+      .rx_locked_i       (rx_locked),
+      .rx_lane_error_i   (rx_lane_error),
+      .delay_range_i     (delay_range),
+      .sum_sat_i         (sum_sat),
+      .dma_idle_i        (dma_idle),
+      .dma_halted_i      (dma_halted),
+      .dma_line_done_i   (dma_line_done),
+      .dma_line_drop_i   (dma_line_drop),
+      .dma_halt_i        (dma_halt),
+      .tx_fault_i        (1'b0),
+      .irq_o             (irq_o)
+  );
+
+  szb_rxin #(
+      .Cfg       (Cfg),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) u_rxin (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .time_i       (time_base),
+      .lane_req_i   (lane_req_i),
+      .lane_rsp_o   (lane_rsp_o),
+      .firing_i     (firing),
+      .load_i       (load),
+      .load_done_i  (load_done),
+      .elem_valid_o (elem_valid),
+      .elem_sample_o(elem_sample),
+      .elem_index_o (elem_index),
+      .elem_error_o (elem_error),
+      .locked_o     (rx_locked),
+      .lane_error_o (rx_lane_error),
+      .reg_req_i    (rx_reg_req),
+      .reg_rsp_o    (rx_reg_rsp)
+  );
+
+  szb_dgen #(
+      .Cfg(Cfg)
+  ) u_dgen (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .time_i     (time_base),
+      .firing_i   (firing),
+      .load_i     (load),
+      .load_done_i(load_done),
+      .dly_kind_o (dly_kind),
+      .dly_line_o (dly_line),
+      .dly_tap_o  (dly_tap)
+  );
+
+  szb_cdly #(
+      .Cfg(Cfg)
+  ) u_cdly (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .time_i           (time_base),
+      .firing_i         (firing),
+      .elem_valid_i     (elem_valid),
+      .elem_sample_i    (elem_sample),
+      .elem_index_i     (elem_index),
+      .elem_error_i     (elem_error),
+      .dly_kind_i       (dly_kind),
+      .dly_line_i       (dly_line),
+      .dly_tap_i        (dly_tap),
+      .win_valid_o      (win_valid),
+      .win_line_o       (win_line),
+      .win_o            (win),
+      .win_delay_range_o(win_delay_range),
+      .win_rx_error_o   (win_rx_error),
+      .delay_range_o    (delay_range)
+  );
+
+  szb_fdly #(
+      .Cfg(Cfg)
+  ) u_fdly (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .time_i            (time_base),
+      .win_valid_i       (win_valid),
+      .win_line_i        (win_line),
+      .win_i             (win),
+      .win_delay_range_i (win_delay_range),
+      .win_rx_error_i    (win_rx_error),
+      .part_valid_o      (part_valid),
+      .part_line_o       (part_line),
+      .part_sum_o        (part_sum),
+      .part_delay_range_o(part_delay_range),
+      .part_rx_error_o   (part_rx_error)
+  );
+
+  szb_sum #(
+      .Cfg(Cfg)
+  ) u_sum (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .time_i            (time_base),
+      .firing_i          (firing),
+      .load_i            (load),
+      .load_done_i       (load_done),
+      .part_valid_i      (part_valid),
+      .part_line_i       (part_line),
+      .part_sum_i        (part_sum),
+      .part_delay_range_i(part_delay_range),
+      .part_rx_error_i   (part_rx_error),
+      .tx_flags_i        (tx_flags),
+      .beam_o            (beam),
+      .sat_o             (sum_sat)
+  );
+
+  szb_dma #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_dma (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .beam_i            (beam),
+      .axi_req_o         (axi_req_o),
+      .axi_rsp_i         (axi_rsp_i),
+      .reg_req_i         (dma_reg_req),
+      .reg_rsp_o         (dma_reg_rsp),
+      .fetch_req_i       (fetch_req),
+      .fetch_ack_o       (fetch_ack),
+      .fetch_beat_valid_o(fetch_beat_valid),
+      .fetch_beat_data_o (fetch_beat_data),
+      .fetch_beat_ready_i(fetch_beat_ready),
+      .fetch_done_o      (fetch_done),
+      .fetch_error_o     (fetch_error),
+      .idle_o            (dma_idle),
+      .halted_o          (dma_halted),
+      .line_done_o       (dma_line_done),
+      .line_drop_o       (dma_line_drop),
+      .halt_o            (dma_halt)
+  );
+
+  // Hold the pulser outputs at clamp until the transmit units exist
+  logic [NumChannels-1:0][1:0] pulser_q;
+  logic [1:0] hv_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pulser_q <= '0;
+      hv_sel_q <= '0;
+    end else begin
+      pulser_q <= {NumChannels{PulseClamp}};
+      hv_sel_q <= '0;
+    end
+  end
+
+  assign pulser_o = pulser_q;
+  assign hv_sel_o = hv_sel_q;
+
+`ifndef SYNTHESIS
+  // No pulser output is nonzero while transmit is held off
+  property p_clamp_under_holdoff;
+    @(posedge clk_i) disable iff (!rst_n) holdoff |-> ##1 (pulser_o == '0);
+  endproperty
+  a_clamp_under_holdoff :
+  assert property (p_clamp_under_holdoff);
+
+  // The DMA sees lines only from a locked receiver or flagged
+  property p_rx_error_when_unlocked;
+    @(posedge clk_i) disable iff (!rst_n) elem_valid && !rx_locked |-> elem_error;
+  endproperty
+  a_rx_error_when_unlocked :
+  assert property (p_rx_error_when_unlocked);
+`endif
+
+endmodule
