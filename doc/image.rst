@@ -253,6 +253,13 @@ and the lead bound ``L + k (e - o) . u - t0 + 2 <= 1,022``. A profile that passe
 can still be caught by the run-time guard of the coarse delay only through
 rounding, and then only at an inactive tap.
 
+The DUTY check, once the safety unit exists, walks the list as it plays and
+wraps with the safety unit's block bound, and before it passes a commit it also
+adds the new list's first duty window to the safety unit's live duty history
+and to the rest of the current firing. A RUN applies the same check to the
+active list. Two lists that each pass alone can therefore not trip the duty
+limit across a swap or a STOP and RUN.
+
 Probe change and holdoff
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -269,8 +276,8 @@ Firing boundary and swap
 At a boundary the sequencer applies a pending swap first, then reads the next
 entry from the (possibly new) active list: the next entry in order, or entry 0
 of the new list after a swap. The new list therefore starts at the firing time
-the old list would have used, and no firing is skipped. The firing number
-increments by one at every firing. A commit whose pass is posted in the cycle
+the old list would have used, and no firing is skipped. The first firing after
+reset has number 1, and the number increments by one at every firing. A commit whose pass is posted in the cycle
 of a boundary swaps at the following boundary.
 
 Every line is tagged with the bank that its firing was loaded from.
