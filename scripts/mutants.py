@@ -1,0 +1,216 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants against the tests that should catch them."""
+
+import argparse
+import csv
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    ("&&", "||"),
+    ("||", "&&"),
+    ("==", "!="),
+    ("!=", "=="),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    ("+ 1'b1", "- 1'b1"),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (">>>", ">>"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("'0", "'1"),
+]
+
+CONTROL_WORDS = re.compile(r"if \(|state|valid|ready|_en\b|req|ack|done|busy|full|empty|last|first")
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        handle.write("# Deliberate test bugs: each row is one fault applied to a copy of the RTL, "
+                     "never to the product.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def read_table_rows():
+    if not TABLE.exists():
+        return []
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def candidate_lines(unit):
+    """Logic lines of a unit's RTL that one operator can change."""
+    out = []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        in_assertions = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                in_assertions = True
+            if stripped.startswith("`endif"):
+                in_assertions = False
+            if in_assertions or not stripped or stripped.startswith("//"):
+                continue
+            if re.match(r"(logic|localparam|parameter|input|output|typedef|import|module)\b",
+                        stripped):
+                continue
+            for old, new in OPERATORS:
+                if old in text:
+                    kind = "control" if CONTROL_WORDS.search(text) else "data"
+                    rel = path.relative_to(ROOT).as_posix()
+                    out.append((rel, number, old, new, kind))
+                    break
+    return out
+
+
+def shuffled(items, seed):
+    """Shuffle with shuf and a fixed random source, so the draw can be repeated."""
+    text = "\n".join(f"{i}" for i in range(len(items)))
+    source = tempfile.NamedTemporaryFile("wb", delete=False)
+    source.write((str(seed) * 4096).encode())
+    source.close()
+    try:
+        result = subprocess.run(["shuf", f"--random-source={source.name}"], input=text,
+                                capture_output=True, text=True, check=True)
+    finally:
+        os.unlink(source.name)
+    return [items[int(i)] for i in result.stdout.split()]
+
+
+def draw(args):
+    rows = read_table_rows()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    for unit_spec in args.unit:
+        unit, count, test = unit_spec.split(":")
+        count = int(count)
+        pool = [c for c in candidate_lines(unit) if (c[0], str(c[1])) not in taken]
+        pool = shuffled(pool, args.seed)
+        control = [c for c in pool if c[4] == "control"]
+        data = [c for c in pool if c[4] == "data"]
+        picked = control[:(count + 1) // 2] + data[:count // 2]
+        if len(picked) < count:
+            rest = [c for c in pool if c not in picked]
+            picked += rest[:count - len(picked)]
+        for rel, number, old, new, kind in picked:
+            line_text = (ROOT / rel).read_text().splitlines()[number - 1]
+            new_text = line_text.replace(old, new, 1)
+            rows.append({"id": str(next_id), "unit": unit, "kind": kind, "file": rel,
+                         "line": str(number), "old": line_text.strip(),
+                         "new": new_text.strip(), "test": test, "status": "drawn"})
+            print(f"mutants: drew {next_id} {rel}:{number} {kind}")
+            next_id += 1
+    write_table(rows)
+
+
+def test_command(name):
+    for raw in (ROOT / "dv" / "tests" / "tests.list").read_text().splitlines():
+        line = raw.strip()
+        if line and not line.startswith("#"):
+            test, command = [part.strip() for part in line.split("|", 1)]
+            if test == name:
+                return command
+    raise SystemExit(f"mutants: test {name} is not in the test list")
+
+
+def copy_tree(destination):
+    files = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
+                           cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
+    for rel in files:
+        source = ROOT / rel
+        if not source.is_file():
+            continue
+        target = destination / rel
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(source, target)
+
+
+def run_row(row, timeout):
+    with tempfile.TemporaryDirectory(prefix=f"szb_mutant_{row['id']}_") as tmp:
+        work = pathlib.Path(tmp)
+        copy_tree(work)
+        path = work / row["file"]
+        lines = path.read_text().splitlines(keepends=True)
+        number = int(row["line"])
+        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+            return "line gone"
+        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + row["new"] + "\n"
+        path.write_text("".join(lines))
+
+        # A mutant that does not build is no kill
+        lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                               "-f", "rtl/top/top.f", "--top-module", "szb_top_reduced"],
+                              cwd=work, capture_output=True, text=True)
+        if lint.returncode != 0:
+            return "does not build"
+
+        try:
+            result = subprocess.run(test_command(row["test"]), shell=True, cwd=work,
+                                    capture_output=True, text=True, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return "timeout"
+        return "killed" if result.returncode != 0 else "survived"
+
+
+def run(args):
+    rows = read_table_rows()
+    selected = [r for r in rows if (not args.unit or r["unit"] in args.unit)
+                and (not args.id or r["id"] in args.id)]
+    if not selected:
+        print("mutants: no mutant selected")
+        return 1
+    survivors = 0
+    failures = 0
+    for row in selected:
+        if row["status"].startswith("waived"):
+            print(f"mutants: {row['id']} waived: {row['status']}")
+            continue
+        verdict = run_row(row, args.timeout)
+        print(f"mutants: {row['id']} {row['file']}:{row['line']} -> {verdict}", flush=True)
+        if verdict == "survived":
+            survivors += 1
+        elif verdict != "killed":
+            failures += 1
+    print(f"mutants: {len(selected)} run, {survivors} survived, {failures} could not be judged")
+    return 1 if survivors or failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--unit", action="append", required=True,
+                             help="unit:count:test, for example cdly:3:cdly_unit")
+    draw_parser.add_argument("--seed", default="20261220")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--unit", action="append")
+    run_parser.add_argument("--id", action="append")
+    run_parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

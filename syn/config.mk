@@ -1,0 +1,32 @@
+# OpenROAD flow configuration for Szolnok-BF on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = szolnok_bf
+export DESIGN_NAME ?= szb_top_reduced
+
+SZB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SZB_FILES := $(shell sed -e 's/^-f //' $(SZB_ROOT)/rtl/top/top.f | while read f; do \
+  case "$$f" in *.f) sed -e 's/^-f //' $(SZB_ROOT)/$$f ;; *) echo $$f ;; esac; done)
+
+export VERILOG_FILES = $(addprefix $(SZB_ROOT)/,$(SZB_FILES))
+export VERILOG_DEFINES = -DSYNTHESIS -DSZB_ASAP7_MACROS
+export SDC_FILE = $(SZB_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+export SYNTH_HIERARCHICAL = 1
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+SZB_MACROS = fakeram_512x8 fakeram7_2048x39 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(SZB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SZB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
