@@ -1,0 +1,306 @@
+Delay arithmetic
+================
+
+The delay generator converts the geometry of a receive profile into sample
+units once per firing, computes an exact delay for every element and beam at
+the start of every 16-sample segment of the line, and interpolates linearly
+between these exact points in every frame. The same segment start also sets
+each element's apodization weight for the segment. Everything below uses
+integers only, so you can write a bit-exact model from it.
+
+Notation
+--------
+
+``>>>`` is an arithmetic right shift, which rounds toward minus infinity.
+``//`` is an exact floor division of non-negative integers. ``isqrt(n)`` is the
+exact integer square root ``floor(sqrt(n))``. Products and sums are exact
+unless a width is given. Unless stated otherwise, a value is an unbounded
+integer, and the hardware widths in `Widths`_ hold every value that a
+validated profile can produce.
+
+The inputs come from the firing's bank image and receive profile:
+
+.. list-table::
+   :header-rows: 1
+
+   * - symbol
+     - source
+     - meaning
+   * - ``c``
+     - profile word 0, bits 15:0, unsigned
+     - sound speed in 1/32 m/s
+   * - ``Fq``
+     - profile word 0, bits 23:16, unsigned
+     - F-number in 1/16
+   * - ``m0``, ``count``
+     - profile word 1, bits 15:0 and 31:16
+     - start depth and sample count
+   * - ``ox_b``, ``oz_b``
+     - profile word ``4 + 3b``, bits 15:0 and 31:16, signed
+     - beam origin in micrometres
+   * - ``theta_b``
+     - profile word ``5 + 3b``, bits 15:0, signed
+     - steering angle in units of 2 pi / 65,536 rad
+   * - ``t0_b``
+     - profile word ``6 + 3b``, bits 31:0, signed
+     - time offset in samples with 8 fraction bits
+   * - ``en_e``
+     - profile words 16 to 19
+     - receive aperture enable of element ``e``
+   * - ``x_e``, ``z_e``
+     - image word ``128 + e``, bits 15:0 and 31:16, signed
+     - element position in micrometres
+   * - ``W[i]``
+     - image words 64 to 95
+     - window table entry ``i``, unsigned 16-bit
+   * - ``nb``
+     - firing, ``beam_count``
+     - number of beams in use
+
+Sound speed scale
+-----------------
+
+The scale ``k = f_s / c`` is 1,360 / ``c`` samples per micrometre for
+f_s = 42.5 MHz. It is held with 32 fraction bits::
+
+    K = (1360 * 2**32) // c
+
+The division is a bit-serial restoring division at setup. For the sound
+speeds that the validator admits (44,800 to 52,800) ``K`` lies between
+110,630,479 and 130,387,968 and needs 27 bits. Outside that range the
+delays are not specified.
+
+Steering direction
+------------------
+
+The direction ``u_b = (sin theta_b, cos theta_b)`` comes from a CORDIC in
+rotation mode with 30 iterations. Angles are in turns times 2^32, and
+``x`` and ``y`` have 30 fraction bits::
+
+    x = 652032874            # round(Kc * 2**30), Kc = prod 1/sqrt(1 + 2**(-2i)), i = 0..29
+    y = 0
+    z = theta_b * 2**16
+    for i in 0 .. 29:
+        if z >= 0:
+            x, y, z = x - (y >>> i), y + (x >>> i), z - A[i]
+        else:
+            x, y, z = x + (y >>> i), y - (x >>> i), z + A[i]
+    COS_b = x
+    SIN_b = y
+
+The updates of ``x`` and ``y`` in one iteration both use the values from
+before that iteration. ``A[i] = round(atan(2**-i) / (2 pi) * 2**32)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - A[i]
+   * - 0 to 4
+     - 536870912, 316933406, 167458907, 85004756, 42667331
+   * - 5 to 9
+     - 21354465, 10679838, 5340245, 2670163, 1335087
+   * - 10 to 14
+     - 667544, 333772, 166886, 83443, 41722
+   * - 15 to 19
+     - 20861, 10430, 5215, 2608, 1304
+   * - 20 to 24
+     - 652, 326, 163, 81, 41
+   * - 25 to 29
+     - 20, 10, 5, 3, 1
+
+The iteration converges for angles up to 16,384 in magnitude (90 degrees).
+The validator admits 8,192 (45 degrees). ``COS_b`` and ``SIN_b`` are within
+2e-8 of the exact values over that range.
+
+Exact points
+------------
+
+Segment ``s`` of the line starts at depth ``m_s = m0 + 16 s`` and covers depths
+``m_s`` to ``m_s + 15``. The exact point of element ``e`` and beam ``b`` at a
+depth ``m`` (``m = m_s``) is the delay ``D`` with 8 fraction bits:
+
+.. code-block:: none
+
+    FX   = K * ox_b + 2 * m * SIN_b            # k o_b + (m / 2) u_b, 32 fraction bits
+    FZ   = K * oz_b + 2 * m * COS_b
+    PX_e = (K * x_e) >>> 20                    # k e, 12 fraction bits
+    PZ_e = (K * z_e) >>> 20
+    dx   = (FX >>> 20) - PX_e                  # F - k e, 12 fraction bits
+    dz   = (FZ >>> 20) - PZ_e
+    R    = isqrt(dx * dx + dz * dz)            # |F - k e|, 12 fraction bits
+    D    = 128 * m + ((R + 8) >>> 4) + t0_b    # r + |F - k e| + t0, 8 fraction bits
+
+``128 * m`` is the one-way range ``r = m / 2`` with 8 fraction bits, so it is
+exact. The distance is rounded to 8 fraction bits, half up. The focal point
+advances by ``32 * SIN_b`` and ``32 * COS_b`` from one segment to the next,
+which the hardware adds instead of multiplying.
+
+The exact points are computed for ``s = 0`` to ``S``, where
+``S = (count + 15) // 16`` is the number of segments of the line, so the last
+exact point lies at most 15 depths beyond the last depth of the line.
+
+Interpolation
+-------------
+
+Between exact points the delay is linear in depth. For depth
+``m = m_s + j`` (``0 <= j <= 15``) of segment ``s``, with
+``Delta_s = D_{s+1} - D_s``::
+
+    E    = 16 * D_s + j * Delta_s
+    D(m) = E >>> 4
+    q    = (D(m) + 8) >>> 4                    # delay in 1/16 sample
+    p    = q >>> 4                             # integer delay relative to T_k
+    ph   = q & 15                              # phase
+
+``p`` is carried as a 16-bit two's complement value (the low 16 bits of
+``q >>> 4``). ``D(m_s)`` equals ``D_s``. The hardware keeps ``E`` per element
+and beam and adds ``Delta_s`` once per frame. After 16 additions ``E`` equals
+``16 * D_{s+1}`` exactly, so only ``Delta`` changes at a segment boundary.
+
+Dynamic aperture
+----------------
+
+The aperture half-width of segment ``s`` is ``h_s = max(0, r_s - 8) / (2 F#)``
+with ``r_s = m_s / 2``, which is the F-number rule applied one segment late.
+The test uses the lateral distance only (``z`` is not used). With the lateral
+distance ``a = |x_e - ox_b|`` in micrometres, ``k a <= h_s`` becomes
+``K a Fq <= (m_s - 16) 2^34``, and the window position ``64 k a / h_s`` becomes
+``K a Fq / ((m_s - 16) 2^28)``::
+
+    P = K * Fq * a
+    if m_s > 16:
+        active = P <= (m_s - 16) * 2**34
+        idx    = min(63, P // ((m_s - 16) * 2**28))
+    else:
+        active = (a == 0)
+        idx    = 0
+    w = W[idx]  if en_e and active and b < nb  else 0
+
+Entry 0 is at the aperture centre and entry 63 at its edge (``P`` equal to the
+bound gives 64, clipped to 63). For the admitted sound speeds the odd part of
+``K * Fq`` is too large for ``P`` to equal the bound exactly, so the edge
+element in practice is the last one with ``P`` below the bound. The weight is evaluated at the segment's exact
+point and held for depths ``m_s`` to ``m_s + 15``. While ``m_s <= 16`` the
+half-width is 0, so only an element exactly at the beam origin is active, and
+it takes entry 0 (the one-element aperture at depth zero). The floor division
+has a quotient of at most 64 and is built from six compare-and-subtract
+steps, one per pipeline stage.
+
+The records ``RecPrime0`` and ``RecPrime1`` carry the taps of depth ``m0``,
+so they carry the weights of segment 0.
+
+Widths
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - format
+     - note
+   * - ``K``
+     - unsigned 27 bits
+     - 32 fraction bits
+   * - ``COS_b``, ``SIN_b``
+     - signed 32 bits
+     - 30 fraction bits
+   * - ``FX``, ``FZ``
+     - signed 48 bits
+     - 32 fraction bits
+   * - ``PX_e``, ``PZ_e``, ``dx``, ``dz``
+     - signed 28 bits
+     - 12 fraction bits
+   * - ``dx * dx + dz * dz``
+     - unsigned 54 bits
+     -
+   * - ``R``
+     - unsigned 27 bits
+     - 12 fraction bits
+   * - ``D``
+     - 24 bits, modulo 2^24
+     - 8 fraction bits, so bits 31:24 of ``t0_b`` have no effect
+   * - ``Delta_s``
+     - signed 16 bits
+     - between -2 and 4,098 for every profile
+   * - ``E``
+     - 28 bits, modulo 2^28
+     - only ``p`` and ``ph`` are taken from it
+   * - ``K * Fq``
+     - unsigned 35 bits
+     -
+   * - ``P``
+     - unsigned 51 bits
+     - ``a`` is at most 65,535
+
+``D`` wraps modulo 2^24 and ``E`` modulo 2^28. Because ``p`` is taken modulo
+2^16, the wrap never changes ``p`` or ``ph``, and a model with unbounded
+integers gives the same outputs. ``Delta_s`` is small because the exact delay
+never decreases with depth and grows by at most one sample per depth sample.
+
+Accuracy
+--------
+
+The float64 reference of the same geometry, with ``k = 42.5e6 / c_mps`` per
+metre and ``c_mps = c / 32``, is::
+
+    delta(m) = m / 2 + |k o_b + (m / 2) u_b - k e| + t0_b / 256
+
+with ``u_b = (sin, cos)`` of ``theta_b * 2 pi / 65536``, all positions in
+metres and ``delta`` in samples. The targets are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - target
+   * - exact point ``D_s / 256`` against ``delta(m_s)``
+     - below 1/256 sample
+   * - every generated delay ``D(m) / 256`` of an active tap against ``delta(m)``
+     - at most 1/16 sample
+
+The second target includes the error of the 16-sample chord. It applies to
+taps that are active in their segment, because the chord of an element far
+outside the aperture in the near field can miss by more than 1/16 sample, and
+such a tap carries zero weight. The phase rounding to 1/16 sample belongs to
+the beamforming error budget, not to the delay target.
+
+The corners that bound the chord error are 1,400 and 1,650 m/s, pitches of
+0.1 and 0.3 mm, steering of 0 and plus or minus 45 degrees, beam origins on
+and between elements, start depths that are not multiples of 16 and F-number
+1.0, including the first segments of the line.
+
+The unit test runs these corners and compares every tap of every record with
+this specification bit for bit and with the float64 reference. The largest
+errors over its twelve profiles, in samples, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build and target
+     - exact points
+     - active taps
+     - inactive taps
+   * - reduced, ``make -C dv/unit/dgen test``
+     - 0.00220
+     - 0.0234
+     - 1.40
+   * - full, ``make -C dv/unit/dgen test-full``
+     - 0.00222
+     - 0.0236
+     - 1.40
+
+Setup timing
+------------
+
+The reciprocal, the CORDIC (one beam after the other), the focal points, the
+exact points ``D_0`` and ``D_1`` and the weights of segment 0 are computed after
+``load_done``. This
+takes 420 cycles in the full build and 132 in the reduced build (measured by
+the same targets), within the 640 cycles between the latest ``load_done`` and
+``T_k``. After that, the exact points ``D_{s+1}`` and the weights of segment
+``s`` are issued, one element per cycle for all beams at once, in slot 0 of the
+frame two frames before segment ``s - 1`` starts. They leave the 39-stage
+pipeline during segment ``s - 1`` into the second of two banks per element and
+beam, so they are in place before segment ``s`` starts and never overwrite the
+bank in use.

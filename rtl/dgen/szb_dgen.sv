@@ -1,0 +1,579 @@
+// Delay and aperture generator
+
+module szb_dgen #(
+    parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull
+) (
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  szb_pkg::szb_time_t                                           time_i,
+    // Only the start frame and beam count of a firing are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  szb_pkg::szb_firing_t                                         firing_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  szb_pkg::szb_load_t                                           load_i,
+    input  logic                                                         load_done_i,
+    output szb_pkg::szb_rec_e                                            dly_kind_o,
+    output szb_pkg::szb_line_t                                           dly_line_o,
+    output szb_pkg::szb_tap_t    [Cfg.NumChannels-1:0][Cfg.NumBeams-1:0] dly_tap_o
+);
+
+  import szb_pkg::*;
+
+  localparam int unsigned NumBeams = Cfg.NumBeams;
+  localparam int unsigned NumElems = Cfg.NumChannels;
+  localparam int unsigned NumSlices = NumElems / ElemsPerSlice;
+  localparam int unsigned ElemWidth = $clog2(NumElems);
+  localparam int unsigned BeamWidth = NumBeams > 1 ? $clog2(NumBeams) : 1;
+  localparam int unsigned ScaleWidth = 27;
+  localparam int unsigned RatioWidth = 35;
+  localparam int unsigned TrigWidth = 32;
+  localparam int unsigned FocusWidth = 48;
+  localparam int unsigned AccumWidth = 28;
+  localparam int unsigned StepWidth = 16;
+  localparam int unsigned FnumWidth = 8;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StLoad,
+    StTrig,
+    StFocus,
+    StPasses,
+    StRun
+  } state_e;
+
+  state_e                  state_q;
+
+  // Capture the firing
+  logic   [FrameWidth-1:0] start_frame_q;
+  logic   [           2:0] beam_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_frame_q <= '0;
+      beam_count_q  <= '0;
+    end else if (firing_i.valid) begin
+      start_frame_q <= firing_i.start_frame;
+      beam_count_q  <= firing_i.beam_count;
+    end
+  end
+
+  // Capture the load words
+  logic [             15:0]                  speed_q;
+  logic [    FnumWidth-1:0]                  fnum_q;
+  logic [   DepthWidth-1:0]                  start_q;
+  logic [   DepthWidth-1:0]                  count_q;
+  logic [             15:0]                  latency_q;
+  logic [     NumBeams-1:0][           15:0] origin_x_q;
+  logic [     NumBeams-1:0][           15:0] origin_z_q;
+  logic [     NumBeams-1:0][           15:0] angle_q;
+  logic [     NumBeams-1:0][           23:0] offset_q;
+  logic [     NumElems-1:0]                  enable_q;
+  logic [WindowEntries-1:0][WeightWidth-1:0] window_q;
+
+  logic                                      profile_hit;
+  logic [LoadAddrWidth-1:0]                  profile_word;
+  logic                                      window_hit;
+  logic                                      position_hit;
+
+  assign profile_hit = load_i.valid && load_i.addr >= LoadAddrWidth'(LoadRxBase);
+  assign profile_word = load_i.addr - LoadAddrWidth'(LoadRxBase);
+  assign window_hit   = load_i.valid && load_i.addr >= LoadAddrWidth'(ImgWindowBase)
+                        && load_i.addr < LoadAddrWidth'(ImgWindowBase + WindowEntries / 2);
+  assign position_hit = load_i.valid && load_i.addr >= LoadAddrWidth'(ImgPositionBase)
+                        && load_i.addr < LoadAddrWidth'(ImgPositionBase + NumElems);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      speed_q    <= '0;
+      fnum_q     <= '0;
+      start_q    <= '0;
+      count_q    <= '0;
+      latency_q  <= '0;
+      origin_x_q <= '0;
+      origin_z_q <= '0;
+      angle_q    <= '0;
+      offset_q   <= '0;
+      enable_q   <= '0;
+      window_q   <= '0;
+    end else begin
+      if (profile_hit) begin
+        if (profile_word == LoadAddrWidth'(RxWordSpeed)) begin
+          speed_q <= load_i.data[15:0];
+          fnum_q  <= load_i.data[23:16];
+        end
+        if (profile_word == LoadAddrWidth'(RxWordDepth)) begin
+          start_q <= load_i.data[15:0];
+          count_q <= load_i.data[31:16];
+        end
+        if (profile_word == LoadAddrWidth'(RxWordLatency)) begin
+          latency_q <= load_i.data[15:0];
+        end
+        for (int b = 0; b < NumBeams; b++) begin
+          if (profile_word == LoadAddrWidth'(RxWordBeam + RxWordsPerBeam * b)) begin
+            origin_x_q[b] <= load_i.data[15:0];
+            origin_z_q[b] <= load_i.data[31:16];
+          end
+          if (profile_word == LoadAddrWidth'(RxWordBeam + RxWordsPerBeam * b + 1)) begin
+            angle_q[b] <= load_i.data[15:0];
+          end
+          if (profile_word == LoadAddrWidth'(RxWordBeam + RxWordsPerBeam * b + 2)) begin
+            offset_q[b] <= load_i.data[23:0];
+          end
+        end
+        for (int w = 0; w < (NumElems + 31) / 32; w++) begin
+          if (profile_word == LoadAddrWidth'(RxWordAperture + w)) begin
+            for (int i = 0; i < 32; i++) begin
+              if (32 * w + i < NumElems) begin
+                enable_q[32*w+i] <= load_i.data[i];
+              end
+            end
+          end
+        end
+      end
+      if (window_hit) begin
+        for (int w = 0; w < WindowEntries / 2; w++) begin
+          if (load_i.addr == LoadAddrWidth'(ImgWindowBase + w)) begin
+            window_q[2*w]   <= load_i.data[15:0];
+            window_q[2*w+1] <= load_i.data[31:16];
+          end
+        end
+      end
+    end
+  end
+
+  // Setup engines
+  logic                                         recip_start_q;
+  logic                                         recip_done;
+  logic        [ScaleWidth-1:0]                 scale;
+  logic                                         cordic_start_q;
+  logic                                         cordic_done;
+  logic signed [ TrigWidth-1:0]                 cordic_cos;
+  logic signed [ TrigWidth-1:0]                 cordic_sin;
+  logic        [ BeamWidth-1:0]                 trig_beam_q;
+  logic                                         trig_done_q;
+  logic        [  NumBeams-1:0][ TrigWidth-1:0] cos_q;
+  logic        [  NumBeams-1:0][ TrigWidth-1:0] sin_q;
+  logic                                         focus_init_q;
+  logic        [  NumBeams-1:0]                 focus_done;
+  logic                                         focus_step;
+  logic        [  NumBeams-1:0][FocusWidth-1:0] focus_x;
+  logic        [  NumBeams-1:0][FocusWidth-1:0] focus_z;
+  logic        [RatioWidth-1:0]                 ratio_q;
+
+  szb_dgen_recip #(
+      .SpeedWidth(16),
+      .ScaleWidth(ScaleWidth)
+  ) u_recip (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(recip_start_q),
+      .speed_i(speed_q),
+      .done_o (recip_done),
+      .scale_o(scale)
+  );
+
+  szb_dgen_cordic #(
+      .AngleWidth(16),
+      .TrigWidth (TrigWidth)
+  ) u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(cordic_start_q),
+      .angle_i(angle_q[trig_beam_q]),
+      .done_o (cordic_done),
+      .cos_o  (cordic_cos),
+      .sin_o  (cordic_sin)
+  );
+
+  for (genvar b = 0; b < NumBeams; b++) begin : g_focus
+    szb_dgen_focus #(
+        .ScaleWidth   (ScaleWidth),
+        .PositionWidth(16),
+        .DepthWidth   (DepthWidth),
+        .TrigWidth    (TrigWidth),
+        .FocusWidth   (FocusWidth)
+    ) u_focus (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .init_i    (focus_init_q),
+        .scale_i   (scale),
+        .origin_x_i(origin_x_q[b]),
+        .origin_z_i(origin_z_q[b]),
+        .depth_i   (start_q),
+        .sin_i     (sin_q[b]),
+        .cos_i     (cos_q[b]),
+        .step_i    (focus_step),
+        .done_o    (focus_done[b]),
+        .focus_x_o (focus_x[b]),
+        .focus_z_o (focus_z[b])
+    );
+  end
+
+  // Line timing
+  logic [FrameWidth-1:0] base_partial_q;
+  logic [FrameWidth-1:0] base_q;
+  logic [FrameWidth-1:0] base_before_q;
+  logic                  line_over_q;
+  logic                  armed;
+  logic [DepthWidth-1:0] segments_q;
+
+  // Pass issue
+  logic                  issue_valid_q;
+  logic                  issue_first_q;
+  logic                  issue_init_q;
+  logic                  issue_bank_q;
+  logic [ ElemWidth-1:0] issue_elem_q;
+  logic [DepthWidth-1:0] issue_depth_q;
+  logic                  issue_last;
+  logic [DepthWidth-1:0] passes_left_q;
+  logic [FrameWidth-1:0] pass_frame_q;
+  logic [DepthWidth-1:0] pass_depth_q;
+  logic                  pass_bank_q;
+  logic                  exact_busy;
+
+  assign issue_last = issue_valid_q && issue_elem_q == ElemWidth'(NumElems - 1);
+
+  // Sequence the setup and the passes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= StIdle;
+      recip_start_q  <= 1'b0;
+      cordic_start_q <= 1'b0;
+      trig_beam_q    <= '0;
+      trig_done_q    <= 1'b0;
+      cos_q          <= '0;
+      sin_q          <= '0;
+      focus_init_q   <= 1'b0;
+      ratio_q        <= '0;
+      base_partial_q <= '0;
+      base_q         <= '0;
+      base_before_q  <= '0;
+      segments_q     <= '0;
+      issue_valid_q  <= 1'b0;
+      issue_first_q  <= 1'b0;
+      issue_init_q   <= 1'b0;
+      issue_bank_q   <= 1'b0;
+      issue_elem_q   <= '0;
+      issue_depth_q  <= '0;
+      passes_left_q  <= '0;
+      pass_frame_q   <= '0;
+      pass_depth_q   <= '0;
+      pass_bank_q    <= 1'b0;
+    end else begin
+      recip_start_q  <= 1'b0;
+      cordic_start_q <= 1'b0;
+      focus_init_q   <= 1'b0;
+
+      // Settle the line base while the profile loads
+      if (state_q == StLoad || state_q == StTrig) begin
+        base_partial_q <= start_frame_q + FrameWidth'(latency_q);
+        base_q         <= base_partial_q + FrameWidth'(start_q);
+        base_before_q  <= base_q - 1'b1;
+      end
+
+      // Step the element counter of a running pass
+      if (issue_valid_q) begin
+        issue_first_q <= 1'b0;
+        issue_elem_q  <= issue_elem_q + 1'b1;
+        if (issue_last) begin
+          issue_valid_q <= 1'b0;
+        end
+      end
+
+      case (state_q)
+        StIdle: begin
+          if (firing_i.valid) begin
+            state_q <= StLoad;
+          end
+        end
+
+        StLoad: begin
+          if (load_done_i) begin
+            state_q        <= StTrig;
+            recip_start_q  <= 1'b1;
+            cordic_start_q <= 1'b1;
+            trig_beam_q    <= '0;
+            trig_done_q    <= 1'b0;
+            segments_q     <= (count_q + DepthWidth'(15)) >> 4;
+          end
+        end
+
+        StTrig: begin
+          if (cordic_done && !cordic_start_q && !trig_done_q) begin
+            cos_q[trig_beam_q] <= cordic_cos;
+            sin_q[trig_beam_q] <= cordic_sin;
+            if (trig_beam_q == BeamWidth'(NumBeams - 1)) begin
+              trig_done_q <= 1'b1;
+            end else begin
+              trig_beam_q    <= trig_beam_q + 1'b1;
+              cordic_start_q <= 1'b1;
+            end
+          end
+          if (trig_done_q && recip_done && !recip_start_q) begin
+            state_q      <= StFocus;
+            focus_init_q <= 1'b1;
+            ratio_q      <= RatioWidth'(scale) * RatioWidth'(fnum_q);
+          end
+        end
+
+        StFocus: begin
+          if (&focus_done && !focus_init_q) begin
+            state_q       <= StPasses;
+            issue_valid_q <= 1'b1;
+            issue_first_q <= 1'b1;
+            issue_init_q  <= 1'b1;
+            issue_bank_q  <= 1'b0;
+            issue_elem_q  <= '0;
+            issue_depth_q <= start_q;
+          end
+        end
+
+        StPasses: begin
+          if (issue_last && issue_init_q) begin
+            issue_valid_q <= 1'b1;
+            issue_first_q <= 1'b1;
+            issue_init_q  <= 1'b0;
+            issue_bank_q  <= 1'b0;
+            issue_elem_q  <= '0;
+            issue_depth_q <= start_q + DepthWidth'(16);
+          end
+          if (issue_last && !issue_init_q) begin
+            state_q       <= StRun;
+            passes_left_q <= segments_q - 1'b1;
+            pass_frame_q  <= base_q - FrameWidth'(2);
+            pass_depth_q  <= start_q + DepthWidth'(32);
+            pass_bank_q   <= 1'b1;
+          end
+        end
+
+        StRun: begin
+          if (time_i.slot == '0 && time_i.frame == pass_frame_q && passes_left_q != '0) begin
+            issue_valid_q <= 1'b1;
+            issue_first_q <= 1'b1;
+            issue_init_q  <= 1'b0;
+            issue_bank_q  <= pass_bank_q;
+            issue_elem_q  <= '0;
+            issue_depth_q <= pass_depth_q;
+            passes_left_q <= passes_left_q - 1'b1;
+            pass_frame_q  <= pass_frame_q + FrameWidth'(SegmentFrames);
+            pass_depth_q  <= pass_depth_q + DepthWidth'(SegmentFrames);
+            pass_bank_q   <= !pass_bank_q;
+          end
+          if (line_over_q && passes_left_q == '0 && !issue_valid_q && !exact_busy) begin
+            state_q <= StIdle;
+          end
+        end
+
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // Exact points
+  logic                                  write_valid;
+  logic                                  write_init;
+  logic                                  write_bank;
+  logic [ElemWidth-1:0]                  write_elem;
+  logic [ NumBeams-1:0][ AccumWidth-1:0] write_accum;
+  logic [ NumBeams-1:0][  StepWidth-1:0] write_step;
+  logic [ NumBeams-1:0][WeightWidth-1:0] write_weight;
+
+  szb_dgen_exact #(
+      .Cfg       (Cfg),
+      .ScaleWidth(ScaleWidth),
+      .RatioWidth(RatioWidth),
+      .FocusWidth(FocusWidth),
+      .AccumWidth(AccumWidth),
+      .StepWidth (StepWidth)
+  ) u_exact (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .position_write_i(position_hit),
+      .position_addr_i (ElemWidth'(load_i.addr - LoadAddrWidth'(ImgPositionBase))),
+      .position_data_i (load_i.data),
+      .issue_valid_i   (issue_valid_q),
+      .issue_first_i   (issue_first_q),
+      .issue_init_i    (issue_init_q),
+      .issue_bank_i    (issue_bank_q),
+      .issue_elem_i    (issue_elem_q),
+      .issue_depth_i   (issue_depth_q),
+      .scale_i         (scale),
+      .ratio_i         (ratio_q),
+      .beam_count_i    (beam_count_q),
+      .enable_i        (enable_q),
+      .window_i        (window_q),
+      .origin_x_i      (origin_x_q),
+      .offset_i        (offset_q),
+      .focus_x_i       (focus_x),
+      .focus_z_i       (focus_z),
+      .focus_step_o    (focus_step),
+      .busy_o          (exact_busy),
+      .write_valid_o   (write_valid),
+      .write_init_o    (write_init),
+      .write_bank_o    (write_bank),
+      .write_elem_o    (write_elem),
+      .write_accum_o   (write_accum),
+      .write_step_o    (write_step),
+      .write_weight_o  (write_weight)
+  );
+
+  // Schedule the records, one frame ahead
+  logic signed [   FrameWidth-1:0] rel_q;
+  logic        [   FrameWidth-1:0] ahead_q;
+  szb_rec_e                        kind_next_q;
+  szb_line_t                       line_next_q;
+  logic                            advance_next_q;
+  logic                            advance_bank_next_q;
+  logic                            advance_q;
+  logic                            advance_bank_q;
+  logic                            load_bank_q;
+  logic                            load_zero_q;
+  logic                            load_q;
+  logic        [ElemsPerSlice-1:0] advance_select_q;
+
+  logic signed [   FrameWidth-1:0] count_before;
+
+  assign armed        = state_q == StRun;
+  assign count_before = signed'(FrameWidth'(count_q) - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_q               <= '0;
+      ahead_q             <= '0;
+      kind_next_q         <= RecIdle;
+      line_next_q         <= '0;
+      advance_next_q      <= 1'b0;
+      advance_bank_next_q <= 1'b0;
+      advance_q           <= 1'b0;
+      advance_bank_q      <= 1'b0;
+      load_bank_q         <= 1'b0;
+      load_zero_q         <= 1'b1;
+      load_q              <= 1'b0;
+      advance_select_q    <= '0;
+      line_over_q         <= 1'b0;
+      dly_kind_o          <= RecIdle;
+      dly_line_o          <= '0;
+    end else begin
+      load_q <= time_i.slot == SlotWidth'(SlotsPerFrame - 2);
+      for (int j = 0; j < ElemsPerSlice; j++) begin
+        advance_select_q[j] <= advance_q && time_i.slot == SlotWidth'(j);
+      end
+
+      if (firing_i.valid) begin
+        line_over_q <= 1'b0;
+      end
+
+      // Slot 0: position of the next frame within the line
+      if (time_i.slot == SlotWidth'(0)) begin
+        rel_q <= time_i.frame - base_before_q;
+      end
+
+      // Slot 1: classify the next frame
+      if (time_i.slot == SlotWidth'(1)) begin
+        ahead_q             <= rel_q[FrameWidth-1] ? '0 : rel_q;
+        advance_next_q      <= armed && !rel_q[FrameWidth-1] && rel_q < count_before;
+        advance_bank_next_q <= rel_q[4];
+        if (armed && (rel_q == -2)) begin
+          kind_next_q <= RecPrime0;
+        end else if (armed && (rel_q == -1)) begin
+          kind_next_q <= RecPrime1;
+        end else if (armed && !rel_q[FrameWidth-1] && rel_q < signed'(FrameWidth'(count_q))) begin
+          kind_next_q <= RecSample;
+        end else begin
+          kind_next_q <= RecIdle;
+        end
+        if (armed && !rel_q[FrameWidth-1] && rel_q >= signed'(FrameWidth'(count_q))) begin
+          line_over_q <= 1'b1;
+        end
+      end
+
+      // Slot 2: line fields of the next record
+      if (time_i.slot == SlotWidth'(2)) begin
+        line_next_q.valid  <= kind_next_q != RecIdle;
+        line_next_q.first  <= kind_next_q != RecIdle && ahead_q == '0;
+        line_next_q.last   <= kind_next_q != RecIdle && ahead_q == FrameWidth'(count_q) - 1'b1;
+        line_next_q.depth  <= start_q + DepthWidth'(ahead_q);
+        line_next_q.newest <= base_q + ahead_q;
+        load_bank_q        <= ahead_q[4];
+        load_zero_q        <= kind_next_q == RecIdle;
+      end
+
+      // Slot 9: present the next record
+      if (time_i.slot == SlotWidth'(SlotsPerFrame - 1)) begin
+        dly_kind_o     <= kind_next_q;
+        dly_line_o     <= line_next_q;
+        advance_q      <= advance_next_q;
+        advance_bank_q <= advance_bank_next_q;
+      end
+    end
+  end
+
+  // Interpolation slices
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    szb_dgen_interp #(
+        .NumBeams  (NumBeams),
+        .ElemWidth (ElemWidth),
+        .SliceIndex(s),
+        .AccumWidth(AccumWidth),
+        .StepWidth (StepWidth)
+    ) u_interp (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .write_valid_i (write_valid),
+        .write_init_i  (write_init),
+        .write_bank_i  (write_bank),
+        .write_elem_i  (write_elem),
+        .write_accum_i (write_accum),
+        .write_step_i  (write_step),
+        .write_weight_i(write_weight),
+        .advance_i     (advance_select_q),
+        .advance_bank_i(advance_bank_q),
+        .load_i        (load_q),
+        .load_bank_i   (load_bank_q),
+        .load_zero_i   (load_zero_q),
+        .tap_o         (dly_tap_o[ElemsPerSlice*s+:ElemsPerSlice])
+    );
+  end
+
+`ifndef SYNTHESIS
+  // Assertions sample the asynchronous reset as their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+  // A firing arrives only while no line runs
+  property p_firing_idle;
+    @(posedge clk_i) disable iff (!rst_ni) firing_i.valid |-> state_q == StIdle;
+  endproperty
+  a_firing_idle :
+  assert property (p_firing_idle);
+
+  // Setup ends before the first record of the line
+  property p_setup_in_time;
+    @(posedge clk_i) disable iff (!rst_ni)
+      (state_q == StFocus || state_q == StPasses) && time_i.slot == SlotWidth'(1) |-> rel_q < -2;
+  endproperty
+  a_setup_in_time :
+  assert property (p_setup_in_time);
+
+  // Load done comes only after a firing
+  property p_load_after_firing;
+    @(posedge clk_i) disable iff (!rst_ni) load_done_i |-> state_q == StLoad;
+  endproperty
+  a_load_after_firing :
+  assert property (p_load_after_firing);
+
+  // Passes issue only after setup
+  property p_pass_state;
+    @(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_q |-> state_q == StPasses || state_q == StRun;
+  endproperty
+  a_pass_state :
+  assert property (p_pass_state);
+
+  // Slot numbers stay inside the frame
+  property p_slot_range;
+    @(posedge clk_i) disable iff (!rst_ni) time_i.slot < SlotWidth'(SlotsPerFrame);
+  endproperty
+  a_slot_range :
+  assert property (p_slot_range);
+`endif
+
+endmodule

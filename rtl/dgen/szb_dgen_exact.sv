@@ -1,0 +1,448 @@
+// Exact point pipeline
+
+module szb_dgen_exact #(
+    parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull,
+    parameter int unsigned ScaleWidth = 27,
+    parameter int unsigned RatioWidth = 35,
+    parameter int unsigned FocusWidth = 48,
+    parameter int unsigned AccumWidth = 28,
+    parameter int unsigned StepWidth = 16,
+    localparam int unsigned NumBeams = Cfg.NumBeams,
+    localparam int unsigned NumElems = Cfg.NumChannels,
+    localparam int unsigned ElemWidth = $clog2(Cfg.NumChannels),
+    localparam int unsigned WeightWidth = szb_pkg::WeightWidth,
+    localparam int unsigned DepthWidth = szb_pkg::DepthWidth
+) (
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               position_write_i,
+    input  logic [             ElemWidth-1:0]                  position_addr_i,
+    input  logic [                      31:0]                  position_data_i,
+    input  logic                                               issue_valid_i,
+    input  logic                                               issue_first_i,
+    input  logic                                               issue_init_i,
+    input  logic                                               issue_bank_i,
+    input  logic [             ElemWidth-1:0]                  issue_elem_i,
+    input  logic [            DepthWidth-1:0]                  issue_depth_i,
+    input  logic [            ScaleWidth-1:0]                  scale_i,
+    input  logic [            RatioWidth-1:0]                  ratio_i,
+    input  logic [                       2:0]                  beam_count_i,
+    input  logic [              NumElems-1:0]                  enable_i,
+    input  logic [szb_pkg::WindowEntries-1:0][WeightWidth-1:0] window_i,
+    input  logic [              NumBeams-1:0][           15:0] origin_x_i,
+    input  logic [              NumBeams-1:0][           23:0] offset_i,
+    input  logic [              NumBeams-1:0][ FocusWidth-1:0] focus_x_i,
+    input  logic [              NumBeams-1:0][ FocusWidth-1:0] focus_z_i,
+    output logic                                               focus_step_o,
+    output logic                                               busy_o,
+    output logic                                               write_valid_o,
+    output logic                                               write_init_o,
+    output logic                                               write_bank_o,
+    output logic [             ElemWidth-1:0]                  write_elem_o,
+    output logic [              NumBeams-1:0][ AccumWidth-1:0] write_accum_o,
+    output logic [              NumBeams-1:0][  StepWidth-1:0] write_step_o,
+    output logic [              NumBeams-1:0][WeightWidth-1:0] write_weight_o
+);
+
+  import szb_pkg::*;
+
+  localparam int unsigned PosWidth = 16;
+  localparam int unsigned TermWidth = 28;
+  localparam int unsigned MagWidth = TermWidth - 1;
+  localparam int unsigned SquareWidth = 2 * MagWidth;
+  localparam int unsigned RootWidth = SquareWidth / 2;
+  localparam int unsigned ScaleLowWidth = 14;
+  localparam int unsigned HalfWidth = 14;
+  localparam int unsigned ProductWidth = RatioWidth + PosWidth;
+  localparam int unsigned IndexWidth = 6;
+
+  // Stage numbers, counted from the issue cycle
+  localparam int unsigned StageTerm = 2;
+  localparam int unsigned StageSnap = 2;
+  localparam int unsigned StageSum = 7;
+  localparam int unsigned StageRoot = StageSum + 1 + RootWidth;
+  localparam int unsigned StageDelay = StageRoot + 3;
+  localparam int unsigned Latency = StageDelay + 1;
+  localparam int unsigned ApertureStages = 12;
+  localparam int unsigned StageAperture = Latency - ApertureStages;
+  localparam int unsigned StageLook = 4 + IndexWidth;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  first;
+    logic                  init;
+    logic                  bank;
+    logic [ElemWidth-1:0]  elem;
+    logic [DepthWidth-1:0] depth;
+  } side_t;
+
+  side_t side_issue;
+  side_t side_q[1:Latency];
+
+  // Carry the pass context beside the data
+  assign side_issue = '{
+          valid: issue_valid_i,
+          first: issue_first_i,
+          init: issue_init_i,
+          bank: issue_bank_i,
+          elem: issue_elem_i,
+          depth: issue_depth_i
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 1; i <= Latency; i++) begin
+        side_q[i] <= '0;
+      end
+    end else begin
+      side_q[1] <= side_issue;
+      for (int i = 2; i <= Latency; i++) begin
+        side_q[i] <= side_q[i-1];
+      end
+    end
+  end
+
+  // Read the element position
+  logic [31:0] position;
+
+  szb_ram_1p #(
+      .Depth(NumElems),
+      .Width(32)
+  ) u_position (
+      .clk_i  (clk_i),
+      .req_i  (issue_valid_i || position_write_i),
+      .we_i   (position_write_i),
+      .addr_i (position_write_i ? position_addr_i : issue_elem_i),
+      .wdata_i(position_data_i),
+      .rdata_o(position)
+  );
+
+  logic signed [PosWidth-1:0] element_x;
+  logic signed [PosWidth-1:0] element_z;
+  assign element_x = position[15:0];
+  assign element_z = position[31:16];
+
+  // Multiply k by the element position in two halves
+  logic signed [           PosWidth+ScaleLowWidth:0] low_x_q;
+  logic signed [           PosWidth+ScaleLowWidth:0] low_z_q;
+  logic signed [PosWidth+ScaleWidth-ScaleLowWidth:0] high_x_q;
+  logic signed [PosWidth+ScaleWidth-ScaleLowWidth:0] high_z_q;
+  logic signed [              PosWidth+ScaleWidth:0] full_x;
+  logic signed [              PosWidth+ScaleWidth:0] full_z;
+  logic signed [                      TermWidth-1:0] term_x_q;
+  logic signed [                      TermWidth-1:0] term_z_q;
+  logic                                              enable_q;
+
+  always_ff @(posedge clk_i) begin
+    low_x_q  <= $signed({1'b0, scale_i[ScaleLowWidth-1:0]}) * element_x;
+    low_z_q  <= $signed({1'b0, scale_i[ScaleLowWidth-1:0]}) * element_z;
+    high_x_q <= $signed({1'b0, scale_i[ScaleWidth-1:ScaleLowWidth]}) * element_x;
+    high_z_q <= $signed({1'b0, scale_i[ScaleWidth-1:ScaleLowWidth]}) * element_z;
+    enable_q <= enable_i[side_q[1].elem];
+  end
+
+  localparam int unsigned FullWidth = PosWidth + ScaleWidth + 1;
+
+  assign full_x = (FullWidth'(high_x_q) <<< ScaleLowWidth) + FullWidth'(low_x_q);
+  assign full_z = (FullWidth'(high_z_q) <<< ScaleLowWidth) + FullWidth'(low_z_q);
+
+  always_ff @(posedge clk_i) begin
+    term_x_q <= TermWidth'(full_x >>> 20);
+    term_z_q <= TermWidth'(full_z >>> 20);
+  end
+
+  // Snapshot the focal points when a pass reaches the difference stage
+  logic [NumBeams-1:0][TermWidth-1:0] snap_x_q;
+  logic [NumBeams-1:0][TermWidth-1:0] snap_z_q;
+
+  assign focus_step_o = side_q[StageSnap].valid && side_q[StageSnap].first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_x_q <= '0;
+      snap_z_q <= '0;
+    end else if (focus_step_o) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        snap_x_q[b] <= TermWidth'(signed'(focus_x_i[b]) >>> 20);
+        snap_z_q[b] <= TermWidth'(signed'(focus_z_i[b]) >>> 20);
+      end
+    end
+  end
+
+  // Delay the lateral position to the aperture stages
+  localparam int unsigned XDelay = StageAperture - StageTerm;
+  logic signed [PosWidth-1:0] late_x_q     [XDelay+1];
+  logic                       late_enable_q[XDelay+1];
+
+  always_ff @(posedge clk_i) begin
+    late_x_q[0] <= element_x;
+    for (int i = 1; i <= XDelay; i++) begin
+      late_x_q[i] <= late_x_q[i-1];
+    end
+  end
+
+  always_comb begin
+    late_enable_q[0] = enable_q;
+  end
+
+  for (genvar i = 0; i < XDelay; i++) begin : g_late
+    always_ff @(posedge clk_i) begin
+      late_enable_q[i+1] <= late_enable_q[i];
+    end
+  end
+
+  // Per-beam lanes
+  logic [NumBeams-1:0] root_valid;
+
+  for (genvar b = 0; b < NumBeams; b++) begin : g_lane
+    logic signed [             TermWidth-1:0] diff_x_q;
+    logic signed [             TermWidth-1:0] diff_z_q;
+    logic        [              MagWidth-1:0] mag_x_q;
+    logic        [              MagWidth-1:0] mag_z_q;
+    logic        [2*(MagWidth-HalfWidth)-1:0] high_sq_x_q;
+    logic        [2*(MagWidth-HalfWidth)-1:0] high_sq_z_q;
+    logic        [              MagWidth-1:0] cross_x_q;
+    logic        [              MagWidth-1:0] cross_z_q;
+    logic        [           2*HalfWidth-1:0] low_sq_x_q;
+    logic        [           2*HalfWidth-1:0] low_sq_z_q;
+    logic        [           SquareWidth-1:0] square_x_q;
+    logic        [           SquareWidth-1:0] square_z_q;
+    logic        [           SquareWidth-1:0] radicand_q;
+    logic        [             RootWidth-1:0] root;
+    logic        [                      23:0] distance_q;
+    logic        [                      23:0] partial_q;
+    logic        [                      23:0] delay_q;
+    logic        [             StepWidth-1:0] previous;
+    logic        [            AccumWidth-1:0] accum_q;
+    logic signed [             StepWidth-1:0] step_q;
+
+    // Subtract the element term from the focal point
+    always_ff @(posedge clk_i) begin
+      diff_x_q <= snap_x_q[b] - term_x_q;
+      diff_z_q <= snap_z_q[b] - term_z_q;
+    end
+
+    // Take magnitudes
+    always_ff @(posedge clk_i) begin
+      mag_x_q <= MagWidth'(diff_x_q[TermWidth-1] ? -diff_x_q : diff_x_q);
+      mag_z_q <= MagWidth'(diff_z_q[TermWidth-1] ? -diff_z_q : diff_z_q);
+    end
+
+    // Square in halves
+    always_ff @(posedge clk_i) begin
+      high_sq_x_q <= mag_x_q[MagWidth-1:HalfWidth] * mag_x_q[MagWidth-1:HalfWidth];
+      high_sq_z_q <= mag_z_q[MagWidth-1:HalfWidth] * mag_z_q[MagWidth-1:HalfWidth];
+      cross_x_q   <= mag_x_q[MagWidth-1:HalfWidth] * mag_x_q[HalfWidth-1:0];
+      cross_z_q   <= mag_z_q[MagWidth-1:HalfWidth] * mag_z_q[HalfWidth-1:0];
+      low_sq_x_q  <= mag_x_q[HalfWidth-1:0] * mag_x_q[HalfWidth-1:0];
+      low_sq_z_q  <= mag_z_q[HalfWidth-1:0] * mag_z_q[HalfWidth-1:0];
+    end
+
+    always_ff @(posedge clk_i) begin
+      square_x_q <= {high_sq_x_q, low_sq_x_q} + (SquareWidth'(cross_x_q) << (HalfWidth + 1));
+      square_z_q <= {high_sq_z_q, low_sq_z_q} + (SquareWidth'(cross_z_q) << (HalfWidth + 1));
+    end
+
+    always_ff @(posedge clk_i) begin
+      radicand_q <= square_x_q + square_z_q;
+    end
+
+    szb_sqrt #(
+        .InWidth(SquareWidth)
+    ) u_sqrt (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .valid_i   (side_q[StageSum+1].valid),
+        .radicand_i(radicand_q),
+        .valid_o   (root_valid[b]),
+        .root_o    (root)
+    );
+
+    // Round to 8 fraction bits and add the offsets
+    always_ff @(posedge clk_i) begin
+      distance_q <= 24'((root + RootWidth'(8)) >> 4);
+      partial_q  <= distance_q + offset_i[b][23:0];
+      delay_q    <= partial_q + {1'b0, side_q[StageDelay-1].depth, 7'd0};
+    end
+
+    // Keep the previous exact point for the segment step
+    szb_ram_1r1w #(
+        .Depth(NumElems),
+        .Width(StepWidth)
+    ) u_previous (
+        .clk_i  (clk_i),
+        .we_i   (side_q[StageDelay].valid),
+        .waddr_i(side_q[StageDelay].elem),
+        .wdata_i(delay_q[StepWidth-1:0]),
+        .re_i   (side_q[StageDelay-1].valid),
+        .raddr_i(side_q[StageDelay-1].elem),
+        .rdata_o(previous)
+    );
+
+    always_ff @(posedge clk_i) begin
+      step_q  <= delay_q[StepWidth-1:0] - previous;
+      accum_q <= {delay_q[AccumWidth-5:0] + (AccumWidth - 4)'(8), 4'b0000};
+    end
+
+    assign write_accum_o[b] = accum_q;
+    assign write_step_o[b]  = step_q;
+
+    // Aperture distance and its product with k times the F-number
+    logic signed [                PosWidth:0] lateral_q;
+    logic        [              PosWidth-1:0] distance_a_q;
+    logic        [            DepthWidth-1:0] span_q         [StageLook+1];
+    logic                                     shallow_q      [StageLook+1];
+    logic        [                      31:0] product_low_q;
+    logic        [                      31:0] product_mid_q;
+    logic        [RatioWidth-32+PosWidth-1:0] product_high_q;
+    logic        [          ProductWidth-1:0] product_q;
+    logic                                     zero_q         [StageLook+1];
+    logic                                     enable_a_q     [StageLook+1];
+    logic        [          ProductWidth-1:0] rest_q         [StageLook+1];
+    logic        [            IndexWidth-1:0] index_q        [StageLook+1];
+    logic                                     inside_q       [StageLook+1];
+    logic                                     full_q         [StageLook+1];
+    logic        [           WeightWidth-1:0] weight_q;
+
+    always_ff @(posedge clk_i) begin
+      lateral_q <= (PosWidth + 1)'(late_x_q[XDelay]) - (PosWidth + 1)'(signed'(origin_x_i[b]));
+      span_q[0] <= side_q[StageAperture].depth - DepthWidth'(32);
+      shallow_q[0] <= side_q[StageAperture].depth <= DepthWidth'(32);
+      enable_a_q[0] <= late_enable_q[XDelay];
+    end
+
+    always_ff @(posedge clk_i) begin
+      distance_a_q <= PosWidth'(lateral_q[PosWidth] ? -lateral_q : lateral_q);
+      span_q[1] <= span_q[0];
+      shallow_q[1] <= shallow_q[0];
+      enable_a_q[1] <= enable_a_q[0];
+    end
+
+    always_ff @(posedge clk_i) begin
+      product_low_q <= ratio_i[15:0] * distance_a_q;
+      product_mid_q <= ratio_i[31:16] * distance_a_q;
+      product_high_q <= ratio_i[RatioWidth-1:32] * distance_a_q;
+      zero_q[2] <= distance_a_q == '0;
+      span_q[2] <= span_q[1];
+      shallow_q[2] <= shallow_q[1];
+      enable_a_q[2] <= enable_a_q[1];
+    end
+
+    always_ff @(posedge clk_i) begin
+      product_q <= {product_high_q, product_low_q} + (ProductWidth'(product_mid_q) << 16);
+      zero_q[3] <= zero_q[2];
+      span_q[3] <= span_q[2];
+      shallow_q[3] <= shallow_q[2];
+      enable_a_q[3] <= enable_a_q[2];
+    end
+
+    // Compare against the whole half-width first
+    logic [ProductWidth:0] bound;
+    assign bound = (ProductWidth + 1)'(span_q[3]) << 34;
+
+    always_ff @(posedge clk_i) begin
+      inside_q[4] <= {1'b0, product_q} <= bound;
+      full_q[4] <= {1'b0, product_q} >= bound;
+      rest_q[4] <= product_q;
+      index_q[4] <= '0;
+      zero_q[4] <= zero_q[3];
+      span_q[4] <= span_q[3];
+      shallow_q[4] <= shallow_q[3];
+      enable_a_q[4] <= enable_a_q[3];
+    end
+
+    // Divide by the half-width, one quotient bit per stage
+    for (genvar i = 0; i < IndexWidth; i++) begin : g_divide
+      localparam int unsigned S = 4 + i;
+      localparam int unsigned Shift = 28 + IndexWidth - 1 - i;
+      logic [ProductWidth:0] divisor;
+      logic [ProductWidth:0] remainder;
+      assign divisor   = (ProductWidth + 1)'(span_q[S]) << Shift;
+      assign remainder = {1'b0, rest_q[S]} - divisor;
+
+      always_ff @(posedge clk_i) begin
+        if (!remainder[ProductWidth]) begin
+          rest_q[S+1]  <= remainder[ProductWidth-1:0];
+          index_q[S+1] <= index_q[S] | IndexWidth'(1 << (IndexWidth - 1 - i));
+        end else begin
+          rest_q[S+1]  <= rest_q[S];
+          index_q[S+1] <= index_q[S];
+        end
+        inside_q[S+1] <= inside_q[S];
+        full_q[S+1] <= full_q[S];
+        zero_q[S+1] <= zero_q[S];
+        span_q[S+1] <= span_q[S];
+        shallow_q[S+1] <= shallow_q[S];
+        enable_a_q[S+1] <= enable_a_q[S];
+      end
+    end
+
+    // Look up the window entry
+    logic                  active;
+    logic [IndexWidth-1:0] entry;
+    assign active = shallow_q[StageLook] ? zero_q[StageLook] : inside_q[StageLook];
+    assign entry  = full_q[StageLook] ? '1 : index_q[StageLook];
+
+    always_ff @(posedge clk_i) begin
+      if (enable_a_q[StageLook] && active && 3'(b) < beam_count_i) begin
+        weight_q <= window_i[shallow_q[StageLook]?'0 : entry];
+      end else begin
+        weight_q <= '0;
+      end
+    end
+
+    assign write_weight_o[b] = weight_q;
+  end
+
+  // Drive the write bus
+  assign write_valid_o = side_q[Latency].valid;
+  assign write_init_o  = side_q[Latency].init;
+  assign write_bank_o  = side_q[Latency].bank;
+  assign write_elem_o  = side_q[Latency].elem;
+
+  always_comb begin
+    busy_o = 1'b0;
+    for (int i = 1; i <= Latency; i++) begin
+      busy_o = busy_o || side_q[i].valid;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions sample the asynchronous reset as their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+  initial begin
+    assert (Latency >= 20 && Latency <= 53)
+    else $fatal(1, "szb_dgen_exact latency %0d breaks the pass schedule", Latency);
+    assert (StageAperture > StageTerm + 1)
+    else $fatal(1, "szb_dgen_exact aperture stages start too early");
+  end
+
+  // Every lane's root stays in step with the pass context
+  property p_root_aligned;
+    @(posedge clk_i) disable iff (!rst_ni) root_valid == {NumBeams{side_q[StageRoot].valid}};
+  endproperty
+  a_root_aligned :
+  assert property (p_root_aligned);
+
+  // Loads never meet a pass on the position RAM
+  property p_position_port;
+    @(posedge clk_i) disable iff (!rst_ni) !(position_write_i && issue_valid_i);
+  endproperty
+  a_position_port :
+  assert property (p_position_port);
+
+  // Segment steps stay within the geometric bound
+  for (genvar b = 0; b < NumBeams; b++) begin : g_step_check
+    logic signed [StepWidth-1:0] step;
+    assign step = write_step_o[b];
+
+    property p_step_range;
+      @(posedge clk_i) disable iff (!rst_ni)
+        write_valid_o && !write_init_o |-> step >= -2 && step <= 4098;
+    endproperty
+    a_step_range :
+    assert property (p_step_range);
+  end
+`endif
+
+endmodule
