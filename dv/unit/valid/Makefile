@@ -1,0 +1,47 @@
+# Validator unit test
+
+REPO := $(abspath ../../..)
+BUILD := $(REPO)/build/valid
+PYTHON ?= python3
+VERILATOR ?= verilator
+SOURCES := $(REPO)/rtl/pkg/szb_pkg.sv $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/valid/valid.f))
+VFLAGS := --binary --timing --assert -Wall -Wno-fatal -O2 -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+	--top-module tb_szb_valid -I$(REPO)/rtl/valid
+
+.PHONY: test lint mutants clean
+
+test: $(BUILD)/full/Vtb_szb_valid $(BUILD)/reduced/Vtb_szb_valid $(BUILD)/math/Vtb_szb_valid_math
+	@echo "valid: running the scale and direction test"
+	$(BUILD)/math/Vtb_szb_valid_math
+	@echo "valid: building images"
+	$(PYTHON) build_images.py --config full --out $(BUILD)/cases_full
+	$(PYTHON) build_images.py --config reduced --out $(BUILD)/cases_reduced
+	@echo "valid: running the reduced build"
+	$(BUILD)/reduced/Vtb_szb_valid +cases=$(BUILD)/cases_reduced/cases.txt
+	@echo "valid: running the full build"
+	$(BUILD)/full/Vtb_szb_valid +cases=$(BUILD)/cases_full/cases.txt
+
+$(BUILD)/full/Vtb_szb_valid: $(SOURCES) tb_szb_valid.sv
+	$(VERILATOR) $(VFLAGS) -GReduced=0 -Mdir $(BUILD)/full $(SOURCES) tb_szb_valid.sv
+
+$(BUILD)/reduced/Vtb_szb_valid: $(SOURCES) tb_szb_valid.sv
+	$(VERILATOR) $(VFLAGS) -GReduced=1 -Mdir $(BUILD)/reduced $(SOURCES) tb_szb_valid.sv
+
+$(BUILD)/math/Vtb_szb_valid_math: $(SOURCES) tb_szb_valid_math.sv
+	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 --top-module tb_szb_valid_math \
+	  -Mdir $(BUILD)/math $(SOURCES) tb_szb_valid_math.sv
+
+lint:
+	@for reduced in 0 1; do \
+	  echo "valid: verilator lint, Reduced=$$reduced"; \
+	  $(VERILATOR) --lint-only -Wall $(SOURCES) szb_valid_lint.sv --top-module szb_valid_lint \
+	    -GReduced=$$reduced || exit 1; \
+	  echo "valid: slang, Reduced=$$reduced"; \
+	  slang $(SOURCES) szb_valid_lint.sv --top szb_valid_lint -G Reduced=$$reduced || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)
+
+mutants: test
+	$(PYTHON) mutants.py reduced

@@ -1,0 +1,618 @@
+#!/usr/bin/env python3
+"""Build bank images and firing lists for the validator unit test."""
+
+import argparse
+import copy
+import math
+import os
+import random
+import sys
+import zlib
+
+CONFIGS = {
+    "full": dict(channels=128, beams=4, tx=64, rx=64, image_words=16384, pitch=300),
+    "reduced": dict(channels=16, beams=2, tx=16, rx=16, image_words=4096, pitch=2540),
+}
+LIST_ENTRIES = 4096
+MAGIC = 0x535A4246
+PROBE = 0x5A
+FS_HZ = 42.5e6
+FILL_IMAGE = 0xA5A5A5A5
+FILL_LIST = 0xFFFFFFFFFFFFFFFF
+
+PASS, FETCH_ERROR, BAD_MAGIC, BAD_IMAGE_CRC, BAD_LIST_CRC, BAD_FORMAT = 0, 1, 2, 3, 4, 5
+BAD_MAP, MASKED_ELEMENT, BAD_SPEED, BAD_FNUMBER, RING_RANGE = 6, 7, 8, 9, 10
+BAD_PRI, BAD_PROBE, UNSUPPORTED = 11, 12, 13
+
+# A ring slack below this many samples is too close to call for a conservative check
+AMBIGUOUS = 0.25
+
+
+def s16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def s32(value):
+    value &= 0xFFFFFFFF
+    return value - 0x100000000 if value & 0x80000000 else value
+
+
+class Bank:
+    """One bank image and firing list, with field helpers."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.tx_base = 256
+        self.rx_base = 256 + 128 * cfg["tx"]
+        self.used_words = self.rx_base + 64 * cfg["rx"]
+        self.image = [0] * self.used_words
+        self.entries = []
+        self.length = None
+        self.fix_crc = True
+
+    # Header and probe section
+    def set_header(self, tx_count, rx_count):
+        self.image[0] = MAGIC
+        self.image[1] = PROBE
+        self.image[2] = tx_count | (rx_count << 8)
+
+    def set_map(self, mapping):
+        for word in range(32):
+            self.image[16 + word] = 0
+        for element, channel in enumerate(mapping):
+            self.image[16 + element // 4] |= (channel & 0xFF) << (8 * (element % 4))
+
+    def get_map(self):
+        n = self.cfg["channels"]
+        return [(self.image[16 + e // 4] >> (8 * (e % 4))) & 0xFF for e in range(n)]
+
+    def set_mask(self, channels):
+        for word in range(4):
+            self.image[48 + word] = 0
+        for channel in channels:
+            self.image[48 + channel // 32] |= 1 << (channel % 32)
+
+    def set_position(self, element, x, z):
+        self.image[128 + element] = (x & 0xFFFF) | ((z & 0xFFFF) << 16)
+
+    def position(self, element):
+        word = self.image[128 + element]
+        return s16(word), s16(word >> 16)
+
+    # Profiles
+    def tx_addr(self, index):
+        return self.tx_base + 128 * index
+
+    def rx_addr(self, index):
+        return self.rx_base + 64 * index
+
+    def set_tx(self, index, enabled):
+        base = self.tx_addr(index)
+        for word in range(64):
+            self.image[base + word] = ((7 * word) & 0x3FFF) | (((7 * word + 3) & 0x3FFF) << 16)
+        for word in range(4):
+            self.image[base + 64 + word] = 0
+        for element in enabled:
+            self.image[base + 64 + element // 32] |= 1 << (element % 32)
+        self.image[base + 68] = 8 | (1 << 14) | ((8 | (2 << 14)) << 16)
+        self.image[base + 69] = 0
+        self.image[base + 100] = 1
+
+    def set_rx(self, index, speed=49280, fnumber=16, start=0, count=2000, latency=600, fmt=0,
+               beams=None, aperture=None):
+        base = self.rx_addr(index)
+        self.image[base + 0] = speed | (fnumber << 16)
+        self.image[base + 1] = start | (count << 16)
+        self.image[base + 2] = latency | (fmt << 16)
+        self.image[base + 3] = 0x01000000
+        for b in range(4):
+            x, z, angle, t0 = beams[b] if beams is not None and b < len(beams) else (0, 0, 0, 0)
+            self.image[base + 4 + 3 * b] = (x & 0xFFFF) | ((z & 0xFFFF) << 16)
+            self.image[base + 5 + 3 * b] = angle & 0xFFFF
+            self.image[base + 6 + 3 * b] = t0 & 0xFFFFFFFF
+        if aperture is None:
+            aperture = range(self.cfg["channels"])
+        for word in range(4):
+            self.image[base + 16 + word] = 0
+        for element in aperture:
+            self.image[base + 16 + element // 32] |= 1 << (element % 32)
+        for word in range(8):
+            self.image[base + 20 + word] = 0x00100020
+        for word in range(32):
+            self.image[base + 28 + word] = 0x10001000
+
+    def rx_field(self, index, word):
+        return self.image[self.rx_addr(index) + word]
+
+    def set_rx_field(self, index, word, value):
+        self.image[self.rx_addr(index) + word] = value & 0xFFFFFFFF
+
+    def set_beam_t0(self, index, beam, t0):
+        self.set_rx_field(index, 6 + 3 * beam, t0)
+
+    @staticmethod
+    def entry(tx, rx, pri, beams, line=0):
+        return (tx & 0xFF) | ((rx & 0xFF) << 8) | ((line & 0xFFFF) << 16) | \
+            ((pri & 0xFFFFF) << 32) | ((beams & 7) << 52)
+
+    # Checksums and files
+    def finish(self):
+        length = len(self.entries) if self.length is None else self.length
+        self.image[3] = length & 0x1FFF
+        if self.fix_crc:
+            words = list(self.image)
+            words[4] = 0
+            words[5] = 0
+            self.image[4] = zlib.crc32(b"".join(w.to_bytes(4, "little") for w in words))
+            covered = self.entries[:min(length, LIST_ENTRIES)]
+            self.image[5] = zlib.crc32(b"".join(
+                (e & 0xFFFFFFFF).to_bytes(4, "little") + (e >> 32).to_bytes(4, "little")
+                for e in covered))
+
+    def write(self, image_path, list_path):
+        with open(image_path, "w") as handle:
+            handle.write("// Generated by build_images.py\n")
+            for addr in range(self.cfg["image_words"]):
+                word = self.image[addr] if addr < self.used_words else FILL_IMAGE
+                handle.write(f"{word:08x}\n")
+        with open(list_path, "w") as handle:
+            handle.write("// Generated by build_images.py\n")
+            for index in range(LIST_ENTRIES):
+                entry = self.entries[index] if index < len(self.entries) else FILL_LIST
+                handle.write(f"{entry:016x}\n")
+
+
+# Reference evaluation of the validation table
+def ring_values(bank, index, beam_count):
+    """Largest lead and lag values of a receive profile, in samples, float64."""
+    cfg = bank.cfg
+    word0 = bank.rx_field(index, 0)
+    speed = (word0 & 0xFFFF) / 32.0
+    fnumber = ((word0 >> 16) & 0xFF) / 16.0
+    start = bank.rx_field(index, 1) & 0xFFFF
+    count = bank.rx_field(index, 1) >> 16
+    last_range = (start + count - 1) / 2.0
+    k = FS_HZ / speed * 1e-6 if speed > 0 else 0.0
+    aperture = [(bank.rx_field(index, 16 + e // 32) >> (e % 32)) & 1 for e in range(cfg["channels"])]
+    lead_max = -math.inf
+    lag_max = -math.inf
+    skip_lag_max = -math.inf
+    for b in range(beam_count):
+        origin = bank.rx_field(index, 4 + 3 * b)
+        ox, oz = s16(origin), s16(origin >> 16)
+        theta = s16(bank.rx_field(index, 5 + 3 * b)) * 2.0 * math.pi / 65536.0
+        ux, uz = math.sin(theta), math.cos(theta)
+        t0 = s32(bank.rx_field(index, 6 + 3 * b)) / 256.0
+        for e in range(cfg["channels"]):
+            if not aperture[e]:
+                continue
+            ex, ez = bank.position(e)
+            lead = k * ((ex - ox) * ux + (ez - oz) * uz) - t0 + 2.0
+            lead_max = max(lead_max, lead)
+            lateral = abs(ex - ox)
+            entry = start / 2.0 if lateral == 0 else max(start / 2.0, 2.0 * fnumber * k * lateral + 8.0)
+            fx, fz = k * ox + entry * ux, k * oz + entry * uz
+            lag = math.hypot(fx - k * ex, fz - k * ez) - entry + t0 + 4.0
+            if entry <= last_range:
+                lag_max = max(lag_max, lag)
+            elif entry <= last_range + 1.0:
+                skip_lag_max = max(skip_lag_max, lag)
+    return lead_max, lag_max, skip_lag_max
+
+
+def evaluate(bank, probe):
+    """Lowest failing code, and whether a ring bound is too close to call."""
+    cfg = bank.cfg
+    img = bank.image
+    failed = set()
+    ambiguous = False
+    if img[0] != MAGIC:
+        failed.add(BAD_MAGIC)
+    words = list(img)
+    words[4] = words[5] = 0
+    if zlib.crc32(b"".join(w.to_bytes(4, "little") for w in words)) != img[4]:
+        failed.add(BAD_IMAGE_CRC)
+    length = img[3] & 0x1FFF
+    listed = [bank.entries[i] if i < len(bank.entries) else FILL_LIST
+              for i in range(min(length, LIST_ENTRIES))]
+    crc = zlib.crc32(b"".join((e & 0xFFFFFFFF).to_bytes(4, "little") + (e >> 32).to_bytes(4, "little")
+                              for e in listed))
+    if crc != img[5]:
+        failed.add(BAD_LIST_CRC)
+    tx_count, rx_count = img[2] & 0xFF, (img[2] >> 8) & 0xFF
+    if not 1 <= tx_count <= cfg["tx"] or not 1 <= rx_count <= cfg["rx"]:
+        failed.add(BAD_FORMAT)
+    if not 1 <= length <= LIST_ENTRIES:
+        failed.add(BAD_FORMAT)
+    used_tx, beams_of, pri_of = set(), {}, {}
+    for entry in listed:
+        tx, rx = entry & 0xFF, (entry >> 8) & 0xFF
+        pri, beams = (entry >> 32) & 0xFFFFF, (entry >> 52) & 7
+        if tx >= tx_count or rx >= rx_count or not 1 <= beams <= cfg["beams"]:
+            failed.add(BAD_FORMAT)
+        if tx < cfg["tx"]:
+            used_tx.add(tx)
+        if rx < cfg["rx"]:
+            beams_of[rx] = max(beams_of.get(rx, 0), min(beams, cfg["beams"]))
+            pri_of[rx] = min(pri_of.get(rx, 1 << 20), pri)
+    n = cfg["channels"]
+    mapping = bank.get_map()
+    if sorted(mapping) != list(range(n)):
+        failed.add(BAD_MAP)
+    mask = [(img[48 + c // 32] >> (c % 32)) & 1 for c in range(n)]
+    element_ok = [mapping[e] < n and mask[mapping[e]] for e in range(n)]
+    for tx in used_tx:
+        base = bank.tx_addr(tx)
+        for e in range(n):
+            if (img[base + 64 + e // 32] >> (e % 32)) & 1 and not element_ok[e]:
+                failed.add(MASKED_ELEMENT)
+    for rx, beam_count in beams_of.items():
+        speed = bank.rx_field(rx, 0) & 0xFFFF
+        fnumber = (bank.rx_field(rx, 0) >> 16) & 0xFF
+        start, count = bank.rx_field(rx, 1) & 0xFFFF, bank.rx_field(rx, 1) >> 16
+        latency, fmt = bank.rx_field(rx, 2) & 0xFFFF, (bank.rx_field(rx, 2) >> 16) & 3
+        if count == 0 or start + count > 16384 or latency + start < 2:
+            failed.add(BAD_FORMAT)
+        for e in range(n):
+            if (bank.rx_field(rx, 16 + e // 32) >> (e % 32)) & 1 and not element_ok[e]:
+                failed.add(MASKED_ELEMENT)
+        if not 44800 <= speed <= 52800:
+            failed.add(BAD_SPEED)
+        if fnumber < 16:
+            failed.add(BAD_FNUMBER)
+        lead, lag, skip_lag = ring_values(bank, rx, beam_count)
+        lead += latency
+        if lead > 1022 or lag > latency:
+            failed.add(RING_RANGE)
+        elif lead > 1022 - AMBIGUOUS or lag > latency - AMBIGUOUS or skip_lag > latency - AMBIGUOUS:
+            ambiguous = True
+        if pri_of[rx] < latency + start + count + 160:
+            failed.add(BAD_PRI)
+        if fmt != 0:
+            failed.add(UNSUPPORTED)
+        for b in range(beam_count):
+            if abs(s16(bank.rx_field(rx, 5 + 3 * b))) > 8192:
+                failed.add(UNSUPPORTED)
+    if (img[1] & 0xFF) != probe:
+        failed.add(BAD_PROBE)
+    return (min(failed) if failed else PASS), failed, ambiguous
+
+
+# Test banks
+def base_bank(cfg, seed=1):
+    rng = random.Random(seed)
+    n = cfg["channels"]
+    bank = Bank(cfg)
+    bank.set_header(4, 4)
+    mapping = list(range(n))
+    rng.shuffle(mapping)
+    bank.set_map(mapping)
+    bank.set_mask(range(n))
+    for word in range(32):
+        bank.image[64 + word] = (2 * word * 1000) | ((2 * word + 1) * 1000 << 16)
+    pitch = cfg["pitch"]
+    for e in range(n):
+        bank.set_position(e, round((e - (n - 1) / 2) * pitch), 0)
+    for t in range(4):
+        bank.set_tx(t, range(n))
+    for r in range(4):
+        bank.set_rx(r, beams=[(0, 0, 0, 0)] * 4)
+    bank.entries = [Bank.entry(t % 4, t % 4, 4000, cfg["beams"], line=t) for t in range(8)]
+    return bank
+
+
+def phased_bank(cfg, latency=1000):
+    """A 45-degree steered line from the array centre, t0 set to the edge delay."""
+    bank = base_bank(cfg)
+    n = cfg["channels"]
+    half = (n - 1) / 2 * cfg["pitch"]
+    k = FS_HZ / (49280 / 32.0) * 1e-6
+    t0 = round(k * half * math.sin(math.pi / 4) * 256)
+    bank.set_rx(0, fnumber=16, start=0, count=4000, latency=latency,
+                beams=[(0, 0, 8192, t0)] * 4)
+    bank.entries = [Bank.entry(0, 0, 8000, cfg["beams"], line=i) for i in range(4)]
+    return bank
+
+
+def edge_bank(cfg, latency=600):
+    """An unsteered line from the edge element of a linear array."""
+    bank = base_bank(cfg)
+    x0, _ = bank.position(0)
+    bank.set_rx(0, fnumber=16, start=0, count=8000, latency=latency, beams=[(x0, 0, 0, 0)] * 4)
+    bank.entries = [Bank.entry(0, 0, 9000, cfg["beams"], line=i) for i in range(4)]
+    return bank
+
+
+def with_t0(bank, t0):
+    for b in range(4):
+        bank.set_beam_t0(0, b, t0)
+    return bank
+
+
+def lead_t0(bank, over):
+    """Time offset that puts the lead bound at 1022 + over samples (to within 1/256)."""
+    latency = bank.rx_field(0, 2) & 0xFFFF
+    lead0, _, _ = ring_values(with_t0(bank, 0), 0, bank.cfg["beams"])
+    return math.ceil((latency + lead0 - 1022 - over) * 256)
+
+
+def lag_t0(bank, over):
+    """Time offset that puts the lag bound at L + over samples (to within 1/256)."""
+    latency = bank.rx_field(0, 2) & 0xFFFF
+    _, lag0, _ = ring_values(with_t0(bank, 0), 0, bank.cfg["beams"])
+    return math.floor((latency - lag0 + over) * 256)
+
+
+def worst_bank(cfg):
+    """Every profile used with every beam and element, the whole list."""
+    bank = base_bank(cfg)
+    bank.set_header(cfg["tx"], cfg["rx"])
+    for t in range(cfg["tx"]):
+        bank.set_tx(t, range(cfg["channels"]))
+    for r in range(cfg["rx"]):
+        bank.set_rx(r, start=r, count=3000, latency=700,
+                    beams=[(0, 0, (b - 1) * 2000, 64 * b) for b in range(4)])
+    bank.entries = [Bank.entry(i % cfg["tx"], i % cfg["rx"], 5000, cfg["beams"], line=i)
+                    for i in range(LIST_ENTRIES)]
+    return bank
+
+
+def random_ring_bank(cfg, rng):
+    """A random geometry with its latency placed near one of the two ring bounds."""
+    n = cfg["channels"]
+    bank = base_bank(cfg, seed=rng.randrange(1 << 30))
+    half = (n - 1) / 2 * cfg["pitch"]
+    radius = rng.choice([None, 30000, 60000])
+    for e in range(n):
+        x = round((e - (n - 1) / 2) * cfg["pitch"])
+        z = 0 if radius is None else -round(x * x / (2 * radius))
+        bank.set_position(e, x, z)
+    start = rng.randrange(0, 3000)
+    count = rng.randrange(100, 16384 - start)
+    beams = []
+    for _ in range(4):
+        origin = rng.randrange(-round(half), round(half) + 1)
+        beams.append((origin, rng.choice([0, 0, rng.randrange(-3000, 3000)]),
+                      rng.randrange(-8192, 8193), rng.randrange(-100 * 256, 500 * 256)))
+    aperture = [e for e in range(n) if rng.random() < 0.8]
+    bank.set_rx(0, speed=rng.randrange(44800, 52801), fnumber=rng.randrange(16, 49), start=start,
+                count=count, latency=0, beams=beams, aperture=aperture)
+    beam_count = rng.randrange(1, cfg["beams"] + 1)
+    lead, lag, _ = ring_values(bank, 0, beam_count)
+    if rng.random() < 0.5:
+        latency = math.ceil(lag) + rng.randrange(-2, 3)
+    else:
+        latency = math.floor(1022 - lead) + rng.randrange(-2, 3)
+    latency = min(max(latency, 2), 0xFFFF)
+    bank.set_rx_field(0, 2, latency)
+    bank.entries = [Bank.entry(0, 0, latency + start + count + 160, beam_count)]
+    return bank
+
+
+def cases(cfg, random_count):
+    n = cfg["channels"]
+    out = []
+
+    def add(name, bank, expected, probe=PROBE):
+        bank.finish()
+        code, failed, ambiguous = evaluate(bank, probe)
+        if code != expected or ambiguous:
+            sys.exit(f"build_images: case {name} evaluates to {code} {sorted(failed)}"
+                     f"{' (ambiguous ring slack)' if ambiguous else ''}, meant {expected}")
+        if expected != PASS and len(failed) != 1 and not name.startswith("lowest_"):
+            sys.exit(f"build_images: case {name} fails {sorted(failed)}, meant one check")
+        out.append((name, code, probe, bank))
+
+    add("pass_basic", base_bank(cfg), PASS)
+
+    bank = base_bank(cfg)
+    bank.set_header(4, 4)
+    bank.image[0] ^= 1
+    add("bad_magic", bank, BAD_MAGIC)
+
+    bank = base_bank(cfg)
+    bank.finish()
+    bank.fix_crc = False
+    bank.image[4] ^= 0x00010000
+    add("bad_image_crc", bank, BAD_IMAGE_CRC)
+
+    bank = base_bank(cfg)
+    bank.finish()
+    bank.fix_crc = False
+    bank.image[5] ^= 0x80000000
+    add("bad_list_crc", bank, BAD_LIST_CRC)
+
+    bank = base_bank(cfg)
+    bank.finish()
+    bank.fix_crc = False
+    bank.entries[3] ^= 1 << 40
+    add("bad_list_crc_entry", bank, BAD_LIST_CRC)
+
+    # Format
+    bank = base_bank(cfg)
+    bank.set_header(0, 4)
+    add("format_tx_count_zero", bank, BAD_FORMAT)
+    bank = base_bank(cfg)
+    bank.set_header(4, cfg["rx"] + 1)
+    add("format_rx_count_over", bank, BAD_FORMAT)
+    bank = base_bank(cfg)
+    bank.entries = []
+    add("format_length_zero", bank, BAD_FORMAT)
+    bank = base_bank(cfg)
+    bank.entries = [Bank.entry(i % 4, i % 4, 4000, 1, line=i) for i in range(LIST_ENTRIES)]
+    bank.length = LIST_ENTRIES + 1
+    add("format_length_over", bank, BAD_FORMAT)
+    bank = base_bank(cfg)
+    bank.set_tx(4, range(n))
+    bank.entries[5] = Bank.entry(4, 1, 4000, 1)
+    add("format_tx_index", bank, BAD_FORMAT)
+    bank = base_bank(cfg)
+    bank.set_rx(4)
+    bank.entries[6] = Bank.entry(1, 4, 4000, 1)
+    add("format_rx_index", bank, BAD_FORMAT)
+    bank = base_bank(cfg)
+    bank.entries[2] = Bank.entry(1, 2, 4000, 0)
+    add("format_beams_zero", bank, BAD_FORMAT)
+    bank = base_bank(cfg)
+    bank.entries[2] = Bank.entry(1, 2, 4000, cfg["beams"] + 1)
+    add("format_beams_over", bank, BAD_FORMAT)
+    bank = base_bank(cfg)
+    bank.set_rx_field(1, 1, 100)
+    add("format_count_zero", bank, BAD_FORMAT)
+    bank = base_bank(cfg)
+    bank.set_rx(2, start=14385, count=2000, latency=600)
+    bank.entries = [Bank.entry(0, 2, 30000, cfg["beams"])]
+    add("format_depth_over", bank, BAD_FORMAT)
+    bank = base_bank(cfg)
+    bank.set_rx(2, start=14384, count=2000, latency=600)
+    bank.entries = [Bank.entry(0, 2, 30000, cfg["beams"])]
+    add("pass_depth_limit", bank, PASS)
+    bank = base_bank(cfg)
+    bank.set_rx(3, start=0, latency=1, beams=[(0, 0, 0, -200 * 256)] * 4)
+    add("format_latency_start", bank, BAD_FORMAT)
+
+    # Map and mask
+    bank = base_bank(cfg)
+    mapping = bank.get_map()
+    mapping[1] = mapping[0]
+    bank.set_map(mapping)
+    add("map_duplicate", bank, BAD_MAP)
+    bank = base_bank(cfg)
+    mapping = bank.get_map()
+    mapping[n - 1] = n
+    bank.set_map(mapping)
+    for index in range(4):
+        bank.set_rx(index, aperture=range(n - 1))
+        bank.set_tx(index, range(n - 1))
+    add("map_range", bank, BAD_MAP)
+    bank = base_bank(cfg)
+    channel = bank.get_map()[5]
+    bank.set_mask([c for c in range(n) if c != channel])
+    for t in range(4):
+        bank.set_tx(t, [e for e in range(n) if e != 5])
+    add("masked_rx", bank, MASKED_ELEMENT)
+    bank = base_bank(cfg)
+    channel = bank.get_map()[5]
+    bank.set_mask([c for c in range(n) if c != channel])
+    for r in range(4):
+        bank.set_rx(r, aperture=[e for e in range(n) if e != 5])
+    add("masked_tx", bank, MASKED_ELEMENT)
+    bank = base_bank(cfg)
+    channel = bank.get_map()[5]
+    bank.set_mask([c for c in range(n) if c != channel])
+    for r in range(4):
+        bank.set_rx(r, aperture=[e for e in range(n) if e != 5])
+    for t in range(4):
+        bank.set_tx(t, [e for e in range(n) if e != 5])
+    bank.set_tx(3, range(n))
+    bank.set_rx(3, aperture=range(n))
+    bank.entries = [e for e in bank.entries if (e & 0xFF) != 3 and ((e >> 8) & 0xFF) != 3]
+    add("pass_masked_unused", bank, PASS)
+
+    # Speed and F-number
+    for name, speed, expected in (("speed_low", 44799, BAD_SPEED), ("speed_high", 52801, BAD_SPEED),
+                                  ("pass_speed_min", 44800, PASS), ("pass_speed_max", 52800, PASS)):
+        bank = base_bank(cfg)
+        bank.set_rx(1, speed=speed)
+        add(name, bank, expected)
+    bank = base_bank(cfg)
+    bank.set_rx(2, fnumber=15)
+    add("fnumber_low", bank, BAD_FNUMBER)
+
+    # Ring range
+    add("pass_phased_45", phased_bank(cfg), PASS)
+    add("pass_edge_line", edge_bank(cfg), PASS)
+    for maker, label in ((phased_bank, "phased"), (edge_bank, "edge")):
+        bank = maker(cfg)
+        add(f"ring_{label}_lead_one_over", with_t0(bank, lead_t0(bank, 1.0)), RING_RANGE)
+        bank = maker(cfg)
+        add(f"ring_{label}_lead_just_over", with_t0(bank, lead_t0(bank, 1 / 256)), RING_RANGE)
+        bank = maker(cfg)
+        add(f"pass_{label}_lead_quarter", with_t0(bank, lead_t0(bank, -0.25)), PASS)
+        bank = maker(cfg)
+        add(f"ring_{label}_lag_one_over", with_t0(bank, lag_t0(bank, 1.0)), RING_RANGE)
+        bank = maker(cfg)
+        add(f"ring_{label}_lag_just_over", with_t0(bank, lag_t0(bank, 1 / 256)), RING_RANGE)
+        bank = maker(cfg)
+        add(f"pass_{label}_lag_quarter", with_t0(bank, lag_t0(bank, -0.25)), PASS)
+
+    bank = edge_bank(cfg, latency=160)
+    bank.set_rx_field(0, 1, 2000 << 16)
+    add("pass_edge_short_line", bank, PASS)
+    bank = edge_bank(cfg, latency=40)
+    bank.set_rx_field(0, 1, 2000 << 16)
+    add("ring_edge_short_line", bank, RING_RANGE)
+
+    # PRI
+    bank = base_bank(cfg)
+    bank.entries[1] = Bank.entry(1, 1, 600 + 0 + 2000 + 160, 1)
+    add("pass_pri_limit", bank, PASS)
+    bank = base_bank(cfg)
+    bank.entries[1] = Bank.entry(1, 1, 600 + 0 + 2000 + 159, 1)
+    add("pri_below", bank, BAD_PRI)
+
+    # Probe and unsupported requests
+    add("bad_probe", base_bank(cfg), BAD_PROBE, probe=PROBE ^ 1)
+    bank = base_bank(cfg)
+    bank.set_rx(2, fmt=1)
+    add("unsupported_iq", bank, UNSUPPORTED)
+    bank = base_bank(cfg)
+    bank.set_rx(2, beams=[(0, 0, 0, 0), (0, 0, 8193, 0)])
+    add("unsupported_angle", bank, UNSUPPORTED)
+    bank = base_bank(cfg)
+    bank.set_rx(2, beams=[(0, 0, -8192, 0), (0, 0, 8192, 0)])
+    add("pass_angle_limit", bank, PASS)
+    bank = base_bank(cfg)
+    bank.set_rx(2, beams=[(0, 0, 0, 0)] + [(0, 0, 20000, 0)] * 3)
+    bank.entries = [Bank.entry(2, 2, 4000, 1) if ((e >> 8) & 0xFF) == 2 else e for e in bank.entries]
+    add("pass_angle_beyond_count", bank, PASS)
+
+    # Unused profiles are not checked, and the lowest code wins
+    bank = base_bank(cfg)
+    bank.set_rx_field(3, 0, 0)
+    bank.set_rx_field(3, 2, 0x30000)
+    bank.entries = [e for e in bank.entries if ((e >> 8) & 0xFF) != 3]
+    add("pass_unused_rx", bank, PASS)
+    bank = base_bank(cfg)
+    bank.set_rx(1, speed=40000, fmt=1)
+    add("lowest_speed_probe_iq", bank, BAD_SPEED, probe=PROBE ^ 2)
+
+    add("pass_worst_case", worst_bank(cfg), PASS)
+
+    # Random geometries near the ring bounds, too-close cases drawn again
+    rng = random.Random(2026)
+    built = 0
+    while built < random_count:
+        bank = random_ring_bank(cfg, rng)
+        bank.finish()
+        code, failed, ambiguous = evaluate(bank, PROBE)
+        if ambiguous or not failed <= {RING_RANGE}:
+            continue
+        add(f"random_ring_{built}", bank, code)
+        built += 1
+    return out
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--config", choices=sorted(CONFIGS), required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--random", type=int, default=60, help="random ring cases")
+    args = parser.parse_args()
+    cfg = CONFIGS[args.config]
+    os.makedirs(args.out, exist_ok=True)
+    built = cases(cfg, args.random)
+    manifest = os.path.join(args.out, "cases.txt")
+    with open(manifest, "w") as handle:
+        for name, code, probe, bank in built:
+            image_path = os.path.join(args.out, f"{name}.image.hex")
+            list_path = os.path.join(args.out, f"{name}.list.hex")
+            bank.write(image_path, list_path)
+            handle.write(f"{name} {code} {probe:02x} {image_path} {list_path}\n")
+            print(f"build_images: {args.config} {name} expects code {code}")
+    print(f"build_images: {len(built)} cases written to {manifest}")
+
+
+if __name__ == "__main__":
+    main()

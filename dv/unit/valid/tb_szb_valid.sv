@@ -1,0 +1,155 @@
+// Validator unit testbench
+
+module tb_szb_valid;
+
+  import szb_pkg::*;
+
+  parameter bit Reduced = 1'b0;
+
+  localparam szb_cfg_t Cfg = Reduced ? SzbCfgReduced : SzbCfgFull;
+  localparam int unsigned AddrWidth = $clog2(Cfg.ImageWords);
+  localparam int unsigned ListEntries = 4096;
+  localparam int unsigned Budget = 65536;
+  localparam int unsigned Watchdog = 4 * Budget;
+
+  logic                             clk;
+  logic                             rst_n;
+  logic                             start;
+  logic             [          7:0] probe_id;
+  szb_safe_limits_t                 safe_limits;
+  logic                             img_req;
+  logic             [AddrWidth-1:0] img_addr;
+  logic             [         31:0] img_rdata;
+  logic                             list_req;
+  logic             [         11:0] list_index;
+  logic             [         63:0] list_rdata;
+  logic                             busy;
+  logic                             done;
+  szb_val_code_e                    code;
+
+  logic             [         31:0] image_mem   [Cfg.ImageWords];
+  logic             [         63:0] list_mem    [   ListEntries];
+
+  // Behavioural bank RAMs
+  always_ff @(posedge clk) begin
+    if (img_req) begin
+      img_rdata <= image_mem[img_addr];
+    end
+    if (list_req) begin
+      list_rdata <= list_mem[list_index];
+    end
+  end
+
+  szb_valid #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .start_i      (start),
+      .probe_id_i   (probe_id),
+      .safe_limits_i(safe_limits),
+      .img_req_o    (img_req),
+      .img_addr_o   (img_addr),
+      .img_rdata_i  (img_rdata),
+      .list_req_o   (list_req),
+      .list_index_o (list_index),
+      .list_rdata_i (list_rdata),
+      .busy_o       (busy),
+      .done_o       (done),
+      .code_o       (code)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Run every case of the manifest
+  initial begin
+    string manifest;
+    string build;
+    string name;
+    string image_file;
+    string list_file;
+    int fd;
+    int expected;
+    int probe;
+    int cycles;
+    int worst_cycles;
+    string worst_name;
+    int cases;
+    int failures;
+
+    rst_n = 1'b0;
+    start = 1'b0;
+    probe_id = '0;
+    safe_limits = '0;
+    cases = 0;
+    failures = 0;
+    worst_cycles = 0;
+    worst_name = "none";
+    if (!$value$plusargs("cases=%s", manifest)) begin
+      $display("FAIL: no +cases= manifest given");
+      $fatal(1);
+    end
+    fd = $fopen(manifest, "r");
+    if (fd == 0) begin
+      $display("FAIL: cannot open %s", manifest);
+      $fatal(1);
+    end
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    while ($fscanf(
+        fd, "%s %d %h %s %s", name, expected, probe, image_file, list_file
+    ) == 5) begin
+      $readmemh(image_file, image_mem);
+      $readmemh(list_file, list_mem);
+      probe_id = 8'(probe);
+      @(negedge clk);
+      start = 1'b1;
+      @(negedge clk);
+      start  = 1'b0;
+      cycles = 1;
+      while (!done && cycles < Watchdog) begin
+        @(negedge clk);
+        cycles++;
+      end
+      cases++;
+      if (!done) begin
+        failures++;
+        $display("FAIL %-28s watchdog after %0d cycles", name, cycles);
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end else if (int'(code) != expected || cycles > Budget) begin
+        failures++;
+        $display("FAIL %-28s code %0d expected %0d, %0d cycles", name, code, expected, cycles);
+      end else begin
+        $display("ok   %-28s code %0d, %0d cycles", name, code, cycles);
+      end
+      if (cycles > worst_cycles) begin
+        worst_cycles = cycles;
+        worst_name   = name;
+      end
+      @(negedge clk);
+      if (busy || done) begin
+        failures++;
+        $display("FAIL %-28s busy or done after the done pulse", name);
+      end
+    end
+    $fclose(fd);
+
+    build = Reduced ? "reduced" : "full";
+    $display("%s build: %0d cases, %0d failures, worst case %0d cycles (%s), budget %0d", build,
+             cases, failures, worst_cycles, worst_name, Budget);
+    if (cases == 0 || failures != 0) begin
+      $display("FAIL");
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

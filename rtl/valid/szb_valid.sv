@@ -1,0 +1,549 @@
+// Profile validator
+
+module szb_valid #(
+    parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull
+) (
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   start_i,
+    input  logic                      [                       7:0] probe_id_i,
+    input  szb_pkg::szb_safe_limits_t                              safe_limits_i,
+    output logic                                                   img_req_o,
+    output logic                      [$clog2(Cfg.ImageWords)-1:0] img_addr_o,
+    input  logic                      [                      31:0] img_rdata_i,
+    output logic                                                   list_req_o,
+    output logic                      [                      11:0] list_index_o,
+    input  logic                      [                      63:0] list_rdata_i,
+    output logic                                                   busy_o,
+    output logic                                                   done_o,
+    output szb_pkg::szb_val_code_e                                 code_o
+);
+
+  import szb_pkg::*;
+  import szb_valid_pkg::*;
+
+  localparam int unsigned AddrWidth = $clog2(Cfg.ImageWords);
+  localparam int unsigned UsedWords = image_used_words(Cfg);
+  localparam int unsigned RxBase = rx_base(Cfg);
+  localparam int unsigned NumElems = Cfg.NumChannels;
+  localparam int unsigned ElemWidth = $clog2(NumElems);
+  localparam int unsigned MapWords = NumElems / 4;
+  localparam int unsigned MaskWords = (NumElems + 31) / 32;
+  localparam int unsigned MaskBits = 32 * MaskWords;
+  localparam int unsigned MaskIndexWidth = $clog2(MaskBits);
+  localparam int unsigned TxWidth = $clog2(Cfg.NumTxProfiles);
+  localparam int unsigned RxWidth = $clog2(Cfg.NumRxProfiles);
+  localparam int unsigned BeamWidth = (Cfg.NumBeams > 1) ? $clog2(Cfg.NumBeams) : 1;
+  localparam int unsigned HeadWords = RxWordAperture + MaskWords;
+  localparam int unsigned OffsetWidth = 14;
+  localparam int unsigned WalkWidth = 6;
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StScan,
+    StScanWait,
+    StMap,
+    StTx,
+    StRxSelect,
+    StRxHead,
+    StRxLaunch,
+    StRxCompute,
+    StRxStream,
+    StRxDrain,
+    StFinish
+  } state_e;
+
+  typedef enum logic [2:0] {
+    ReadScan,
+    ReadMap,
+    ReadTx,
+    ReadHead,
+    ReadPosition
+  } read_e;
+
+  state_e                               state_q;
+
+  // Image read pipeline
+  logic                                 read_valid_q;
+  read_e                                read_kind_q;
+  logic   [      OffsetWidth-1:0]       read_offset_q;
+  logic   [        BeamWidth-1:0]       read_beam_q;
+  logic                                 issue;
+  read_e                                issue_kind;
+  logic   [        AddrWidth-1:0]       issue_addr;
+  logic   [      OffsetWidth-1:0]       issue_offset;
+
+  // Walk counters
+  logic   [        AddrWidth-1:0]       scan_addr_q;
+  logic   [        WalkWidth-1:0]       word_q;
+  logic   [          TxWidth-1:0]       tx_index_q;
+  logic   [          RxWidth-1:0]       rx_index_q;
+  logic   [        ElemWidth-1:0]       elem_q;
+  logic   [        BeamWidth-1:0]       beam_q;
+
+  // Header
+  logic   [                 31:0]       magic_q;
+  logic   [                  7:0]       probe_q;
+  logic   [                  7:0]       tx_count_q;
+  logic   [                  7:0]       rx_count_q;
+  logic   [                 12:0]       length_q;
+  logic   [                 31:0]       image_crc_word_q;
+  logic   [                 31:0]       list_crc_word_q;
+  logic                                 list_start_q;
+
+  // Probe section
+  logic   [         MaskBits-1:0]       mask_q;
+  logic   [         MaskBits-1:0]       elem_ok_q;
+  logic   [         NumElems-1:0]       channel_seen_q;
+
+  // Failed checks
+  logic                                 map_bad_q;
+  logic                                 masked_q;
+  logic                                 ring_bad_q;
+
+  // List pass
+  logic                                 list_busy;
+  logic   [                 31:0]       list_crc;
+  logic                                 list_format_bad;
+  logic   [Cfg.NumTxProfiles-1:0]       used_tx;
+  logic   [Cfg.NumRxProfiles-1:0]       used_rx;
+  logic   [Cfg.NumRxProfiles-1:0][ 2:0] list_beams;
+  logic   [Cfg.NumRxProfiles-1:0][19:0] list_pri;
+
+  szb_valid_list #(
+      .Cfg(Cfg)
+  ) u_list (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (list_start_q),
+      .length_i    (length_q),
+      .tx_count_i  (tx_count_q),
+      .rx_count_i  (rx_count_q),
+      .list_req_o  (list_req_o),
+      .list_index_o(list_index_o),
+      .list_rdata_i(list_rdata_i),
+      .busy_o      (list_busy),
+      .crc_o       (list_crc),
+      .format_bad_o(list_format_bad),
+      .used_tx_o   (used_tx),
+      .used_rx_o   (used_rx),
+      .beams_o     (list_beams),
+      .pri_o       (list_pri)
+  );
+
+  // Image CRC with words 4 and 5 taken as zero
+  logic        image_crc_valid;
+  logic [31:0] image_crc_data;
+  logic [31:0] image_crc;
+
+  assign image_crc_valid = read_valid_q && read_kind_q == ReadScan;
+  assign image_crc_data  = (read_offset_q == 14'd4 || read_offset_q == 14'd5) ? '0 : img_rdata_i;
+
+  szb_crc32 u_image_crc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(start_i && state_q == StIdle),
+      .valid_i(image_crc_valid),
+      .data_i (image_crc_data),
+      .crc_o  (image_crc)
+  );
+
+  // Receive profile setup and checks
+  logic                               launch;
+  logic                               rx_busy;
+  logic            [    MaskBits-1:0] aperture;
+  szb_valid_prof_t                    geom_profile;
+  szb_valid_beam_t [Cfg.NumBeams-1:0] geom_beams;
+  logic            [             2:0] beam_count;
+  logic            [            19:0] pri_min;
+  logic                               rx_format_bad;
+  logic                               rx_masked;
+  logic                               speed_bad;
+  logic                               fnumber_bad;
+  logic                               pri_bad;
+  logic                               unsupported;
+
+  assign launch = state_q == StRxLaunch && !read_valid_q;
+  assign beam_count = list_beams[rx_index_q];
+  assign pri_min = list_pri[rx_index_q];
+
+  szb_valid_rx #(
+      .Cfg(Cfg)
+  ) u_rx (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (start_i && state_q == StIdle),
+      .word_valid_i (read_valid_q && read_kind_q == ReadHead),
+      .word_index_i (read_offset_q[4:0]),
+      .word_i       (img_rdata_i),
+      .launch_i     (launch),
+      .compute_i    (state_q == StRxCompute),
+      .beam_count_i (beam_count),
+      .pri_min_i    (pri_min),
+      .elem_ok_i    (elem_ok_q),
+      .busy_o       (rx_busy),
+      .aperture_o   (aperture),
+      .profile_o    (geom_profile),
+      .beams_o      (geom_beams),
+      .format_bad_o (rx_format_bad),
+      .masked_o     (rx_masked),
+      .speed_bad_o  (speed_bad),
+      .fnumber_bad_o(fnumber_bad),
+      .pri_bad_o    (pri_bad),
+      .unsupported_o(unsupported)
+  );
+
+  // Ring range pipeline
+  logic geom_valid;
+  logic geom_busy;
+  logic lead_fail;
+  logic lag_fail;
+
+  assign geom_valid = read_valid_q && read_kind_q == ReadPosition &&
+      aperture[MaskIndexWidth'(read_offset_q[ElemWidth-1:0])];
+
+  szb_valid_geom #(
+      .Cfg(Cfg)
+  ) u_geom (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (geom_valid),
+      .beam_i     (read_beam_q),
+      .position_i (img_rdata_i),
+      .profile_i  (geom_profile),
+      .beams_i    (geom_beams),
+      .busy_o     (geom_busy),
+      .lead_fail_o(lead_fail),
+      .lag_fail_o (lag_fail)
+  );
+
+  // Issue side of the image reads
+  always_comb begin
+    issue        = 1'b0;
+    issue_kind   = ReadScan;
+    issue_addr   = '0;
+    issue_offset = '0;
+    unique case (state_q)
+      StScan: begin
+        issue        = 1'b1;
+        issue_addr   = scan_addr_q;
+        issue_offset = OffsetWidth'(scan_addr_q);
+      end
+      StMap: begin
+        issue        = 1'b1;
+        issue_kind   = ReadMap;
+        issue_addr   = AddrWidth'(ImgMapBase) + AddrWidth'(word_q);
+        issue_offset = OffsetWidth'(word_q);
+      end
+      StTx: begin
+        issue = used_tx[tx_index_q];
+        issue_kind = ReadTx;
+        issue_addr   = AddrWidth'(ImgTxBase + TxWordEnable) +
+            AddrWidth'({tx_index_q, 7'b0}) + AddrWidth'(word_q);
+        issue_offset = OffsetWidth'(word_q);
+      end
+      StRxHead: begin
+        issue        = 1'b1;
+        issue_kind   = ReadHead;
+        issue_addr   = AddrWidth'(RxBase) + AddrWidth'({rx_index_q, 6'b0}) + AddrWidth'(word_q);
+        issue_offset = OffsetWidth'(word_q);
+      end
+      StRxStream: begin
+        issue        = 1'b1;
+        issue_kind   = ReadPosition;
+        issue_addr   = AddrWidth'(ImgPositionBase) + AddrWidth'(elem_q);
+        issue_offset = OffsetWidth'(elem_q);
+      end
+      default: ;
+    endcase
+  end
+
+  assign img_req_o  = issue;
+  assign img_addr_o = issue_addr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q  <= 1'b0;
+      read_kind_q   <= ReadScan;
+      read_offset_q <= '0;
+      read_beam_q   <= '0;
+    end else begin
+      read_valid_q  <= issue;
+      read_kind_q   <= issue_kind;
+      read_offset_q <= issue_offset;
+      read_beam_q   <= beam_q;
+    end
+  end
+
+  // Walk through the bank
+  logic last_word;
+
+  assign last_word = (state_q == StMap) ? (word_q == WalkWidth'(MapWords - 1)) :
+      (state_q == StTx) ? (word_q == WalkWidth'(MaskWords - 1)) :
+      (word_q == WalkWidth'(HeadWords - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= StIdle;
+      scan_addr_q <= '0;
+      word_q      <= '0;
+      tx_index_q  <= '0;
+      rx_index_q  <= '0;
+      elem_q      <= '0;
+      beam_q      <= '0;
+    end else begin
+      unique case (state_q)
+        StIdle: begin
+          if (start_i) begin
+            state_q     <= StScan;
+            scan_addr_q <= '0;
+            tx_index_q  <= '0;
+            rx_index_q  <= '0;
+          end
+        end
+        StScan: begin
+          scan_addr_q <= scan_addr_q + 1'b1;
+          if (scan_addr_q == AddrWidth'(UsedWords - 1)) begin
+            state_q <= StScanWait;
+          end
+        end
+        StScanWait: begin
+          if (!read_valid_q && !list_start_q && !list_busy) begin
+            state_q <= StMap;
+            word_q  <= '0;
+          end
+        end
+        StMap: begin
+          word_q <= word_q + 1'b1;
+          if (last_word) begin
+            state_q <= StTx;
+            word_q  <= '0;
+          end
+        end
+        StTx: begin
+          // Step to the next used transmit profile
+          if (used_tx[tx_index_q] && !last_word) begin
+            word_q <= word_q + 1'b1;
+          end else begin
+            word_q     <= '0;
+            tx_index_q <= tx_index_q + 1'b1;
+            if (tx_index_q == TxWidth'(Cfg.NumTxProfiles - 1)) begin
+              state_q <= StRxSelect;
+            end
+          end
+        end
+        StRxSelect: begin
+          word_q <= '0;
+          if (used_rx[rx_index_q]) begin
+            state_q <= StRxHead;
+          end else if (rx_index_q == RxWidth'(Cfg.NumRxProfiles - 1)) begin
+            state_q <= StFinish;
+          end else begin
+            rx_index_q <= rx_index_q + 1'b1;
+          end
+        end
+        StRxHead: begin
+          word_q <= word_q + 1'b1;
+          if (last_word) begin
+            state_q <= StRxLaunch;
+          end
+        end
+        StRxLaunch: begin
+          if (!read_valid_q) begin
+            state_q <= StRxCompute;
+          end
+        end
+        StRxCompute: begin
+          elem_q <= '0;
+          beam_q <= '0;
+          if (!rx_busy) begin
+            state_q <= (beam_count == '0) ? StRxDrain : StRxStream;
+          end
+        end
+        StRxStream: begin
+          elem_q <= elem_q + 1'b1;
+          if (elem_q == ElemWidth'(NumElems - 1)) begin
+            beam_q <= beam_q + 1'b1;
+            if (32'(beam_q) + 1 >= 32'(beam_count)) begin
+              state_q <= StRxDrain;
+            end
+          end
+        end
+        StRxDrain: begin
+          if (!read_valid_q && !geom_busy) begin
+            if (rx_index_q == RxWidth'(Cfg.NumRxProfiles - 1)) begin
+              state_q <= StFinish;
+            end else begin
+              rx_index_q <= rx_index_q + 1'b1;
+              state_q    <= StRxSelect;
+            end
+          end
+        end
+        StFinish: begin
+          if (!read_valid_q && !geom_busy) begin
+            state_q <= StIdle;
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // Capture of the returned words
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      magic_q          <= '0;
+      probe_q          <= '0;
+      tx_count_q       <= '0;
+      rx_count_q       <= '0;
+      length_q         <= '0;
+      image_crc_word_q <= '0;
+      list_crc_word_q  <= '0;
+      list_start_q     <= 1'b0;
+      mask_q           <= '0;
+      elem_ok_q        <= '0;
+      channel_seen_q   <= '0;
+      map_bad_q        <= 1'b0;
+    end else begin
+      list_start_q <= 1'b0;
+      if (start_i && state_q == StIdle) begin
+        channel_seen_q <= '0;
+        map_bad_q      <= 1'b0;
+        elem_ok_q      <= '1;
+      end
+      if (read_valid_q) begin
+        unique case (read_kind_q)
+          ReadScan: begin
+            unique case (read_offset_q)
+              14'd0:   magic_q <= img_rdata_i;
+              14'd1:   probe_q <= img_rdata_i[7:0];
+              14'd2: begin
+                tx_count_q <= img_rdata_i[7:0];
+                rx_count_q <= img_rdata_i[15:8];
+              end
+              14'd3: begin
+                length_q     <= img_rdata_i[12:0];
+                list_start_q <= 1'b1;
+              end
+              14'd4:   image_crc_word_q <= img_rdata_i;
+              14'd5:   list_crc_word_q <= img_rdata_i;
+              default: ;
+            endcase
+            for (int w = 0; w < MaskWords; w++) begin
+              if (read_offset_q == 14'(ImgMaskBase + w)) begin
+                mask_q[32*w+:32] <= img_rdata_i;
+              end
+            end
+          end
+          ReadMap: begin
+            // Check the map and look up each element's mask bit
+            for (int i = 0; i < 4; i++) begin
+              if (32'(img_rdata_i[8*i+:8]) >= NumElems) begin
+                map_bad_q <= 1'b1;
+                elem_ok_q[MaskIndexWidth'({read_offset_q[ElemWidth-3:0], 2'(i)})] <= 1'b0;
+              end else begin
+                elem_ok_q[MaskIndexWidth'({
+                  read_offset_q[ElemWidth-3:0], 2'(i)
+                })] <= mask_q[MaskIndexWidth'(img_rdata_i[8*i+:ElemWidth])];
+              end
+            end
+            channel_seen_q <= channel_seen_q |
+                (NumElems'(32'(img_rdata_i[7:0]) < NumElems) << img_rdata_i[ElemWidth-1:0]) |
+                (NumElems'(32'(img_rdata_i[15:8]) < NumElems) << img_rdata_i[8+:ElemWidth]) |
+                (NumElems'(32'(img_rdata_i[23:16]) < NumElems) << img_rdata_i[16+:ElemWidth]) |
+                (NumElems'(32'(img_rdata_i[31:24]) < NumElems) << img_rdata_i[24+:ElemWidth]);
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Checks
+  logic tx_masked;
+
+  assign tx_masked = read_valid_q && read_kind_q == ReadTx &&
+      |(img_rdata_i & ~elem_ok_q[32*read_offset_q[ElemWidth-1:0]+:32]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      masked_q   <= 1'b0;
+      ring_bad_q <= 1'b0;
+    end else if (start_i && state_q == StIdle) begin
+      masked_q   <= 1'b0;
+      ring_bad_q <= 1'b0;
+    end else begin
+      if (tx_masked) begin
+        masked_q <= 1'b1;
+      end
+      if (lead_fail || lag_fail) begin
+        ring_bad_q <= 1'b1;
+      end
+    end
+  end
+
+  // Lowest failing code
+  logic [15:0] failed;
+  szb_val_code_e code;
+
+  always_comb begin
+    failed = '0;
+    failed[ValBadMagic] = magic_q != ImageMagic;
+    failed[ValBadImageCrc] = image_crc != image_crc_word_q;
+    failed[ValBadListCrc] = list_crc != list_crc_word_q;
+    failed[ValBadFormat] = rx_format_bad || list_format_bad ||
+        tx_count_q == '0 || rx_count_q == '0 ||
+        32'(tx_count_q) > Cfg.NumTxProfiles || 32'(rx_count_q) > Cfg.NumRxProfiles ||
+        length_q == '0 || length_q > 13'd4096;
+    failed[ValBadMap] = map_bad_q || !(&channel_seen_q);
+    failed[ValMaskedElement] = masked_q || rx_masked;
+    failed[ValBadSpeed] = speed_bad;
+    failed[ValBadFnumber] = fnumber_bad;
+    failed[ValRingRange] = ring_bad_q;
+    failed[ValBadPri] = pri_bad;
+    failed[ValBadProbe] = probe_q != probe_id_i;
+    failed[ValUnsupported] = unsupported;
+    code = ValPass;
+    for (int c = 15; c >= 1; c--) begin
+      if (failed[c]) begin
+        code = szb_val_code_e'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_o <= 1'b0;
+      code_o <= ValPass;
+    end else begin
+      done_o <= 1'b0;
+      if (state_q == StFinish && !read_valid_q && !geom_busy) begin
+        done_o <= 1'b1;
+        code_o <= code;
+      end
+    end
+  end
+
+  assign busy_o = state_q != StIdle;
+
+  // Transmit limits wait for the transmit units
+  logic unused_limits;
+  assign unused_limits = ^safe_limits_i;
+
+`ifndef SYNTHESIS
+  // Lint counts the disable condition as a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o)
+  else $error("szb_valid: start while busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !busy_o)
+  else $error("szb_valid: done while busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) img_req_o |-> 32'(img_addr_o) < UsedWords)
+  else $error("szb_valid: read beyond the used image");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !list_busy && !geom_busy)
+  else $error("szb_valid: done with work in flight");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_q |-> !$isunknown(img_rdata_i))
+  else $error("szb_valid: unknown image word");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

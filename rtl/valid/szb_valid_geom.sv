@@ -1,0 +1,411 @@
+// Ring range pipeline
+
+module szb_valid_geom #(
+    parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull,
+    localparam int unsigned BeamWidth = (Cfg.NumBeams > 1) ? $clog2(Cfg.NumBeams) : 1
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              valid_i,
+    input  logic                           [   BeamWidth-1:0] beam_i,
+    input  logic                           [            31:0] position_i,
+    input  szb_valid_pkg::szb_valid_prof_t                    profile_i,
+    input  szb_valid_pkg::szb_valid_beam_t [Cfg.NumBeams-1:0] beams_i,
+    output logic                                              busy_o,
+    output logic                                              lead_fail_o,
+    output logic                                              lag_fail_o
+);
+
+  import szb_valid_pkg::*;
+
+  localparam int unsigned Stages = 13;
+  localparam int unsigned VWidth = 22;
+  localparam int unsigned PWidth = 24;
+  localparam int unsigned AWidth = 26;
+  localparam int unsigned MagWidth = 23;
+  localparam int unsigned SquareWidth = 2 * MagWidth;
+  localparam int unsigned SplitBits = 11;
+  localparam int unsigned ScaleSplit = 13;
+  localparam int unsigned VShift = ScaleFrac - SampleFrac;
+  localparam int unsigned PShift = UnitFrac;
+  localparam logic [RangeWidth-1:0] RangeMax = '1;
+  localparam logic [26:0] EntryOffset = 27'(8 << SampleFrac);
+  localparam logic [VWidth-1:0] MagMargin = VWidth'(1);
+
+  localparam int unsigned BeamStages = 7;
+
+  logic [Stages:1] valid_q;
+  logic [BeamStages:1][BeamWidth-1:0] beam_q;
+
+  // Element offset from the beam origin
+  logic signed [16:0] dx_1_q, dz_1_q;
+  logic on_origin_1_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dx_1_q        <= '0;
+      dz_1_q        <= '0;
+      on_origin_1_q <= 1'b0;
+    end else if (valid_i) begin
+      dx_1_q        <= 17'(signed'(position_i[15:0])) - 17'(signed'(beams_i[beam_i].origin_x));
+      dz_1_q        <= 17'(signed'(position_i[31:16])) - 17'(signed'(beams_i[beam_i].origin_z));
+      on_origin_1_q <= position_i[15:0] == beams_i[beam_i].origin_x;
+    end
+  end
+
+  // Scale partial products
+  logic signed [30:0] kx_hi_2_q, kx_lo_2_q, kz_hi_2_q, kz_lo_2_q;
+  logic on_origin_2_q;
+  logic signed [13:0] scale_hi, scale_lo;
+
+  assign scale_hi = signed'({1'b0, profile_i.scale[ScaleWidth-1:ScaleSplit]});
+  assign scale_lo = signed'({1'b0, profile_i.scale[ScaleSplit-1:0]});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kx_hi_2_q     <= '0;
+      kx_lo_2_q     <= '0;
+      kz_hi_2_q     <= '0;
+      kz_lo_2_q     <= '0;
+      on_origin_2_q <= 1'b0;
+    end else if (valid_q[1]) begin
+      kx_hi_2_q     <= dx_1_q * scale_hi;
+      kx_lo_2_q     <= dx_1_q * scale_lo;
+      kz_hi_2_q     <= dz_1_q * scale_hi;
+      kz_lo_2_q     <= dz_1_q * scale_lo;
+      on_origin_2_q <= on_origin_1_q;
+    end
+  end
+
+  // Offset in samples, rounded to 8 fraction bits
+  localparam logic signed [43:0] VRound = 44'sd1 <<< (VShift - 1);
+  logic signed [43:0] vx_full, vz_full;
+  logic signed [VWidth-1:0] vx_3_q, vz_3_q;
+  logic on_origin_3_q;
+
+  assign vx_full = (44'(kx_hi_2_q) <<< ScaleSplit) + 44'(kx_lo_2_q) + VRound;
+  assign vz_full = (44'(kz_hi_2_q) <<< ScaleSplit) + 44'(kz_lo_2_q) + VRound;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vx_3_q        <= '0;
+      vz_3_q        <= '0;
+      on_origin_3_q <= 1'b0;
+    end else if (valid_q[2]) begin
+      vx_3_q        <= VWidth'(vx_full >>> VShift);
+      vz_3_q        <= VWidth'(vz_full >>> VShift);
+      on_origin_3_q <= on_origin_2_q;
+    end
+  end
+
+  // Lower bound of the lateral offset
+  logic signed [VWidth-1:0] vx_4_q, vz_4_q;
+  logic [VWidth-1:0] lateral_4_q;
+  logic on_origin_4_q;
+  logic [VWidth-1:0] lateral_pos, lateral_neg;
+
+  assign lateral_pos = vx_3_q - MagMargin;
+  assign lateral_neg = ~vx_3_q - (MagMargin - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vx_4_q        <= '0;
+      vz_4_q        <= '0;
+      lateral_4_q   <= '0;
+      on_origin_4_q <= 1'b0;
+    end else if (valid_q[3]) begin
+      vx_4_q        <= vx_3_q;
+      vz_4_q        <= vz_3_q;
+      on_origin_4_q <= on_origin_3_q;
+      if (!vx_3_q[VWidth-1]) begin
+        lateral_4_q <= (vx_3_q > signed'(MagMargin)) ? lateral_pos : '0;
+      end else begin
+        lateral_4_q <= (vx_3_q < -signed'(MagMargin)) ? lateral_neg : '0;
+      end
+    end
+  end
+
+  // Rotation partial products and entry product
+  localparam int unsigned RotWidth = VWidth + 12;
+  logic signed [RotWidth-1:0] xs_hi_5_q, xs_lo_5_q, zc_hi_5_q, zc_lo_5_q;
+  logic signed [RotWidth-1:0] xc_hi_5_q, xc_lo_5_q, zs_hi_5_q, zs_lo_5_q;
+  logic [VWidth+7:0] entry_5_q;
+  logic on_origin_5_q;
+  logic signed [11:0] sin_hi, sin_lo, cos_hi, cos_lo;
+
+  logic [UnitWidth-1:0] sin_5, cos_5;
+
+  assign sin_5  = beams_i[beam_q[4]].sin;
+  assign cos_5  = beams_i[beam_q[4]].cos;
+  assign sin_hi = 12'(signed'(sin_5[UnitWidth-1:SplitBits]));
+  assign cos_hi = 12'(signed'(cos_5[UnitWidth-1:SplitBits]));
+  assign sin_lo = signed'({1'b0, sin_5[SplitBits-1:0]});
+  assign cos_lo = signed'({1'b0, cos_5[SplitBits-1:0]});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xs_hi_5_q     <= '0;
+      xs_lo_5_q     <= '0;
+      zc_hi_5_q     <= '0;
+      zc_lo_5_q     <= '0;
+      xc_hi_5_q     <= '0;
+      xc_lo_5_q     <= '0;
+      zs_hi_5_q     <= '0;
+      zs_lo_5_q     <= '0;
+      entry_5_q     <= '0;
+      on_origin_5_q <= 1'b0;
+    end else if (valid_q[4]) begin
+      xs_hi_5_q     <= vx_4_q * sin_hi;
+      xs_lo_5_q     <= vx_4_q * sin_lo;
+      zc_hi_5_q     <= vz_4_q * cos_hi;
+      zc_lo_5_q     <= vz_4_q * cos_lo;
+      xc_hi_5_q     <= vx_4_q * cos_hi;
+      xc_lo_5_q     <= vx_4_q * cos_lo;
+      zs_hi_5_q     <= vz_4_q * sin_hi;
+      zs_lo_5_q     <= vz_4_q * sin_lo;
+      entry_5_q     <= lateral_4_q * profile_i.fnumber;
+      on_origin_5_q <= on_origin_4_q;
+    end
+  end
+
+  // Rotation products and entry range
+  localparam int unsigned ProdWidth = RotWidth + SplitBits + 1;
+  logic signed [ProdWidth-1:0] xs_6_q, zc_6_q, xc_6_q, zs_6_q;
+  logic [26:0] entry_6_q;
+  logic on_origin_6_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xs_6_q        <= '0;
+      zc_6_q        <= '0;
+      xc_6_q        <= '0;
+      zs_6_q        <= '0;
+      entry_6_q     <= '0;
+      on_origin_6_q <= 1'b0;
+    end else if (valid_q[5]) begin
+      xs_6_q        <= (ProdWidth'(xs_hi_5_q) <<< SplitBits) + ProdWidth'(xs_lo_5_q);
+      zc_6_q        <= (ProdWidth'(zc_hi_5_q) <<< SplitBits) + ProdWidth'(zc_lo_5_q);
+      xc_6_q        <= (ProdWidth'(xc_hi_5_q) <<< SplitBits) + ProdWidth'(xc_lo_5_q);
+      zs_6_q        <= (ProdWidth'(zs_hi_5_q) <<< SplitBits) + ProdWidth'(zs_lo_5_q);
+      // Take 2 F# |vx| to 8 fraction bits, rounding down
+      entry_6_q     <= 27'(entry_5_q >> 3) + EntryOffset;
+      on_origin_6_q <= on_origin_5_q;
+    end
+  end
+
+  // Along and across the beam, and the entry range
+  localparam logic signed [ProdWidth-1:0] PRound = ProdWidth'(1) <<< (PShift - 1);
+  logic signed [ProdWidth-1:0] along_full, across_full;
+  logic signed [PWidth-1:0] along_7_q, across_7_q;
+  logic [RangeWidth-1:0] range_7_q;
+  logic [RangeWidth-1:0] entry_sat;
+
+  assign along_full  = xs_6_q + zc_6_q + PRound;
+  assign across_full = xc_6_q - zs_6_q + PRound;
+  assign entry_sat   = (entry_6_q > 27'(RangeMax)) ? RangeMax : entry_6_q[RangeWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      along_7_q  <= '0;
+      across_7_q <= '0;
+      range_7_q  <= '0;
+    end else if (valid_q[6]) begin
+      along_7_q  <= PWidth'(along_full >>> PShift);
+      across_7_q <= PWidth'(across_full >>> PShift);
+      if (on_origin_6_q || entry_sat < profile_i.start_half) begin
+        range_7_q <= profile_i.start_half;
+      end else begin
+        range_7_q <= entry_sat;
+      end
+    end
+  end
+
+  // Lead bound, focal offset and lag allowance
+  logic signed [AWidth-1:0] focal_8_q;
+  logic signed [LimitWidth-1:0] allow_8_q;
+  logic signed [PWidth-1:0] across_8_q;
+  logic lead_8_q, skip_8_q;
+  logic signed [LimitWidth-1:0] lead_limit_8, lag_base_8;
+
+  assign lead_limit_8 = beams_i[beam_q[7]].lead_limit;
+  assign lag_base_8   = beams_i[beam_q[7]].lag_base;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      focal_8_q  <= '0;
+      allow_8_q  <= '0;
+      across_8_q <= '0;
+      lead_8_q   <= 1'b0;
+      skip_8_q   <= 1'b0;
+    end else if (valid_q[7]) begin
+      focal_8_q  <= AWidth'(signed'({1'b0, range_7_q})) - AWidth'(along_7_q);
+      allow_8_q  <= LimitWidth'(signed'({1'b0, range_7_q})) + lag_base_8;
+      across_8_q <= across_7_q;
+      lead_8_q   <= LimitWidth'(along_7_q) > lead_limit_8;
+      skip_8_q   <= LimitWidth'(range_7_q) > profile_i.skip_limit;
+    end
+  end
+
+  // Magnitudes
+  logic [MagWidth-1:0] focal_9_q, across_9_q, allow_9_q;
+  logic big_9_q, negative_9_q, lead_9_q, skip_9_q;
+  logic [AWidth-1:0] focal_abs;
+  logic [PWidth-1:0] across_abs;
+
+  assign focal_abs  = focal_8_q[AWidth-1] ? AWidth'(-focal_8_q) : AWidth'(focal_8_q);
+  assign across_abs = across_8_q[PWidth-1] ? PWidth'(-across_8_q) : PWidth'(across_8_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      focal_9_q    <= '0;
+      across_9_q   <= '0;
+      allow_9_q    <= '0;
+      big_9_q      <= 1'b0;
+      negative_9_q <= 1'b0;
+      lead_9_q     <= 1'b0;
+      skip_9_q     <= 1'b0;
+    end else if (valid_q[8]) begin
+      focal_9_q <= focal_abs[MagWidth-1:0];
+      across_9_q <= across_abs[MagWidth-1:0];
+      // Saturate the allowance down, which only tightens the check
+      allow_9_q <= (allow_8_q >= LimitWidth'(1 << MagWidth)) ? '1 : allow_8_q[MagWidth-1:0];
+      big_9_q <= (focal_abs >= AWidth'(1 << MagWidth)) || (across_abs >= PWidth'(1 << MagWidth));
+      negative_9_q <= allow_8_q[LimitWidth-1];
+      lead_9_q <= lead_8_q;
+      skip_9_q <= skip_8_q;
+    end
+  end
+
+  // Square partial products
+  localparam int unsigned HiWidth = MagWidth - SplitBits;
+  logic [2*HiWidth-1:0] focal_hh_10_q, across_hh_10_q, allow_hh_10_q;
+  logic [HiWidth+SplitBits-1:0] focal_hl_10_q, across_hl_10_q, allow_hl_10_q;
+  logic [2*SplitBits-1:0] focal_ll_10_q, across_ll_10_q, allow_ll_10_q;
+  logic big_10_q, negative_10_q, lead_10_q, skip_10_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      focal_hh_10_q  <= '0;
+      focal_hl_10_q  <= '0;
+      focal_ll_10_q  <= '0;
+      across_hh_10_q <= '0;
+      across_hl_10_q <= '0;
+      across_ll_10_q <= '0;
+      allow_hh_10_q  <= '0;
+      allow_hl_10_q  <= '0;
+      allow_ll_10_q  <= '0;
+      big_10_q       <= 1'b0;
+      negative_10_q  <= 1'b0;
+      lead_10_q      <= 1'b0;
+      skip_10_q      <= 1'b0;
+    end else if (valid_q[9]) begin
+      focal_hh_10_q  <= focal_9_q[MagWidth-1:SplitBits] * focal_9_q[MagWidth-1:SplitBits];
+      focal_hl_10_q  <= focal_9_q[MagWidth-1:SplitBits] * focal_9_q[SplitBits-1:0];
+      focal_ll_10_q  <= focal_9_q[SplitBits-1:0] * focal_9_q[SplitBits-1:0];
+      across_hh_10_q <= across_9_q[MagWidth-1:SplitBits] * across_9_q[MagWidth-1:SplitBits];
+      across_hl_10_q <= across_9_q[MagWidth-1:SplitBits] * across_9_q[SplitBits-1:0];
+      across_ll_10_q <= across_9_q[SplitBits-1:0] * across_9_q[SplitBits-1:0];
+      allow_hh_10_q  <= allow_9_q[MagWidth-1:SplitBits] * allow_9_q[MagWidth-1:SplitBits];
+      allow_hl_10_q  <= allow_9_q[MagWidth-1:SplitBits] * allow_9_q[SplitBits-1:0];
+      allow_ll_10_q  <= allow_9_q[SplitBits-1:0] * allow_9_q[SplitBits-1:0];
+      big_10_q       <= big_9_q;
+      negative_10_q  <= negative_9_q;
+      lead_10_q      <= lead_9_q;
+      skip_10_q      <= skip_9_q;
+    end
+  end
+
+  // Squares
+  logic [SquareWidth-1:0] focal_sq_11_q, across_sq_11_q, allow_sq_11_q;
+  logic big_11_q, negative_11_q, lead_11_q, skip_11_q;
+
+  function automatic logic [SquareWidth-1:0] square_sum(logic [2*HiWidth-1:0] high,
+                                                        logic [HiWidth+SplitBits-1:0] middle,
+                                                        logic [2*SplitBits-1:0] low);
+    return (SquareWidth'(high) << (2 * SplitBits)) + (SquareWidth'(middle) << (SplitBits + 1)) +
+        SquareWidth'(low);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      focal_sq_11_q  <= '0;
+      across_sq_11_q <= '0;
+      allow_sq_11_q  <= '0;
+      big_11_q       <= 1'b0;
+      negative_11_q  <= 1'b0;
+      lead_11_q      <= 1'b0;
+      skip_11_q      <= 1'b0;
+    end else if (valid_q[10]) begin
+      focal_sq_11_q  <= square_sum(focal_hh_10_q, focal_hl_10_q, focal_ll_10_q);
+      across_sq_11_q <= square_sum(across_hh_10_q, across_hl_10_q, across_ll_10_q);
+      allow_sq_11_q  <= square_sum(allow_hh_10_q, allow_hl_10_q, allow_ll_10_q);
+      big_11_q       <= big_10_q;
+      negative_11_q  <= negative_10_q;
+      lead_11_q      <= lead_10_q;
+      skip_11_q      <= skip_10_q;
+    end
+  end
+
+  // Distance squared
+  logic [  SquareWidth:0] distance_sq_12_q;
+  logic [SquareWidth-1:0] allow_sq_12_q;
+  logic big_12_q, negative_12_q, lead_12_q, skip_12_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      distance_sq_12_q <= '0;
+      allow_sq_12_q    <= '0;
+      big_12_q         <= 1'b0;
+      negative_12_q    <= 1'b0;
+      lead_12_q        <= 1'b0;
+      skip_12_q        <= 1'b0;
+    end else if (valid_q[11]) begin
+      distance_sq_12_q <= (SquareWidth + 1)'(focal_sq_11_q) + (SquareWidth + 1)'(across_sq_11_q);
+      allow_sq_12_q    <= allow_sq_11_q;
+      big_12_q         <= big_11_q;
+      negative_12_q    <= negative_11_q;
+      lead_12_q        <= lead_11_q;
+      skip_12_q        <= skip_11_q;
+    end
+  end
+
+  // Results
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_fail_o <= 1'b0;
+      lag_fail_o  <= 1'b0;
+    end else begin
+      lead_fail_o <= valid_q[12] && lead_12_q;
+      lag_fail_o  <= valid_q[12] && !skip_12_q &&
+          (negative_12_q || big_12_q || distance_sq_12_q > (SquareWidth + 1)'(allow_sq_12_q));
+    end
+  end
+
+  // Token valid and beam
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      beam_q  <= '0;
+    end else begin
+      valid_q <= {valid_q[Stages-1:1], valid_i};
+      beam_q  <= {beam_q[BeamStages-1:1], beam_i};
+    end
+  end
+
+  assign busy_o = |valid_q;
+
+`ifndef SYNTHESIS
+  // Lint counts the disable condition as a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(position_i))
+  else $error("szb_valid_geom: unknown position");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> 32'(beam_i) < Cfg.NumBeams)
+  else $error("szb_valid_geom: beam out of range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lead_fail_o || lag_fail_o |-> $past(
+      valid_q[12]
+  ))
+  else $error("szb_valid_geom: result without token");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,187 @@
+// Firing list pass of the validator
+
+module szb_valid_list #(
+    parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               start_i,
+    input  logic [                 12:0]       length_i,
+    input  logic [                  7:0]       tx_count_i,
+    input  logic [                  7:0]       rx_count_i,
+    output logic                               list_req_o,
+    output logic [                 11:0]       list_index_o,
+    input  logic [                 63:0]       list_rdata_i,
+    output logic                               busy_o,
+    output logic [                 31:0]       crc_o,
+    output logic                               format_bad_o,
+    output logic [Cfg.NumTxProfiles-1:0]       used_tx_o,
+    output logic [Cfg.NumRxProfiles-1:0]       used_rx_o,
+    output logic [Cfg.NumRxProfiles-1:0][ 2:0] beams_o,
+    output logic [Cfg.NumRxProfiles-1:0][19:0] pri_o
+);
+
+  localparam int unsigned MaxEntries = 4096;
+  localparam int unsigned RxWidth = $clog2(Cfg.NumRxProfiles);
+  localparam int unsigned TxWidth = $clog2(Cfg.NumTxProfiles);
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StRequest,
+    StFirst,
+    StSecond,
+    StLast
+  } state_e;
+
+  state_e        state_q;
+  logic   [12:0] remaining_q;
+  logic   [11:0] index_q;
+  // The line index is covered by the CRC only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [63:0] entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          pending_q;
+  logic   [19:0] current_pri_q;
+  logic   [ 2:0] current_beams_q;
+  logic          current_used_q;
+  logic   [ 7:0] tx_count_q;
+  logic   [ 7:0] rx_count_q;
+
+  // Entry fields
+  logic [7:0] entry_tx, entry_rx;
+  logic [19:0] entry_pri;
+  logic [2:0] entry_beams, entry_beams_clipped;
+  logic entry_tx_in, entry_rx_in;
+  logic [RxWidth-1:0] entry_rx_index;
+  logic [TxWidth-1:0] entry_tx_index;
+
+  assign entry_tx = entry_q[7:0];
+  assign entry_rx = entry_q[15:8];
+  assign entry_pri = entry_q[51:32];
+  assign entry_beams = entry_q[54:52];
+  assign entry_beams_clipped = (32'(entry_beams) > Cfg.NumBeams) ? 3'(Cfg.NumBeams) : entry_beams;
+  assign entry_tx_in = 32'(entry_tx) < Cfg.NumTxProfiles;
+  assign entry_rx_in = 32'(entry_rx) < Cfg.NumRxProfiles;
+  assign entry_rx_index = entry_rx[RxWidth-1:0];
+  assign entry_tx_index = entry_tx[TxWidth-1:0];
+
+  // CRC of word 0 then word 1 of each entry
+  logic        crc_valid;
+  logic [31:0] crc_data;
+
+  assign crc_valid = (state_q == StFirst) || (state_q == StSecond);
+  assign crc_data  = (state_q == StFirst) ? list_rdata_i[31:0] : entry_q[63:32];
+
+  szb_crc32 u_crc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(start_i),
+      .valid_i(crc_valid),
+      .data_i (crc_data),
+      .crc_o  (crc_o)
+  );
+
+  // Sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= StIdle;
+      remaining_q     <= '0;
+      index_q         <= '0;
+      entry_q         <= '0;
+      pending_q       <= 1'b0;
+      current_pri_q   <= '0;
+      current_beams_q <= '0;
+      current_used_q  <= 1'b0;
+      tx_count_q      <= '0;
+      rx_count_q      <= '0;
+      format_bad_o    <= 1'b0;
+    end else begin
+      unique case (state_q)
+        StIdle: begin
+          if (start_i) begin
+            // Cover at most the list RAM
+            remaining_q  <= (length_i > 13'(MaxEntries)) ? 13'(MaxEntries) : length_i;
+            index_q      <= '0;
+            pending_q    <= 1'b0;
+            tx_count_q   <= tx_count_i;
+            rx_count_q   <= rx_count_i;
+            format_bad_o <= 1'b0;
+            state_q      <= (length_i == '0) ? StIdle : StRequest;
+          end
+        end
+        StRequest: begin
+          pending_q <= 1'b0;
+          state_q   <= StFirst;
+        end
+        StFirst: begin
+          entry_q <= list_rdata_i;
+          state_q <= StSecond;
+        end
+        StSecond: begin
+          current_pri_q   <= pri_o[entry_rx_index];
+          current_beams_q <= beams_o[entry_rx_index];
+          current_used_q  <= used_rx_o[entry_rx_index];
+          pending_q       <= 1'b1;
+          if (entry_tx >= tx_count_q || entry_rx >= rx_count_q || entry_beams == '0 ||
+              32'(entry_beams) > Cfg.NumBeams) begin
+            format_bad_o <= 1'b1;
+          end
+          index_q     <= index_q + 12'd1;
+          remaining_q <= remaining_q - 13'd1;
+          state_q     <= (remaining_q == 13'd1) ? StLast : StRequest;
+        end
+        StLast: begin
+          pending_q <= 1'b0;
+          state_q   <= StIdle;
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  // Profile usage, largest beam count and smallest PRI
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_tx_o <= '0;
+      used_rx_o <= '0;
+      beams_o   <= '0;
+      pri_o     <= '0;
+    end else if (start_i && state_q == StIdle) begin
+      used_tx_o <= '0;
+      used_rx_o <= '0;
+    end else if (pending_q) begin
+      if (entry_tx_in) begin
+        used_tx_o[entry_tx_index] <= 1'b1;
+      end
+      if (entry_rx_in) begin
+        used_rx_o[entry_rx_index] <= 1'b1;
+        if (!current_used_q || entry_pri < current_pri_q) begin
+          pri_o[entry_rx_index] <= entry_pri;
+        end
+        if (!current_used_q || entry_beams_clipped > current_beams_q) begin
+          beams_o[entry_rx_index] <= entry_beams_clipped;
+        end
+      end
+    end
+  end
+
+  assign list_req_o = state_q == StRequest;
+  assign list_index_o = index_q;
+  assign busy_o = state_q != StIdle;
+
+`ifndef SYNTHESIS
+  // Lint counts the disable condition as a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == StIdle)
+  else $error("szb_valid_list: start while busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StFirst |-> !$isunknown(
+      list_rdata_i
+  ))
+  else $error("szb_valid_list: unknown entry");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pending_q |-> state_q inside {StRequest, StLast})
+  else $error("szb_valid_list: update outside the request cycle");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,36 @@
+// Validator shared types
+
+package szb_valid_pkg;
+
+  // Fixed-point formats
+  localparam int unsigned ScaleWidth = 26;
+  localparam int unsigned ScaleFrac = 30;
+  localparam int unsigned UnitWidth = 22;
+  localparam int unsigned UnitFrac = 20;
+  localparam int unsigned SampleFrac = 8;
+  localparam int unsigned RangeWidth = 22;
+  localparam int unsigned LimitWidth = 28;
+
+  // Margins in 1/256 sample
+  localparam int LeadMargin = 16;
+  localparam int LagMargin = 16;
+
+  // Profile constants of the ring check
+  typedef struct packed {
+    logic [ScaleWidth-1:0] scale;
+    logic [7:0]            fnumber;
+    logic [RangeWidth-1:0] start_half;
+    logic [LimitWidth-1:0] skip_limit;
+  } szb_valid_prof_t;
+
+  // Beam constants of the ring check
+  typedef struct packed {
+    logic signed [15:0]           origin_x;
+    logic signed [15:0]           origin_z;
+    logic signed [UnitWidth-1:0]  sin;
+    logic signed [UnitWidth-1:0]  cos;
+    logic signed [LimitWidth-1:0] lead_limit;
+    logic signed [LimitWidth-1:0] lag_base;
+  } szb_valid_beam_t;
+
+endpackage

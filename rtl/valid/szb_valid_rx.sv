@@ -1,0 +1,251 @@
+// Receive profile setup and checks
+
+module szb_valid_rx #(
+    parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull,
+    localparam int unsigned MaskBits = 32 * ((Cfg.NumChannels + 31) / 32)
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              clear_i,
+    input  logic                                              word_valid_i,
+    input  logic                           [             4:0] word_index_i,
+    input  logic                           [            31:0] word_i,
+    input  logic                                              launch_i,
+    input  logic                                              compute_i,
+    input  logic                           [             2:0] beam_count_i,
+    input  logic                           [            19:0] pri_min_i,
+    input  logic                           [    MaskBits-1:0] elem_ok_i,
+    output logic                                              busy_o,
+    output logic                           [    MaskBits-1:0] aperture_o,
+    output szb_valid_pkg::szb_valid_prof_t                    profile_o,
+    output szb_valid_pkg::szb_valid_beam_t [Cfg.NumBeams-1:0] beams_o,
+    output logic                                              format_bad_o,
+    output logic                                              masked_o,
+    output logic                                              speed_bad_o,
+    output logic                                              fnumber_bad_o,
+    output logic                                              pri_bad_o,
+    output logic                                              unsupported_o
+);
+
+  import szb_pkg::*;
+  import szb_valid_pkg::*;
+
+  localparam int unsigned MaskWords = MaskBits / 32;
+  localparam logic [15:0] SpeedMin = 16'd44800;
+  localparam logic [15:0] SpeedMax = 16'd52800;
+  localparam logic [7:0] FnumberMin = 8'd16;
+  localparam logic signed [15:0] AngleMax = 16'sd8192;
+  localparam int unsigned DepthLimit = 16384;
+  localparam int unsigned PriSetup = 160;
+  localparam int unsigned RingLast = 1022;
+  localparam logic signed [31:0] OffsetMax = 32'sd33554431;
+  localparam logic signed [31:0] OffsetMin = -32'sd33554432;
+
+  logic [15:0] speed_q;
+  logic [7:0] fnumber_q;
+  logic [15:0] start_q;
+  logic [15:0] count_q;
+  logic [15:0] latency_q;
+  logic [1:0] format_q;
+  logic [Cfg.NumBeams-1:0][15:0] origin_x_q;
+  logic [Cfg.NumBeams-1:0][15:0] origin_z_q;
+  logic [Cfg.NumBeams-1:0][15:0] angle_q;
+  logic [Cfg.NumBeams-1:0][31:0] offset_q;
+  logic [Cfg.NumBeams-1:0][LimitWidth-1:0] offset_sat_q;
+  logic [Cfg.NumBeams-1:0][LimitWidth-1:0] lead_limit_q;
+  logic [Cfg.NumBeams-1:0][LimitWidth-1:0] lag_base_q;
+
+  // Capture of the profile words
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      speed_q    <= '0;
+      fnumber_q  <= '0;
+      start_q    <= '0;
+      count_q    <= '0;
+      latency_q  <= '0;
+      format_q   <= '0;
+      origin_x_q <= '0;
+      origin_z_q <= '0;
+      angle_q    <= '0;
+      offset_q   <= '0;
+      aperture_o <= '0;
+    end else if (word_valid_i) begin
+      unique case (word_index_i)
+        5'(RxWordSpeed): begin
+          speed_q   <= word_i[15:0];
+          fnumber_q <= word_i[23:16];
+        end
+        5'(RxWordDepth): begin
+          start_q <= word_i[15:0];
+          count_q <= word_i[31:16];
+        end
+        5'(RxWordLatency): begin
+          latency_q <= word_i[15:0];
+          format_q  <= word_i[17:16];
+        end
+        default: ;
+      endcase
+      for (int b = 0; b < Cfg.NumBeams; b++) begin
+        if (word_index_i == 5'(RxWordBeam + RxWordsPerBeam * b)) begin
+          origin_x_q[b] <= word_i[15:0];
+          origin_z_q[b] <= word_i[31:16];
+        end
+        if (word_index_i == 5'(RxWordBeam + RxWordsPerBeam * b + 1)) begin
+          angle_q[b] <= word_i[15:0];
+        end
+        if (word_index_i == 5'(RxWordBeam + RxWordsPerBeam * b + 2)) begin
+          offset_q[b] <= word_i;
+        end
+      end
+      for (int w = 0; w < MaskWords; w++) begin
+        if (word_index_i == 5'(RxWordAperture + w)) begin
+          aperture_o[32*w+:32] <= word_i;
+        end
+      end
+    end
+  end
+
+  // Scale and steering direction
+  logic                                   recip_busy;
+  logic [Cfg.NumBeams-1:0]                cordic_busy;
+  logic [Cfg.NumBeams-1:0][UnitWidth-1:0] beam_sin;
+  logic [Cfg.NumBeams-1:0][UnitWidth-1:0] beam_cos;
+
+  szb_valid_recip u_recip (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(launch_i),
+      .speed_i(speed_q),
+      .busy_o (recip_busy),
+      .scale_o(profile_o.scale)
+  );
+
+  for (genvar b = 0; b < Cfg.NumBeams; b++) begin : g_cordic
+    szb_valid_cordic u_cordic (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .start_i(launch_i),
+        .angle_i(angle_q[b]),
+        .busy_o (cordic_busy[b]),
+        .sin_o  (beam_sin[b]),
+        .cos_o  (beam_cos[b])
+    );
+  end
+
+  assign busy_o = recip_busy || (|cordic_busy);
+
+  // Ring check constants
+  logic [15:0] start_sat;
+
+  assign start_sat = start_q[15] ? 16'h7FFF : start_q;
+  assign profile_o.fnumber = fnumber_q;
+  assign profile_o.start_half = RangeWidth'({start_sat, 7'b0});
+  assign profile_o.skip_limit = LimitWidth'({(18'(start_q) + 18'(count_q) + 18'd1), 7'b0});
+
+  for (genvar b = 0; b < Cfg.NumBeams; b++) begin : g_beam
+    assign beams_o[b].origin_x = origin_x_q[b];
+    assign beams_o[b].origin_z = origin_z_q[b];
+    assign beams_o[b].sin = beam_sin[b];
+    assign beams_o[b].cos = beam_cos[b];
+    assign beams_o[b].lead_limit = lead_limit_q[b];
+    assign beams_o[b].lag_base = lag_base_q[b];
+  end
+
+  function automatic logic [LimitWidth-1:0] offset_clamped(logic [31:0] offset);
+    if (signed'(offset) > OffsetMax) begin
+      return LimitWidth'(OffsetMax);
+    end else if (signed'(offset) < OffsetMin) begin
+      return LimitWidth'(OffsetMin);
+    end
+    return LimitWidth'(signed'(offset));
+  endfunction
+
+  // Beam bounds in 1/256 sample, clamped offset first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_sat_q <= '0;
+      lead_limit_q <= '0;
+      lag_base_q   <= '0;
+    end else if (launch_i) begin
+      for (int b = 0; b < Cfg.NumBeams; b++) begin
+        offset_sat_q[b] <= offset_clamped(offset_q[b]);
+      end
+    end else if (compute_i) begin
+      for (int b = 0; b < Cfg.NumBeams; b++) begin
+        lead_limit_q[b] <= LimitWidth'((RingLast - 2) * 256) - LimitWidth'({latency_q, 8'b0}) +
+            offset_sat_q[b] - LimitWidth'(LeadMargin);
+        lag_base_q[b] <= LimitWidth'({latency_q, 8'b0}) - offset_sat_q[b] -
+            LimitWidth'(4 * 256 + LagMargin);
+      end
+    end
+  end
+
+  // Profile checks
+  logic [16:0] depth_end;
+  logic [17:0] line_frames;
+  logic        angle_bad;
+
+  assign depth_end   = 17'(start_q) + 17'(count_q);
+  assign line_frames = 18'(latency_q) + 18'(start_q) + 18'(count_q) + 18'(PriSetup);
+
+  always_comb begin
+    angle_bad = 1'b0;
+    for (int b = 0; b < Cfg.NumBeams; b++) begin
+      if (32'(b) < 32'(beam_count_i) &&
+          (signed'(angle_q[b]) > AngleMax || signed'(angle_q[b]) < -AngleMax)) begin
+        angle_bad = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      format_bad_o  <= 1'b0;
+      masked_o      <= 1'b0;
+      speed_bad_o   <= 1'b0;
+      fnumber_bad_o <= 1'b0;
+      pri_bad_o     <= 1'b0;
+      unsupported_o <= 1'b0;
+    end else if (clear_i) begin
+      format_bad_o  <= 1'b0;
+      masked_o      <= 1'b0;
+      speed_bad_o   <= 1'b0;
+      fnumber_bad_o <= 1'b0;
+      pri_bad_o     <= 1'b0;
+      unsupported_o <= 1'b0;
+    end else if (launch_i) begin
+      if (count_q == '0 || depth_end > 17'(DepthLimit) ||
+          17'(latency_q) + 17'(start_q) < 17'd2) begin
+        format_bad_o <= 1'b1;
+      end
+      if (|(aperture_o & ~elem_ok_i)) begin
+        masked_o <= 1'b1;
+      end
+      if (speed_q < SpeedMin || speed_q > SpeedMax) begin
+        speed_bad_o <= 1'b1;
+      end
+      if (fnumber_q < FnumberMin) begin
+        fnumber_bad_o <= 1'b1;
+      end
+      if (pri_min_i < 20'(line_frames)) begin
+        pri_bad_o <= 1'b1;
+      end
+      if (format_q != FmtRf || angle_bad) begin
+        unsupported_o <= 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Lint counts the disable condition as a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_i |-> !busy_o)
+  else $error("szb_valid_rx: launch while busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) launch_i |-> !word_valid_i)
+  else $error("szb_valid_rx: launch before the last profile word");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) word_valid_i |-> !$isunknown(word_i))
+  else $error("szb_valid_rx: unknown profile word");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,8 @@
+rtl/valid/szb_valid_pkg.sv
+rtl/valid/szb_crc32.sv
+rtl/valid/szb_valid_recip.sv
+rtl/valid/szb_valid_cordic.sv
+rtl/valid/szb_valid_geom.sv
+rtl/valid/szb_valid_list.sv
+rtl/valid/szb_valid_rx.sv
+rtl/valid/szb_valid.sv
