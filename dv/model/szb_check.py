@@ -1,0 +1,619 @@
+# Top-level line checker
+
+import math
+import os
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import szb_geometry as geometry
+from .build_case import load_case
+from .szb_dgen_model import DelayGenerator
+from .szb_image import read_image_hex
+from .szb_rx_model import (FLAG_DELAY_RANGE, FLAG_RX_ERROR, FLAG_SUM_SAT, Firing, ReceiveInput,
+                           gain_at, interpolator_bias, load_coefficients, receive_line)
+from .szb_stimulus import read_stim_hex
+
+DONE_BIT = 1 << 31
+FLAG_NAMES = {0: "RX_ERROR", 1: "DELAY_RANGE", 2: "SUM_SAT", 3: "TX_FAULT", 4: "TX_ABORTED"}
+PREDICTED_FLAGS = FLAG_RX_ERROR | FLAG_DELAY_RANGE | FLAG_SUM_SAT
+MAX_REPORTED = 8
+
+
+class RunFormatError(Exception):
+    pass
+
+
+@dataclass
+class Line:
+    descriptor: int
+    words: list
+    data: list = None
+
+    @property
+    def bytes_written(self):
+        return self.words[2]
+
+    @property
+    def firing(self):
+        return self.words[4]
+
+    @property
+    def start_frame(self):
+        return self.words[5]
+
+    @property
+    def line_index(self):
+        return self.words[6] & 0xFFFF
+
+    @property
+    def beam(self):
+        return (self.words[6] >> 16) & 3
+
+    @property
+    def bank(self):
+        return (self.words[6] >> 18) & 1
+
+    @property
+    def rx_profile(self):
+        return (self.words[6] >> 20) & 0xFF
+
+    @property
+    def fmt(self):
+        return (self.words[6] >> 28) & 3
+
+    @property
+    def decimation(self):
+        return (self.words[6] >> 30) & 3
+
+    @property
+    def count(self):
+        return self.words[7] & 0xFFFF
+
+    @property
+    def flags(self):
+        return (self.words[7] >> 16) & 0xFF
+
+    def samples(self):
+        values = []
+        for word in self.data:
+            for half in (word & 0xFFFF, word >> 16):
+                values.append(half - 0x10000 if half & 0x8000 else half)
+        return np.array(values, dtype=np.int64)
+
+
+@dataclass
+class Session:
+    lock_index: int = None
+    lock_afe: int = None
+    commits: list = field(default_factory=list)
+    lines: list = field(default_factory=list)
+
+
+@dataclass
+class Run:
+    sessions: list = field(default_factory=list)
+    counters: dict = field(default_factory=dict)
+    ended: bool = False
+
+
+def parse_run(path):
+    """Records of lines.txt, split into sessions at each LOCK record (one per reset)."""
+    run = Run()
+    session = None
+    pending = None
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            fields = raw.split()
+            if not fields:
+                continue
+            kind = fields[0]
+            try:
+                if pending is not None and kind != "DATA":
+                    raise RunFormatError(f"line {number}: LINE without DATA")
+                if kind != "LOCK" and kind in ("COMMIT", "LINE") and session is None:
+                    raise RunFormatError(f"line {number}: {kind} before the first LOCK")
+                if kind == "LOCK":
+                    session = Session(int(fields[1]), int(fields[2]))
+                    run.sessions.append(session)
+                elif kind == "COMMIT":
+                    session.commits.append(tuple(int(value) for value in fields[1:4]))
+                elif kind == "LINE":
+                    if len(fields) != 10:
+                        raise RunFormatError(f"line {number}: LINE needs 9 fields")
+                    pending = Line(int(fields[1]), [int(value, 16) for value in fields[2:10]])
+                elif kind == "DATA":
+                    if pending is None:
+                        raise RunFormatError(f"line {number}: DATA without LINE")
+                    pending.data = [int(value, 16) for value in fields[1:]]
+                    session.lines.append(pending)
+                    pending = None
+                elif kind == "COUNTERS":
+                    for item in fields[1:]:
+                        key, value = item.split("=")
+                        run.counters[key] = int(value)
+                elif kind == "END":
+                    run.ended = True
+                else:
+                    raise RunFormatError(f"line {number}: unknown record {kind}")
+            except (ValueError, IndexError) as error:
+                raise RunFormatError(f"line {number}: {error}") from error
+    if pending is not None:
+        raise RunFormatError("last LINE has no DATA")
+    return run
+
+
+class Checker:
+    def __init__(self, case_path, run_dir, repo_root):
+        self.case = load_case(case_path)
+        self.run_dir = run_dir
+        self.coefficients = load_coefficients(repo_root)
+        self.errors = []
+        self.misses = []
+        self.required = set(self.case.model.get("required", []))
+        self.targets = self.case.model.get("targets", {})
+        self.generators = {}
+
+    def fail(self, message):
+        self.errors.append(message)
+        print(f"check_lines: ERROR {message}")
+
+    # Inputs of the run
+    def compare_inputs(self):
+        for index, words in enumerate(self.case.words):
+            path = os.path.join(self.run_dir, f"image{index}.hex")
+            if os.path.exists(path):
+                seen = read_image_hex(path)
+                if len(seen) != len(words) or (seen != words).any():
+                    self.fail(f"{path} differs from the image built from the case")
+        path = os.path.join(self.run_dir, "stim.hex")
+        if os.path.exists(path):
+            seen = read_stim_hex(path)
+            if seen.shape != self.samples.shape or (seen != self.samples).any():
+                self.fail(f"{path} differs from the stimulus built from the case")
+
+    def banks(self, session):
+        """Bank and image of every passed commit in commit order, from the COMMIT records."""
+        bank_image = []
+        images = list(range(len(self.case.images)))
+        if not session.commits:
+            self.fail("no COMMIT record in the session")
+            return bank_image
+        used = set()
+        for tag, code, bank_after in session.commits:
+            matches = [i for i in images if self.case.tags[i] == tag and i not in used]
+            if not matches:
+                self.fail(f"COMMIT tag {tag} is not a tag of the case")
+                continue
+            index = matches[0]
+            used.add(index)
+            expected = self.case.expect_codes[index]
+            print(f"check_lines: commit tag {tag} (image {index}) code {code}, "
+                  f"expected {expected}, active bank {bank_after}")
+            if code != expected:
+                self.fail(f"commit tag {tag}: code {code}, expected {expected}")
+            if code == 0:
+                # Reset leaves bank 0 active, so passes fill bank 1, then 0, and so on
+                due = 1 - bank_image[-1][0] if bank_image else 1
+                if bank_after != due:
+                    self.fail(f"commit tag {tag}: active bank {bank_after} after the swap, expected {due}")
+                bank_image.append((bank_after, index))
+        return bank_image
+
+    def generator(self, image_index, profile_index, beams):
+        key = (image_index, profile_index, beams)
+        if key not in self.generators:
+            image = self.case.images[image_index]
+            profile = image.rx_profiles[profile_index]
+            generator = DelayGenerator(image, profile, beams, self.case.build.channels,
+                                       slots=self.case.build.beams)
+            self.generators[key] = (generator, generator.taps())
+        return self.generators[key]
+
+    # Firing reconstruction
+    def firings(self, session, bank_image):
+        by_number = {}
+        for line in session.lines:
+            by_number.setdefault(line.firing, []).append(line)
+        if not by_number:
+            return {}
+        records = {}
+        for number, lines in sorted(by_number.items()):
+            first = lines[0]
+            for line in lines[1:]:
+                if (line.start_frame, line.bank, line.line_index, line.rx_profile) != \
+                        (first.start_frame, first.bank, first.line_index, first.rx_profile):
+                    self.fail(f"firing {number}: lines disagree on frame, bank, line or profile")
+            records[number] = {"start": first.start_frame, "bank": first.bank, "lines": lines}
+
+        # Walk the list from the first firing
+        numbers = sorted(records)
+        first_number = numbers[0]
+        record = records[first_number]
+        swap = self.next_swap(bank_image, 0, record["bank"])
+        if swap is None:
+            self.fail(f"firing {first_number}: bank {record['bank']} holds no committed image")
+            return records
+        entries = self.case.images[bank_image[swap][1]].entries
+        position = 0
+        if first_number != 1:
+            candidates = [i for i, entry in enumerate(entries)
+                          if entry.line == record["lines"][0].line_index
+                          and entry.rx == record["lines"][0].rx_profile]
+            position = candidates[0] if candidates else 0
+            print(f"check_lines: first firing seen is {first_number}, taken as entry {position}")
+        self.place(records, first_number, bank_image[swap][1], position, record["start"], record["bank"])
+
+        for previous_number, number in zip(numbers, numbers[1:]):
+            previous = records[previous_number]
+            record = records[number]
+            old_image, old_position = previous["image"], previous["position"]
+            old_entries = self.case.images[old_image].entries
+            if record["bank"] == previous["bank"]:
+                options = [(None, swap)]
+            else:
+                next_swap = self.next_swap(bank_image, swap + 1, record["bank"])
+                if next_swap is None:
+                    self.fail(f"firing {number}: bank {record['bank']} holds no committed image")
+                    return records
+                options = [(at, next_swap) for at in range(previous_number + 1, number + 1)]
+
+            # Take the first swap point that explains the start frame and the entry
+            chosen = None
+            for at, option_swap in options:
+                plan = []
+                frame = previous["start"]
+                image_index, position = old_image, old_position
+                bank = previous["bank"]
+                for step in range(previous_number + 1, number + 1):
+                    frame = (frame + self.case.images[image_index].entries[position].pri) & 0xFFFFFFFF
+                    if at is not None and step == at:
+                        image_index, position, bank = bank_image[option_swap][1], 0, record["bank"]
+                    else:
+                        position = (position + 1) % len(self.case.images[image_index].entries)
+                    plan.append((step, image_index, position, frame, bank))
+                entry = self.case.images[plan[-1][1]].entries[plan[-1][2]]
+                if chosen is None:
+                    chosen = (plan, option_swap)
+                if frame == record["start"] and all(line.line_index == entry.line
+                                                    and line.rx_profile == entry.rx
+                                                    for line in record["lines"]):
+                    chosen = (plan, option_swap)
+                    break
+            plan, swap = chosen
+            for step, image_index, position, frame, bank in plan[:-1]:
+                records[step] = {"start": frame, "bank": bank, "lines": [], "inferred": True}
+                self.place(records, step, image_index, position, frame, bank)
+            _, image_index, position, frame, _ = plan[-1]
+            if record["start"] != frame:
+                self.fail(f"firing {number}: start frame {record['start']}, expected {frame} "
+                          f"from the list's PRIs")
+            self.place(records, number, image_index, position, record["start"], record["bank"])
+        return records
+
+    def next_swap(self, bank_image, first, bank):
+        for index in range(first, len(bank_image)):
+            if bank_image[index][0] == bank:
+                return index
+        return None
+
+    def place(self, records, number, image_index, position, start, bank):
+        record = records[number]
+        entry = self.case.images[image_index].entries[position]
+        record.update(image=image_index, entry=entry, position=position, start=start, bank=bank)
+        for line in record["lines"]:
+            if line.line_index != entry.line or line.rx_profile != entry.rx:
+                self.fail(f"firing {number}: line {line.line_index} profile {line.rx_profile}, "
+                          f"expected entry {position} with line {entry.line} profile {entry.rx}")
+            if line.beam >= entry.beams:
+                self.fail(f"firing {number}: beam {line.beam} at or above beam count {entry.beams}")
+
+    def restarts_allowed(self):
+        return any(key in self.case.tb for key in ("error_descriptor", "error_high", "halt_recover"))
+
+    def lane_faults(self):
+        """AFE sample ranges that a lane fault shifts by one group or zeroes, per lane."""
+        zeroed, shifted = [], []
+        for fault in self.case.model.get("lane_faults", []):
+            if fault["kind"] != "drop" or fault["sample"] % 64 == 0:
+                raise ValueError(f"lane fault {fault} is not modelled")
+            lane, sample = fault["lane"], fault["sample"]
+            marker = (sample // 64 + 1) * 64
+
+            # The lane runs one group ahead until its marked group pops out of place
+            shifted.append((lane, sample, marker - 2))
+            zeroed.append((lane, marker - 1, marker + 63))
+        return zeroed, shifted
+
+    def rx_control(self):
+        """DC tracking mode and shift, from the model section or the testbench's RX_CTRL value."""
+        control = self.case.model.get("rx")
+        if control is not None:
+            return bool(control.get("track", False)), int(control.get("shift", 0))
+        value = int(str(self.case.tb.get("rx_ctrl", "0")), 16)
+        return bool(value & 1), (value >> 4) & 15
+
+    def profile_of(self, record):
+        return self.case.images[record["image"]].rx_profiles[record["entry"].rx]
+
+    # Expected lines of one firing
+    def expected(self, receive, record):
+        image = self.case.images[record["image"]]
+        entry = record["entry"]
+        profile = image.rx_profiles[entry.rx]
+        _, (delay, phase, weight, _, _) = self.generator(record["image"], entry.rx, entry.beams)
+        return receive_line(receive, image, profile, record["start"], (delay, phase, weight),
+                            self.coefficients, min(entry.beams, self.case.build.beams))
+
+    def check_line(self, line, record, result):
+        image = self.case.images[record["image"]]
+        profile = image.rx_profiles[record["entry"].rx]
+        label = f"descriptor {line.descriptor} (firing {line.firing}, beam {line.beam})"
+        expected_bytes = -(-profile.count * 2 // 16) * 16
+        header_ok = True
+        checks = [
+            (line.words[3] == 0, f"word 3 is {line.words[3]:#x}"),
+            (line.words[7] & DONE_BIT, "DONE is clear"),
+            (line.count == profile.count, f"count {line.count}, expected {profile.count}"),
+            (line.bytes_written == expected_bytes, f"bytes {line.bytes_written}, expected {expected_bytes}"),
+            (line.fmt == 0, f"format {line.fmt}"),
+            (line.decimation == profile.decimation, f"decimation {line.decimation}"),
+            ((line.words[7] >> 24) & 0x7F == 0, "reserved bits 30:24 of word 7 set"),
+            (len(line.data) == line.bytes_written // 4, f"{len(line.data)} DATA words"),
+        ]
+        for passed, message in checks:
+            if not passed:
+                self.fail(f"{label}: {message}")
+                header_ok = False
+        if not header_ok:
+            return False
+
+        # Data, bit-exact
+        seen = line.samples()
+        expected = result.rf
+        data_ok = True
+        mismatch = np.nonzero(seen[:profile.count] != expected)[0]
+        if len(mismatch):
+            data_ok = False
+            shown = ", ".join(f"depth {profile.start + i}: expected {expected[i]} seen {seen[i]}"
+                              for i in mismatch[:MAX_REPORTED])
+            self.fail(f"{label}: {len(mismatch)} of {profile.count} samples differ ({shown})")
+        if (seen[profile.count:] != 0).any():
+            self.fail(f"{label}: padding is not zero")
+            data_ok = False
+
+        # Flags
+        seen_flags = line.flags
+        expected_flags = result.flags
+        if seen_flags & PREDICTED_FLAGS != expected_flags:
+            self.fail(f"{label}: flags {self.flag_text(seen_flags)}, expected "
+                      f"{self.flag_text(expected_flags)}")
+            data_ok = False
+        if seen_flags & ~PREDICTED_FLAGS and not self.case.model.get("transmit_flags", False):
+            self.fail(f"{label}: unexpected flags {self.flag_text(seen_flags & ~PREDICTED_FLAGS)}")
+            data_ok = False
+        return data_ok
+
+    @staticmethod
+    def flag_text(flags):
+        names = [name for bit, name in FLAG_NAMES.items() if flags >> bit & 1]
+        return "+".join(names) if names else "none"
+
+    # Figures of merit
+    def figures(self, receive, records, results):
+        stimulus = self.case.stimulus
+        per_profile = {}
+        for number, record in sorted(records.items()):
+            if "image" not in record or record["start"] is None or number not in results:
+                continue
+            image = self.case.images[record["image"]]
+            entry = record["entry"]
+            profile = image.rx_profiles[entry.rx]
+            generator, (delay, phase, weight, fine, active) = self.generator(record["image"], entry.rx,
+                                                                             entry.beams)
+            depth = geometry.depths(profile)
+            gain = gain_at(profile.gain, depth).astype(np.float64) / 4096.0
+            key = (record["image"], entry.rx)
+            stats = per_profile.setdefault(key, {"signal": 0.0, "error": 0.0, "lines": 0,
+                                                 "delay": 0.0, "points": 0.0, "channels": []})
+            mapping = image.element_map
+            unmasked = set(image.mask)
+            for beam, result in enumerate(results[number]):
+                settings = profile.beams[beam]
+                exact = geometry.delay(profile, image.positions_um, settings, depth,
+                                       self.case.build.channels)
+                error = np.abs(fine[:, beam, :] / 256.0 - exact)
+                if active[:, beam, :].any():
+                    stats["delay"] = max(stats["delay"], float(error[active[:, beam, :]].max()))
+                points = generator.exact_points(beam)[:, :-1]
+                starts = generator.segment_starts()[:-1]
+                exact_points = geometry.delay(profile, image.positions_um, settings, starts,
+                                              self.case.build.channels)
+                stats["points"] = max(stats["points"], float(np.abs(points / 256.0 - exact_points).max()))
+
+                # Float64 delay-and-sum of the analytic echoes
+                taps = weight[:, beam, :] * result.good
+
+                def signal(element, index):
+                    channel = mapping[element]
+                    if channel not in unmasked:
+                        return np.zeros_like(index)
+                    afe = receive.lock_afe + (index - receive.lock_index)
+                    value = stimulus.channel_signal(channel, afe)
+                    if not receive.periodic:
+                        value = np.where((afe >= 0) & (afe <= stimulus.length - 1), value, 0.0)
+                    return value
+
+                reference = geometry.delay_and_sum(signal, taps, exact, record["start"]) * gain
+                stats["signal"] += float(np.sum(reference ** 2))
+                stats["error"] += float(np.sum((result.rf - reference) ** 2))
+                stats["lines"] += 1
+                distance = profile.latency + depth[None, :] - (result.positions - 1)
+                used = result.good & (weight[:, beam, :] != 0)
+                stats["ring_all"] = max(stats.get("ring_all", 0), int(distance.max()))
+                if used.any():
+                    stats["ring_active"] = max(stats.get("ring_active", 0), int(distance[used].max()))
+                last = weight[:, beam, -1].astype(np.float64)
+                if last.any():
+                    stats["channels"].append(last.sum() ** 2 / np.sum(last ** 2))
+        return per_profile
+
+    def report_figures(self, per_profile):
+        delay_target = self.targets.get("delay", 1.0 / 16)
+        rf_target = self.targets.get("rf_db", 48.0)
+        frequency = self.case.stimulus.frequency
+        print(f"check_lines: interpolator mean error at {frequency:.3f} f_s is "
+              f"{interpolator_bias(self.coefficients, frequency):.1f} dB, the same on every channel")
+        for (image_index, profile_index), stats in sorted(per_profile.items()):
+            label = f"image {image_index} profile {profile_index}"
+            verdict = "ok" if stats["delay"] <= delay_target else "MISS"
+            print(f"check_lines: {label}: worst delay error {stats['delay']:.4f} samples "
+                  f"(target {delay_target:.4f}) {verdict}")
+            if verdict == "MISS":
+                self.misses.append(("delay", label))
+            verdict = "ok" if stats["points"] < 1 / 256 else "MISS"
+            print(f"check_lines: {label}: worst exact point error {stats['points'] * 256:.3f}/256 sample "
+                  f"(target below 1/256) {verdict}")
+            if verdict == "MISS":
+                self.misses.append(("points", label))
+            print(f"check_lines: {label}: largest ring distance {stats.get('ring_active', 0)} on an active "
+                  f"tap, {stats.get('ring_all', 0)} on any tap")
+            if stats["signal"] <= 0 or stats["lines"] == 0:
+                print(f"check_lines: {label}: no echo energy in the lines, RF error not measured MISS")
+                self.misses.append(("rf", label))
+                continue
+            ratio = 10 * math.log10(stats["signal"] / max(stats["error"], 1e-30))
+            channels = float(np.mean(stats["channels"])) if stats["channels"] else 0.0
+            verdict = "ok" if ratio >= rf_target else "MISS"
+            print(f"check_lines: {label}: RF error {ratio:.1f} dB below signal (target {rf_target:.1f}) "
+                  f"over {stats['lines']} lines, effective channels {channels:.1f} {verdict}")
+            if verdict == "MISS":
+                self.misses.append(("rf", label))
+
+    # Whole run
+    def run(self):
+        self.samples = self.case.stimulus.samples()
+        path = os.path.join(self.run_dir, "lines.txt")
+        print(f"check_lines: case {self.case.name}, reading {path}")
+        if not os.path.exists(path):
+            self.fail(f"{path} is missing")
+            return self.finish()
+        try:
+            run = parse_run(path)
+        except RunFormatError as error:
+            self.fail(f"lines.txt: {error}")
+            return self.finish()
+        if not run.ended:
+            self.fail("lines.txt has no END record")
+        if not run.sessions:
+            self.fail("lines.txt has no LOCK record")
+            return self.finish()
+        self.compare_inputs()
+        for index, session in enumerate(run.sessions):
+            last = index == len(run.sessions) - 1
+            print(f"check_lines: session {index}: lock index {session.lock_index} at AFE sample "
+                  f"{session.lock_afe}, {len(session.lines)} lines, {len(session.commits)} commits")
+            self.check_session(session, run.counters if last else None)
+        return self.finish()
+
+    def check_session(self, session, counters):
+        bank_image = self.banks(session)
+        records = self.firings(session, bank_image)
+        for record in records.values():
+            record["known"] = "image" in record and record["start"] is not None
+        zeroed, shifted = self.lane_faults()
+        track, shift = self.rx_control()
+        receive = ReceiveInput(
+            samples=self.samples, lock_index=session.lock_index, lock_afe=session.lock_afe,
+            track=track, shift=shift,
+            dc_initial=self.case.model.get("rx", {}).get("dc"),
+            zeroed=zeroed, shifted=shifted, periodic=bool(self.case.model.get("stimulus", {}).get("periodic", False)),
+            firings=[Firing(number, record["start"], record["bank"], self.case.images[record["image"]])
+                     for number, record in records.items() if record["known"]],
+            first_firing_known=1 in records)
+
+        # Descriptor order, which a DMA restart after a halt sets back to 0
+        restarts = self.restarts_allowed()
+        expected_number = 0
+        for line in session.lines:
+            if line.descriptor == 0 and expected_number != 0 and restarts:
+                print(f"check_lines: descriptor numbering restarts after {expected_number}")
+                expected_number = 0
+            if line.descriptor != expected_number & 0xFFFF:
+                self.fail(f"descriptor {line.descriptor} published where {expected_number} was due")
+            expected_number = line.descriptor + 1
+
+        # Expected data per firing
+        results = {}
+        checked = passed = 0
+        for number, record in sorted(records.items()):
+            if not record["known"] or not record["lines"]:
+                continue
+            results[number] = self.expected(receive, record)
+            for line in record["lines"]:
+                checked += 1
+                if line.beam < len(results[number]) and self.check_line(line, record, results[number][line.beam]):
+                    passed += 1
+            for beam, result in enumerate(results[number]):
+                if result.interp_overflows:
+                    self.fail(f"firing {number} beam {beam}: model interpolator overflow "
+                              f"({result.interp_overflows} taps), the specification says none can occur")
+        print(f"check_lines: {passed} of {checked} lines match the model")
+        last_afe = max((receive.lock_afe + record["start"] - receive.lock_index
+                        + self.profile_of(record).latency + self.profile_of(record).start
+                        + self.profile_of(record).count
+                        for record in records.values() if record["known"]), default=0)
+        if last_afe >= self.case.stimulus.length and not receive.periodic:
+            print(f"check_lines: note: lines reach AFE sample {last_afe}, past the "
+                  f"{self.case.stimulus.length} stimulus samples, which the AFE model sends as zero")
+
+        if counters is not None:
+            self.check_completeness(session, records, counters)
+        self.report_figures(self.figures(receive, records, results))
+
+    def check_completeness(self, session, records, counters):
+        policy = self.case.model.get("lines", {})
+        missing = []
+        for number, record in sorted(records.items()):
+            if "entry" not in record:
+                continue
+            seen = {line.beam for line in record["lines"]}
+            for beam in range(record["entry"].beams):
+                if beam not in seen:
+                    missing.append((number, beam))
+            if len(seen) != len(record["lines"]):
+                self.fail(f"firing {number}: a beam line is published twice")
+        needed = ["nobuf", "overflow", "bresp", "halted", "size", "published"]
+        if any(name not in counters for name in needed):
+            self.fail(f"COUNTERS record lacks {[name for name in needed if name not in counters]}")
+            return
+        dropped = sum(counters[name] for name in needed[:-1])
+        print(f"check_lines: {len(missing)} expected lines missing between firings "
+              f"{min(records)} and {max(records)}, {dropped} dropped by the counters")
+        if counters["published"] != len(session.lines):
+            self.fail(f"published counter {counters['published']}, {len(session.lines)} LINE records")
+        uncounted = 0
+        if self.restarts_allowed():
+            # A line whose descriptor write-back fails is neither published nor counted
+            uncounted = 1
+            print("check_lines: note: one line lost to a descriptor error may be uncounted")
+        if len(missing) > dropped + uncounted:
+            self.fail(f"{len(missing)} lines missing but only {dropped} counted as dropped: {missing[:MAX_REPORTED]}")
+        drops = policy.get("drops", "none")
+        if drops == "none" and (missing or dropped):
+            self.fail(f"the case expects no drop, {len(missing)} missing, {dropped} counted")
+        if drops == "required" and not dropped:
+            self.fail("the case expects dropped lines, none were counted")
+        minimum = policy.get("min_lines", 1)
+        if len(session.lines) < minimum:
+            self.fail(f"{len(session.lines)} lines published, the case needs {minimum}")
+
+    def finish(self):
+        for figure, label in self.misses:
+            if figure in self.required:
+                self.fail(f"required figure {figure} missed for {label}")
+        if self.errors:
+            print(f"check_lines: FAIL ({len(self.errors)} errors)")
+            return 1
+        print("check_lines: PASS")
+        return 0

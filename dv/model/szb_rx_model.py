@@ -1,0 +1,269 @@
+# Bit-exact receive path model
+
+import os
+import re
+from dataclasses import dataclass, field
+
+import numpy as np
+
+SAMPLE_MIN = -8192
+SAMPLE_MAX = 8191
+BEAM_SUM_MIN = -(1 << 19)
+BEAM_SUM_MAX = (1 << 19) - 1
+RF_MIN = -(1 << 15)
+RF_MAX = (1 << 15) - 1
+RING_DEPTH = 1024
+PHASES = 16
+TAPS = 4
+
+FLAG_RX_ERROR = 1
+FLAG_DELAY_RANGE = 2
+FLAG_SUM_SAT = 4
+
+
+# Coefficient table
+def parse_coefficients(text):
+    """Fine-delay table from the first list-table whose rows hold a phase and four integers."""
+    rows = []
+    current = None
+    for line in text.splitlines():
+        stripped = line.strip()
+        if stripped.startswith("* -"):
+            current = [stripped[3:].strip()]
+            rows.append(current)
+        elif stripped.startswith("- ") and current is not None:
+            current.append(stripped[2:].strip())
+        elif stripped and not stripped.startswith("-"):
+            current = None
+    table = {}
+    for row in rows:
+        if len(row) != 5 or not all(re.fullmatch(r"-?\d+", cell) for cell in row):
+            continue
+        phase = int(row[0])
+        if 0 <= phase < PHASES and phase not in table:
+            table[phase] = [int(cell) for cell in row[1:]]
+    if sorted(table) != list(range(PHASES)):
+        raise ValueError(f"coefficient table incomplete: phases {sorted(table)}")
+    result = np.array([table[phase] for phase in range(PHASES)], dtype=np.int64)
+    if result.min() < -32768 or result.max() > 32767:
+        raise ValueError("coefficient out of 16-bit range")
+    return result
+
+
+def interpolator_bias(coefficients, frequency):
+    """Mean response error over the 16 phases at a frequency in cycles per sample, in dB."""
+    offsets = np.arange(TAPS)[None, :] - 1 - np.arange(PHASES)[:, None] / PHASES
+    response = (np.asarray(coefficients, dtype=np.float64) / 16384.0
+                * np.exp(-2j * np.pi * frequency * offsets)).sum(axis=1)
+    return 20 * np.log10(max(abs(response.mean() - 1), 1e-12))
+
+
+def load_coefficients(repo_root):
+    path = os.path.join(repo_root, "doc", "coefficients.rst")
+    with open(path) as handle:
+        return parse_coefficients(handle.read())
+
+
+# Fixed-point helpers
+def sat(values, low, high):
+    values = np.asarray(values, dtype=np.int64)
+    return np.clip(values, low, high), (values < low) | (values > high)
+
+
+def dc_remove(samples, track, shift, initial):
+    """DC removal of AFE samples (rows are consecutive indices from the lock), shape (n, channels)."""
+    samples = np.asarray(samples, dtype=np.int64)
+    estimate = np.asarray(initial, dtype=np.int64) << 16
+    if not track:
+        return np.clip(samples - (estimate >> 16), SAMPLE_MIN, SAMPLE_MAX)
+    result = np.empty_like(samples)
+    for row in range(samples.shape[0]):
+        x = samples[row]
+        result[row] = np.clip(x - (estimate >> 16), SAMPLE_MIN, SAMPLE_MAX)
+        estimate = estimate + (((x << 16) - estimate) >> shift)
+    return result
+
+
+def fine_delay(coefficients, window, phase, weight):
+    """Interpolate, round and apodize. window (..., 4) oldest first."""
+    acc = np.einsum("...j,...j->...", coefficients[phase], window)
+    y = (acc + (1 << 13)) >> 14
+    overflow = (y < -32768) | (y > 32767)
+    v = y * weight
+    return (v + (1 << 15)) >> 16, overflow
+
+
+def gain_at(gain, depth):
+    gain = np.asarray(gain, dtype=np.int64)
+    depth = np.asarray(depth, dtype=np.int64)
+    index = depth >> 8
+    fraction = depth & 255
+    following = gain[np.minimum(index + 1, 63)]
+    return gain[index] + (((following - gain[index]) * fraction) >> 8)
+
+
+@dataclass
+class Firing:
+    number: int
+    start: int
+    bank: int
+    image: object = None
+
+
+@dataclass
+class ReceiveInput:
+    """AFE samples as the block sees them, with the lock mapping and the firing history."""
+    samples: np.ndarray
+    lock_index: int
+    lock_afe: int
+    track: bool = False
+    shift: int = 0
+    dc_initial: list = None
+    zeroed: list = field(default_factory=list)
+    shifted: list = field(default_factory=list)
+    firings: list = field(default_factory=list)
+    first_firing_known: bool = True
+    periodic: bool = False
+
+    def __post_init__(self):
+        self.channels = self.samples.shape[1]
+        self.firings = sorted(self.firings, key=lambda firing: firing.start)
+        self._starts = [firing.start for firing in self.firings]
+        self._cleaned = None
+
+    def _afe(self, index):
+        return self.lock_afe + (np.asarray(index, dtype=np.int64) - self.lock_index)
+
+    def _raw(self, afe):
+        length = self.samples.shape[0]
+        raw = self.samples[afe % length]
+        if not self.periodic:
+            raw = np.where(((afe >= 0) & (afe < length))[:, None], raw, 0)
+        return raw
+
+    def cleaned(self, last_index):
+        """DC-removed channel samples from the lock index to last_index."""
+        count = int(last_index - self.lock_index + 1)
+        if self._cleaned is None or self._cleaned.shape[0] < count:
+            afe = self._afe(np.arange(self.lock_index, self.lock_index + max(count, 1)))
+            raw = self._raw(afe)
+            for lane, first_afe, last_afe in self.shifted:
+                rows = (afe >= first_afe) & (afe <= last_afe)
+                lanes = slice(8 * lane, 8 * lane + 8)
+                raw[rows, lanes] = self._raw(afe[rows] + 1)[:, lanes]
+            initial = self.dc_initial if self.dc_initial is not None else [0] * self.channels
+            self._cleaned = dc_remove(raw, self.track, self.shift, initial)
+        return self._cleaned
+
+    def _zeroed_indices(self, index):
+        """Per lane, the indices zeroed by a resynchronization, from AFE sample ranges."""
+        for lane, first_afe, last_afe in self.zeroed:
+            first = self.lock_index + first_afe - self.lock_afe
+            last = self.lock_index + last_afe - self.lock_afe
+            yield lane, (index >= first) & (index <= last)
+
+    def error(self, index):
+        index = np.asarray(index, dtype=np.int64)
+        flag = index < self.lock_index
+        for _, hit in self._zeroed_indices(index):
+            flag = flag | hit
+        return flag
+
+    def elements(self, first_index, last_index, elements):
+        """Element samples for global indices first..last, shape (elements, n)."""
+        indices = np.arange(first_index, last_index + 1, dtype=np.int64)
+        result = np.zeros((elements, len(indices)), dtype=np.int64)
+        valid = indices >= self.lock_index
+        if not valid.any():
+            return result
+        cleaned = self.cleaned(last_index)
+        position = np.searchsorted(np.array(self._starts, dtype=np.int64), indices, side="right") - 1
+        usable = valid
+        if not self.first_firing_known and self.firings:
+            position = np.maximum(position, 0)
+        usable &= position >= 0
+        for firing_index in np.unique(position[usable]):
+            columns = np.nonzero(usable & (position == firing_index))[0]
+            image = self.firings[firing_index].image
+            channel_values = cleaned[indices[columns] - self.lock_index].copy()
+            for lane, hit in self._zeroed_indices(indices[columns]):
+                channel_values[hit, 8 * lane:8 * lane + 8] = 0
+            unmasked = np.zeros(self.channels, dtype=bool)
+            unmasked[[c for c in image.mask if c < self.channels]] = True
+            channel_values[:, ~unmasked] = 0
+            mapping = np.array(image.element_map[:elements], dtype=np.int64)
+            result[:, columns] = channel_values[:, mapping].T
+        return result
+
+
+@dataclass
+class LineResult:
+    rf: np.ndarray
+    flags: int
+    beam_sum_saturations: int
+    rf_saturations: int
+    delay_range_taps: int
+    interp_overflows: int
+    positions: np.ndarray = None
+    good: np.ndarray = None
+
+
+def effective_positions(delays, latency, depths):
+    """Coarse-delay effective positions and good flags, arrays (elements, beams, depths)."""
+    q = np.empty_like(delays)
+    newest = latency + np.asarray(depths, dtype=np.int64)
+    low = newest - (RING_DEPTH - 2)
+    high = newest - 3
+    for column in range(delays.shape[-1]):
+        request = delays[..., column]
+        if column == 0:
+            value = request
+        else:
+            previous = q[..., column - 1]
+            value = np.clip(request, previous, previous + 2)
+        q[..., column] = np.clip(value, low[column], high[column])
+    return q, q == delays
+
+
+def receive_line(receive, image, profile, start_frame, taps, coefficients, beams):
+    """Expected RF lines of one firing for beams 0..beams-1."""
+    delays, phases, weights = taps
+    elements = delays.shape[0]
+    depth = np.arange(profile.start, profile.start + profile.count, dtype=np.int64)
+    q, good = effective_positions(delays, profile.latency, depth)
+
+    # Gather windows from the element samples
+    first = start_frame + int(q.min()) - 1
+    last = start_frame + int(q.max()) + 2
+    samples = receive.elements(first, last, elements)
+    offset = q + start_frame - 1 - first
+    element_index = np.arange(elements)[:, None, None]
+    window = np.stack([samples[element_index, offset + j] for j in range(TAPS)], axis=-1)
+
+    # Interpolate, apodize and sum
+    contribution, overflow = fine_delay(coefficients, window, phases, weights)
+    contribution = np.where(good, contribution, 0)
+    beam_sum = contribution.sum(axis=0)
+    beam_sum, sum_saturated = sat(beam_sum, BEAM_SUM_MIN, BEAM_SUM_MAX)
+    gain = gain_at(profile.gain, depth)
+    rf, rf_saturated = sat((beam_sum * gain[None, :] + (1 << 11)) >> 12, RF_MIN, RF_MAX)
+
+    # Flags per beam line
+    span = np.arange(start_frame, start_frame + profile.latency + profile.start + profile.count)
+    rx_error = bool(receive.error(span).any())
+    results = []
+    for beam in range(beams):
+        flags = FLAG_RX_ERROR if rx_error else 0
+        bad_active = (~good[:, beam, :]) & (weights[:, beam, :] != 0)
+        if bad_active.any():
+            flags |= FLAG_DELAY_RANGE
+        if sum_saturated[beam].any() or rf_saturated[beam].any():
+            flags |= FLAG_SUM_SAT
+        results.append(LineResult(
+            rf=rf[beam], flags=flags,
+            beam_sum_saturations=int(sum_saturated[beam].sum()),
+            rf_saturations=int(rf_saturated[beam].sum()),
+            delay_range_taps=int(bad_active.sum()),
+            interp_overflows=int((overflow[:, beam, :] & good[:, beam, :]).sum()),
+            positions=q[:, beam, :], good=good[:, beam, :]))
+    return results
