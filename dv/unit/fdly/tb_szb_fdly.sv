@@ -1,0 +1,260 @@
+// Fine delay unit test
+
+module tb_szb_fdly;
+
+  import szb_pkg::*;
+
+`ifdef CFG_REDUCED
+  localparam szb_cfg_t Cfg = SzbCfgReduced;
+`else
+  localparam szb_cfg_t Cfg = SzbCfgFull;
+`endif
+  localparam int NumChannels = Cfg.NumChannels;
+  localparam int NumBeams = Cfg.NumBeams;
+  localparam int NumSlices = NumChannels / 8;
+  localparam int NumFrames = 3000;
+  localparam int TimeoutCycles = 10 * NumFrames + 1000;
+  localparam int ResetFrame = 1500;
+
+  typedef struct {
+    szb_line_t line;
+    logic [NumBeams-1:0] range;
+    logic rx_error;
+    int sent;
+    longint part[NumSlices][NumBeams];
+  } expect_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  szb_time_t time_base;
+  logic win_valid;
+  szb_line_t win_line;
+  szb_win_t [NumChannels-1:0][NumBeams-1:0] win;
+  logic [NumBeams-1:0] win_delay_range;
+  logic win_rx_error;
+  logic part_valid;
+  szb_line_t part_line;
+  logic signed [NumSlices-1:0][NumBeams-1:0][PartialWidth-1:0] part_sum;
+  logic [NumBeams-1:0] part_delay_range;
+  logic part_rx_error;
+
+  szb_fdly #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .time_i            (time_base),
+      .win_valid_i       (win_valid),
+      .win_line_i        (win_line),
+      .win_i             (win),
+      .win_delay_range_i (win_delay_range),
+      .win_rx_error_i    (win_rx_error),
+      .part_valid_o      (part_valid),
+      .part_line_o       (part_line),
+      .part_sum_o        (part_sum),
+      .part_delay_range_o(part_delay_range),
+      .part_rx_error_o   (part_rx_error)
+  );
+
+  always #1 clk = ~clk;
+
+  expect_t expected[$];
+  int errors = 0;
+  int windows = 0;
+  int partials = 0;
+  int dropped = 0;
+  int seed = 7;
+  int cycle = 0;
+  int latency = -1;
+  longint largest = 0;
+
+  function automatic int next_random(int range);
+    seed = seed * 1103515245 + 12345;
+    return int'((unsigned'(seed) >> 8) % unsigned'(range));
+  endfunction
+
+  // Reference arithmetic of one tap
+  function automatic longint contribution(szb_win_t tap);
+    longint acc;
+    longint y;
+    longint v;
+    acc = 0;
+    for (int k = 0; k < 4; k++) begin
+      logic signed [CoefWidth-1:0] coef;
+      logic signed [SampleWidth-1:0] sample;
+      longint coef_value;
+      longint sample_value;
+      coef = szb_fdly_coef_pkg::Coef[tap.phase][k];
+      sample = tap.samples[k];
+      coef_value = coef;
+      sample_value = sample;
+      acc += coef_value * sample_value;
+    end
+    y = (acc + (1 << 13)) >>> 14;
+    v = y * longint'(tap.weight);
+    return (v + (1 << 15)) >>> 16;
+  endfunction
+
+  // Draw a sample, often at full scale
+  function automatic logic [SampleWidth-1:0] draw_sample(int style);
+    unique case (style)
+      0: return SampleWidth'(next_random(1 << SampleWidth));
+      1: return (next_random(2) == 0) ? 14'h1fff : 14'h2000;
+      default: return SampleWidth'(next_random(64) - 32);
+    endcase
+  endfunction
+
+  task automatic new_windows(int frame);
+    expect_t item;
+    int style;
+    style = next_random(6);
+    win_line = '0;
+    win_line.valid = 1'b1;
+    win_line.first = (next_random(8) == 0);
+    win_line.last = (next_random(8) == 0);
+    win_line.depth = DepthWidth'(frame);
+    win_line.newest = FrameWidth'(frame * 3 + 1);
+    win_delay_range = NumBeams'(next_random(1 << NumBeams));
+    win_rx_error = next_random(2) == 1;
+    for (int e = 0; e < NumChannels; e++) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        win[e][b].phase = PhaseWidth'(next_random(16));
+        unique case (next_random(
+            4
+        ))
+          0: win[e][b].weight = 16'hffff;
+          1: win[e][b].weight = '0;
+          default: win[e][b].weight = WeightWidth'(next_random(65536));
+        endcase
+        for (int k = 0; k < 4; k++) begin
+          win[e][b].samples[k] = draw_sample((style == 3) ? next_random(3) : style);
+        end
+
+        // Drive the largest sum of either sign with full-scale samples
+        if (style >= 4) begin
+          win[e][b].weight = 16'hffff;
+          for (int k = 0; k < 4; k++) begin
+            logic coef_negative;
+            coef_negative = szb_fdly_coef_pkg::Coef[win[e][b].phase][k][CoefWidth-1];
+            win[e][b].samples[k] = (coef_negative == (style == 4)) ? 14'h2000 : 14'h1fff;
+          end
+        end
+      end
+    end
+    item.line = win_line;
+    item.range = win_delay_range;
+    item.rx_error = win_rx_error;
+    item.sent = cycle;
+    for (int s = 0; s < NumSlices; s++) begin
+      for (int b = 0; b < NumBeams; b++) begin
+        item.part[s][b] = 0;
+        for (int j = 0; j < 8; j++) begin
+          item.part[s][b] += contribution(win[8*s+j][b]);
+        end
+        if (item.part[s][b] > largest) largest = item.part[s][b];
+        if (-item.part[s][b] > largest) largest = -item.part[s][b];
+      end
+    end
+    expected.push_back(item);
+  endtask
+
+  // Compare each partial against the model
+  always @(negedge clk) begin
+    if (rst_n && part_valid) begin
+      expect_t item;
+      if (expected.size() == 0) begin
+        errors++;
+        $display("ERROR cycle %0d: partial without a window", cycle);
+      end else begin
+        item = expected.pop_front();
+        partials++;
+        if (latency < 0) latency = cycle - item.sent;
+        if (cycle - item.sent != latency) begin
+          errors++;
+          $display("ERROR cycle %0d: latency %0d, earlier %0d", cycle, cycle - item.sent, latency);
+        end
+        if (part_line != item.line || part_delay_range != item.range
+            || part_rx_error != item.rx_error) begin
+          errors++;
+          $display("ERROR cycle %0d: line record or flags mismatch", cycle);
+        end
+        for (int s = 0; s < NumSlices; s++) begin
+          for (int b = 0; b < NumBeams; b++) begin
+            logic signed [PartialWidth-1:0] got;
+            longint got_value;
+            got = part_sum[s][b];
+            got_value = got;
+            if (got_value != item.part[s][b]) begin
+              errors++;
+              if (errors < 20) begin
+                $display("ERROR partial %0d slice %0d beam %0d: got %0d expected %0d", partials, s,
+                         b, got_value, item.part[s][b]);
+              end
+            end
+          end
+        end
+      end
+      if (partials % 500 == 0) $display("  %0d partials checked", partials);
+    end
+  end
+
+  initial begin
+    time_base = '0;
+    win_valid = 1'b0;
+    win_line = '0;
+    win = '0;
+    win_delay_range = '0;
+    win_rx_error = 1'b0;
+    $display("fdly test: %0d slices, %0d beams, %0d frames", NumSlices, NumBeams, NumFrames);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Windows in most frames, with gaps and runs
+    for (int frame = 0; frame < NumFrames; frame++) begin
+      bit send;
+      send = (frame < NumFrames - 3) && (next_random(5) != 0);
+      for (int slot = 0; slot < 10; slot++) begin
+        @(negedge clk);
+        time_base.slot = SlotWidth'(slot);
+        time_base.frame = FrameWidth'(frame);
+        win_valid = send && (slot == 0);
+        if (send && slot == 0) begin
+          new_windows(frame);
+          windows++;
+        end
+
+        // Reset twice while partials are in flight, which drops them
+        if ((frame == ResetFrame || frame == ResetFrame + 1) && slot == 3) begin
+          rst_n = 1'b0;
+          dropped += expected.size();
+          expected.delete();
+        end
+        if ((frame == ResetFrame || frame == ResetFrame + 1) && slot == 6) rst_n = 1'b1;
+        cycle++;
+        if (cycle > TimeoutCycles) begin
+          $display("FAIL: watchdog after %0d cycles", cycle);
+          $fatal(1);
+        end
+      end
+    end
+    repeat (30) @(negedge clk);
+
+    $display("%0d windows, %0d partials, latency %0d cycles, largest partial %0d", windows,
+             partials, latency, largest);
+    $display("%0d partials dropped by the resets in frames %0d and %0d", dropped, ResetFrame,
+             ResetFrame + 1);
+    if (partials + dropped != windows || expected.size() != 0 || dropped == 0) begin
+      errors++;
+      $display("ERROR: %0d partials for %0d windows", partials, windows);
+    end
+    if (errors == 0 && partials > 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("%0d errors", errors);
+      $display("FAIL");
+      $fatal(1);
+    end
+  end
+
+endmodule

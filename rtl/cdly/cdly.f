@@ -1,0 +1,2 @@
+rtl/cdly/szb_cdly_elem.sv
+rtl/cdly/szb_cdly.sv

@@ -1,0 +1,346 @@
+// Beam summation and gain
+
+module szb_sum #(
+    parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull,
+    localparam int unsigned NumSlices = Cfg.NumChannels / szb_pkg::ElemsPerSlice
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    // The sample schedule needs no time base here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input szb_pkg::szb_time_t   time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // The transmit profile of the firing is not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input szb_pkg::szb_firing_t firing_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input szb_pkg::szb_load_t   load_i,
+    input logic                 load_done_i,
+
+    input logic part_valid_i,
+    // Only the position flags and the depth of the line record are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input szb_pkg::szb_line_t part_line_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic signed [NumSlices-1:0][Cfg.NumBeams-1:0][szb_pkg::PartialWidth-1:0] part_sum_i,
+    input logic [Cfg.NumBeams-1:0] part_delay_range_i,
+    input logic part_rx_error_i,
+    input logic [1:0] tx_flags_i,
+
+    output szb_pkg::szb_beam_t [Cfg.NumBeams-1:0] beam_o,
+    output logic                                  sat_o
+);
+
+  import szb_pkg::*;
+
+  localparam int unsigned NumBeams = Cfg.NumBeams;
+  localparam int unsigned TreeLevels = (NumSlices > 1) ? $clog2(NumSlices) : 0;
+  localparam int unsigned TreeWidth = PartialWidth + TreeLevels;
+  localparam int unsigned GainIndexWidth = $clog2(GainPoints);
+  localparam int unsigned GainFracWidth = 8;
+  localparam int unsigned GainStepWidth = GainWidth + 1;
+  localparam int unsigned GainProductWidth = GainStepWidth + GainFracWidth + 1;
+  localparam int unsigned ScaledWidth = BeamSumWidth + GainWidth + 1;
+  localparam int unsigned GainFraction = 12;
+  localparam int unsigned RoundedWidth = ScaledWidth - GainFraction;
+  localparam logic [LoadAddrWidth-1:0] CountAddr = LoadAddrWidth'(LoadRxBase + RxWordDepth);
+  localparam logic [LoadAddrWidth-1:0] GainAddr = LoadAddrWidth'(LoadRxBase + RxWordGain);
+  localparam logic [LoadAddrWidth-1:0] GainLastAddr = GainAddr + LoadAddrWidth'(GainPoints / 2 - 1);
+
+  // Stage numbers, counted from the partials
+  localparam int unsigned SatStage = TreeLevels + 1;
+  localparam int unsigned GainStage = 3;
+  localparam int unsigned ScaleStage = ((SatStage > GainStage) ? SatStage : GainStage) + 1;
+  localparam int unsigned RoundStage = ScaleStage + 1;
+  localparam int unsigned OutStage = RoundStage + 1;
+
+  localparam logic signed [TreeWidth-1:0] SumMax = TreeWidth'((1 << (BeamSumWidth - 1)) - 1);
+  localparam logic signed [TreeWidth-1:0] SumMin = -TreeWidth'(1 << (BeamSumWidth - 1));
+  localparam logic signed [RoundedWidth-1:0] RfMax = RoundedWidth'((1 << (RfWidth - 1)) - 1);
+  localparam logic signed [RoundedWidth-1:0] RfMin = -RoundedWidth'(1 << (RfWidth - 1));
+
+  logic [OutStage-1:0] stage_q;
+  logic [OutStage:0] stage;
+
+  // Firing, count and gain curve of the lines that follow
+  logic [31:0] firing_number_q;
+  logic [FrameWidth-1:0] start_frame_q;
+  logic [LineIndexWidth-1:0] line_index_q;
+  logic [2:0] beam_count_q;
+  logic [ProfileIndexWidth-1:0] rx_profile_q;
+  logic bank_q;
+  logic [DepthWidth-1:0] count_q;
+  logic [GainWidth-1:0] gain_curve_q[GainPoints];
+  logic loading_q;
+
+  // Line record of the sample in flight
+  logic line_first_q;
+  logic line_last_q;
+  logic [NumBeams-1:0] range_q;
+  logic rx_error_q;
+
+  // Gain interpolation
+  logic [GainWidth-1:0] gain_low_q;
+  logic [GainWidth-1:0] gain_high_q;
+  logic [GainFracWidth-1:0] gain_frac_q;
+  logic signed [GainProductWidth-1:0] gain_step_q;
+  logic [GainWidth-1:0] gain_q;
+
+  // Per-beam sum, scale and output
+  logic [NumBeams-1:0] tree_valid;
+  logic signed [TreeWidth-1:0] tree_sum[NumBeams];
+  logic signed [BeamSumWidth-1:0] sum_q[NumBeams];
+  logic [NumBeams-1:0] sum_sat_q;
+  logic signed [ScaledWidth-1:0] scaled_q[NumBeams];
+  logic signed [RoundedWidth-1:0] rounded_q[NumBeams];
+  logic [NumBeams-1:0] sat_line_q;
+  logic [NumBeams-1:0] range_line_q;
+  logic [NumBeams-1:0] sat_event;
+  logic [NumBeams-1:0] sat_so_far;
+  logic [NumBeams-1:0] range_so_far;
+  logic [RfWidth-1:0] rf[NumBeams];
+  logic [NumBeams-1:0] sat_pending_q;
+  logic sat_q;
+  szb_beam_t [NumBeams-1:0] beam_q;
+
+  // Track the pipeline stages of the sample
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= stage[OutStage-1:0];
+    end
+  end
+
+  assign stage = {stage_q, part_valid_i};
+
+  // Capture the firing and the receive profile words
+  logic [GainIndexWidth-2:0] gain_word;
+  assign gain_word = (GainIndexWidth - 1)'(load_i.addr - GainAddr);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      firing_number_q <= '0;
+      start_frame_q <= '0;
+      line_index_q <= '0;
+      beam_count_q <= '0;
+      rx_profile_q <= '0;
+      bank_q <= 1'b0;
+      count_q <= '0;
+      gain_curve_q <= '{default: '0};
+      loading_q <= 1'b0;
+    end else begin
+      if (firing_i.valid) begin
+        firing_number_q <= firing_i.firing;
+        start_frame_q <= firing_i.start_frame;
+        line_index_q <= firing_i.line;
+        beam_count_q <= firing_i.beam_count;
+        rx_profile_q <= firing_i.rx_profile;
+        bank_q <= firing_i.bank;
+        loading_q <= 1'b1;
+      end else if (load_done_i) begin
+        loading_q <= 1'b0;
+      end
+      if (load_i.valid && load_i.addr == CountAddr) begin
+        count_q <= load_i.data[31:16];
+      end
+      if (load_i.valid && load_i.addr >= GainAddr && load_i.addr <= GainLastAddr) begin
+        gain_curve_q[{gain_word, 1'b0}] <= load_i.data[15:0];
+        gain_curve_q[{gain_word, 1'b1}] <= load_i.data[31:16];
+      end
+    end
+  end
+
+  // Hold the line record while the sample is in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_first_q <= 1'b0;
+      line_last_q <= 1'b0;
+      range_q <= '0;
+      rx_error_q <= 1'b0;
+    end else if (part_valid_i) begin
+      line_first_q <= part_line_i.first;
+      line_last_q <= part_line_i.last;
+      range_q <= part_delay_range_i;
+      rx_error_q <= part_rx_error_i;
+    end
+  end
+
+  // Interpolate the gain between breakpoints, holding the last one
+  logic [GainIndexWidth-1:0] gain_index;
+  logic [GainIndexWidth-1:0] gain_next_index;
+  assign gain_index = part_line_i.depth[GainFracWidth+:GainIndexWidth];
+  assign gain_next_index = (gain_index == '1) ? gain_index : gain_index + 1'b1;
+
+  logic signed [GainStepWidth-1:0] gain_step;
+  logic signed [  GainFracWidth:0] gain_frac;
+  assign gain_step = GainStepWidth'(gain_high_q) - GainStepWidth'(gain_low_q);
+  assign gain_frac = {1'b0, gain_frac_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_low_q <= '0;
+      gain_high_q <= '0;
+      gain_frac_q <= '0;
+      gain_step_q <= '0;
+      gain_q <= '0;
+    end else begin
+      if (part_valid_i) begin
+        gain_low_q  <= gain_curve_q[gain_index];
+        gain_high_q <= gain_curve_q[gain_next_index];
+        gain_frac_q <= part_line_i.depth[GainFracWidth-1:0];
+      end
+      if (stage[1]) begin
+        gain_step_q <= GainProductWidth'(gain_step) * GainProductWidth'(gain_frac);
+      end
+      if (stage[2]) begin
+        gain_q <= gain_low_q + GainWidth'(gain_step_q >>> GainFracWidth);
+      end
+    end
+  end
+
+  // Add the slices of each beam
+  for (genvar b = 0; b < NumBeams; b++) begin : g_beam
+    logic [NumSlices-1:0][PartialWidth-1:0] slice_part;
+    logic signed [ScaledWidth-1:0] sum_wide;
+    logic signed [ScaledWidth-1:0] gain_wide;
+    logic signed [ScaledWidth-1:0] scaled_rounded;
+
+    for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+      assign slice_part[s] = part_sum_i[s][b];
+    end
+
+    szb_sum_tree #(
+        .NumInputs (NumSlices),
+        .InputWidth(PartialWidth)
+    ) u_tree (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(part_valid_i),
+        .data_i (slice_part),
+        .valid_o(tree_valid[b]),
+        .sum_o  (tree_sum[b])
+    );
+
+    assign sum_wide = ScaledWidth'(sum_q[b]);
+    assign gain_wide = ScaledWidth'({1'b0, gain_q});
+    assign scaled_rounded = scaled_q[b] + ScaledWidth'(1 << (GainFraction - 1));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sum_q[b] <= '0;
+        sum_sat_q[b] <= 1'b0;
+        scaled_q[b] <= '0;
+        rounded_q[b] <= '0;
+      end else begin
+        // Saturate the beam sum to 20 bits
+        if (tree_valid[b]) begin
+          sum_sat_q[b] <= (tree_sum[b] > SumMax) || (tree_sum[b] < SumMin);
+          if (tree_sum[b] > SumMax) sum_q[b] <= BeamSumWidth'(SumMax);
+          else if (tree_sum[b] < SumMin) sum_q[b] <= BeamSumWidth'(SumMin);
+          else sum_q[b] <= BeamSumWidth'(tree_sum[b]);
+        end
+
+        // Apply the gain and round
+        if (stage[ScaleStage-1]) begin
+          scaled_q[b] <= sum_wide * gain_wide;
+        end
+        if (stage[RoundStage-1]) begin
+          rounded_q[b] <= RoundedWidth'(scaled_rounded >>> GainFraction);
+        end
+      end
+    end
+  end
+
+  // Saturate to 16 bits and collect the line flags
+  always_comb begin
+    for (int b = 0; b < NumBeams; b++) begin
+      sat_event[b] = stage[OutStage-1] && (b < int'(beam_count_q))
+          && (sum_sat_q[b] || rounded_q[b] > RfMax || rounded_q[b] < RfMin);
+      sat_so_far[b] = sat_event[b] || (!line_first_q && sat_line_q[b]);
+      range_so_far[b] = range_q[b] || (!line_first_q && range_line_q[b]);
+      if (rounded_q[b] > RfMax) rf[b] = RfMax[RfWidth-1:0];
+      else if (rounded_q[b] < RfMin) rf[b] = RfMin[RfWidth-1:0];
+      else rf[b] = rounded_q[b][RfWidth-1:0];
+    end
+  end
+
+  // Drive the beam samples
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beam_q <= '0;
+      sat_line_q <= '0;
+      range_line_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBeams; b++) begin
+        beam_q[b].valid <= 1'b0;
+        if (stage[OutStage-1]) begin
+          sat_line_q[b] <= sat_so_far[b];
+          range_line_q[b] <= range_so_far[b];
+
+          beam_q[b].valid <= (b < int'(beam_count_q));
+          beam_q[b].first <= line_first_q;
+          beam_q[b].last <= line_last_q;
+          beam_q[b].data <= {{(WordWidth - RfWidth) {1'b0}}, rf[b]};
+          beam_q[b].tag.firing <= firing_number_q;
+          beam_q[b].tag.frame <= start_frame_q;
+          beam_q[b].tag.line <= line_index_q;
+          beam_q[b].tag.beam <= 2'(b);
+          beam_q[b].tag.bank <= bank_q;
+          beam_q[b].tag.rx_profile <= rx_profile_q;
+          beam_q[b].tag.format <= FmtRf;
+          beam_q[b].tag.decim <= '0;
+          beam_q[b].tag.count <= count_q;
+          beam_q[b].flags <= '0;
+          if (line_last_q) begin
+            beam_q[b].flags.rx_error <= rx_error_q;
+            beam_q[b].flags.delay_range <= range_so_far[b];
+            beam_q[b].flags.sum_sat <= sat_so_far[b];
+            beam_q[b].flags.tx_fault <= tx_flags_i[0];
+            beam_q[b].flags.tx_aborted <= tx_flags_i[1];
+          end
+        end
+      end
+    end
+  end
+
+  // Send one pulse per saturated beam sample, one per cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_pending_q <= '0;
+      sat_q <= 1'b0;
+    end else begin
+      sat_pending_q <= (sat_pending_q & (sat_pending_q - 1'b1)) | sat_event;
+      sat_q <= (sat_pending_q != '0);
+    end
+  end
+
+  assign beam_o = beam_q;
+  assign sat_o  = sat_q;
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset in their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+
+  // One sample per frame, never while the profile loads
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      part_valid_i |-> stage_q[OutStage-1:0] == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_valid_i |-> !loading_q);
+
+  // A new firing never retags a sample in flight
+  assert property (@(posedge clk_i) disable iff (!rst_ni) firing_i.valid |-> stage_q == '0);
+
+  // Stages line up
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tree_valid[0] == stage[TreeLevels]);
+
+  // The interpolated gain stays between its breakpoints
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage[GainStage] |->
+          (gain_q >= gain_low_q && gain_q <= gain_high_q)
+          || (gain_q <= gain_low_q && gain_q >= gain_high_q));
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
