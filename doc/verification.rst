@@ -297,6 +297,31 @@ The ``tb`` section of a case holds plusargs of the testbench.
      - off
      - drops allowed, overflow drops required, validator code of image ``i``
 
+Testbench cases
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what it exercises
+   * - ``tb_host_backpressure``
+     - random ready and valid on every AXI4 channel, response latency up to 80 cycles, lane skew and jitter, every firing's lines accounted for
+   * - ``tb_write_stall``
+     - no AWREADY or WREADY for 60,000 cycles, lines dropped whole and counted as overflow
+   * - ``tb_reset_traffic``
+     - reset in the cycle after a data beat, an APB access in the first cycle after reset, a second session
+   * - ``tb_random_init``
+     - random initial state of every variable, banks loaded through the APB windows
+   * - ``tb_commit_line_end``
+     - a commit written when the last beat of a line reaches host memory
+   * - ``tb_min_pri_swap``
+     - minimum PRI with slow host responses across a bank swap, every header checked against its data
+   * - ``tb_descriptor_error``
+     - an error response on a descriptor write-back, then a fetch-and-commit while halted and a restart
+   * - ``tb_drain_reset``
+     - STOP, drain and DMA IDLE with nothing outstanding in host memory, then a planned reset
+
 Line log
 ~~~~~~~~
 

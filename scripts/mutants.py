@@ -2,6 +2,7 @@
 """Draw and run one-line RTL mutants against the tests that should catch them."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import pathlib
@@ -180,16 +181,21 @@ def run(args):
         return 1
     survivors = 0
     failures = 0
+    active = []
     for row in selected:
         if row["status"].startswith("waived"):
             print(f"mutants: {row['id']} waived: {row['status']}")
-            continue
-        verdict = run_row(row, args.timeout)
-        print(f"mutants: {row['id']} {row['file']}:{row['line']} -> {verdict}", flush=True)
-        if verdict == "survived":
-            survivors += 1
-        elif verdict != "killed":
-            failures += 1
+        else:
+            active.append(row)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = pool.map(lambda row: (row, run_row(row, args.timeout)), active)
+        for row, verdict in verdicts:
+            print(f"mutants: {row['id']} {row['file']}:{row['line']} ({row['test']}) -> {verdict}",
+                  flush=True)
+            if verdict == "survived":
+                survivors += 1
+            elif verdict != "killed":
+                failures += 1
     print(f"mutants: {len(selected)} run, {survivors} survived, {failures} could not be judged")
     return 1 if survivors or failures else 0
 
@@ -205,6 +211,7 @@ def main():
     run_parser.add_argument("--unit", action="append")
     run_parser.add_argument("--id", action="append")
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

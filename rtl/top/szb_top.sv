@@ -343,7 +343,15 @@ module szb_top
   a_clamp_under_holdoff :
   assert property (p_clamp_under_holdoff);
 
-  // The DMA sees lines only from a locked receiver or flagged
+  // The bank swaps only at a firing boundary or while the sequencer is idle
+  property p_swap_at_boundary;
+    @(posedge clk_i) disable iff (!rst_n)
+      active_bank != $past(active_bank) |-> $past(boundary) || $past(seq_idle);
+  endproperty
+  a_swap_at_boundary :
+  assert property (p_swap_at_boundary);
+
+  // Unlocked receiver vectors are flagged
   property p_rx_error_when_unlocked;
     @(posedge clk_i) disable iff (!rst_n) elem_valid && !rx_locked |-> elem_error;
   endproperty
