@@ -22,12 +22,15 @@ test: $(BUILD)/full/Vtb_szb_valid $(BUILD)/reduced/Vtb_szb_valid $(BUILD)/math/V
 	$(BUILD)/full/Vtb_szb_valid +cases=$(BUILD)/cases_full/cases.txt
 
 $(BUILD)/full/Vtb_szb_valid: $(SOURCES) tb_szb_valid.sv
+	@mkdir -p $(BUILD)/full
 	$(VERILATOR) $(VFLAGS) -GReduced=0 -Mdir $(BUILD)/full $(SOURCES) tb_szb_valid.sv
 
 $(BUILD)/reduced/Vtb_szb_valid: $(SOURCES) tb_szb_valid.sv
+	@mkdir -p $(BUILD)/reduced
 	$(VERILATOR) $(VFLAGS) -GReduced=1 -Mdir $(BUILD)/reduced $(SOURCES) tb_szb_valid.sv
 
 $(BUILD)/math/Vtb_szb_valid_math: $(SOURCES) tb_szb_valid_math.sv
+	@mkdir -p $(BUILD)/math
 	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 --top-module tb_szb_valid_math \
 	  -Mdir $(BUILD)/math $(SOURCES) tb_szb_valid_math.sv
 
