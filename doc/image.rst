@@ -167,8 +167,9 @@ order:
 The queue holds the executing command and one waiting command. The waiting
 command starts when the executing one has swapped or failed. A ``COMMIT`` write
 that finds both places taken gets PSLVERR and increments
-``COMMIT_FULL_COUNT``. While a command executes, every APB write to the image
-or list window gets PSLVERR (the bank being checked is locked). The active bank
+``COMMIT_FULL_COUNT``. While a command executes, every APB access to the image
+or list window gets PSLVERR (the bank being checked is locked, and the
+validator needs the RAM ports). The active bank
 is never reachable through the windows.
 
 Host addresses of fetches are 16-byte aligned. A fetch reads with INCR bursts

@@ -1,0 +1,221 @@
+Configuration unit design notes
+===============================
+
+``szb_cfg`` is the APB4 subordinate of the block. It holds the control,
+commit and status registers, forwards the DMA and receiver regions to their
+units, owns both banks (an image RAM and a list RAM each), runs the commit
+queue with the validator, and streams each firing's setup over the load bus.
+The registers, the image layout and the commit rules seen by the host are
+given in the specification (Registers, and Bank images and firing lists).
+These notes describe how the unit is built and the choices that the
+specification leaves open.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``szb_cfg``
+     - top level, validator instance, inactive bank arbitration, list read port of the sequencer
+   * - ``szb_cfg_apb``
+     - APB4 access sequencing, address decoding, window read-modify-write, register bus forwarding
+   * - ``szb_cfg_regs``
+     - registers ``0x000`` to ``0x0FF``, interrupt status and enable, counters, RUN and STOP pulses
+   * - ``szb_cfg_commit``
+     - commit queue, command sequencing, table fetch writer, swap, holdoff and active bank state, result
+   * - ``szb_cfg_loader``
+     - setup load bus from the active image
+   * - ``szb_cfg_banks``
+     - two image RAMs (``ImageWords`` x 32) and two list RAMs (4,096 x 64), routed by the active bank bit
+
+The active bank's image RAM is read only by the loader and its list RAM only
+by the sequencer. The inactive RAMs are given, in this order, to the validator
+while it runs, to the executing command (fetch writes and the read of the list
+length), and otherwise to the APB windows. No write path reaches the active
+bank.
+
+APB access
+----------
+
+Every access is registered before it is decoded, so each one inserts wait
+states (access-phase cycles with ``PREADY`` low). The unit test checks the
+counts below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - wait states
+   * - any address in ``0x000`` to ``0x0FF``
+     - 4
+   * - an address outside every region, or a window access while locked
+     - 2
+   * - image window read
+     - 4
+   * - image window write, all strobes set
+     - 3
+   * - image window write with a strobe clear, any list window write
+     - 5
+   * - DMA or receiver register
+     - 2 plus the cycles for which the request is held (at least 1)
+   * - DMA or receiver register write with a strobe clear
+     - 3 plus the cycles for which the read and the write are held
+
+The list RAM is 64 bits wide, so every list window write is a
+read-modify-write of the whole entry. A write to the DMA or receiver region
+with a strobe clear is sent to the unit as a read followed by a full-word
+write of the merged value, because the register bus has no byte strobes. The
+two low address bits are ignored. ``PPROT`` is ignored.
+
+A ``COMMIT`` or ``CTRL`` write takes its fields with the byte strobes applied,
+so a field whose byte strobe is clear reads as zero. A write to a register
+marked "write clears" clears it whatever the data and strobes. A write to a
+read-only register is refused. Reads of ``CTRL`` and ``COMMIT`` return zero.
+The counters ``REFUSED_COUNT``, ``COMMIT_FULL_COUNT`` and ``SUM_SAT_COUNT``
+saturate at ``0xFFFFFFFF``.
+
+Commit queue
+------------
+
+A ``COMMIT`` write that finds a free place is queued in the same cycle, with
+the fetch registers as they stand. The command runs its steps in order:
+size check, image fetch, list fetch, validation, a one-cycle read of the list
+length (image word 3), and the pending swap. A fetch of zero words or zero
+entries is skipped. A fetch that is too long fails with ``FETCH_ERROR``
+before any request is made, so neither RAM is touched.
+
+The fetch writer holds one 128-bit beat and writes it as four image words or
+two list entries in consecutive cycles. It takes the next beat in the cycle of
+the last write, so it accepts at most one beat every four cycles (image) or
+every two cycles (list). Words beyond the requested count in the last beat are
+not written. After ``fetch_error`` the
+writer writes nothing more, takes the remaining beats and discards them, and
+the command fails with ``FETCH_ERROR`` at ``fetch_done``.
+
+When the executing command swaps or fails, the waiting command moves up at
+the same edge and starts in the next cycle. A ``COMMIT`` write decoded in the
+cycle in which the executing command ends still finds the queue full and is
+refused.
+
+Locks
+-----
+
+From the edge that queues a command until the edge that ends its swap or
+fail cycle, every access to the image and list windows is refused with
+``PSLVERR``, reads included, because the validator and the fetch writer own
+the RAM port. Because a command only starts from a ``COMMIT`` write, or from
+the waiting place while the lock is already held, no window access can be in
+progress when the lock is taken.
+
+Swap and holdoff
+----------------
+
+``swap_req_o`` rises three cycles after the validator's pass, so a pass in the
+cycle of a boundary swaps at the following boundary. The swap takes place in
+the cycle of ``swap_ack_i``, or at once while ``seq_idle_i`` is high and the
+loader is not streaming, except in the cycle of a ``run_req_o`` pulse and the
+cycle after it, in which the sequencer may be leaving idle. The active bank
+bit, ``BANK_VALID`` and the list length change at the edge that ends that
+cycle, and the result is posted at the same edge.
+
+The holdoff is set by reset and by any change of ``probe_id_i``. The swap
+releases it only if the probe has not changed since the command's validation
+started. A bank validated against a probe that changed before its swap is
+still swapped in, and the holdoff stays set until a later commit swaps.
+
+Status and interrupts
+---------------------
+
+Each ``IRQ_STATUS`` bit is set by a one-cycle event and cleared by writing 1.
+An event in the cycle of the clearing write wins. ``irq_o`` is registered and
+follows the status one cycle later. The sources that are not pulses at the
+port are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - set by
+   * - ``COMMIT_DONE``
+     - the swap of a passed command
+   * - ``COMMIT_FAIL``
+     - the fail of a command
+   * - ``TX_FAULT``
+     - a rising edge of ``tx_fault_i``
+   * - ``HOLDOFF``
+     - a change of ``probe_id_i`` (not reset)
+
+``STATUS.DELAY_RANGE`` shows the sticky bit, and ``STATUS.TX_FAULT`` shows
+``tx_fault_i``. ``COMMIT_RESULT.VALID`` is set by the first result after reset
+and stays set.
+
+Setup load
+----------
+
+At ``firing_i.valid`` the loader reads the active image one word per cycle:
+words 16 to 255, then the transmit profile named by the firing to load
+addresses 256 to 383, then the receive profile to 384 to 447. The first word
+is on ``load_o`` three cycles after ``firing_i.valid``, the 432 words follow
+without gaps, and ``load_done_o`` is high in the cycle after the last word,
+435 cycles after the firing (under the 640 cycles of 64 frames). The profile
+indices are taken modulo the build's capacity, which the validator already
+guarantees.
+
+The sequencer's list read answers exactly two cycles after the request from
+the bank that was active when the request was made.
+
+Verification
+------------
+
+``make -C dv/unit/cfg test`` builds the unit test for the full and the reduced
+build with Verilator and runs it. It drives the APB port from a manager model,
+answers table fetches from a host memory model with random gaps, plays the
+sequencer's boundary (swap acknowledge, list read, firing) and checks every
+load word and list entry against its own model of both banks. Bank images and
+CRCs are built in the testbench by a byte-wise CRC-32 that is checked against
+the standard check value. By default the test runs with ``szb_valid``;
+``VALID=double`` runs it with the test double in ``dv/unit/cfg``, which checks
+only the magic, both CRCs, the header counts, the list length and the probe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - checks
+   * - reset values and refused accesses
+     - ``ID``, ``BUILD``, ``STATUS`` after reset, RUN refused under the holdoff, unlisted addresses, ``REFUSED_COUNT``
+   * - window writes and reads
+     - partial strobes on both windows, the last image word, the window end of the reduced build, wait states
+   * - random window traffic
+     - 400 random reads and writes with random strobes against the bank model
+   * - register forwarding
+     - DMA and receiver reads and writes, merge of a partial write, unit error
+   * - commit pass and swap while idle
+     - result, status, list length, interrupt, first firings from the new bank
+   * - image and list fetch in one command
+     - two fetches, swap held until a boundary, loads from the new bank
+   * - pass in the cycle of a boundary
+     - no swap at that boundary, swap at the next, a commit written in the cycle of a line end and of a boundary
+   * - failing commits
+     - ``BAD_MAGIC``, ``BAD_IMAGE_CRC``, ``BAD_LIST_CRC``, active bank untouched
+   * - waiting command behind a failing one
+     - both results in order, third commit refused and counted
+   * - windows locked during validation (DR-09)
+     - list and image writes refused during validation and while the swap waits, list unchanged after the swap
+   * - probe change
+     - holdoff and its interrupt, RUN refused, ``BAD_PROBE``, release by a matching commit
+   * - fetch errors
+     - RRESP error reported early and after the last beat, image and list fetches too long with no request made
+   * - short fetches
+     - words and entries beyond the requested count left unchanged
+   * - probe change while a swap is pending
+     - swap taken, holdoff kept
+   * - full-length list replaced
+     - two lists of 4,096 entries committed in turn
+   * - reset in a command
+     - APB access in the first cycle after reset, state after reset, commit after reset
+   * - status and counters
+     - sticky bits, ``SUM_SAT_COUNT``, ``FIRING_COUNT``, ``DELAY_RANGE`` and ``TX_FAULT`` status and interrupts, ``IRQ_ENABLE`` masking

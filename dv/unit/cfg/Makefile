@@ -1,0 +1,44 @@
+# Configuration unit test
+
+ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD ?= $(ROOT)/build/cfg
+VALID ?= real
+
+ifeq ($(VALID),real)
+VALID_FILES = -f rtl/valid/valid.f
+else
+VALID_FILES = dv/unit/cfg/szb_valid_test_double.sv
+endif
+
+SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f $(VALID_FILES) dv/unit/cfg/tb_cfg.sv
+VFLAGS = --binary --timing --assert -Wno-fatal -Wno-DECLFILENAME -Wno-WIDTH -Wno-UNUSED -O2 \
+	--x-assign unique --x-initial unique -j 2
+
+.PHONY: test test-full test-reduced lint clean
+
+test: test-full test-reduced
+
+test-full:
+	cd $(ROOT) && verilator $(VFLAGS) $(SOURCES) --top-module tb_cfg \
+		--Mdir $(BUILD)/full_$(VALID) -o tb_cfg
+	$(BUILD)/full_$(VALID)/tb_cfg +verilator+seed+1 +verilator+rand+reset+2
+
+test-reduced:
+	cd $(ROOT) && verilator $(VFLAGS) -DCFG_REDUCED $(SOURCES) --top-module tb_cfg \
+		--Mdir $(BUILD)/reduced_$(VALID) -o tb_cfg
+	$(BUILD)/reduced_$(VALID)/tb_cfg +verilator+seed+1 +verilator+rand+reset+2
+
+# Lint the unit in both builds; the reduced build is linted through a renamed copy
+lint:
+	mkdir -p $(BUILD)
+	sed -e 's/^module szb_cfg$$/module szb_cfg_reduced/' -e 's/Cfg = SzbCfgFull,/Cfg = SzbCfgReduced,/' \
+		$(ROOT)/rtl/cfg/szb_cfg.sv > $(BUILD)/szb_cfg_reduced.sv
+	cd $(ROOT) && verilator --lint-only -Wall -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f \
+		$(VALID_FILES) --top-module szb_cfg
+	cd $(ROOT) && verilator --lint-only -Wall -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f \
+		$(VALID_FILES) $(BUILD)/szb_cfg_reduced.sv --top-module szb_cfg_reduced
+	cd $(ROOT) && slang -q -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f $(VALID_FILES) \
+		--top szb_cfg
+
+clean:
+	rm -rf $(BUILD)

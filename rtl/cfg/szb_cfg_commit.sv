@@ -1,0 +1,575 @@
+// Commit queue and bank control
+
+module szb_cfg_commit
+  import szb_pkg::*;
+#(
+    parameter szb_cfg_t Cfg = SzbCfgFull,
+    localparam int unsigned ImageAddrWidth = $clog2(Cfg.ImageWords),
+    localparam int unsigned ListAddrWidth = $clog2(Cfg.ListDepth)
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // Command queue
+    input  logic                                push_i,
+    input  logic                                fetch_image_i,
+    input  logic                                fetch_list_i,
+    input  logic           [               7:0] tag_i,
+    input  logic           [      AxiAddrW-1:0] image_addr_i,
+    input  logic           [              15:0] image_words_i,
+    input  logic           [      AxiAddrW-1:0] list_addr_i,
+    input  logic           [              12:0] list_entries_i,
+    output logic                                full_o,
+    output logic                                busy_o,
+    output logic                                waiting_o,
+    // Probe and sequencer
+    input  logic           [  ProbeIdWidth-1:0] probe_id_i,
+    input  logic                                run_req_i,
+    input  logic                                seq_idle_i,
+    input  logic                                swap_ack_i,
+    input  logic                                loader_busy_i,
+    output logic                                swap_req_o,
+    output logic                                active_bank_o,
+    output logic                                bank_valid_o,
+    output logic                                holdoff_o,
+    output logic           [              12:0] list_length_o,
+    // Table fetch
+    output szb_fetch_req_t                      fetch_req_o,
+    input  logic                                fetch_ack_i,
+    input  logic                                fetch_beat_valid_i,
+    input  logic           [      AxiDataW-1:0] fetch_beat_data_i,
+    output logic                                fetch_beat_ready_o,
+    input  logic                                fetch_done_i,
+    input  logic                                fetch_error_i,
+    // Inactive bank port
+    output logic                                image_req_o,
+    output logic                                image_we_o,
+    output logic           [ImageAddrWidth-1:0] image_addr_o,
+    output logic           [              31:0] image_wdata_o,
+    input  logic           [              12:0] length_i,
+    output logic                                list_req_o,
+    output logic                                list_we_o,
+    output logic           [ ListAddrWidth-1:0] list_index_o,
+    output logic           [              63:0] list_wdata_o,
+    // Validator
+    output logic                                valid_start_o,
+    output logic                                validating_o,
+    input  logic                                valid_done_i,
+    input  szb_val_code_e                       valid_code_i,
+    // Result
+    output logic           [               7:0] result_tag_o,
+    output logic           [               3:0] result_code_o,
+    output logic                                result_valid_o,
+    output logic           [               7:0] result_count_o,
+    output logic                                done_o,
+    output logic                                fail_o,
+    output logic                                probe_change_o
+);
+
+  localparam int unsigned WordsPerBeat = AxiDataW / 32;
+  localparam int unsigned EntriesPerBeat = AxiDataW / 64;
+  localparam int unsigned LengthWord = 3;
+
+  typedef struct packed {
+    logic                fetch_image;
+    logic                fetch_list;
+    logic [7:0]          tag;
+    logic [AxiAddrW-1:0] image_addr;
+    logic [15:0]         image_words;
+    logic [AxiAddrW-1:0] list_addr;
+    logic [12:0]         list_entries;
+  } command_t;
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StImageReq,
+    StImageData,
+    StListReq,
+    StListData,
+    StValidate,
+    StValidWait,
+    StLength,
+    StLengthWait,
+    StSwap
+  } state_e;
+
+  state_e state_q;
+  state_e state_d;
+  command_t push_command;
+  command_t exec_q;
+  command_t wait_q;
+  logic exec_valid_q;
+  logic wait_valid_q;
+  logic finish;
+  logic fail;
+  szb_val_code_e fail_code;
+
+  logic image_too_long;
+  logic list_too_long;
+  logic fetch_active;
+  logic fetch_list;
+  logic [AxiDataW-1:0] beat_q;
+  logic beat_valid_q;
+  logic [1:0] part_q;
+  logic last_part;
+  logic [15:0] count_q;
+  logic [15:0] total_q;
+  logic fetch_done_q;
+  logic fetch_error_q;
+  logic write_part;
+  logic fetch_finished;
+
+  logic active_bank_q;
+  logic bank_valid_q;
+  logic holdoff_q;
+  logic [12:0] list_length_q;
+  logic [12:0] pending_length_q;
+  logic [ProbeIdWidth-1:0] probe_q;
+  logic probe_seen_q;
+  logic probe_change;
+  logic probe_stale_q;
+  logic run_pending_q;
+  logic swap;
+
+  logic [7:0] result_tag_q;
+  logic [3:0] result_code_q;
+  logic result_valid_q;
+  logic [7:0] result_count_q;
+  logic done_q;
+  logic fail_q;
+  logic probe_change_q;
+
+  // Queue the command
+  assign push_command = '{
+          fetch_image: fetch_image_i,
+          fetch_list: fetch_list_i,
+          tag: tag_i,
+          image_addr: image_addr_i,
+          image_words: image_words_i,
+          list_addr: list_addr_i,
+          list_entries: list_entries_i
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exec_q       <= '0;
+      wait_q       <= '0;
+      exec_valid_q <= 1'b0;
+      wait_valid_q <= 1'b0;
+    end else begin
+      if (finish) begin
+        exec_q       <= wait_q;
+        exec_valid_q <= wait_valid_q;
+        wait_valid_q <= 1'b0;
+        if (push_i) begin
+          if (wait_valid_q) begin
+            wait_q       <= push_command;
+            wait_valid_q <= 1'b1;
+          end else begin
+            exec_q       <= push_command;
+            exec_valid_q <= 1'b1;
+          end
+        end
+      end else if (push_i) begin
+        if (!exec_valid_q) begin
+          exec_q       <= push_command;
+          exec_valid_q <= 1'b1;
+        end else begin
+          wait_q       <= push_command;
+          wait_valid_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign full_o = exec_valid_q && wait_valid_q;
+  assign busy_o = exec_valid_q;
+  assign waiting_o = wait_valid_q;
+
+  // Check the fetch sizes before anything is written
+  assign image_too_long = exec_q.fetch_image && (32'(exec_q.image_words) > Cfg.ImageWords);
+  assign list_too_long = exec_q.fetch_list && (32'(exec_q.list_entries) > Cfg.ListDepth);
+
+  // Sequence the command
+  always_comb begin
+    state_d   = state_q;
+    finish    = 1'b0;
+    fail      = 1'b0;
+    fail_code = ValFetchError;
+    unique case (state_q)
+      StIdle: begin
+        if (exec_valid_q) begin
+          if (image_too_long || list_too_long) begin
+            fail = 1'b1;
+          end else if (exec_q.fetch_image && exec_q.image_words != '0) begin
+            state_d = StImageReq;
+          end else if (exec_q.fetch_list && exec_q.list_entries != '0) begin
+            state_d = StListReq;
+          end else begin
+            state_d = StValidate;
+          end
+        end
+      end
+
+      StImageReq: begin
+        if (fetch_ack_i) begin
+          state_d = StImageData;
+        end
+      end
+
+      StImageData: begin
+        if (fetch_finished) begin
+          if (fetch_error_q) begin
+            fail = 1'b1;
+          end else if (exec_q.fetch_list && exec_q.list_entries != '0) begin
+            state_d = StListReq;
+          end else begin
+            state_d = StValidate;
+          end
+        end
+      end
+
+      StListReq: begin
+        if (fetch_ack_i) begin
+          state_d = StListData;
+        end
+      end
+
+      StListData: begin
+        if (fetch_finished) begin
+          if (fetch_error_q) begin
+            fail = 1'b1;
+          end else begin
+            state_d = StValidate;
+          end
+        end
+      end
+
+      StValidate: state_d = StValidWait;
+
+      StValidWait: begin
+        if (valid_done_i) begin
+          if (valid_code_i == ValPass) begin
+            state_d = StLength;
+          end else begin
+            fail      = 1'b1;
+            fail_code = valid_code_i;
+          end
+        end
+      end
+
+      StLength: state_d = StLengthWait;
+
+      StLengthWait: state_d = StSwap;
+
+      StSwap: begin
+        if (swap) begin
+          finish  = 1'b1;
+          state_d = StIdle;
+        end
+      end
+
+      default: state_d = StIdle;
+    endcase
+
+    if (fail) begin
+      finish  = 1'b1;
+      state_d = StIdle;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Request the table fetch
+  assign fetch_list   = (state_q == StListReq) || (state_q == StListData);
+  assign fetch_active = (state_q == StImageData) || (state_q == StListData);
+
+  always_comb begin
+    fetch_req_o = '0;
+    if (state_q == StImageReq) begin
+      fetch_req_o.valid = 1'b1;
+      fetch_req_o.addr  = exec_q.image_addr;
+      fetch_req_o.beats = 16'((17'(exec_q.image_words) + 17'(WordsPerBeat - 1)) >> 2);
+    end else if (state_q == StListReq) begin
+      fetch_req_o.valid   = 1'b1;
+      fetch_req_o.addr    = exec_q.list_addr;
+      fetch_req_o.beats   = (16'(exec_q.list_entries) + 16'(EntriesPerBeat - 1)) >> 1;
+      fetch_req_o.to_list = 1'b1;
+    end
+  end
+
+  // Take the next beat while the last part of the current one is written
+  assign fetch_beat_ready_o = fetch_active && (!beat_valid_q || last_part);
+  assign last_part = fetch_list ? (part_q == 2'(EntriesPerBeat - 1))
+      : (part_q == 2'(WordsPerBeat - 1));
+  assign write_part = beat_valid_q && !fetch_error_q && (count_q < total_q);
+  assign fetch_finished = fetch_done_q && !beat_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q        <= '0;
+      beat_valid_q  <= 1'b0;
+      part_q        <= '0;
+      count_q       <= '0;
+      total_q       <= '0;
+      fetch_done_q  <= 1'b0;
+      fetch_error_q <= 1'b0;
+    end else begin
+      if (state_q == StImageReq || state_q == StListReq) begin
+        count_q       <= '0;
+        total_q       <= fetch_list ? 16'(exec_q.list_entries) : exec_q.image_words;
+        fetch_done_q  <= 1'b0;
+        fetch_error_q <= 1'b0;
+        beat_valid_q  <= 1'b0;
+      end else if (fetch_active) begin
+        if (fetch_done_i) begin
+          fetch_done_q <= 1'b1;
+        end
+
+        // Drop the rest of the fetch after an error
+        if (fetch_error_i) begin
+          fetch_error_q <= 1'b1;
+          beat_valid_q  <= 1'b0;
+        end else if (fetch_beat_valid_i && fetch_beat_ready_o) begin
+          beat_q       <= fetch_beat_data_i;
+          beat_valid_q <= 1'b1;
+          part_q       <= '0;
+        end else if (beat_valid_q) begin
+          part_q <= part_q + 1'b1;
+          if (last_part || fetch_error_q || count_q >= total_q) begin
+            beat_valid_q <= 1'b0;
+          end
+        end
+
+        if (write_part && !fetch_error_i) begin
+          count_q <= count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Drive the inactive bank port
+  always_comb begin
+    image_req_o   = 1'b0;
+    image_we_o    = 1'b0;
+    image_addr_o  = ImageAddrWidth'(LengthWord);
+    image_wdata_o = beat_q[32*part_q+:32];
+    list_req_o    = 1'b0;
+    list_we_o     = 1'b0;
+    list_index_o  = ListAddrWidth'(count_q);
+    list_wdata_o  = beat_q[64*part_q[0]+:64];
+    if (state_q == StImageData) begin
+      image_req_o  = write_part && !fetch_error_i;
+      image_we_o   = 1'b1;
+      image_addr_o = ImageAddrWidth'(count_q);
+    end else if (state_q == StListData) begin
+      list_req_o = write_part && !fetch_error_i;
+      list_we_o  = 1'b1;
+    end else if (state_q == StLength) begin
+      image_req_o = 1'b1;
+    end
+  end
+
+  assign valid_start_o = (state_q == StValidate);
+  assign validating_o  = (state_q == StValidate) || (state_q == StValidWait);
+
+  // Watch the probe
+  assign probe_change  = probe_seen_q && (probe_id_i != probe_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_q      <= '0;
+      probe_seen_q <= 1'b0;
+    end else begin
+      probe_q      <= probe_id_i;
+      probe_seen_q <= 1'b1;
+    end
+  end
+
+  // Keep an idle swap off the RUN cycle and the next one, when the sequencer may be leaving idle.
+  // A RUN that the sequencer turns down then cannot hold the swap back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_pending_q <= 1'b0;
+    end else begin
+      run_pending_q <= run_req_i;
+    end
+  end
+
+  // Swap at a boundary, or at once while the sequencer is idle
+  assign swap_req_o = (state_q == StSwap);
+  assign swap = swap_req_o && (swap_ack_i
+      || (seq_idle_i && !run_pending_q && !run_req_i && !loader_busy_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_bank_q    <= 1'b0;
+      bank_valid_q     <= 1'b0;
+      holdoff_q        <= 1'b1;
+      list_length_q    <= '0;
+      pending_length_q <= '0;
+      probe_stale_q    <= 1'b0;
+    end else begin
+      if (state_q == StLengthWait) begin
+        pending_length_q <= length_i;
+      end
+
+      if (swap) begin
+        active_bank_q <= !active_bank_q;
+        bank_valid_q  <= 1'b1;
+        list_length_q <= pending_length_q;
+      end
+
+      // Release the holdoff only for a bank checked against the current probe
+      if (probe_change) begin
+        holdoff_q     <= 1'b1;
+        probe_stale_q <= 1'b1;
+      end else begin
+        if (swap && !probe_stale_q) begin
+          holdoff_q <= 1'b0;
+        end
+        if (state_q == StValidate) begin
+          probe_stale_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign active_bank_o = active_bank_q;
+  assign bank_valid_o = bank_valid_q;
+  assign holdoff_o = holdoff_q;
+  assign list_length_o = list_length_q;
+
+  // Post the result
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_tag_q   <= '0;
+      result_code_q  <= '0;
+      result_valid_q <= 1'b0;
+      result_count_q <= '0;
+      done_q         <= 1'b0;
+      fail_q         <= 1'b0;
+      probe_change_q <= 1'b0;
+    end else begin
+      done_q         <= swap;
+      fail_q         <= fail;
+      probe_change_q <= probe_change;
+      if (finish) begin
+        result_tag_q   <= exec_q.tag;
+        result_code_q  <= fail ? fail_code : ValPass;
+        result_valid_q <= 1'b1;
+        result_count_q <= result_count_q + 1'b1;
+      end
+    end
+  end
+
+  assign result_tag_o = result_tag_q;
+  assign result_code_o = result_code_q;
+  assign result_valid_o = result_valid_q;
+  assign result_count_o = result_count_q;
+  assign done_o = done_q;
+  assign fail_o = fail_q;
+  assign probe_change_o = probe_change_q;
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset in their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+  // The queue holds at most two commands
+  property p_queue_order;
+    @(posedge clk_i) disable iff (!rst_ni) wait_valid_q |-> exec_valid_q;
+  endproperty
+  a_queue_order :
+  assert property (p_queue_order);
+
+  property p_no_push_when_full;
+    @(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o;
+  endproperty
+  a_no_push_when_full :
+  assert property (p_no_push_when_full);
+
+  // Property 1: the bank swaps only at a boundary or while idle, after a pass
+  property p_swap_after_pass;
+    @(posedge clk_i) disable iff (!rst_ni) $changed(
+        active_bank_q
+    ) |-> $past(
+        swap_req_o && (swap_ack_i || seq_idle_i)
+    );
+  endproperty
+  a_swap_after_pass :
+  assert property (p_swap_after_pass);
+
+  property p_swap_request_after_pass;
+    @(posedge clk_i) disable iff (!rst_ni) $rose(
+        swap_req_o
+    ) |-> $past(
+        valid_done_i && valid_code_i == ValPass, 3
+    );
+  endproperty
+  a_swap_request_after_pass :
+  assert property (p_swap_request_after_pass);
+
+  // Restate property 1 as single expressions for the proof tools
+  logic past_bank_q;
+  logic past_swap_allowed_q;
+  logic pass_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_bank_q         <= 1'b0;
+      past_swap_allowed_q <= 1'b0;
+      pass_seen_q         <= 1'b0;
+    end else begin
+      past_bank_q         <= active_bank_q;
+      past_swap_allowed_q <= swap_req_o && (swap_ack_i || seq_idle_i);
+      if (state_q == StValidWait && valid_done_i && valid_code_i == ValPass) begin
+        pass_seen_q <= 1'b1;
+      end else if (swap) begin
+        pass_seen_q <= 1'b0;
+      end
+    end
+  end
+
+  a_swap_flat :
+  assert property (@(posedge clk_i) !rst_ni || past_bank_q == active_bank_q || past_swap_allowed_q);
+
+  a_pass_flat :
+  assert property (@(posedge clk_i) !rst_ni || !swap_req_o || pass_seen_q);
+
+  // An acknowledge answers a pending swap
+  property p_ack_with_request;
+    @(posedge clk_i) disable iff (!rst_ni) swap_ack_i |-> swap_req_o;
+  endproperty
+  a_ack_with_request :
+  assert property (p_ack_with_request);
+
+  // The fetch request holds until acknowledged
+  property p_fetch_hold;
+    @(posedge clk_i) disable iff (!rst_ni)
+      fetch_req_o.valid && !fetch_ack_i |=> fetch_req_o.valid && $stable(
+        fetch_req_o
+    );
+  endproperty
+  a_fetch_hold :
+  assert property (p_fetch_hold);
+
+  // A fetch ends only after its request
+  property p_done_in_fetch;
+    @(posedge clk_i) disable iff (!rst_ni) fetch_done_i |-> fetch_active;
+  endproperty
+  a_done_in_fetch :
+  assert property (p_done_in_fetch);
+
+  // The validator answers only when started
+  property p_done_when_validating;
+    @(posedge clk_i) disable iff (!rst_ni) valid_done_i |-> state_q == StValidWait;
+  endproperty
+  a_done_when_validating :
+  assert property (p_done_when_validating);
+`endif
+
+endmodule

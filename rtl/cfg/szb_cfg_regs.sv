@@ -1,0 +1,326 @@
+// Control, commit and status registers
+
+module szb_cfg_regs
+  import szb_pkg::*;
+#(
+    parameter szb_cfg_t Cfg = SzbCfgFull
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    // Register access, answered one cycle later
+    input  logic                    access_i,
+    input  logic                    write_i,
+    input  logic [             5:0] word_i,
+    input  logic [            31:0] wdata_i,
+    input  logic [             3:0] strb_i,
+    output logic [            31:0] rdata_o,
+    output logic                    error_o,
+    input  logic                    refused_i,
+    // Commit queue
+    output logic                    push_o,
+    output logic                    fetch_image_o,
+    output logic                    fetch_list_o,
+    output logic [             7:0] tag_o,
+    output logic [    AxiAddrW-1:0] image_addr_o,
+    output logic [            15:0] image_words_o,
+    output logic [    AxiAddrW-1:0] list_addr_o,
+    output logic [            12:0] list_entries_o,
+    input  logic                    full_i,
+    input  logic                    busy_i,
+    input  logic                    waiting_i,
+    input  logic                    swap_pending_i,
+    input  logic [             7:0] result_tag_i,
+    input  logic [             3:0] result_code_i,
+    input  logic                    result_valid_i,
+    input  logic [             7:0] result_count_i,
+    input  logic                    commit_done_i,
+    input  logic                    commit_fail_i,
+    input  logic                    probe_change_i,
+    // Bank and sequencer state
+    input  logic                    active_bank_i,
+    input  logic                    bank_valid_i,
+    input  logic                    holdoff_i,
+    input  logic [ProbeIdWidth-1:0] probe_id_i,
+    input  logic                    running_i,
+    input  logic [            31:0] firing_count_i,
+    output logic                    run_req_o,
+    output logic                    stop_req_o,
+    // Status and events
+    input  logic                    rx_locked_i,
+    input  logic                    rx_lane_error_i,
+    input  logic                    delay_range_i,
+    input  logic                    sum_sat_i,
+    input  logic                    dma_idle_i,
+    input  logic                    dma_halted_i,
+    input  logic                    dma_line_done_i,
+    input  logic                    dma_line_drop_i,
+    input  logic                    dma_halt_i,
+    input  logic                    tx_fault_i,
+    output logic                    irq_o
+);
+
+  // Word addresses
+  localparam logic [5:0] WordId = 6'h00;
+  localparam logic [5:0] WordBuild = 6'h01;
+  localparam logic [5:0] WordCtrl = 6'h02;
+  localparam logic [5:0] WordStatus = 6'h03;
+  localparam logic [5:0] WordSticky = 6'h04;
+  localparam logic [5:0] WordIrqStatus = 6'h05;
+  localparam logic [5:0] WordIrqEnable = 6'h06;
+  localparam logic [5:0] WordCommit = 6'h08;
+  localparam logic [5:0] WordImageAddrLo = 6'h09;
+  localparam logic [5:0] WordImageAddrHi = 6'h0A;
+  localparam logic [5:0] WordImageWords = 6'h0B;
+  localparam logic [5:0] WordListAddrLo = 6'h0C;
+  localparam logic [5:0] WordListAddrHi = 6'h0D;
+  localparam logic [5:0] WordListEntries = 6'h0E;
+  localparam logic [5:0] WordCommitResult = 6'h0F;
+  localparam logic [5:0] WordRefusedCount = 6'h10;
+  localparam logic [5:0] WordCommitFullCount = 6'h11;
+  localparam logic [5:0] WordFiringCount = 6'h14;
+  localparam logic [5:0] WordSumSatCount = 6'h15;
+
+  localparam int unsigned IrqBits = 9;
+  localparam int unsigned StickyBits = 3;
+  localparam logic [31:0] BuildValue = {
+    8'(Cfg.NumTxProfiles), 4'b0, 4'(Cfg.NumBeams), 8'(Cfg.NumLanes), 8'(Cfg.NumChannels)
+  };
+
+  logic [31:0] strobe_mask;
+  logic [31:0] wdata;
+  logic do_write;
+  logic do_read;
+  logic run_refused;
+  logic commit_refused;
+  logic read_only;
+  logic known;
+
+  logic [31:0] image_addr_lo_q;
+  logic [7:0] image_addr_hi_q;
+  logic [15:0] image_words_q;
+  logic [31:0] list_addr_lo_q;
+  logic [7:0] list_addr_hi_q;
+  logic [12:0] list_entries_q;
+  logic [StickyBits-1:0] sticky_q;
+  logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_enable_q;
+  logic [IrqBits-1:0] irq_events;
+  logic [31:0] refused_count_q;
+  logic [31:0] full_count_q;
+  logic [31:0] sum_sat_count_q;
+  logic tx_fault_q;
+  logic run_q;
+  logic stop_q;
+  logic irq_q;
+  logic [31:0] rdata_q;
+  logic error_q;
+  logic [31:0] status;
+
+  // Apply byte strobes
+  for (genvar b = 0; b < 4; b++) begin : g_strobe
+    assign strobe_mask[8*b+:8] = {8{strb_i[b]}};
+  end
+  assign wdata = wdata_i & strobe_mask;
+
+  // Classify the access
+  always_comb begin
+    known = 1'b1;
+    read_only = 1'b0;
+    unique case (word_i)
+      WordId, WordBuild, WordStatus, WordCommitResult, WordFiringCount: read_only = 1'b1;
+      WordCtrl, WordSticky, WordIrqStatus, WordIrqEnable, WordCommit: ;
+      WordImageAddrLo, WordImageAddrHi, WordImageWords: ;
+      WordListAddrLo, WordListAddrHi, WordListEntries: ;
+      WordRefusedCount, WordCommitFullCount, WordSumSatCount: ;
+      default: known = 1'b0;
+    endcase
+  end
+
+  assign run_refused = (word_i == WordCtrl) && wdata[0] && (holdoff_i || !bank_valid_i);
+  assign commit_refused = (word_i == WordCommit) && full_i;
+  assign do_write = access_i && write_i && known && !read_only && !run_refused && !commit_refused;
+  assign do_read = access_i && !write_i && known;
+
+  // Queue a commit with the fetch registers as they stand
+  assign push_o = do_write && (word_i == WordCommit);
+  assign fetch_image_o = wdata[0];
+  assign fetch_list_o = wdata[1];
+  assign tag_o = wdata[15:8];
+  assign image_addr_o = {image_addr_hi_q, image_addr_lo_q};
+  assign image_words_o = image_words_q;
+  assign list_addr_o = {list_addr_hi_q, list_addr_lo_q};
+  assign list_entries_o = list_entries_q;
+
+  // Collect the interrupt events
+  assign irq_events = {
+    probe_change_i,
+    tx_fault_i && !tx_fault_q,
+    delay_range_i,
+    rx_lane_error_i,
+    dma_line_drop_i,
+    dma_halt_i,
+    dma_line_done_i,
+    commit_fail_i,
+    commit_done_i
+  };
+
+  // Write the registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      image_addr_lo_q <= '0;
+      image_addr_hi_q <= '0;
+      image_words_q   <= '0;
+      list_addr_lo_q  <= '0;
+      list_addr_hi_q  <= '0;
+      list_entries_q  <= '0;
+      irq_enable_q    <= '0;
+      run_q           <= 1'b0;
+      stop_q          <= 1'b0;
+    end else begin
+      run_q  <= do_write && (word_i == WordCtrl) && wdata[0];
+      stop_q <= do_write && (word_i == WordCtrl) && wdata[1];
+      if (do_write) begin
+        unique case (word_i)
+          WordIrqEnable:
+          irq_enable_q <= (irq_enable_q & ~strobe_mask[IrqBits-1:0]) | wdata[IrqBits-1:0];
+          WordImageAddrLo: image_addr_lo_q <= (image_addr_lo_q & ~strobe_mask) | wdata;
+          WordImageAddrHi: image_addr_hi_q <= (image_addr_hi_q & ~strobe_mask[7:0]) | wdata[7:0];
+          WordImageWords: image_words_q <= (image_words_q & ~strobe_mask[15:0]) | wdata[15:0];
+          WordListAddrLo: list_addr_lo_q <= (list_addr_lo_q & ~strobe_mask) | wdata;
+          WordListAddrHi: list_addr_hi_q <= (list_addr_hi_q & ~strobe_mask[7:0]) | wdata[7:0];
+          WordListEntries: list_entries_q <= (list_entries_q & ~strobe_mask[12:0]) | wdata[12:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Set events over clears in the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sticky_q     <= '0;
+      irq_status_q <= '0;
+      tx_fault_q   <= 1'b0;
+      irq_q        <= 1'b0;
+    end else begin
+      tx_fault_q <= tx_fault_i;
+      if (do_write && word_i == WordSticky) begin
+        sticky_q <= (sticky_q & ~wdata[StickyBits-1:0])
+            | {rx_lane_error_i, sum_sat_i, delay_range_i};
+      end else begin
+        sticky_q <= sticky_q | {rx_lane_error_i, sum_sat_i, delay_range_i};
+      end
+      if (do_write && word_i == WordIrqStatus) begin
+        irq_status_q <= (irq_status_q & ~wdata[IrqBits-1:0]) | irq_events;
+      end else begin
+        irq_status_q <= irq_status_q | irq_events;
+      end
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  // Count refusals and saturations
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_count_q <= '0;
+      full_count_q    <= '0;
+      sum_sat_count_q <= '0;
+    end else begin
+      if (do_write && word_i == WordRefusedCount) begin
+        refused_count_q <= '0;
+      end else if (refused_i && !(&refused_count_q)) begin
+        refused_count_q <= refused_count_q + 1'b1;
+      end
+      if (do_write && word_i == WordCommitFullCount) begin
+        full_count_q <= '0;
+      end else if (access_i && write_i && commit_refused && !(&full_count_q)) begin
+        full_count_q <= full_count_q + 1'b1;
+      end
+      if (do_write && word_i == WordSumSatCount) begin
+        sum_sat_count_q <= '0;
+      end else if (sum_sat_i && !(&sum_sat_count_q)) begin
+        sum_sat_count_q <= sum_sat_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Gather the status
+  assign status = {
+    8'b0,
+    probe_id_i,
+    4'b0,
+    tx_fault_i,
+    sticky_q[0],
+    swap_pending_i,
+    waiting_i,
+    busy_i,
+    dma_halted_i,
+    dma_idle_i,
+    rx_locked_i,
+    holdoff_i,
+    bank_valid_i,
+    active_bank_i,
+    running_i
+  };
+
+  // Answer the access
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+      error_q <= 1'b0;
+    end else if (access_i) begin
+      error_q <= !known || (write_i && (read_only || run_refused || commit_refused));
+      rdata_q <= '0;
+      if (do_read) begin
+        unique case (word_i)
+          WordId: rdata_q <= BlockId;
+          WordBuild: rdata_q <= BuildValue;
+          WordStatus: rdata_q <= status;
+          WordSticky: rdata_q <= 32'(sticky_q);
+          WordIrqStatus: rdata_q <= 32'(irq_status_q);
+          WordIrqEnable: rdata_q <= 32'(irq_enable_q);
+          WordImageAddrLo: rdata_q <= image_addr_lo_q;
+          WordImageAddrHi: rdata_q <= 32'(image_addr_hi_q);
+          WordImageWords: rdata_q <= 32'(image_words_q);
+          WordListAddrLo: rdata_q <= list_addr_lo_q;
+          WordListAddrHi: rdata_q <= 32'(list_addr_hi_q);
+          WordListEntries: rdata_q <= 32'(list_entries_q);
+          WordCommitResult:
+          rdata_q <= {result_count_i, 7'b0, result_valid_i, 4'b0, result_code_i, result_tag_i};
+          WordRefusedCount: rdata_q <= refused_count_q;
+          WordCommitFullCount: rdata_q <= full_count_q;
+          WordFiringCount: rdata_q <= firing_count_i;
+          WordSumSatCount: rdata_q <= sum_sat_count_q;
+          default: rdata_q <= '0;
+        endcase
+      end
+    end
+  end
+
+  assign rdata_o = rdata_q;
+  assign error_o = error_q;
+  assign run_req_o = run_q;
+  assign stop_req_o = stop_q;
+  assign irq_o = irq_q;
+
+`ifndef SYNTHESIS
+  // Assertions sample the reset in their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+  // A refused commit leaves the queue alone
+  property p_refused_commit;
+    @(posedge clk_i) disable iff (!rst_ni) commit_refused |-> !push_o;
+  endproperty
+  a_refused_commit :
+  assert property (p_refused_commit);
+
+  // RUN never passes under the holdoff
+  property p_run_not_held;
+    @(posedge clk_i) disable iff (!rst_ni) run_q |-> $past(
+        !holdoff_i && bank_valid_i
+    );
+  endproperty
+  a_run_not_held :
+  assert property (p_run_not_held);
+`endif
+
+endmodule
