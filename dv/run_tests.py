@@ -38,6 +38,8 @@ def read_known(path):
 
 def run_one(name, command, log_dir, timeout):
     log_path = log_dir / f"{name}.log"
+    # Unit builds go to build/test/<name>, and Verilator makes only the last level
+    (ROOT / "build" / "test" / name.removesuffix("_unit")).mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     with log_path.open("w") as log:
         try:
