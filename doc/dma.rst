@@ -98,7 +98,9 @@ Drops
      - ``DROP_HALTED``
 
 A dropped line that had taken a buffer returns it to the pool, and its
-descriptor is not written back. Writes of a dropped line that were already
+descriptor is not written back. Buffers are therefore not published in the
+order in which they were given: always take the buffer address from the
+written-back descriptor. Writes of a dropped line that were already
 issued may have changed the buffer.
 
 An error response on a descriptor fetch or write-back halts the line writer and

@@ -281,4 +281,5 @@ the old list would have used, and no firing is skipped. The first firing after
 reset has number 1, and the number increments by one at every firing. A commit whose pass is posted in the cycle
 of a boundary swaps at the following boundary.
 
-Every line is tagged with the bank that its firing was loaded from.
+A RUN always starts the active list at entry 0, also after a STOP. Every line
+is tagged with the bank that its firing was loaded from.
