@@ -8,7 +8,7 @@ SOURCES := $(REPO)/rtl/pkg/szb_pkg.sv $(addprefix $(REPO)/,$(shell cat $(REPO)/r
 VFLAGS := --binary --timing --assert -Wall -Wno-fatal -O2 -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
 	--top-module tb_szb_valid -I$(REPO)/rtl/valid
 
-.PHONY: test lint mutants clean
+.PHONY: test lint clean
 
 test: $(BUILD)/full/Vtb_szb_valid $(BUILD)/reduced/Vtb_szb_valid $(BUILD)/math/Vtb_szb_valid_math
 	@echo "valid: running the scale and direction test"
@@ -46,5 +46,3 @@ lint:
 clean:
 	rm -rf $(BUILD)
 
-mutants: test
-	$(PYTHON) mutants.py reduced

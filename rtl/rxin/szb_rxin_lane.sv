@@ -1,0 +1,221 @@
+// Szolnok-BF AFE lane receiver
+
+module szb_rxin_lane #(
+    parameter type axis_req_t = szb_pkg::szb_axis_req_t,
+    parameter type axis_rsp_t = szb_pkg::szb_axis_rsp_t,
+    localparam int unsigned Channels = szb_pkg::ChannelsPerLane,
+    localparam int unsigned SampleWidth = szb_pkg::SampleWidth,
+    localparam int unsigned GroupDepth = 8,
+    localparam int unsigned GroupWidth = Channels * SampleWidth + 1,
+    localparam int unsigned WordIndexWidth = $clog2(Channels),
+    localparam int unsigned MarkerPeriodLog2 = 6,
+    localparam int unsigned CountWidth = $clog2(GroupDepth + 1)
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  axis_req_t                                 lane_req_i,
+    output axis_rsp_t                                 lane_rsp_o,
+    input  logic                                      pop_slot_i,
+    input  logic                                      align_i,
+    input  logic                                      rejoin_i,
+    output logic                                      ready_o,
+    output logic                                      sync_o,
+    output logic                                      group_valid_o,
+    output logic      [Channels-1:0][SampleWidth-1:0] group_o,
+    output logic                                      error_o
+);
+
+  typedef enum logic {
+    FrameHunt,
+    FrameBody
+  } frame_state_e;
+
+  typedef enum logic {
+    LaneWait,
+    LaneSync
+  } lane_state_e;
+
+  frame_state_e frame_state_q;
+  lane_state_e lane_state_q;
+  logic [WordIndexWidth-1:0] word_q;
+  logic [MarkerPeriodLog2-1:0] phase_q;
+  logic [Channels-2:0][SampleWidth-1:0] stage_q;
+  logic tready_q;
+
+  logic accept;
+  logic overflow;
+  logic framing_error;
+  logic underrun;
+  logic error;
+  logic first_word;
+  logic last_word;
+  logic expect_user;
+  logic marker_start;
+  logic push;
+  logic pop;
+  logic head_marked;
+  logic [GroupWidth-1:0] push_data;
+  logic [GroupWidth-1:0] head_data;
+  logic fifo_full;
+  logic fifo_empty;
+  logic [CountWidth-1:0] fifo_count;
+  logic [CountWidth-1:0] count_next;
+
+  // Check each word
+  assign accept = lane_req_i.tvalid && tready_q;
+  assign overflow = lane_req_i.tvalid && !tready_q;
+  assign first_word = (word_q == '0);
+  assign last_word = (word_q == WordIndexWidth'(Channels - 1));
+  assign expect_user = first_word && (phase_q == '0);
+  assign framing_error = accept && (frame_state_q == FrameBody) &&
+      ((lane_req_i.tuser != expect_user) || (lane_req_i.tlast != last_word));
+  assign underrun = pop_slot_i && (lane_state_q == LaneSync) && fifo_empty;
+  assign error = overflow || framing_error || underrun;
+
+  // A marked first word after an error starts the next group at once, so a
+  // dropped group costs one event and not two.
+  assign marker_start = accept && lane_req_i.tuser && !lane_req_i.tlast &&
+      ((frame_state_q == FrameHunt) || first_word);
+
+  // Assemble groups
+  assign push = accept && (frame_state_q == FrameBody) && !framing_error && last_word && !error;
+  assign push_data = {(phase_q == '0), lane_req_i.tdata[SampleWidth-1:0], stage_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_state_q <= FrameHunt;
+      word_q <= '0;
+      phase_q <= '0;
+      stage_q <= '0;
+    end else if (error) begin
+      if (marker_start) begin
+        frame_state_q <= FrameBody;
+        word_q <= WordIndexWidth'(1);
+        phase_q <= '0;
+        stage_q[0] <= lane_req_i.tdata[SampleWidth-1:0];
+      end else begin
+        frame_state_q <= FrameHunt;
+        word_q <= '0;
+      end
+    end else if (accept) begin
+      if (frame_state_q == FrameHunt) begin
+        if (marker_start) begin
+          frame_state_q <= FrameBody;
+          word_q <= WordIndexWidth'(1);
+          phase_q <= '0;
+          stage_q[0] <= lane_req_i.tdata[SampleWidth-1:0];
+        end
+      end else begin
+        word_q <= word_q + 1'b1;
+        if (last_word) begin
+          phase_q <= phase_q + 1'b1;
+        end else begin
+          stage_q[word_q] <= lane_req_i.tdata[SampleWidth-1:0];
+        end
+      end
+    end
+  end
+
+  // Queue complete groups
+  szb_fifo #(
+      .Depth(GroupDepth),
+      .Width(GroupWidth)
+  ) u_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(error),
+      .push_i (push),
+      .wdata_i(push_data),
+      .full_o (fifo_full),
+      .pop_i  (pop),
+      .rdata_o(head_data),
+      .empty_o(fifo_empty),
+      .count_o(fifo_count)
+  );
+
+  assign head_marked = head_data[GroupWidth-1];
+
+  // Pop each frame, join on a marker
+  assign pop = pop_slot_i && !error && !fifo_empty &&
+      ((lane_state_q == LaneSync) || ((align_i || rejoin_i) && head_marked));
+
+  assign ready_o = (lane_state_q == LaneWait) && head_marked && (fifo_count >= CountWidth'(2));
+  assign sync_o = (lane_state_q == LaneSync);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_state_q <= LaneWait;
+    end else if (error) begin
+      lane_state_q <= LaneWait;
+    end else if (pop) begin
+      lane_state_q <= LaneSync;
+    end
+  end
+
+  // Hold the popped group
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_valid_o <= 1'b0;
+      group_o <= '0;
+    end else if (pop_slot_i) begin
+      group_valid_o <= pop;
+      if (pop) begin
+        group_o <= head_data[GroupWidth-2:0];
+      end
+    end
+  end
+
+  // Drive tready from the next occupancy
+  assign count_next = fifo_count + CountWidth'(push) - CountWidth'(pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tready_q <= 1'b0;
+    end else if (error) begin
+      tready_q <= 1'b1;
+    end else begin
+      tready_q <= (count_next != CountWidth'(GroupDepth));
+    end
+  end
+
+  always_comb begin
+    lane_rsp_o = '0;
+    lane_rsp_o.tready = tready_q;
+  end
+
+  assign error_o = error;
+
+`ifndef SYNTHESIS
+  property p_push_room;
+    @(posedge clk_i) disable iff (!rst_ni) push |-> !fifo_full;
+  endproperty
+  property p_pop_data;
+    @(posedge clk_i) disable iff (!rst_ni) pop |-> !fifo_empty;
+  endproperty
+  property p_ready_matches_room;
+    @(posedge clk_i) disable iff (!rst_ni) tready_q |-> !fifo_full;
+  endproperty
+  property p_pop_only_in_slot;
+    @(posedge clk_i) disable iff (!rst_ni) pop |-> pop_slot_i;
+  endproperty
+  property p_join_on_marker;
+    @(posedge clk_i) disable iff (!rst_ni) pop && (lane_state_q == LaneWait) |-> head_marked;
+  endproperty
+  property p_no_pop_with_error;
+    @(posedge clk_i) disable iff (!rst_ni) error |-> !pop && !push;
+  endproperty
+  a_push_room :
+  assert property (p_push_room);
+  a_pop_data :
+  assert property (p_pop_data);
+  a_ready_matches_room :
+  assert property (p_ready_matches_room);
+  a_pop_only_in_slot :
+  assert property (p_pop_only_in_slot);
+  a_join_on_marker :
+  assert property (p_join_on_marker);
+  a_no_pop_with_error :
+  assert property (p_no_pop_with_error);
+`endif
+
+endmodule
