@@ -14,6 +14,7 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+TESTS = ROOT / "dv" / "mutants" / "tests.list"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
 
 # Fault operators, tried in this order on a drawn line
@@ -123,13 +124,13 @@ def draw(args):
 
 
 def test_command(name):
-    for raw in (ROOT / "dv" / "tests" / "tests.list").read_text().splitlines():
+    for raw in TESTS.read_text().splitlines():
         line = raw.strip()
         if line and not line.startswith("#"):
             test, command = [part.strip() for part in line.split("|", 1)]
             if test == name:
                 return command
-    raise SystemExit(f"mutants: test {name} is not in the test list")
+    raise SystemExit(f"mutants: test {name} is not in {TESTS.relative_to(ROOT)}")
 
 
 def copy_tree(destination):
@@ -164,6 +165,9 @@ def run_row(row, timeout):
         if lint.returncode != 0:
             return "does not build"
 
+        (work / "build" / "mut").mkdir(parents=True, exist_ok=True)
+        for unit in ("dgen", "valid", "cdly", "fdly", "sum", "cfg", "rxin", "dma"):
+            (work / "build" / "mut" / unit).mkdir(exist_ok=True)
         try:
             result = subprocess.run(test_command(row["test"]), shell=True, cwd=work,
                                     capture_output=True, text=True, timeout=timeout)
