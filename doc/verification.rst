@@ -185,7 +185,8 @@ simulation to the model's line check, run::
 
     python3 dv/tests/run_case.py dv/tests/cases/tb_drain_reset.json
 
-The runner prints each step and ends with PASS or FAIL. It fails when any step
+The runner writes the case's inputs, ``sim.log`` and ``lines.txt`` to
+``build/tb_runs/<case>``. It prints each step and ends with PASS or FAIL. It fails when any step
 fails, when the simulation does not end with its own PASS line or when
 ``lines.txt`` lacks its END record.
 
@@ -223,6 +224,8 @@ Checks without a model
 * Counters: LINES_PUBLISHED and RING_DONE against the lines that the host
   took, drops only where the case allows them, and with ``check_total`` the
   published and dropped lines against the firings counted by FIRING_COUNT.
+* LANE_ERROR_COUNT at the end, zero without an injected lane fault and
+  nonzero with one.
 * ``irq_o`` against IRQ_STATUS and IRQ_ENABLE in quiet moments, and after
   clearing.
 * With ``drain_reset``, DMA IDLE after the drain with no transfer left in host

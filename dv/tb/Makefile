@@ -1,0 +1,55 @@
+# Top-level testbench builds
+
+SHELL     := /bin/bash
+ROOT      := $(abspath ../..)
+BUILD     ?= reduced
+OUT       ?= $(ROOT)/build/tb_$(BUILD)
+
+# Fail early when a file list of the top is missing
+TOP_READY := $(shell cd $(ROOT) && test -f rtl/top/top.f && \
+               for f in $$(sed -n 's/^-f //p' rtl/top/top.f); do test -f $$f || exit 0; done && echo yes)
+DUT_FILES := -f rtl/top/top.f
+DUT_NAME  := rtl/top/top.f
+
+# Any other top, for testing the testbench itself
+ifneq ($(DUT),)
+DUT_FILES := -f rtl/pkg/pkg.f -f rtl/prim/prim.f $(DUT)
+DUT_NAME  := $(DUT)
+endif
+
+ifeq ($(BUILD),reduced)
+DEFINES   := +define+SZB_REDUCED
+else ifeq ($(BUILD),full)
+DEFINES   :=
+else
+$(error BUILD must be reduced or full)
+endif
+
+VERILATOR ?= verilator
+VFLAGS    := --binary --timing --assert -j 2 --top-module szb_tb_top \
+             --x-assign unique --x-initial unique \
+             -Wno-fatal -Wno-lint -Wno-style \
+             --timescale 1ps/1ps -O2 --Mdir $(OUT)/obj -o ../szb_tb
+
+SOURCES   := $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.f $(ROOT)/dv/tb/*.sv) $(ROOT)/dv/tb/tb.f
+
+.PHONY: all clean
+all: $(OUT)/szb_tb
+
+$(OUT)/szb_tb: $(SOURCES) $(OUT)/dut.txt
+	@test "$(TOP_READY)" = yes -o -n "$(DUT)" || { echo "rtl/top/top.f or a file list it names is missing"; exit 1; }
+	@echo "building the $(BUILD) testbench against $(DUT_NAME)"
+	@mkdir -p $(OUT)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(DEFINES) $(DUT_FILES) -f dv/tb/tb.f \
+	  2>&1 | tee $(OUT)/build.log; test $${PIPESTATUS[0]} -eq 0
+	@echo "built $(OUT)/szb_tb"
+
+# Rebuild when the choice of top changes
+$(OUT)/dut.txt: FORCE
+	@mkdir -p $(OUT)
+	@echo "$(DUT_NAME)" | cmp -s - $@ || echo "$(DUT_NAME)" > $@
+
+FORCE:
+
+clean:
+	rm -rf $(OUT)

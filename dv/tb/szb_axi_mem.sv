@@ -1,0 +1,319 @@
+// AXI4 host memory model
+
+module szb_axi_mem
+  import szb_tb_pkg::*;
+#(
+    parameter type axi_req_t = szb_pkg::szb_axi_req_t,
+    parameter type axi_rsp_t = szb_pkg::szb_axi_rsp_t
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  axi_req_t axi_req_i,
+    output axi_rsp_t axi_rsp_o
+);
+
+  localparam int unsigned BeatBytes = 16;
+
+  typedef struct {
+    logic [39:0] addr;
+    int unsigned beats;
+    int unsigned done;
+    logic [3:0] id;
+    logic [1:0] resp;
+    bit descriptor;
+  } burst_t;
+
+  typedef struct {
+    logic [127:0] data;
+    logic [15:0] strb;
+    logic last;
+  } beat_t;
+
+  typedef struct {
+    logic [3:0] id;
+    logic [1:0] resp;
+    longint unsigned due;
+  } bresp_t;
+
+  typedef struct {
+    burst_t burst;
+    longint unsigned due;
+  } read_t;
+
+  // Sparse memory of 16-byte lines
+  bit [127:0] mem[bit [35:0]];
+
+  // Settings from plusargs
+  int unsigned aw_ready_pct;
+  int unsigned w_ready_pct;
+  int unsigned ar_ready_pct;
+  int unsigned b_valid_pct;
+  int unsigned r_valid_pct;
+  int unsigned b_latency_min;
+  int unsigned b_latency_max;
+  int unsigned r_latency_min;
+  int unsigned r_latency_max;
+  longint unsigned stall_start;
+  longint unsigned stall_length;
+  logic [39:0] error_low;
+  logic [39:0] error_high;
+  int unsigned error_descriptor;
+
+  // Ring region, set by the host
+  logic [39:0] ring_low;
+  logic [39:0] ring_high;
+
+  // Line-end watch, set by the host
+  bit watch_enable;
+  bit [39:0] watch_addr[$];
+  bit watch_hit;
+  longint unsigned watch_cycle;
+
+  // Traffic state
+  szb_tb_rand rng;
+  longint unsigned cycle;
+  burst_t aw_queue[$];
+  beat_t w_queue[$];
+  bresp_t b_queue[$];
+  read_t ar_queue[$];
+  int unsigned descriptor_writes;
+  int unsigned write_bursts;
+  int unsigned read_bursts;
+  int unsigned error_responses;
+  int unsigned r_beat;
+
+  // Memory access for the host
+  function automatic logic [31:0] read32(logic [39:0] addr);
+    logic [127:0] line;
+    line = mem.exists(addr[39:4]) ? mem[addr[39:4]] : '0;
+    return line[addr[3:2]*32+:32];
+  endfunction
+
+  function automatic void write32(logic [39:0] addr, logic [31:0] data);
+    logic [127:0] line;
+    line = mem.exists(addr[39:4]) ? mem[addr[39:4]] : '0;
+    line[addr[3:2]*32+:32] = data;
+    mem[addr[39:4]] = line;
+  endfunction
+
+  function automatic void fill(logic [39:0] addr, int unsigned bytes, logic [31:0] pattern);
+    for (int unsigned i = 0; i < bytes; i += 4) write32(addr + i, pattern);
+  endfunction
+
+  // Load a hex file of 32-bit words, or of 64-bit entries as two words
+  function automatic int unsigned load_hex(string path, logic [39:0] addr, int unsigned word_bits);
+    int fd;
+    int unsigned count;
+    logic [63:0] value;
+    count = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return 0;
+    end
+    while ($fscanf(fd, "%h", value) == 1) begin
+      if (word_bits == 64) begin
+        write32(addr + 8 * count, value[31:0]);
+        write32(addr + 8 * count + 4, value[63:32]);
+      end else begin
+        write32(addr + 4 * count, value[31:0]);
+      end
+      count++;
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  function automatic void set_ring(logic [39:0] base, int unsigned bytes);
+    ring_low = base;
+    ring_high = base + bytes;
+  endfunction
+
+  function automatic void start_stall(longint unsigned length);
+    stall_start = cycle + 1;
+    stall_length = length;
+    tb_info($sformatf("host memory: write stall of %0d cycles", length));
+  endfunction
+
+  function automatic bit stalled();
+    return cycle >= stall_start && cycle < stall_start + stall_length;
+  endfunction
+
+  function automatic int unsigned write_outstanding();
+    return aw_queue.size() + w_queue.size() + b_queue.size();
+  endfunction
+
+  function automatic int unsigned read_outstanding();
+    return ar_queue.size();
+  endfunction
+
+  function automatic bit in_error_range(logic [39:0] addr, int unsigned beats);
+    return addr < error_high && addr + beats * BeatBytes > error_low;
+  endfunction
+
+  initial begin
+    int unsigned seed;
+    seed = arg_int("seed", 1);
+    rng = new(seed, 7);
+    aw_ready_pct = arg_int("aw_ready_pct", 100);
+    w_ready_pct = arg_int("w_ready_pct", 100);
+    ar_ready_pct = arg_int("ar_ready_pct", 100);
+    b_valid_pct = arg_int("b_valid_pct", 100);
+    r_valid_pct = arg_int("r_valid_pct", 100);
+    b_latency_min = arg_int("b_latency_min", 1);
+    b_latency_max = arg_int("b_latency_max", b_latency_min);
+    r_latency_min = arg_int("r_latency_min", 1);
+    r_latency_max = arg_int("r_latency_max", r_latency_min);
+    stall_start = arg_hex("stall_start", '1);
+    stall_length = arg_int("stall_length", 0);
+    error_low = 40'(arg_hex("error_low", 0));
+    error_high = 40'(arg_hex("error_high", 0));
+    error_descriptor = arg_int("error_descriptor", 0);
+    ring_low = '0;
+    ring_high = '0;
+    watch_enable = 0;
+    watch_hit = 0;
+    cycle = 0;
+    descriptor_writes = 0;
+    write_bursts = 0;
+    read_bursts = 0;
+    error_responses = 0;
+    r_beat = 0;
+  end
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      // Drop everything outstanding with the block
+      if (write_outstanding() + read_outstanding() != 0) begin
+        tb_info($sformatf("host memory: reset drops %0d write and %0d read items",
+                          write_outstanding(), read_outstanding()));
+      end
+      aw_queue.delete();
+      w_queue.delete();
+      b_queue.delete();
+      ar_queue.delete();
+      r_beat <= 0;
+      axi_rsp_o <= '0;
+    end else begin
+      axi_rsp_t rsp;
+      rsp = axi_rsp_o;
+
+      // Accept write addresses
+      if (axi_req_i.aw_valid && axi_rsp_o.aw_ready) begin
+        burst_t burst;
+        burst.addr = axi_req_i.aw.addr;
+        burst.beats = int'(axi_req_i.aw.len) + 1;
+        burst.done = 0;
+        burst.id = axi_req_i.aw.id;
+        burst.resp = RespOkay;
+        burst.descriptor = burst.addr >= ring_low && burst.addr < ring_high;
+        if (in_error_range(burst.addr, burst.beats)) burst.resp = RespSlverr;
+        if (burst.descriptor) begin
+          descriptor_writes++;
+          if (descriptor_writes == error_descriptor) begin
+            burst.resp = RespSlverr;
+            tb_info($sformatf("host memory: error response on descriptor write %0d",
+                              descriptor_writes));
+          end
+        end
+        aw_queue.push_back(burst);
+        write_bursts++;
+      end
+
+      // Accept write data
+      if (axi_req_i.w_valid && axi_rsp_o.w_ready) begin
+        beat_t beat;
+        beat.data = axi_req_i.w.data;
+        beat.strb = axi_req_i.w.strb;
+        beat.last = axi_req_i.w.last;
+        w_queue.push_back(beat);
+      end
+
+      // Pair data with addresses and write memory
+      while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+        beat_t beat;
+        logic [39:0] addr;
+        logic [127:0] line;
+        beat = w_queue.pop_front();
+        addr = aw_queue[0].addr + BeatBytes * aw_queue[0].done;
+        if (aw_queue[0].resp == RespOkay) begin
+          line = mem.exists(addr[39:4]) ? mem[addr[39:4]] : '0;
+          for (int b = 0; b < 16; b++) if (beat.strb[b]) line[8*b+:8] = beat.data[8*b+:8];
+          mem[addr[39:4]] = line;
+          if (watch_enable && !watch_hit) begin
+            foreach (watch_addr[i]) begin
+              if (watch_addr[i] == addr) begin
+                watch_hit = 1;
+                watch_cycle = cycle;
+              end
+            end
+          end
+        end
+        aw_queue[0].done++;
+        if (aw_queue[0].done == aw_queue[0].beats) begin
+          bresp_t response;
+          response.id = aw_queue[0].id;
+          response.resp = aw_queue[0].resp;
+          response.due = cycle + rng.range(b_latency_min, b_latency_max);
+          if (response.resp != RespOkay) error_responses++;
+          b_queue.push_back(response);
+          void'(aw_queue.pop_front());
+        end
+      end
+
+      // Retire write responses
+      if (axi_rsp_o.b_valid && axi_req_i.b_ready) begin
+        void'(b_queue.pop_front());
+        rsp.b_valid = 1'b0;
+      end
+      if (!rsp.b_valid && b_queue.size() != 0 && b_queue[0].due <= cycle &&
+          rng.chance(b_valid_pct)) begin
+        rsp.b_valid = 1'b1;
+        rsp.b.id = b_queue[0].id;
+        rsp.b.resp = b_queue[0].resp;
+      end
+
+      // Accept read addresses
+      if (axi_req_i.ar_valid && axi_rsp_o.ar_ready) begin
+        read_t read;
+        read.burst.addr = axi_req_i.ar.addr;
+        read.burst.beats = int'(axi_req_i.ar.len) + 1;
+        read.burst.done = 0;
+        read.burst.id = axi_req_i.ar.id;
+        read.burst.resp = in_error_range(read.burst.addr, read.burst.beats) ? RespSlverr : RespOkay;
+        read.burst.descriptor = 0;
+        if (read.burst.resp != RespOkay) error_responses++;
+        read.due = cycle + rng.range(r_latency_min, r_latency_max);
+        ar_queue.push_back(read);
+        read_bursts++;
+      end
+
+      // Return read data in order
+      if (axi_rsp_o.r_valid && axi_req_i.r_ready) begin
+        rsp.r_valid = 1'b0;
+        ar_queue[0].burst.done++;
+        if (ar_queue[0].burst.done == ar_queue[0].burst.beats) void'(ar_queue.pop_front());
+      end
+      if (!rsp.r_valid && ar_queue.size() != 0 && ar_queue[0].due <= cycle &&
+          rng.chance(r_valid_pct)) begin
+        logic [39:0] addr;
+        addr = ar_queue[0].burst.addr + BeatBytes * ar_queue[0].burst.done;
+        rsp.r_valid = 1'b1;
+        rsp.r.id = ar_queue[0].burst.id;
+        rsp.r.resp = ar_queue[0].burst.resp;
+        rsp.r.data = (ar_queue[0].burst.resp == RespOkay && mem.exists(addr[39:4])) ?
+            mem[addr[39:4]] : '0;
+        rsp.r.last = (ar_queue[0].burst.done + 1 == ar_queue[0].burst.beats);
+      end
+
+      // Draw the ready signals of the next cycle
+      rsp.aw_ready = !stalled() && rng.chance(aw_ready_pct);
+      rsp.w_ready = !stalled() && rng.chance(w_ready_pct);
+      rsp.ar_ready = rng.chance(ar_ready_pct);
+      axi_rsp_o <= rsp;
+    end
+  end
+
+endmodule

@@ -1,0 +1,1006 @@
+// Szolnok-BF top-level testbench
+
+module szb_tb_top;
+  import szb_tb_pkg::*;
+
+`ifdef SZB_REDUCED
+  localparam szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgReduced;
+`else
+  localparam szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull;
+`endif
+
+  localparam int unsigned HalfPeriod = 1175;
+  localparam int unsigned ResultTimeout = 400_000;
+  localparam int unsigned LockTimeout = 20_000;
+  localparam int unsigned IdleTimeout = 200_000;
+  localparam int unsigned HaltPollPeriod = 1024;
+  localparam logic [39:0] ImageHostBase = 40'h40_0000_0000;
+  localparam logic [39:0] ListHostBase = 40'h40_0800_0000;
+  localparam logic [39:0] TableStride = 40'h00_0010_0000;
+  localparam logic [31:0] BufferPoison = 32'hA5A5_A5A5;
+  localparam int unsigned MaxImages = 4;
+  localparam logic [17:0] DumpRegs[12] = '{
+      RegStatus, RegIrqStatus, RegFiringCount, RegCommitResult, RegDmaStatus, RegRingFetch,
+      RegRingDone, RegRingProd, RegDropNobuf, RegDropHalted, RegDropOverflow, RegRxStatus
+  };
+
+  // Clock, reset and ports of the block
+  logic clk;
+  logic rst_n;
+  szb_pkg::szb_axis_req_t [Cfg.NumLanes-1:0] lane_req;
+  szb_pkg::szb_axis_rsp_t [Cfg.NumLanes-1:0] lane_rsp;
+  logic [Cfg.NumChannels-1:0][1:0] pulser;
+  logic [1:0] hv_sel;
+  szb_pkg::szb_safe_limits_t safe_limits;
+  logic [7:0] probe_id;
+  szb_pkg::szb_apb_req_t apb_req;
+  szb_pkg::szb_apb_rsp_t apb_rsp;
+  szb_pkg::szb_axi_req_t axi_req;
+  szb_pkg::szb_axi_rsp_t axi_rsp;
+  logic irq;
+
+  initial clk = 1'b0;
+  always #(HalfPeriod) clk = ~clk;
+
+  szb_top #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .lane_req_i   (lane_req),
+      .lane_rsp_o   (lane_rsp),
+      .pulser_o     (pulser),
+      .hv_sel_o     (hv_sel),
+      .safe_limits_i(safe_limits),
+      .probe_id_i   (probe_id),
+      .apb_req_i    (apb_req),
+      .apb_rsp_o    (apb_rsp),
+      .axi_req_o    (axi_req),
+      .axi_rsp_i    (axi_rsp),
+      .irq_o        (irq)
+  );
+
+  szb_afe_model #(
+      .Cfg(Cfg)
+  ) u_afe (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .lane_req_o(lane_req),
+      .lane_rsp_i(lane_rsp)
+  );
+
+  szb_apb_driver u_apb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_o(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
+  szb_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
+  );
+
+  szb_axi_checker u_axi_check (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp)
+  );
+
+  // Cycle count and watchdog
+  longint unsigned cycle;
+  longint unsigned max_cycles;
+  logic irq_sampled;
+
+  initial begin
+    cycle = 0;
+    max_cycles = arg_int("max_cycles", 2_000_000);
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= max_cycles) begin
+      tb_error($sformatf("watchdog: %0d cycles", max_cycles));
+      finish_run();
+    end
+  end
+
+  always @(negedge clk) irq_sampled <= irq;
+
+  // Scenario settings
+  string run_dir;
+  int lines_fd;
+  string load_mode;
+  int unsigned seed;
+  int unsigned lines_target;
+  int unsigned ring_log2;
+  int unsigned ring_size;
+  int unsigned buf_bytes;
+  longint unsigned buf_stride;
+  logic [39:0] ring_base;
+  logic [39:0] buf_base;
+  int unsigned irq_enable;
+  int unsigned num_images;
+  string image_path[MaxImages];
+  string list_path[MaxImages];
+  int unsigned image_words[MaxImages];
+  int unsigned list_entries[MaxImages];
+  int unsigned commit2_after_lines;
+  longint unsigned commit2_cycle;
+  bit commit2_on_line_end;
+  int unsigned line_bytes;
+  int unsigned line_end_delay;
+  int unsigned stop_after_lines;
+  int unsigned restart_gap;
+  int unsigned reset_after_lines;
+  int unsigned reset_delay;
+  int unsigned reset_length;
+  int unsigned stall_after_lines;
+  int unsigned stall_length;
+  bit halt_recover;
+  int unsigned halt_image;
+  bit expect_halt;
+  bit drain_reset;
+  bit check_total;
+  int unsigned beams_per_firing;
+  int unsigned host_lag;
+  longint unsigned dump_after;
+  int unsigned expect_code[MaxImages];
+  bit expect_code_given[MaxImages];
+
+  // Host state
+  logic [15:0] next_desc;
+  logic [15:0] produced;
+  int unsigned published;
+  int unsigned published_epoch;
+  int unsigned commits_issued;
+  bit commit_open;
+  int unsigned commit_open_tag;
+  int unsigned commit_open_index;
+  int unsigned image_tag[MaxImages];
+  logic [7:0] commit_count_before;
+  bit commit2_done;
+  bit stop_done;
+  bit reset_done;
+  bit stall_done;
+  bit halt_seen;
+  bit running;
+  int unsigned firing_min;
+  longint unsigned last_halt_poll;
+  int unsigned epoch;
+  bit seen_line[string];
+  logic [39:0] free_buffers[$];
+  bit with_block[logic [39:0]];
+  longint unsigned last_line_cycle;
+  bit dumped;
+
+  // Close the run with a verdict
+  function automatic void finish_run();
+    if (lines_fd != 0) $fflush(lines_fd);
+    if (error_count == 0) begin
+      $display("[%0t] cycles %0d, lines published %0d", $time, cycle, published);
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("[%0t] cycles %0d, %0d errors", $time, cycle, error_count);
+      $display("FAIL");
+      $fatal(1, "testbench errors");
+    end
+  endfunction
+
+  function automatic logic [39:0] buffer_addr(int unsigned slot);
+    return buf_base + 40'(slot) * 40'(buf_stride);
+  endfunction
+
+  function automatic logic [39:0] slot_addr(logic [15:0] number);
+    return ring_base + 40'(32 * (int'(number) % ring_size));
+  endfunction
+
+  // Read a hex file into a word queue
+  task automatic read_hex(string path, int unsigned word_bits, output logic [63:0] words[$]);
+    int fd;
+    logic [63:0] value;
+    words.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fscanf(fd, "%h", value) == 1) words.push_back(value);
+    $fclose(fd);
+    if (word_bits == 32) begin
+      foreach (words[i]) if (words[i][63:32] != 0) tb_error($sformatf("%s: word %0d too wide", path, i));
+    end
+  endtask
+
+  // Wait, collecting lines meanwhile
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) begin
+      @(posedge clk);
+      service();
+    end
+  endtask
+
+  // Give one descriptor to the block with a free buffer
+  task automatic give_descriptor(logic [15:0] number);
+    logic [39:0] slot;
+    logic [39:0] buffer;
+    slot = slot_addr(number);
+    if (free_buffers.size() == 0) begin
+      tb_error("host has no free buffer to give");
+      return;
+    end
+    buffer = free_buffers.pop_front();
+    with_block[buffer] = 1;
+    u_mem.fill(buffer, (buf_bytes + 15) / 16 * 16, BufferPoison);
+    u_mem.write32(slot + 0, buffer[31:0]);
+    u_mem.write32(slot + 4, {24'h0, buffer[39:32]});
+    u_mem.write32(slot + 8, buf_bytes);
+    u_mem.write32(slot + 12, 32'h0);
+    u_mem.write32(slot + 16, 32'h0);
+    u_mem.write32(slot + 20, 32'h0);
+    u_mem.write32(slot + 24, 32'h0);
+    u_mem.write32(slot + 28, 32'h0);
+  endtask
+
+  // Build the ring from slot 0 and hand over every slot
+  task automatic build_ring();
+    next_desc = 0;
+    produced = 0;
+    free_buffers.delete();
+    with_block.delete();
+    for (int unsigned i = 0; i < ring_size; i++) free_buffers.push_back(buffer_addr(i));
+    for (int unsigned i = 0; i < ring_size; i++) begin
+      give_descriptor(produced);
+      produced++;
+    end
+    u_mem.watch_addr.delete();
+    for (int unsigned i = 0; i < ring_size; i++) begin
+      u_mem.watch_addr.push_back(buffer_addr(i) + 40'(line_bytes) - 40'd16);
+    end
+  endtask
+
+  // Check one published descriptor and log it
+  task automatic take_line(logic [15:0] number);
+    logic [39:0] slot;
+    logic [39:0] buffer;
+    logic [31:0] desc[8];
+    int unsigned count;
+    int unsigned sample_bytes;
+    int unsigned bytes;
+    string text;
+    string key;
+    slot = slot_addr(number);
+    for (int i = 0; i < 8; i++) desc[i] = u_mem.read32(slot + 40'(4 * i));
+    buffer = {desc[1][7:0], desc[0]};
+    last_line_cycle = cycle;
+
+    // Check the header against the buffer given
+    count = desc[7][15:0];
+    sample_bytes = (desc[6][29:28] == 2'd0) ? 2 : 4;
+    bytes = (count * sample_bytes + 15) / 16 * 16;
+    if (!with_block.exists(buffer) || desc[1][31:8] != 0) begin
+      tb_error($sformatf("descriptor %0d: buffer %h%h is not one the block holds", number, desc[1],
+                         desc[0]));
+    end
+    if (desc[2] != bytes) begin
+      tb_error($sformatf("descriptor %0d: %0d bytes written, %0d samples of %0d bytes need %0d",
+                         number, desc[2], count, sample_bytes, bytes));
+    end
+    if (desc[2] > buf_bytes) begin
+      tb_error($sformatf("descriptor %0d: %0d bytes above capacity %0d", number, desc[2],
+                         buf_bytes));
+    end
+    if (desc[3] != 0 || desc[6][19] != 0 || desc[7][30:21] != 0) begin
+      tb_error($sformatf("descriptor %0d: reserved bits set (%h %h %h)", number, desc[3], desc[6],
+                         desc[7]));
+    end
+    if (count == 0) tb_error($sformatf("descriptor %0d: zero sample count", number));
+    for (int unsigned b = count * sample_bytes; b < bytes; b += 2) begin
+      logic [31:0] word;
+      word = u_mem.read32(buffer + 40'(b & ~3));
+      if (word[(b&2)*8+:16] != 0) begin
+        tb_error($sformatf("descriptor %0d: padding at byte %0d is %h", number, b,
+                           word[(b&2)*8+:16]));
+      end
+    end
+
+    // Check that no line comes twice
+    key = $sformatf("%0d:%0d:%0d", epoch, desc[4], desc[6][17:16]);
+    if (seen_line.exists(key)) begin
+      tb_error($sformatf("descriptor %0d: firing %0d beam %0d published twice", number, desc[4],
+                         desc[6][17:16]));
+    end
+    seen_line[key] = 1;
+    if (desc[4] < firing_min) firing_min = desc[4];
+
+    // Log the line and its data
+    text = $sformatf("LINE %0d", number);
+    for (int i = 0; i < 8; i++) text = {text, $sformatf(" %08h", desc[i])};
+    $fdisplay(lines_fd, "%s", text);
+    text = "DATA";
+    for (int unsigned i = 0; i < desc[2] / 4 && i < buf_bytes / 4; i++) begin
+      text = {text, $sformatf(" %08h", u_mem.read32(buffer + 40'(4 * i)))};
+    end
+    $fdisplay(lines_fd, "%s", text);
+    if (with_block.exists(buffer)) begin
+      with_block.delete(buffer);
+      free_buffers.push_back(buffer);
+    end
+    published++;
+    published_epoch++;
+  endtask
+
+  // Print the registers that tell why no line comes
+  task automatic dump_state();
+    logic [31:0] value;
+    tb_info($sformatf("no line for %0d cycles: host took %0d, gave %0d, host memory %0d write and %0d read bursts, %0d open",
+                      cycle - last_line_cycle, next_desc, produced, u_mem.write_bursts,
+                      u_mem.read_bursts, u_mem.write_outstanding() + u_mem.read_outstanding()));
+    foreach (DumpRegs[i]) begin
+      u_apb.read(DumpRegs[i], value);
+      tb_info($sformatf("  register %h reads %h", DumpRegs[i], value));
+    end
+  endtask
+
+  // Collect published lines and return their buffers
+  task automatic service();
+    logic [31:0] status;
+    bit gave;
+    gave = 0;
+    while (u_mem.read32(slot_addr(next_desc) + 28) [DescDone]) begin
+      take_line(next_desc);
+      next_desc++;
+      if (host_lag != 0) begin
+        repeat (host_lag) @(posedge clk);
+      end
+      give_descriptor(produced);
+      produced++;
+      gave = 1;
+    end
+    if (gave) u_apb.write(RegRingProd, {16'h0, produced});
+
+    // Dump the state once when lines stop coming
+    if (running && !dumped && cycle - last_line_cycle > dump_after) begin
+      dumped = 1;
+      dump_state();
+    end
+
+    // Watch for a halted line writer
+    if (cycle - last_halt_poll >= HaltPollPeriod && running) begin
+      last_halt_poll = cycle;
+      u_apb.read(RegDmaStatus, status);
+      if (status[DmaHalted] && !halt_seen) begin
+        halt_seen = 1;
+        tb_info($sformatf("DMA halted, status %h", status));
+        if (!expect_halt) tb_error("DMA halted with no error injected");
+      end
+    end
+  endtask
+
+  // Write one bank through the APB windows
+  task automatic load_by_apb(int unsigned index);
+    logic [63:0] words[$];
+    read_hex(image_path[index], 32, words);
+    image_words[index] = words.size();
+    tb_info($sformatf("loading image %0d by APB, %0d words", index, words.size()));
+    foreach (words[i]) begin
+      u_apb.write(ImageWindowBase + 18'(4 * i), words[i][31:0]);
+      if (i % 16 == 15) service();
+    end
+    read_hex(list_path[index], 64, words);
+    list_entries[index] = words.size();
+    foreach (words[i]) begin
+      u_apb.write(ListWindowBase + 18'(8 * i), words[i][31:0]);
+      u_apb.write(ListWindowBase + 18'(8 * i + 4), words[i][63:32]);
+      if (i % 8 == 7) service();
+    end
+  endtask
+
+  // Place a bank in host memory and point the fetch at it
+  task automatic prepare_fetch(int unsigned index);
+    logic [39:0] image_addr;
+    logic [39:0] list_addr;
+    image_addr = ImageHostBase + TableStride * 40'(index);
+    list_addr = ListHostBase + TableStride * 40'(index);
+    image_words[index] = u_mem.load_hex(image_path[index], image_addr, 32);
+    list_entries[index] = u_mem.load_hex(list_path[index], list_addr, 64);
+    tb_info($sformatf("image %0d in host memory, %0d words and %0d entries", index,
+                      image_words[index], list_entries[index]));
+    u_apb.write(RegCommitImageAddrLo, image_addr[31:0]);
+    u_apb.write(RegCommitImageAddrHi, {24'h0, image_addr[39:32]});
+    u_apb.write(RegCommitImageWords, image_words[index]);
+    u_apb.write(RegCommitListAddrLo, list_addr[31:0]);
+    u_apb.write(RegCommitListAddrHi, {24'h0, list_addr[39:32]});
+    u_apb.write(RegCommitListEntries, list_entries[index]);
+  endtask
+
+  // Load a bank and stage its commit, leaving only the COMMIT write
+  task automatic prepare_commit(int unsigned index, bit fetch);
+    if (index >= num_images) begin
+      tb_error($sformatf("image %0d not given", index));
+      return;
+    end
+    if (fetch) prepare_fetch(index);
+    else load_by_apb(index);
+  endtask
+
+  task automatic issue_commit(int unsigned index, bit fetch);
+    logic [31:0] result;
+    bit refused;
+    u_apb.read(RegCommitResult, result);
+    commit_count_before = result[31:24];
+    commit_open_tag = image_tag[index] & 8'hFF;
+    commit_open_index = index;
+    u_apb.write_status(RegCommit, {16'h0, 8'(commit_open_tag), 6'h0, fetch, fetch}, refused);
+    if (refused) tb_error($sformatf("COMMIT of tag %0d refused", commit_open_tag));
+    commit_open = !refused;
+    commits_issued++;
+    if (fetch) tb_info($sformatf("commit tag %0d of image %0d issued with fetch", commit_open_tag, index));
+    else tb_info($sformatf("commit tag %0d of image %0d issued", commit_open_tag, index));
+  endtask
+
+  // Post the commit result once it is there
+  task automatic poll_commit(output bit finished);
+    logic [31:0] result;
+    logic [31:0] status;
+    int unsigned index;
+    finished = 0;
+    if (!commit_open) return;
+    u_apb.read(RegCommitResult, result);
+    if (!result[ResultValid] || result[31:24] == commit_count_before) return;
+    u_apb.read(RegStatus, status);
+    if (result[7:0] != commit_open_tag[7:0]) begin
+      tb_error($sformatf("commit result tag %0d, issued %0d", result[7:0], commit_open_tag));
+    end
+    $fdisplay(lines_fd, "COMMIT %0d %0d %0d", result[7:0], result[15:8], status[StatusActiveBank]);
+    tb_info($sformatf("commit tag %0d: code %0d, active bank %0d", result[7:0], result[15:8],
+                      status[StatusActiveBank]));
+    index = commit_open_index;
+    if (index < MaxImages && expect_code_given[index] && result[15:8] != expect_code[index]) begin
+      tb_error($sformatf("commit tag %0d: code %0d, the case expects %0d", result[7:0],
+                         result[15:8], expect_code[index]));
+    end
+    if (result[15:8] == 0 && (!status[StatusBankValid] || status[StatusHoldoff])) begin
+      tb_error($sformatf("passed commit left status %h", status));
+    end
+    commit_open = 0;
+    finished = 1;
+  endtask
+
+  task automatic wait_commit();
+    bit finished;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      wait_cycles(16);
+      poll_commit(finished);
+      if (cycle - start > ResultTimeout) begin
+        tb_error("commit result not posted");
+        commit_open = 0;
+        break;
+      end
+    end while (!finished);
+  endtask
+
+  // Compare irq_o with the enabled status in a quiet moment
+  task automatic check_irq(int unsigned must_set, int unsigned must_clear);
+    logic [31:0] first;
+    logic [31:0] second;
+    bit done;
+    done = 0;
+    for (int attempt = 0; attempt < 4 && !done; attempt++) begin
+      u_apb.read(RegIrqStatus, first);
+      repeat (4) @(posedge clk);
+      u_apb.read(RegIrqStatus, second);
+      if (first == second) begin
+        done = 1;
+        if (irq_sampled !== |(second[IrqBits-1:0] & irq_enable[IrqBits-1:0])) begin
+          tb_error($sformatf("irq_o %b with IRQ_STATUS %h and IRQ_ENABLE %h", irq_sampled, second,
+                             irq_enable));
+        end
+        if ((second & must_set) != must_set) begin
+          tb_error($sformatf("IRQ_STATUS %h lacks %h", second, must_set));
+        end
+        if ((second & must_clear) != 0) begin
+          tb_error($sformatf("IRQ_STATUS %h has %h set", second, second & must_clear));
+        end
+      end
+    end
+    if (!done) tb_error("IRQ_STATUS never settled, irq_o not checked");
+  endtask
+
+  // Clear the interrupt events and check that irq_o follows
+  task automatic clear_irq(int unsigned events);
+    logic [31:0] status;
+    u_apb.write(RegIrqStatus, events);
+    repeat (4) @(posedge clk);
+    u_apb.read(RegIrqStatus, status);
+    if ((status & events & ((1 << IrqLineDone) | (1 << IrqCommitDone) | (1 << IrqCommitFail))) != 0)
+    begin
+      tb_error($sformatf("IRQ_STATUS %h after clearing %h", status, events));
+    end
+    check_irq(0, 0);
+  endtask
+
+  // Checks that need no model, right after reset
+  task automatic check_after_reset(bit first_time);
+    logic [31:0] value;
+    int unsigned refused;
+    u_apb.read(RegId, value);
+    if (value != IdValue) tb_error($sformatf("ID reads %h", value));
+    u_apb.read(RegBuild, value);
+    if (value[7:0] != 8'(Cfg.NumChannels) || value[15:8] != 8'(Cfg.NumLanes) ||
+        value[19:16] != 4'(Cfg.NumBeams) || value[31:24] != 8'(Cfg.NumRxProfiles)) begin
+      tb_error($sformatf("BUILD reads %h", value));
+    end
+    u_apb.read(RegStatus, value);
+    if (value[StatusRunning] || value[StatusBankValid] || !value[StatusHoldoff] ||
+        value[StatusActiveBank] || value[23:16] != probe_id) begin
+      tb_error($sformatf("STATUS after reset reads %h", value));
+    end
+    u_apb.read(RegRingDone, value);
+    if (value != 0) tb_error($sformatf("RING_DONE after reset reads %h", value));
+    u_apb.read(RegLinesPublished, value);
+    if (value != 0) tb_error($sformatf("LINES_PUBLISHED after reset reads %h", value));
+    u_apb.read(RegDmaStatus, value);
+    if (!value[DmaIdle] || value[DmaHalted]) tb_error($sformatf("DMA_STATUS after reset reads %h", value));
+    if (!first_time) return;
+
+    // Refusals: RUN in holdoff, an unlisted address, beyond the image RAM if the window reaches it
+    u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
+    u_apb.read_refused(18'h000FC);
+    u_apb.write_refused(18'h001FC, 32'h0);
+    refused = 3;
+    if (4 * Cfg.ImageWords < 32'h10000) begin
+      u_apb.read_refused(ImageWindowBase + 18'(4 * Cfg.ImageWords));
+      refused++;
+    end
+    u_apb.read(RegRefusedCount, value);
+    if (value != refused) tb_error($sformatf("REFUSED_COUNT reads %0d after %0d refusals", value, refused));
+    u_apb.write(RegRefusedCount, 32'h0);
+    u_apb.read(RegRefusedCount, value);
+    if (value != 0) tb_error($sformatf("REFUSED_COUNT reads %0d after clearing", value));
+    u_apb.read(RegStatus, value);
+    if (value[StatusRunning]) tb_error("refused RUN started the sequencer");
+
+    // Strobes on a read-write register
+    u_apb.write(RegCommitImageAddrLo, 32'h1234_5670);
+    u_apb.write(RegCommitImageAddrLo, 32'hABCD_EF00, 4'b0101);
+    u_apb.read(RegCommitImageAddrLo, value);
+    if (value != 32'h12CD_5600) tb_error($sformatf("strobed write gives %h", value));
+  endtask
+
+  // Reset the block and the host memory together
+  task automatic reset_block(bit planned);
+    logic [31:0] value;
+    #(HalfPeriod / 2);
+    rst_n = 1'b0;
+    if (planned) tb_info("planned reset asserted");
+    else tb_info("reset asserted under traffic");
+    repeat (reset_length) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    u_afe.clear_marked();
+
+    // Access in the first cycle after reset
+    u_apb.read(RegId, value);
+    if (value != IdValue) tb_error($sformatf("first access after reset reads ID %h", value));
+    epoch++;
+    published_epoch = 0;
+    firing_min = '1;
+    running = 0;
+    halt_seen = 0;
+    commit_open = 0;
+  endtask
+
+  // Wait for lock and log it
+  task automatic log_lock();
+    logic [31:0] value;
+    longint unsigned start;
+    int marker;
+    start = cycle;
+    do begin
+      wait_cycles(32);
+      u_apb.read(RegRxStatus, value);
+      if (cycle - start > LockTimeout) begin
+        tb_error($sformatf("receiver not locked, RX_STATUS %h", value));
+        break;
+      end
+    end while (!value[RxLocked]);
+    u_apb.read(RegRxLockIndex, value);
+    marker = u_afe.aligning_marker();
+    for (int lane = 0; lane < Cfg.NumLanes; lane++) begin
+      tb_info($sformatf("lane %0d: %0d words sent, skew %0d cycles, first marked sample %0d",
+                        lane, u_afe.words_sent[lane], u_afe.lane_skew(lane), u_afe.first_marked[lane]));
+    end
+    if (marker < 0) tb_error("no marked group accepted on every lane");
+    $fdisplay(lines_fd, "LOCK %0d %0d", value, marker);
+    tb_info($sformatf("locked at index %0d, AFE sample %0d", value, marker));
+  endtask
+
+  // Give the ring and start the DMA
+  task automatic start_dma();
+    u_apb.write(RegDmaCtrl, 32'h0);
+    build_ring();
+    u_mem.set_ring(ring_base, 32 * ring_size);
+    u_apb.write(RegRingBaseLo, ring_base[31:0]);
+    u_apb.write(RegRingBaseHi, {24'h0, ring_base[39:32]});
+    u_apb.write(RegRingSizeLog2, ring_log2);
+    u_apb.write(RegRingProd, {16'h0, produced});
+    u_apb.write(RegDmaCtrl, 32'h1 << DmaEnable);
+  endtask
+
+  // Restart a halted line writer from slot 0
+  task automatic restart_dma();
+    logic [31:0] value;
+    u_apb.write(RegDmaCtrl, 32'h0);
+    u_apb.write(RegRingProd, 32'h0);
+    build_ring();
+    u_apb.write(RegDmaCtrl, (32'h1 << DmaEnable) | (32'h1 << DmaRestart));
+    u_apb.write(RegRingProd, {16'h0, produced});
+    u_apb.read(RegDmaStatus, value);
+    if (value[DmaHalted]) tb_error($sformatf("DMA_STATUS %h after restart", value));
+    u_apb.read(RegRingDone, value);
+    if (value[15:0] != 0) tb_error($sformatf("RING_DONE %h after restart", value));
+    epoch++;
+    last_line_cycle = cycle;
+    dumped = 0;
+    tb_info("DMA restarted");
+  endtask
+
+  // Stop the sequencer and wait until every line is out
+  task automatic stop_and_settle();
+    logic [31:0] value;
+    logic [15:0] done_before;
+    longint unsigned start;
+    u_apb.write(RegCtrl, 32'h1 << CtrlStop);
+    start = cycle;
+    do begin
+      wait_cycles(64);
+      u_apb.read(RegStatus, value);
+      if (cycle - start > IdleTimeout) begin
+        tb_error($sformatf("sequencer still running after STOP, STATUS %h", value));
+        break;
+      end
+    end while (value[StatusRunning]);
+    running = 0;
+
+    // Wait for DMA idle with no new line for a while
+    start = cycle;
+    do begin
+      done_before = next_desc;
+      wait_cycles(2000);
+      u_apb.read(RegDmaStatus, value);
+      if (cycle - start > IdleTimeout) begin
+        tb_error($sformatf("DMA not idle after STOP, DMA_STATUS %h", value));
+        break;
+      end
+    end while (!value[DmaIdle] || next_desc != done_before);
+    tb_info($sformatf("stopped, %0d lines published", published));
+  endtask
+
+  // Write the counters and cross-check them with the host view
+  task automatic log_counters();
+    logic [31:0] nobuf;
+    logic [31:0] overflow;
+    logic [31:0] bresp;
+    logic [31:0] halted;
+    logic [31:0] size;
+    logic [31:0] lines;
+    logic [31:0] done;
+    logic [31:0] firing;
+    logic [31:0] lane_errors;
+    int unsigned expected;
+    u_apb.read(RegDropNobuf, nobuf);
+    u_apb.read(RegDropOverflow, overflow);
+    u_apb.read(RegDropBresp, bresp);
+    u_apb.read(RegDropHalted, halted);
+    u_apb.read(RegDropSize, size);
+    u_apb.read(RegLinesPublished, lines);
+    u_apb.read(RegRingDone, done);
+    u_apb.read(RegFiringCount, firing);
+    $fdisplay(lines_fd, "COUNTERS nobuf=%0d overflow=%0d bresp=%0d halted=%0d size=%0d published=%0d",
+              nobuf, overflow, bresp, halted, size, lines);
+    tb_info($sformatf("counters: nobuf %0d overflow %0d bresp %0d halted %0d size %0d published %0d",
+                      nobuf, overflow, bresp, halted, size, lines));
+    if (lines != published_epoch) begin
+      tb_error($sformatf("LINES_PUBLISHED %0d, host saw %0d since reset", lines, published_epoch));
+    end
+    if (done[15:0] != next_desc) begin
+      tb_error($sformatf("RING_DONE %0d, host took %0d", done[15:0], next_desc));
+    end
+    u_apb.read(RegLaneErrorCount, lane_errors);
+    tb_info($sformatf("lane errors %0d", lane_errors));
+    if (arg_str("fault", "none") == "none" && lane_errors != 0) begin
+      tb_error($sformatf("%0d lane errors with no lane fault injected", lane_errors));
+    end
+    if (arg_str("fault", "none") != "none" && lane_errors == 0) begin
+      tb_error("lane fault injected but no lane error counted");
+    end
+    if (arg_int("expect_overflow", 0) != 0 && overflow == 0) begin
+      tb_error("no line was dropped for overflow");
+    end
+    if (arg_int("expect_drops", 0) == 0 && nobuf + overflow + bresp + halted + size != 0 &&
+        !expect_halt && arg_int("expect_overflow", 0) == 0) begin
+      tb_error("lines were dropped in a case that expects none");
+    end
+    if (check_total) begin
+      if (published_epoch == 0) begin
+        tb_error("line total not checked: nothing published");
+      end else begin
+        expected = (firing - firing_min + 1) * beams_per_firing;
+        if (lines + nobuf + overflow + bresp + halted + size != expected) begin
+          tb_error($sformatf("published and dropped lines %0d, firings %0d to %0d give %0d",
+                             lines + nobuf + overflow + bresp + halted + size, firing_min, firing,
+                             expected));
+        end
+      end
+    end
+  endtask
+
+  // Planned reset: STOP, drain, IDLE, then reset
+  task automatic drain_and_reset();
+    logic [31:0] value;
+    logic [31:0] status;
+    longint unsigned start;
+    u_apb.write(RegDmaCtrl, (32'h1 << DmaEnable) | (32'h1 << DmaDrain));
+    start = cycle;
+    do begin
+      repeat (16) @(posedge clk);
+      u_apb.read(RegDmaStatus, value);
+      if (cycle - start > IdleTimeout) begin
+        tb_error($sformatf("DMA not idle after drain, DMA_STATUS %h", value));
+        break;
+      end
+    end while (!value[DmaIdle]);
+    u_apb.read(RegStatus, status);
+    if (!status[StatusDmaIdle]) tb_error($sformatf("STATUS %h lacks DMA_IDLE", status));
+    if (u_mem.write_outstanding() != 0 || u_mem.read_outstanding() != 0) begin
+      tb_error($sformatf("DMA idle with %0d writes and %0d reads outstanding in host memory",
+                         u_mem.write_outstanding(), u_mem.read_outstanding()));
+    end
+    tb_info("drained and idle, resetting");
+    reset_block(1);
+    check_after_reset(0);
+  endtask
+
+  // Bring the block up and run one session until the line target
+  task automatic run_session(bit first_time);
+    bit finished;
+    logic [31:0] value;
+    bit fetch;
+    fetch = (load_mode == "fetch");
+
+    check_after_reset(first_time);
+    u_apb.write(RegIrqEnable, irq_enable);
+    if ($test$plusargs("rx_ctrl")) u_apb.write(RegRxCtrl, 32'(arg_hex("rx_ctrl", 0)));
+    log_lock();
+
+    // Load and commit the first image
+    prepare_commit(0, fetch);
+    issue_commit(0, fetch);
+    wait_commit();
+    if (first_time) begin
+      check_irq(32'h1 << IrqCommitDone, 32'h1 << IrqLineDone);
+      clear_irq(32'h1FF);
+    end
+
+    // Start the DMA and the sequencer
+    start_dma();
+    u_apb.read(RegFiringCount, value);
+    u_apb.write(RegCtrl, 32'h1 << CtrlRun);
+    running = 1;
+    last_line_cycle = cycle;
+    last_halt_poll = cycle;
+    tb_info("RUN written");
+
+    // Serve the scenario until the line target
+    while (published < lines_target) begin
+      @(posedge clk);
+      service();
+
+      if (!commit2_done && num_images > 1 && !expect_halt &&
+          ((commit2_after_lines != 0 && published >= commit2_after_lines) ||
+           (commit2_cycle != 0 && cycle >= commit2_cycle))) begin
+        commit2_done = 1;
+        prepare_commit(1, fetch);
+        if (commit2_on_line_end) begin
+          u_mem.watch_hit = 0;
+          u_mem.watch_enable = 1;
+          while (!u_mem.watch_hit) begin
+            @(posedge clk);
+            service();
+          end
+          u_mem.watch_enable = 0;
+          repeat (line_end_delay) @(posedge clk);
+          tb_info($sformatf("line end seen at cycle %0d", u_mem.watch_cycle));
+        end
+        issue_commit(1, fetch);
+      end
+      if (commit_open && cycle % 64 == 0) poll_commit(finished);
+
+      if (!stall_done && stall_after_lines != 0 && published >= stall_after_lines) begin
+        stall_done = 1;
+        u_mem.start_stall(stall_length);
+      end
+
+      if (!stop_done && stop_after_lines != 0 && published >= stop_after_lines) begin
+        stop_done = 1;
+        stop_and_settle();
+        wait_cycles(restart_gap);
+        u_apb.write(RegCtrl, 32'h1 << CtrlRun);
+        running = 1;
+        tb_info("RUN written again");
+      end
+
+      if (!reset_done && reset_after_lines != 0 && published >= reset_after_lines) begin
+        reset_done = 1;
+        while (!(axi_req.w_valid && axi_rsp.w_ready)) @(posedge clk);
+        repeat (reset_delay) @(posedge clk);
+        reset_block(0);
+        return;
+      end
+
+      if (halt_seen && halt_recover) begin
+        halt_recover = 0;
+        check_irq(32'h1 << IrqDmaHalt, 0);
+        u_apb.read(RegStatus, value);
+        if (!value[StatusDmaHalted]) tb_error($sformatf("STATUS %h lacks DMA_HALTED", value));
+        prepare_commit(halt_image, 1);
+        issue_commit(halt_image, 1);
+        wait_commit();
+        restart_dma();
+      end
+    end
+    if (commit_open) wait_commit();
+  endtask
+
+  initial begin
+    string name;
+    logic [31:0] first_id;
+
+    // Fall from high so that the first reset is an edge for random initial state
+    rst_n = 1'b1;
+    #(HalfPeriod / 4);
+    rst_n = 1'b0;
+    lines_fd = 0;
+    error_count = 0;
+    seed = arg_int("seed", 1);
+    run_dir = arg_str("run_dir", ".");
+    load_mode = arg_str("load", "apb");
+    lines_target = arg_int("lines", 4);
+    ring_log2 = arg_int("ring_log2", 4);
+    ring_size = 1 << ring_log2;
+    buf_bytes = arg_int("buf_bytes", 4096);
+    buf_stride = (buf_bytes + 15) / 16 * 16 + 48;
+    ring_base = 40'(arg_hex("ring_base", 40'h80_0000_1000));
+    buf_base = 40'(arg_hex("buf_base", 40'h80_1000_0000));
+    irq_enable = arg_int("irq_enable", (1 << IrqCommitDone) | (1 << IrqCommitFail) |
+                         (1 << IrqLineDone) | (1 << IrqDmaHalt));
+    commit2_after_lines = arg_int("commit2_after_lines", 0);
+    commit2_cycle = arg_int("commit2_cycle", 0);
+    commit2_on_line_end = arg_int("commit2_on_line_end", 0) != 0;
+    line_bytes = arg_int("line_bytes", 16);
+    line_end_delay = arg_int("line_end_delay", 0);
+    stop_after_lines = arg_int("stop_after_lines", 0);
+    restart_gap = arg_int("restart_gap", 100);
+    reset_after_lines = arg_int("reset_after_lines", 0);
+    reset_delay = arg_int("reset_delay", 0);
+    reset_length = arg_int("reset_length", 4);
+    stall_after_lines = arg_int("stall_after_lines", 0);
+    stall_length = arg_int("stall_length", 0);
+    halt_recover = arg_int("halt_recover", 0) != 0;
+    halt_image = arg_int("halt_image", 1);
+    expect_halt = arg_int("error_descriptor", 0) != 0 || arg_hex("error_high", 0) != 0;
+    drain_reset = arg_int("drain_reset", 0) != 0;
+    check_total = arg_int("check_total", 0) != 0;
+    beams_per_firing = arg_int("beams_per_firing", 1);
+    host_lag = arg_int("host_lag", 0);
+    dump_after = arg_int("dump_after", 100_000);
+    last_line_cycle = 0;
+    dumped = 0;
+    num_images = 0;
+    for (int i = 0; i < MaxImages; i++) begin
+      image_path[i] = arg_str($sformatf("image%0d", i), "");
+      list_path[i] = arg_str($sformatf("list%0d", i), "");
+      if (image_path[i] != "" && num_images == i) num_images = i + 1;
+      name = $sformatf("expect_code%0d", i);
+      expect_code_given[i] = $test$plusargs(name);
+      expect_code[i] = arg_int(name, 0);
+      image_tag[i] = arg_int($sformatf("tag%0d", i), i + 1);
+    end
+    next_desc = 0;
+    produced = 0;
+    published = 0;
+    published_epoch = 0;
+    commits_issued = 0;
+    commit_open = 0;
+    commit2_done = 0;
+    stop_done = 0;
+    reset_done = 0;
+    stall_done = 0;
+    halt_seen = 0;
+    running = 0;
+    firing_min = '1;
+    epoch = 0;
+
+    // Static inputs
+    safe_limits.burst_max = 16'(arg_hex("safe_burst_max", 16'hFFFF));
+    safe_limits.duty_block_log2 = 8'(arg_hex("safe_duty_block_log2", 8'd10));
+    safe_limits.duty_blocks = 4'(arg_hex("safe_duty_blocks", 4'd8));
+    safe_limits.duty_max = 24'(arg_hex("safe_duty_max", 24'hFF_FFFF));
+    safe_limits.hv_max = 2'(arg_hex("safe_hv_max", 2'd3));
+    safe_limits.watchdog_timeout = 24'(arg_hex("safe_watchdog_timeout", 24'hFF_FFFF));
+    probe_id = 8'(arg_hex("probe_id", 0));
+
+    // Take the probe and the first line's size from the first image, as its author knows them
+    if (num_images != 0) begin
+      logic [63:0] words[$];
+      logic [63:0] entries[$];
+      int unsigned profile_base;
+      read_hex(image_path[0], 32, words);
+      read_hex(list_path[0], 64, entries);
+      if (!$test$plusargs("probe_id") && words.size() > 1) probe_id = words[1][7:0];
+      if (!$test$plusargs("line_bytes") && entries.size() != 0) begin
+        profile_base = szb_pkg::rx_base(Cfg) + szb_pkg::RxProfileWords * int'(entries[0][15:8]);
+        if (profile_base + 2 < words.size()) begin
+          line_bytes = (int'(words[profile_base+1][31:16]) *
+                        ((words[profile_base+2][17:16] == 2'd0) ? 2 : 4) + 15) / 16 * 16;
+        end
+      end
+    end
+
+    // Open the line log
+    lines_fd = $fopen({run_dir, "/lines.txt"}, "w");
+    if (lines_fd == 0) begin
+      tb_error($sformatf("cannot write %s/lines.txt", run_dir));
+      finish_run();
+    end
+    if (num_images == 0) tb_error("no +image0 given");
+    tb_info($sformatf("testbench: %0d channels, %0d lanes, load %s, %0d lines, seed %0d",
+                      Cfg.NumChannels, Cfg.NumLanes, load_mode, lines_target, seed));
+
+    // Reset and the first access in the cycle after it
+    repeat (reset_length + 4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    u_apb.read(RegId, first_id);
+    if (first_id != IdValue) tb_error($sformatf("first access after reset reads ID %h", first_id));
+
+    // Run, then run again after a reset under traffic
+    run_session(1);
+    if (reset_done) run_session(0);
+    stop_and_settle();
+    if (halt_recover) tb_error("halt recovery requested but the DMA never halted");
+    check_irq(published_epoch != 0 ? (32'h1 << IrqLineDone) : 0, 0);
+    clear_irq(32'h1FF);
+    log_counters();
+    if (drain_reset) drain_and_reset();
+    $fdisplay(lines_fd, "END");
+    $fclose(lines_fd);
+    lines_fd = 0;
+    finish_run();
+  end
+
+`ifndef SYNTHESIS
+  // Port behaviour in and out of reset
+  assert property (@(posedge clk) !rst_n |-> !apb_rsp.pready && !irq && hv_sel == '0)
+  else tb_error("APB ready, irq or hv_sel active in reset");
+  for (genvar lane = 0; lane < Cfg.NumLanes; lane++) begin : gen_lane_check
+    assert property (@(posedge clk) !rst_n |-> !lane_rsp[lane].tready)
+    else tb_error($sformatf("lane %0d tready high in reset", lane));
+  end
+  for (genvar channel = 0; channel < Cfg.NumChannels; channel++) begin : gen_pulser_check
+    assert property (@(posedge clk) pulser[channel] != 2'b11 && (rst_n || pulser[channel] == 2'b00))
+    else tb_error($sformatf("pulser %0d drives %b", channel, pulser[channel]));
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_req.psel && apb_req.penable && apb_rsp.pready |=> !apb_req.penable)
+  else tb_error("APB driver held PENABLE after PREADY");
+`endif
+
+endmodule
