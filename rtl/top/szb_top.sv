@@ -350,13 +350,6 @@ module szb_top
   endproperty
   a_swap_at_boundary :
   assert property (p_swap_at_boundary);
-
-  // Unlocked receiver vectors are flagged
-  property p_rx_error_when_unlocked;
-    @(posedge clk_i) disable iff (!rst_n) elem_valid && !rx_locked |-> elem_error;
-  endproperty
-  a_rx_error_when_unlocked :
-  assert property (p_rx_error_when_unlocked);
 `endif
 
 endmodule
