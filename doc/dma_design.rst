@@ -1,0 +1,317 @@
+DMA design notes
+================
+
+``szb_dma`` is the block's AXI4 manager. It packs each beam's samples into
+128-bit beats in a shared output buffer, writes every line into a host buffer
+taken from the descriptor ring, publishes the line by writing its descriptor
+back, and serves table fetches for the configuration unit. The behaviour seen
+by the host is given in the specification (Line output and the descriptor
+ring). These notes describe how the unit is built and the choices that the
+specification leaves open.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``szb_dma``
+     - top level, output buffer RAM (``szb_ram_1r1w``), port wiring, line accounting assertions
+   * - ``szb_dma_regs``
+     - DMA registers (``0x100`` to ``0x1FF``), halt and restart control, drop and publish counters
+   * - ``szb_dma_linebuf``
+     - input stage, packing, per-beam queues, line records (header FIFO), burst sizing, publish or drop decision
+   * - ``szb_dma_writer``
+     - AW, W and B channels, write-back queue, descriptor beats
+   * - ``szb_dma_fetch``
+     - AR and R channels, descriptor prefetch, table fetch
+   * - ``szb_dma_pool``
+     - free buffer pool
+   * - ``szb_dma_pkg``
+     - local constants and types
+
+Line path
+---------
+
+Each beam has a one-entry input stage. A first sample waits in the stage until
+the line-event arbiter serves it, which takes at most one cycle per beam, so
+all beams may start a line in the same cycle. The arbiter takes a free buffer
+from the pool and opens a line record for the beam, or drops the line whole.
+The record holds the header captured from the first sample, the buffer, and
+the line's progress. Each beam has four records, so the lines of later firings
+can be received while earlier lines still wait for their responses.
+
+Samples are packed into a per-beam register, eight 16-bit words per beat in RF
+format and four 32-bit words in IQ format. A full beat, or the last partial
+beat padded with zero, is written into the beam's queue. Every beam owns an
+equal, power-of-two share of ``Cfg.OutBufBeats`` (256 beats in both builds).
+
+A burst is sized one cycle after the record state changes. It is at most 16
+beats, stops at the next 4 KB boundary, and covers only beats already in the
+queue. A line still being received waits for a whole burst. A line that has
+ended also sends its remainder. Write-backs have priority over data on AW, and
+the beams are served round robin. At most eight write bursts and eight reads
+are outstanding, and every transfer uses ID 0.
+
+A beam's oldest line is decided when every one of its bursts has its
+response. It is queued for write-back if every response was OKAY and the
+writer is running, and it is dropped and counted otherwise.
+
+Write-back
+----------
+
+The descriptor is written with one 2-beat INCR burst to the slot given by the
+write-back count, with DONE in the second beat. Only one write-back is in
+flight at a time, so that a failed write-back never leaves a later slot DONE.
+``RING_DONE``, ``LINES_PUBLISHED`` and the ``line_done_o`` pulse follow the
+OKAY response of the write-back. The record is released when its second
+descriptor beat has been read.
+
+Descriptor prefetch and table fetch
+-----------------------------------
+
+The prefetch reads one descriptor per 2-beat burst while ``RING_PROD`` is ahead
+of the fetch count, the writer is running, and the pool has room for every
+buffer that could come back to it. The pool has eight entries more than the
+number of records (24 in the full build, 16 in the reduced build), so at least
+eight free buffers can always be prefetched. The low four bits of a buffer
+address are ignored.
+
+A table fetch is accepted with ``fetch_ack_o`` when no other fetch runs. Its
+reads share AR with the prefetch and go first. Beats pass through a 2-entry
+buffer to ``fetch_beat_*``, and RREADY is held low only while that buffer is
+full and the oldest read is a table read. ``fetch_done_o`` follows the last
+beat that is handed over, with ``fetch_error_o`` set if any beat of the fetch
+had an error response. The table fetch does not depend on the halt state.
+
+Drops, halt and restart
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - where it is decided
+     - counter
+   * - writer not enabled, draining, halted or restarting
+     - first sample
+     - ``DROP_HALTED``
+   * - all four records of the beam in use
+     - first sample
+     - ``DROP_OVERFLOW``
+   * - pool empty
+     - first sample
+     - ``DROP_NOBUF``
+   * - capacity below the line's bytes from the header count
+     - first sample
+     - ``DROP_SIZE``
+   * - beam queue full when a beat is written
+     - end of the line's responses
+     - ``DROP_OVERFLOW``
+   * - a data response other than OKAY
+     - end of the line's responses
+     - ``DROP_BRESP``
+   * - writer halted, or the line started before a restart
+     - end of the line's responses, or at write-back
+     - ``DROP_HALTED``
+   * - write-back response other than OKAY
+     - write-back response
+     - ``DROP_HALTED``
+
+A line that overflows its queue discards its remaining samples. Beats already
+in the queue are still written to the buffer, and the line is counted when
+their responses have arrived. A line that found a buffer too small moves that
+buffer to the tail of the pool. A dropped line returns its buffer to the pool
+unless the writer is halted, because a restart empties the pool anyway.
+Samples beyond the header's count are discarded, and the descriptor gives the
+number of samples written.
+
+A descriptor fetch or write-back error sets ``DMA_STATUS.HALTED`` and the
+matching error bit, and pulses ``halt_o``. Writing the restart bit clears
+``RING_PROD`` at once. The restart itself waits until no descriptor read or
+write-back is in flight and no line from before the previous restart is held.
+It then empties the pool and clears the fetch and done counts, the halt and
+the error bits. Lines held across a restart are dropped as ``DROP_HALTED`` when
+they end, because their buffers belong to the old ring. You can rebuild the
+ring and write ``RING_PROD`` while the restart waits.
+
+Setting DRAIN, or clearing ENABLE, stops the prefetch and the start of new
+lines. Lines already started are finished and published. ``idle_o`` (and
+``DMA_STATUS.IDLE``) is set when no line is held, no sample or beat waits, and
+no AXI transfer is outstanding on any channel.
+
+Registers
+---------
+
+The registers follow the specification (Registers, DMA). The unit adds these
+rules:
+
+* ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE_LOG2`` refuse a write
+  while ENABLE is set, and ``RING_SIZE_LOG2`` refuses a value outside 1 to 12;
+* writes to ``DMA_STATUS``, ``RING_FETCH``, ``RING_DONE`` and to unlisted
+  offsets are refused;
+* ``RING_SIZE_LOG2`` resets to 1;
+* the response comes one cycle after the request.
+
+AXI4 usage
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - AWID, ARID
+     - 0
+   * - AWSIZE, ARSIZE
+     - 16 bytes
+   * - AWBURST, ARBURST
+     - INCR
+   * - AWCACHE, ARCACHE
+     - ``0010`` (normal, non-cacheable, non-bufferable, so a write response comes from the memory)
+   * - AWPROT, ARPROT
+     - 0
+   * - WSTRB
+     - all ones
+
+The W beats of a burst are sent only after its AW has been accepted. BREADY is
+always high. RREADY is high except as described for the table fetch.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - description
+   * - ``beam_i``
+     - in
+     - one ``szb_beam_t`` per beam, at most one sample per beam in ten cycles
+   * - ``axi_req_o``, ``axi_rsp_i``
+     - out, in
+     - AXI4 manager
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - in, out
+     - register bus, offsets ``0x100`` to ``0x1FF``
+   * - ``fetch_req_i``, ``fetch_ack_o``
+     - in, out
+     - table fetch request, held until acknowledged
+   * - ``fetch_beat_valid_o``, ``fetch_beat_data_o``, ``fetch_beat_ready_i``
+     - out, out, in
+     - table fetch data
+   * - ``fetch_done_o``, ``fetch_error_o``
+     - out
+     - one-cycle end of a table fetch
+   * - ``idle_o``, ``halted_o``
+     - out
+     - levels
+   * - ``line_done_o``, ``line_drop_o``, ``halt_o``
+     - out
+     - one-cycle events
+
+Write stalls
+------------
+
+A write stall costs no line while it is shorter than the time the beam's queue
+takes to fill (256 beats, which is 10,240 cycles of IQ or 20,480 cycles of RF
+at one sample per frame) and while no more than four lines of a beam are held.
+With the shortest firing period this is about three periods. Both limits
+follow from the sizes. ``make -C dv/unit/dma test`` checks stalls of 8,000
+cycles during long IQ lines and 4,000 cycles during short ones.
+
+Assertions
+----------
+
+Each module ends with concurrent assertions. They cover AXI handshake
+stability, burst length, 4 KB boundaries, at most eight outstanding bursts per
+direction, one write-back in flight, FIFO and queue bounds, and the input rate.
+The rule that every line is written whole or counted as dropped is checked in
+two parts. ``szb_dma_linebuf`` asserts that a line is published only with
+every beat written and answered OKAY, and that publish and drop exclude each
+other. ``szb_dma`` counts, per beam, lines seen at the port and lines resolved
+(published or dropped), and asserts that the resolved count never passes the
+started count and equals it whenever the unit is idle. The rule that no line
+carries two bank tags is checked by comparing the bank bit of every descriptor
+written back with a copy of the bank taken at the port with the line's first
+sample.
+
+Verification
+------------
+
+``make -C dv/unit/dma test`` builds the testbench with Verilator (assertions
+on) for the full and the reduced configuration and runs it. The testbench
+contains a sparse AXI4 memory model with seeded back-pressure, latency, long
+stalls and error responses on an address range, a host model that keeps the
+ring filled and checks every published descriptor, and line generators that
+play firings at one sample per frame on every beam. The checker computes the
+expected beats from the samples it sent and compares header fields, bytes
+written, count, flags, data and padding. It also checks the per-beam order,
+that no line is published twice or from before a reset, and that the counters
+add up to the lines sent in each phase. The generators use fixed seeds, and
+``+seed=N`` on the simulation command line gives another traffic pattern.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - expected result
+   * - first access after reset
+     - register read and table fetch in the first cycle complete
+   * - basic traffic, mixed formats, table fetches alongside
+     - every line published
+   * - four beams of IQ at the shortest firing gap (680 MB/s)
+     - every line published
+   * - writes stalled for 8,000 cycles during long IQ lines and for 4,000 cycles during short ones
+     - every line published
+   * - one data write with an error response
+     - ``DROP_BRESP`` is 1
+   * - an error on the only burst of a line, answered after the line ended
+     - ``DROP_BRESP`` is 1
+   * - writes stalled for 30,000 cycles
+     - ``DROP_OVERFLOW`` above 0, no line published partly, then recovery
+   * - no buffer given
+     - ``DROP_NOBUF`` equals the lines sent
+   * - buffers of 64 bytes
+     - ``DROP_SIZE`` equals the long lines, short lines published
+   * - descriptor fetch error
+     - halt, ``DROP_HALTED`` equals the lines sent, table fetch served, restart
+   * - write-back error
+     - halt, table fetch served with and without an error, restart
+   * - drain with lines in flight
+     - started lines published, later lines ``DROP_HALTED``, IDLE with nothing outstanding
+   * - reset in the middle of a burst
+     - no line from before the reset is published, traffic resumes
+
+The run fails as well if the traffic never reaches eight outstanding writes,
+eight outstanding reads, a burst cut at a 4 KB boundary, both formats, both
+banks, a line of one sample or a line that ends on a full beat.
+
+.. list-table:: Results of ``make -C dv/unit/dma test``
+   :header-rows: 1
+
+   * - build
+     - lines sent
+     - lines published and checked
+     - result
+   * - full
+     - 320
+     - 262
+     - PASS
+   * - reduced
+     - 162
+     - 134
+     - PASS
+
+Limitations
+-----------
+
+* A line of one beam must end before the next starts, and a beam's samples
+  must be at least ten cycles apart. Both are asserted, not handled.
+* A line that overflows its queue still writes its queued beats, which uses
+  write bandwidth while the host is already slow.
+* After a failed write-back, lines waiting for write-back are dropped as
+  ``DROP_HALTED``, so one error can count several lines.

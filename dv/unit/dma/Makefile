@@ -1,0 +1,35 @@
+# DMA unit test
+ROOT := ../../..
+BUILD := build/dma
+SOURCES := -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/dma/dma.f
+VERILATOR_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+	-Wno-SYNCASYNCNET --top-module tb_szb_dma
+
+.PHONY: test test_full test_reduced lint clean
+
+test: test_full test_reduced
+
+test_full:
+	@echo "dma: building full configuration"
+	cd $(ROOT) && verilator $(VERILATOR_FLAGS) --Mdir $(BUILD)/full \
+		$(SOURCES) dv/unit/dma/tb_szb_dma.sv > $(BUILD)/full_build.log 2>&1 \
+		|| (tail -30 $(BUILD)/full_build.log; exit 1)
+	@echo "dma: running full configuration"
+	cd $(ROOT) && $(BUILD)/full/Vtb_szb_dma | tee $(BUILD)/full_run.log
+	@cd $(ROOT) && grep -q "^PASS" $(BUILD)/full_run.log
+
+test_reduced:
+	@echo "dma: building reduced configuration"
+	cd $(ROOT) && verilator $(VERILATOR_FLAGS) -DSZB_REDUCED --Mdir $(BUILD)/reduced \
+		$(SOURCES) dv/unit/dma/tb_szb_dma.sv > $(BUILD)/reduced_build.log 2>&1 \
+		|| (tail -30 $(BUILD)/reduced_build.log; exit 1)
+	@echo "dma: running reduced configuration"
+	cd $(ROOT) && $(BUILD)/reduced/Vtb_szb_dma | tee $(BUILD)/reduced_run.log
+	@cd $(ROOT) && grep -q "^PASS" $(BUILD)/reduced_run.log
+
+lint:
+	cd $(ROOT) && verilator --lint-only -Wall -Wno-SYNCASYNCNET $(SOURCES) --top-module szb_dma
+	cd $(ROOT) && slang --quiet $(SOURCES) --top szb_dma
+
+clean:
+	cd $(ROOT) && rm -rf $(BUILD)/full $(BUILD)/reduced
