@@ -3,14 +3,19 @@
 PYTHON ?= python3
 JOBS ?= 4
 
-.PHONY: all lint test elab clean
+.PHONY: all lint test elab clean tb-reduced tb-full
 
 all: lint test elab
 
 lint:
 	bash scripts/lint.sh
 
+# Build both top-level testbenches first, so the cases only run them
+tb-reduced tb-full: tb-%:
+	$(MAKE) -C dv/tb BUILD=$* OUT=$(CURDIR)/build/test/tb_$*
+
 test:
+	$(MAKE) -j2 tb-reduced tb-full
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
 
 elab:
