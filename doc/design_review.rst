@@ -35,7 +35,7 @@ First review
      - high
      - The tag travels with the samples, and the DMA captures it from the
        line's first sample into a per-beam header FIFO.
-     - ``dma_unit`` (header per line); top case ``min_pri_swap``
+     - ``dma_unit`` (header per line); top case ``tb_min_pri_swap``
    * - DR-03
      - A Doppler entry at exactly the duty limit passed a per-entry check but
        tripped the safety unit's block estimate on every clear.
@@ -65,8 +65,9 @@ First review
      - Kept, because the requirements specify this interpolator. The table is
        a least-squares design and the figure is measured per profile with its
        effective channel count.
-     - top cases ``linear128``, ``phased45`` and ``small_aperture`` (figure
-       reported by the line checker)
+     - top cases ``rf48_linear_full``, ``rf48_phased_fs4`` and
+       ``rf48_phased_fs8`` (figure required), and the figure reported by every
+       other case
    * - DR-07
      - The lead bound omitted ``t0`` and the lag bound ignored the dynamic
        aperture, so phased and linear edge lines were rejected.
@@ -74,7 +75,8 @@ First review
      - Lead ``k (e - o).u - t0``, lag at the aperture entry depth, and inactive
        taps clamped without an error.
      - ``valid_unit`` (phased 45 degrees, linear edge line, one over each
-       bound); ``cdly_unit`` and top case ``ring1023`` (distance 1,023)
+       bound); ``cdly_unit`` (active tap at distance 1,023) and top case
+       ``ring_limit``
    * - DR-08
      - A long transmit delay outlasted a short PRI and the transmit unit was
        reloaded mid-burst.
@@ -94,14 +96,16 @@ First review
      - high
      - A descriptor error halts only the line writer and prefetch. Table
        fetches go on, and a restart bit resumes the writer.
-     - ``dma_unit`` (halt, fetch served, restart); top case ``desc_error``
+     - ``dma_unit`` (halt, fetch served, restart); top case
+       ``tb_descriptor_error``
    * - DR-11
      - After a reset of the block alone, old W beats and B responses paired
        with a new line's bursts.
      - high
      - ``rst_ni`` also resets the interconnect port, and a drain control with
        an IDLE status precedes a planned reset.
-     - ``dma_unit`` (reset in traffic, drain); top case ``reset_traffic``
+     - ``dma_unit`` (reset in traffic, drain); top cases
+       ``tb_reset_traffic`` and ``tb_drain_reset``
 
 Second review
 -------------
