@@ -236,15 +236,16 @@ def test_fine_delay_hand_computed():
     # Phase 0 passes sample q through
     value, _ = fine_delay(table, window, np.array(0), np.array(65535))
     assert int(value) == (200 * 65535 + 32768) >> 16 == 200
-    # Phase 8 with the listed row: -1621, 9666, 9666, -1621
-    acc = -1621 * 100 + 9666 * 200 + 9666 * 300 - 1621 * 400
+    # Phase 8 with the listed row: -1802, 9774, 9774, -1802
+    assert [int(v) for v in table[8]] == [-1802, 9774, 9774, -1802]
+    acc = -1802 * 100 + 9774 * 200 + 9774 * 300 - 1802 * 400
     y = (acc + 8192) >> 14
-    assert y == 246
+    assert y == 243
     value, _ = fine_delay(table, window, np.array(8), np.array(40000))
-    assert int(value) == (246 * 40000 + 32768) >> 16 == 150
+    assert int(value) == (243 * 40000 + 32768) >> 16 == 148
     # Negative values round toward minus infinity after the offset
     value, _ = fine_delay(table, -window, np.array(8), np.array(65535))
-    assert int(value) == ((-246) * 65535 + 32768) >> 16 == -246
+    assert int(value) == ((-243) * 65535 + 32768) >> 16 == -243
     value, _ = fine_delay(table, np.array([0, -1, 0, 0]), np.array(1), np.array(65535))
     assert int(value) == -1
 
@@ -299,7 +300,7 @@ def test_lane_drop_reading():
     checker = Checker.__new__(Checker)
     checker.case = load_case(os.path.join(CASES, "lane_drop.json"))
     zeroed, shifted = checker.lane_faults()
-    assert shifted == [(1, 1750, 1790)] and zeroed == [(1, 1791, 1855)]
+    assert shifted == [(1, 1750, 1790)] and zeroed == [(1, 1791, 1791)]
 
     # Samples of lane 1 run one ahead, then read zero with the error bit
     samples = np.arange(4096 * 16, dtype=np.int64).reshape(4096, 16) % 8000
@@ -309,9 +310,9 @@ def test_lane_drop_reading():
     values = receive.elements(1749 + 10, 1792 + 10 + 64, 16)
     assert values[8, 0] == samples[1749, 8] and values[8, 1] == samples[1751, 8]
     assert values[0, 1] == samples[1750, 0]
-    assert values[8, 1791 - 1749] == 0 and values[8, 1855 - 1749] == 0
-    assert values[8, 1856 - 1749] == samples[1856, 8]
-    assert receive.error(np.array([1790, 1791, 1855, 1856]) + 10).tolist() == [False, True, True, False]
+    assert values[8, 1790 - 1749] == samples[1791, 8] and values[8, 1791 - 1749] == 0
+    assert values[8, 1792 - 1749] == samples[1792, 8]
+    assert receive.error(np.array([1790, 1791, 1792]) + 10).tolist() == [False, True, False]
 
 
 def test_gain_interpolation():

@@ -2,6 +2,7 @@
 # Top-level case runner
 
 import argparse
+import fcntl
 import json
 import os
 import subprocess
@@ -95,8 +96,13 @@ def main(argv=None):
         return 1
 
     # Build the testbench
+    # Cases that run side by side share the testbench, so only one may build it
     out_dir = os.path.join(build_root, f"tb_{build}")
-    if not step("make", ["make", "-C", "dv/tb", f"BUILD={build}", f"OUT={out_dir}"]):
+    os.makedirs(out_dir, exist_ok=True)
+    with open(os.path.join(out_dir, ".build.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        built = step("make", ["make", "-C", "dv/tb", f"BUILD={build}", f"OUT={out_dir}"])
+    if not built:
         say("FAIL")
         return 1
 
