@@ -2,6 +2,7 @@
 
 PYTHON ?= python3
 JOBS ?= 4
+BUILD_JOBS ?= 3
 
 .PHONY: all lint test elab clean tb-reduced tb-full
 
@@ -12,7 +13,7 @@ lint:
 
 # Build both top-level testbenches first, so the cases only run them
 tb-reduced tb-full: tb-%:
-	$(MAKE) -C dv/tb BUILD=$* OUT=$(CURDIR)/build/test/tb_$*
+	$(MAKE) -C dv/tb BUILD=$* OUT=$(CURDIR)/build/test/tb_$* BUILD_JOBS=$(BUILD_JOBS)
 
 test:
 	$(MAKE) -j2 tb-reduced tb-full

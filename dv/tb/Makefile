@@ -26,7 +26,8 @@ $(error BUILD must be reduced or full)
 endif
 
 VERILATOR ?= verilator
-VFLAGS    := --binary --timing --assert -j 2 --top-module szb_tb_top \
+BUILD_JOBS ?= 2
+VFLAGS    := --binary --timing --assert -j $(BUILD_JOBS) --top-module szb_tb_top \
              --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style \
              --timescale 1ps/1ps -O2 --Mdir $(OUT)/obj -o ../szb_tb
