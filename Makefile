@@ -4,7 +4,7 @@ PYTHON ?= python3
 JOBS ?= 4
 BUILD_JOBS ?= 3
 
-.PHONY: all lint test elab clean tb-reduced tb-full
+.PHONY: all lint test elab mutants clean tb-reduced tb-full
 
 all: lint test elab
 
@@ -21,6 +21,9 @@ test:
 
 elab:
 	bash scripts/elab.sh
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
 clean:
 	rm -rf build
