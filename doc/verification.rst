@@ -130,9 +130,9 @@ the same format.
      - one lane drops a group, runs one group ahead until its next marked group and is then resynchronized, RX_ERROR flag
 
 The model reads a lane fault as follows. A lane that drops group ``s`` runs one
-group ahead until it pops its next marked group ``M`` one frame early. That pop
-is the out-of-place marker, so the lane is zero for AFE samples ``M - 1`` to
-``M + 63`` and used again from ``M + 64``.
+group ahead until its next marked group ``M`` reaches the head one frame early.
+The lane holds it for that frame, so it is zero for AFE sample ``M - 1`` only
+and used again from ``M``.
 
 A delay of exactly 1,023 samples cannot be reached by an active tap of a
 profile that passes validation, because the ring check keeps a margin of one
@@ -352,3 +352,55 @@ except the descriptor words and the data, which are 8-digit hex.
 After a reset the log continues with a new ``LOCK`` record, the new commits
 and descriptor numbers from 0. After a DMA restart the descriptor numbers also
 start again from 0. The counters cover the time since the last reset.
+
+Test plan
+---------
+
+``make test`` runs every test of ``dv/tests/tests.list``. The unit testbenches
+are self-checking against models of their own, written from this
+specification. The top-level cases are checked against the reference model.
+A test in ``dv/tests/known_failures.txt`` still runs, and its failure is
+reported without failing the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``model_selftest``
+     - CRC vectors, image layout, geometry, fixed-point fine delay and the checker's own failure paths
+   * - ``dgen_unit``
+     - delay accuracy at the DR-01 corners, window weights at the aperture centre, edge and beyond (DR-04), a sound speed change between firings, a one-element aperture at depth zero
+   * - ``rxin_unit``
+     - lane skew and jitter, a dropped group, misplaced ``tlast`` and ``tuser``, overflow, every lane stopped and restarted at another marker phase, DC removal in both modes, saturation counters, map and mask switching at the start frame
+   * - ``cdly_unit``
+     - ring distance 1,023 on active taps, the guard on active and inactive taps, priming, advances of two, steps back and jumps
+   * - ``fdly_unit``
+     - the interpolator and apodization arithmetic on random windows, and the committed coefficient table against its generator
+   * - ``sum_unit``
+     - the adder tree, saturation at both ends, gain interpolation, tags and flags
+   * - ``cfg_unit``
+     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command
+   * - ``valid_unit``
+     - one case per validation code, the phased 45-degree and linear edge profiles (DR-07), each ring bound one sample over, the PRI limit, the worst-case cycle count
+   * - ``dma_unit``
+     - host back-pressure and stalls, queue overflow, no free buffer, BRESP errors, descriptor errors with table fetch and restart (DR-10), drain and reset in traffic (DR-11)
+   * - ``top_*``
+     - the cases in ``dv/tests/cases``, end to end from the AFE lanes to published lines, bit-exact against the model
+
+The following entries of the plan wait for the transmit units and are not
+built yet:
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - case
+   * - ``duty_list_limit``
+     - a list at the duty limit played for several duty windows with no fault, and one entry over the limit rejected (DR-03)
+   * - ``duty_across_swap``
+     - two lists that pass alone, with the second committed at the end of the first one's Doppler ensemble, rejected when their combined window exceeds the limit (second review, case 2)
+   * - ``tx_end_limit``
+     - a transmit delay and waveform ending exactly at the next setup window accepted, and one cycle over rejected (DR-08)
+   * - ``probe_change_burst``
+     - a probe change with a burst in flight, clamping every output within four cycles
