@@ -168,8 +168,12 @@ The sample is the 14-bit two's complement value in ``tdata[13:0]``; bits 15 and
   against each other by up to two groups.
 
 ``tready`` is high whenever the lane FIFO has room. The FIFO holds eight
-groups. A lane that sends while ``tready`` is low loses the word, and the lane
-is resynchronized.
+groups. As everywhere in AXI4-Stream, a word moves only in a cycle with both
+``tvalid`` and ``tready`` high. The AFEs cannot be held off, so a lane that
+offers a word while its FIFO is full overflows. The word is lost and the lane
+is resynchronized. ``tready`` is also low during reset and for the cycles of
+the reset synchronizer after it. A word offered then waits for ``tready``, and
+nothing is lost or counted.
 
 Lock and alignment
 ~~~~~~~~~~~~~~~~~~
@@ -188,11 +192,27 @@ and so on.
 A lane is resynchronized when, at the frame that needs its group, it holds no
 complete group (underrun), when its FIFO overflows, or when ``tlast`` or
 ``tuser`` is out of place. The lane error counter increments once per event.
-The lane's channels are zero from that frame on. The lane discards words up to
-its next marked group and holds that group at its head until the frame in which
-the other lanes pop a marked group (a frame whose index is
-``RX_LOCK_INDEX`` plus a multiple of 64). From that frame on, its samples are
-used again.
+The lane's channels are zero from that frame on. The lane empties its FIFO,
+including a marked group at its head, discards words up to its next marked
+group and holds that group at its head until the frame in which the other lanes
+pop a marked group (a *marker frame*, whose index is ``RX_LOCK_INDEX`` plus a
+multiple of 64). From that frame on, its samples are used again.
+
+A marked group that arrives early on a lane whose samples are in use is the
+one exception. It shows that the lane has lost a group since its previous
+marked group. The
+lane error counter increments when its first word arrives, but the lane keeps
+the groups ahead of it and pops them as usual. In the first frame in which the
+early marked group is at the head and that is not a marker frame, the lane
+pops nothing and its channels are zero. The lane keeps that marked group at
+its head and pops it in the next marker frame. When a lane drops the unmarked
+group of AFE sample ``s`` and ``M`` is the next multiple of 64 above ``s``, its
+channels in the vector of sample ``a`` therefore carry sample ``a + 1`` for
+``s <= a <= M - 2``, without the error bit. They are zero with the error bit
+in the vector of sample ``M - 1`` and are used again from ``M``. When the lane holds no spare group, the dropped group gives
+an underrun instead, and the rule above applies. A dropped group on a lane
+with a spare group is detected only at the next marked group, so the lane
+delivers wrong samples without the error bit for up to 63 frames.
 
 When every lane is resynchronizing at once (the AFEs stopped, for example), no
 lane keeps the marker phase. The receiver then repeats the start-up alignment

@@ -83,7 +83,12 @@ that marker. A word is out of place when ``tlast`` is not on the eighth word,
 or ``tuser`` is high on another word than the first of every 64th group. A
 dropped group therefore shows up at the latest when the next marker arrives
 one group early. A marker word that ends a framing error starts the next group
-at once, so the dropped group counts as one event.
+at once, so the dropped group counts as one event. On a lane in sync, such an
+early marker keeps the FIFO. The lane pops the groups ahead of it, then finds
+the marked group at its head in slot 0 of a frame with ``frame mod 64`` not
+equal to the lock phase. It pops nothing in that frame and rejoins in the next
+frame with the lock phase, so it is zero for exactly one frame, whatever its
+FIFO fill.
 
 .. list-table::
    :header-rows: 1
@@ -95,11 +100,11 @@ at once, so the dropped group counts as one event.
      - start-up alignment, or a marked head in a frame with ``frame mod 64`` equal to the lock phase
      - sync
    * - sync
-     - underrun in slot 0, overflow, ``tlast`` or ``tuser`` out of place
+     - underrun in slot 0, overflow, ``tlast`` or ``tuser`` out of place, or a marked head in slot 0 of a frame with ``frame mod 64`` not equal to the lock phase
      - wait
 
-An error clears the lane FIFO, drops the partial group and counts one event.
-The lane is zero from the next pop on. While the receiver is unlocked, all
+An error other than an early marker clears the lane FIFO, drops the partial
+group and counts one event. The lane is zero from the next pop on. While the receiver is unlocked, all
 lanes are in the wait state, and the receiver aligns in the first slot 0 in
 which every lane has a marked head and at least two groups. ``RX_LOCK_INDEX``
 is the pop frame plus two, which is the index of the aligning vector. When no
@@ -109,13 +114,14 @@ too long for alignment are counted too.
 
 A dropped group on a lane that holds a spare group in its FIFO causes no
 underrun. That lane then delivers each sample one index early, without the
-error bit, until its next marker arrives one group early and resynchronizes
-it, which can take up to 63 frames. The rules of the interface specification
+error bit, until its next marker reaches the head one frame early and
+resynchronizes it, which can take up to 63 frames. The rules of the interface specification
 give no earlier signal for this case.
 
-``tready`` is registered and is low only while the FIFO holds eight groups
-and during reset. A word sent while it is low is lost and resynchronizes the
-lane.
+``tready`` is registered and is low only while the FIFO holds eight groups,
+during reset and in the first cycle after it. A word sent while the FIFO is
+full is lost and resynchronizes the lane. A word offered while ``tready`` is
+low for reset waits and is not counted.
 
 DC removal
 ----------
@@ -176,5 +182,5 @@ and everywhere else it must be aligned. The testbench also checks that
 group, and never before.
 
 The dropped group of the testbench is the one just ahead of a marker, which
-the marker check catches at once. ``make -C dv/unit/rxin mutants`` plants bugs in copies of the RTL and expects
-the testbench to fail for each.
+the marker check catches at once. The receiver's share of the
+project's mutants runs against this testbench.

@@ -320,9 +320,10 @@ class Checker:
             lane, sample = fault["lane"], fault["sample"]
             marker = (sample // 64 + 1) * 64
 
-            # The lane runs one group ahead until its marked group pops out of place
+            # The lane runs one group ahead until its marked group reaches the head
+            # out of place, waits there one frame and pops it with the other lanes
             shifted.append((lane, sample, marker - 2))
-            zeroed.append((lane, marker - 1, marker + 63))
+            zeroed.append((lane, marker - 1, marker - 1))
         return zeroed, shifted
 
     def rx_control(self):

@@ -122,9 +122,9 @@ module szb_axi_checker
   else tb_error($sformatf("AXI: AR addr %h len %0d unaligned or across 4 KB", axi_req_i.ar.addr,
                           axi_req_i.ar.len));
 
-  // Quiet in reset
+  // Quiet in reset, from its second edge
   assert property (@(posedge clk_i)
-      !rst_ni |-> !axi_req_i.aw_valid && !axi_req_i.w_valid && !axi_req_i.ar_valid)
+      !rst_ni ##1 !rst_ni |-> !axi_req_i.aw_valid && !axi_req_i.w_valid && !axi_req_i.ar_valid)
   else tb_error("AXI: valid high in reset");
 `endif
 

@@ -988,15 +988,20 @@ module szb_tb_top;
 
 `ifndef SYNTHESIS
   // Port behaviour in and out of reset
-  assert property (@(posedge clk) !rst_n |-> !apb_rsp.pready && !irq && hv_sel == '0)
+  // Check reset values from the second edge of reset. A reset that starts low
+  // without an edge, as random initialization gives, reaches the flops at the
+  // first edge.
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !apb_rsp.pready && !irq && hv_sel == '0)
   else tb_error("APB ready, irq or hv_sel active in reset");
   for (genvar lane = 0; lane < Cfg.NumLanes; lane++) begin : gen_lane_check
-    assert property (@(posedge clk) !rst_n |-> !lane_rsp[lane].tready)
+    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !lane_rsp[lane].tready)
     else tb_error($sformatf("lane %0d tready high in reset", lane));
   end
   for (genvar channel = 0; channel < Cfg.NumChannels; channel++) begin : gen_pulser_check
-    assert property (@(posedge clk) pulser[channel] != 2'b11 && (rst_n || pulser[channel] == 2'b00))
+    assert property (@(posedge clk) disable iff (!rst_n) pulser[channel] != 2'b11)
     else tb_error($sformatf("pulser %0d drives %b", channel, pulser[channel]));
+    assert property (@(posedge clk) !rst_n ##1 !rst_n |-> pulser[channel] == 2'b00)
+    else tb_error($sformatf("pulser %0d drives %b in reset", channel, pulser[channel]));
   end
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_req.psel && apb_req.penable && apb_rsp.pready |=> !apb_req.penable)

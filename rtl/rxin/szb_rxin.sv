@@ -207,8 +207,10 @@ module szb_rxin #(
   property p_clean_vector_locked;
     @(posedge clk_i) disable iff (!rst_ni) elem_valid_o && !elem_error_o |-> locked_history_q[1];
   endproperty
+  // Check from the second edge of reset. A reset that starts low without an
+  // edge, as random initialization gives, reaches the flops at the first edge.
   property p_no_tready_in_reset;
-    @(posedge clk_i) !rst_ni |-> (lane_rsp_o == '0);
+    @(posedge clk_i) !rst_ni ##1 !rst_ni |-> (lane_rsp_o == '0);
   endproperty
   a_sync_needs_lock :
   assert property (p_sync_needs_lock);

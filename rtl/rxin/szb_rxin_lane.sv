@@ -47,6 +47,9 @@ module szb_rxin_lane #(
   logic framing_error;
   logic underrun;
   logic error;
+  logic early_marker;
+  logic clear;
+  logic hold;
   logic first_word;
   logic last_word;
   logic expect_user;
@@ -63,7 +66,10 @@ module szb_rxin_lane #(
 
   // Check each word
   assign accept = lane_req_i.tvalid && tready_q;
-  assign overflow = lane_req_i.tvalid && !tready_q;
+
+  // Count a word refused for a full FIFO only. Tready is also low in reset
+  // and in the first cycle after it, and a word offered then simply waits.
+  assign overflow = lane_req_i.tvalid && !tready_q && fifo_full;
   assign first_word = (word_q == '0);
   assign last_word = (word_q == WordIndexWidth'(Channels - 1));
   assign expect_user = first_word && (phase_q == '0);
@@ -76,6 +82,13 @@ module szb_rxin_lane #(
   // dropped group costs one event and not two.
   assign marker_start = accept && lane_req_i.tuser && !lane_req_i.tlast &&
       ((frame_state_q == FrameHunt) || first_word);
+
+  // Keep the FIFO when a marker arrives early on a lane in sync. The groups
+  // ahead of it are still popped, so the lane goes zero only when the marker
+  // reaches the head, at the same sample whatever the FIFO fill.
+  assign early_marker = framing_error && marker_start && !overflow && !underrun &&
+      (lane_state_q == LaneSync);
+  assign clear = error && !early_marker;
 
   // Assemble groups
   assign push = accept && (frame_state_q == FrameBody) && !framing_error && last_word && !error;
@@ -123,7 +136,7 @@ module szb_rxin_lane #(
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(error),
+      .clear_i(clear),
       .push_i (push),
       .wdata_i(push_data),
       .full_o (fifo_full),
@@ -135,8 +148,11 @@ module szb_rxin_lane #(
 
   assign head_marked = head_data[GroupWidth-1];
 
+  // Hold a marked head outside the marker frames
+  assign hold = pop_slot_i && (lane_state_q == LaneSync) && !fifo_empty && head_marked && !rejoin_i;
+
   // Pop each frame, join on a marker
-  assign pop = pop_slot_i && !error && !fifo_empty &&
+  assign pop = pop_slot_i && !clear && !hold && !fifo_empty &&
       ((lane_state_q == LaneSync) || ((align_i || rejoin_i) && head_marked));
 
   assign ready_o = (lane_state_q == LaneWait) && head_marked && (fifo_count >= CountWidth'(2));
@@ -145,7 +161,7 @@ module szb_rxin_lane #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_state_q <= LaneWait;
-    end else if (error) begin
+    end else if (clear || hold) begin
       lane_state_q <= LaneWait;
     end else if (pop) begin
       lane_state_q <= LaneSync;
@@ -171,7 +187,7 @@ module szb_rxin_lane #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tready_q <= 1'b0;
-    end else if (error) begin
+    end else if (clear) begin
       tready_q <= 1'b1;
     end else begin
       tready_q <= (count_next != CountWidth'(GroupDepth));
@@ -202,7 +218,10 @@ module szb_rxin_lane #(
     @(posedge clk_i) disable iff (!rst_ni) pop && (lane_state_q == LaneWait) |-> head_marked;
   endproperty
   property p_no_pop_with_error;
-    @(posedge clk_i) disable iff (!rst_ni) error |-> !pop && !push;
+    @(posedge clk_i) disable iff (!rst_ni) clear |-> !pop && !push;
+  endproperty
+  property p_marker_pops_in_marker_frame;
+    @(posedge clk_i) disable iff (!rst_ni) pop && head_marked |-> align_i || rejoin_i;
   endproperty
   a_push_room :
   assert property (p_push_room);
@@ -216,6 +235,8 @@ module szb_rxin_lane #(
   assert property (p_join_on_marker);
   a_no_pop_with_error :
   assert property (p_no_pop_with_error);
+  a_marker_pops_in_marker_frame :
+  assert property (p_marker_pops_in_marker_frame);
 `endif
 
 endmodule
