@@ -187,8 +187,8 @@ def run(args):
     failures = 0
     active = []
     for row in selected:
-        if row["status"].startswith("waived"):
-            print(f"mutants: {row['id']} waived: {row['status']}")
+        if row["status"].startswith(("waived", "equivalent")):
+            print(f"mutants: {row['id']} not run, {row['status']}")
         else:
             active.append(row)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -196,7 +196,9 @@ def run(args):
         for row, verdict in verdicts:
             print(f"mutants: {row['id']} {row['file']}:{row['line']} ({row['test']}) -> {verdict}",
                   flush=True)
-            if verdict == "survived":
+            if verdict == "survived" and row["status"].startswith("known survivor"):
+                print(f"mutants: {row['id']} is a listed known survivor")
+            elif verdict == "survived":
                 survivors += 1
             elif verdict != "killed":
                 failures += 1

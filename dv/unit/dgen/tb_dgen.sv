@@ -172,6 +172,10 @@ module tb_dgen;
       firing.valid <= 1'b0;
       load.valid   <= 1'b0;
       load_done    <= 1'b0;
+
+      // Drive stale profile words while the load bus is idle
+      load.addr    <= LoadAddrWidth'(LoadRxBase + $urandom_range(0, RxWordGain));
+      load.data    <= $urandom;
       if (next_command < commands.size()) begin
         case (commands[next_command].kind)
           "F": begin

@@ -1,0 +1,128 @@
+#!/usr/bin/env python3
+"""Prove a surviving mutant equivalent to the original RTL from reset, with SymbiYosys."""
+
+import argparse
+import json
+import pathlib
+import subprocess
+import sys
+
+from prove import ROOT, HERE, make_gate, read_row
+
+
+def build_miter(spec, gate, work):
+    """Elaborate both designs and join their outputs in one miter."""
+    top = spec["top"]
+    params = " ".join(spec.get("params", []))
+    script = []
+    for side, tree in (("gold", ROOT), ("gate", gate)):
+        files = " ".join(str(tree / name) for name in spec["files"])
+        script += [f"read_slang -D SYNTHESIS --top {top} {params} {files}",
+                   f"hierarchy -top {top}", "proc", "flatten", "opt_clean"]
+        # Give undefined constants one value, the same in both designs
+        if spec.get("undef_zero"):
+            script += ["setundef -zero"]
+        script += [f"rename {top} {side}", f"design -stash {side}"]
+    script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+               "miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter",
+               "hierarchy -top miter", "opt_clean"]
+
+    # Merge the logic that both designs share, which leaves only the cone of the mutant
+    # Split the flops into bits first, so that shift registers merge bit by bit
+    script += ["opt_dff", "simplemap t:*dff*"] + ["opt_merge -share_all"] * 4
+    script += ["opt_clean", "tee -o " + str(work / "miter_stat.txt") + " stat"]
+    script += [
+               f"write_rtlil {work / 'miter.il'}", f"write_json {work / 'miter.json'}"]
+    (work / "miter.ys").write_text("\n".join(script) + "\n")
+    result = subprocess.run(["yosys", "-q", "-l", str(work / "miter.log"), "-s", str(work / "miter.ys")],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise SystemExit(f"seq: building the miter failed, see {work / 'miter.log'}")
+
+
+def write_wrapper(spec, work):
+    """Hold reset low in the first cycle and assert that the outputs never differ.
+
+    The spec may add lines, such as an assumption that the inputs follow the interface.
+    """
+    ports = json.loads((work / "miter.json").read_text())["modules"]["miter"]["ports"]
+    inputs = [(name, len(port["bits"])) for name, port in ports.items() if port["direction"] == "input"]
+    clock = f"in_{spec.get('clock', 'clk_i')}"
+    reset = f"in_{spec.get('reset', 'rst_ni')}"
+    text = ["module seq_top ("]
+    text += [f"    input logic [{width - 1}:0] {name}," for name, width in inputs]
+    text += ["    output logic trigger", ");", "  logic started = 1'b0;",
+             "  always_ff @(posedge " + clock + ") started <= 1'b1;", ""]
+    text += [f"  {line}" for line in spec.get("wrapper", [])]
+    text += ["",
+             "  miter u_miter ("]
+    connections = []
+    for name, _ in inputs:
+        value = f"(started ? {name} : 1'b0)" if name == reset else name
+        connections.append(f"      .{name}({value})")
+    connections.append("      .trigger(trigger)")
+    text += [",\n".join(connections), "  );", "",
+             "  always_comb assert (!started || !trigger);", "endmodule", ""]
+    (work / "seq_top.sv").write_text("\n".join(text))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--id", required=True)
+    parser.add_argument("--spec", help="take the proof set-up of another mutant, as a control")
+    parser.add_argument("--build", default=str(ROOT / "build" / "eqy"))
+    args = parser.parse_args()
+
+    row = read_row(args.id)
+    spec = json.loads((HERE / f"seq_{args.spec or args.id}.json").read_text())
+    work = pathlib.Path(args.build) / f"seq_{args.id}"
+    work.mkdir(parents=True, exist_ok=True)
+    gate = work / "gate"
+    print(f"seq: mutant {args.id}, {row['file']}:{row['line']}", flush=True)
+    make_gate(row, gate)
+
+    print("seq: building the miter", flush=True)
+    build_miter(spec, gate, work)
+    write_wrapper(spec, work)
+
+    # Prove from reset with property directed reachability
+    sby = ["[options]", "mode prove", "", "[engines]", spec.get("engine", "abc pdr"), "",
+           "[script]", "read_rtlil miter.il", "read_verilog -formal -sv seq_top.sv",
+           "prep -top seq_top", "async2sync"]
+    if spec.get("undef_zero"):
+        sby += ["memory_map", "opt_clean", "techmap", "opt -fast", "setundef -zero"]
+    sby += ["", "[files]",
+           str(work / "miter.il"), str(work / "seq_top.sv"), ""]
+    (work / "seq.sby").write_text("\n".join(sby))
+    print(f"seq: running sby with {spec.get('engine', 'abc pdr')}", flush=True)
+    timeout = int(spec.get("timeout", 1200))
+    try:
+        result = subprocess.run(["sby", "-f", "-d", str(work / "run"), str(work / "seq.sby")],
+                                capture_output=True, text=True, timeout=timeout)
+        log = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        log, code = f"timeout after {timeout} s", -1
+    (work / "sby.log").write_text(log)
+    lines = [line.split("] ", 1)[-1] for line in log.splitlines()
+             if "DONE" in line or "summary" in line or "ERROR" in line or "timeout" in line]
+    passed = code == 0 and any("DONE (PASS" in line for line in log.splitlines())
+
+    # Keep a short record next to the proof
+    command = f"--id {args.id}" + (f" --spec {args.spec}" if args.spec else "")
+    summary = [f"Result of dv/mutants/eqy/seq_prove.py {command}, written by that script",
+               f"mutant {args.id}: {row['file']}:{row['line']}",
+               f"old: {row['old']}", f"new: {row['new']}",
+               f"top {spec['top']} {' '.join(spec.get('params', []))}, reset held low in the first cycle"
+               + (", undefined constants set to zero" if spec.get("undef_zero") else ""),
+               f"sby exit code {code}"]
+    summary += [f"  {line}" for line in lines[-8:]]
+    summary.append("PASS: equivalent from reset" if passed else "FAIL: not proved equivalent")
+    name = f"seq_{args.id}" + (f"_control_{args.spec}" if args.spec else "")
+    (HERE / f"{name}.result").write_text("\n".join(summary) + "\n")
+    print("\n".join(summary[1:]))
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
