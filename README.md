@@ -78,6 +78,7 @@ not fail `make test`.
 | published RF lines against the fixed-point model | bit-exact | every published line of every passing top-level case | `make test` (`top_*`) |
 | RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 38.9 dB at f_s/4 (101 effective channels, linear; 111, phased), 39.3 dB at f_s/8 | `make test` (`top_rf48_*`), missed |
 | full bank and list validation | 65,536 cycles | 49,892 cycles worst case (full build) | `valid_unit` |
+| mutants (30 one-line faults) | each killed, proved equivalent or waived (at most two) | 20 killed, 4 proved equivalent, 2 waived, 3 open | `make mutants`, `dv/mutants/mutants.rst` |
 
 ## Known issues
 
@@ -107,3 +108,9 @@ not fail `make test`.
 - The coarse delay keeps absolute positions per tap, about 116,000 flops in
   the full build.
 - An APB access to a unit register block that never answers waits for ever.
+- Mutants 6 (validator), 14 (fine delay) and 17 (summation) survive their
+  tests and their equivalence proofs did not finish. They are listed as known
+  survivors in `dv/mutants/mutants.tsv`.
+- A stray `tuser` on the first word of an unmarked group is taken as a marker,
+  and the lane can rejoin misaligned until a later marker or overflow
+  resynchronizes it. No test injects this.
