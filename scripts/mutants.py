@@ -184,6 +184,7 @@ def run(args):
         print("mutants: no mutant selected")
         return 1
     survivors = 0
+    known = 0
     failures = 0
     active = []
     for row in selected:
@@ -198,11 +199,13 @@ def run(args):
                   flush=True)
             if verdict == "survived" and row["status"].startswith("known survivor"):
                 print(f"mutants: {row['id']} is a listed known survivor")
+                known += 1
             elif verdict == "survived":
                 survivors += 1
             elif verdict != "killed":
                 failures += 1
-    print(f"mutants: {len(selected)} run, {survivors} survived, {failures} could not be judged")
+    print(f"mutants: {len(active)} run, {len(selected) - len(active)} proved or waived, "
+          f"{survivors} survived, {known} known survivors, {failures} could not be judged")
     return 1 if survivors or failures else 0
 
 
