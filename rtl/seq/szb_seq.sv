@@ -45,7 +45,6 @@ module szb_seq
   logic [FrameWidth-1:0] boundary_frame_q;
   logic at_boundary;
   logic stop_pending_q;
-  logic restart_list_q;
   logic [IndexWidth-1:0] index_q;
   logic [31:0] firing_count_q;
   szb_firing_t firing_q;
@@ -89,7 +88,6 @@ module szb_seq
       state_q          <= StIdle;
       boundary_frame_q <= '0;
       stop_pending_q   <= 1'b0;
-      restart_list_q   <= 1'b0;
       index_q          <= '0;
       firing_count_q   <= '0;
       firing_q         <= '0;
@@ -112,7 +110,7 @@ module szb_seq
         StArmed: begin
           if (frame_start) begin
             boundary_frame_q <= frame_q;
-            restart_list_q   <= 1'b1;
+            index_q          <= '0;
             state_q          <= StSwap;
           end
         end
@@ -129,7 +127,7 @@ module szb_seq
             state_q <= StIdle;
           end else begin
             if (swap_req_i) begin
-              restart_list_q <= 1'b1;
+              index_q <= '0;
             end
             state_q <= StRead;
           end
@@ -137,11 +135,7 @@ module szb_seq
 
         // Read the entry from the active list, which is settled by now
         StRead: begin
-          if (restart_list_q) begin
-            index_q <= '0;
-          end
-          restart_list_q <= 1'b0;
-          state_q        <= StFetch;
+          state_q <= StFetch;
         end
 
         StFetch: begin
@@ -171,7 +165,7 @@ module szb_seq
   end
 
   assign list_rd_req_o.valid = (state_q == StRead);
-  assign list_rd_req_o.index = restart_list_q ? '0 : index_q;
+  assign list_rd_req_o.index = index_q;
   assign swap_ack_o = (state_q == StSwap) && swap_req_i && !stop_pending_q && !holdoff_i
       && bank_valid_i;
   assign boundary_o = (state_q == StSwap);
