@@ -165,9 +165,9 @@ def run_row(row, timeout):
         if lint.returncode != 0:
             return "does not build"
 
-        (work / "build" / "mut").mkdir(parents=True, exist_ok=True)
-        for unit in ("dgen", "valid", "cdly", "fdly", "sum", "cfg", "rxin", "dma"):
-            (work / "build" / "mut" / unit).mkdir(exist_ok=True)
+        # Same folder rule as the test runner, since Verilator makes only the last level
+        (work / "build" / "mut" / row["test"].removesuffix("_unit")).mkdir(parents=True,
+                                                                         exist_ok=True)
         try:
             result = subprocess.run(test_command(row["test"]), shell=True, cwd=work,
                                     capture_output=True, text=True, timeout=timeout)
