@@ -149,12 +149,12 @@ Between exact points the delay is linear in depth. For depth
 
     E    = 16 * D_s + j * Delta_s
     D(m) = E >>> 4
-    q    = (D(m) + 8) >>> 4                    # delay in 1/16 sample
-    p    = q >>> 4                             # integer delay relative to T_k
-    ph   = q & 15                              # phase
+    q    = (D(m) + 2) >>> 2                    # delay in 1/64 sample
+    p    = q >>> 6                             # integer delay relative to T_k
+    ph   = q & 63                              # phase
 
 ``p`` is carried as a 16-bit two's complement value (the low 16 bits of
-``q >>> 4``). ``D(m_s)`` equals ``D_s``. The hardware keeps ``E`` per element
+``q >>> 6``). ``D(m_s)`` equals ``D_s``. The hardware keeps ``E`` per element
 and beam and adds ``Delta_s`` once per frame. After 16 additions ``E`` equals
 ``16 * D_{s+1}`` exactly, so only ``Delta`` changes at a segment boundary.
 
@@ -187,7 +187,7 @@ it takes entry 0 (the one-element aperture at depth zero). The floor division
 has a quotient of at most 64 and is built from six compare-and-subtract
 steps, one per pipeline stage.
 
-The records ``RecPrime0`` and ``RecPrime1`` carry the taps of depth ``m0``,
+The priming records ``RecPrime0`` to ``RecPrime3`` carry the taps of depth ``m0``,
 so they carry the weights of segment 0.
 
 Widths
@@ -262,7 +262,7 @@ metres and ``delta`` in samples. The targets are:
 The second target includes the error of the 16-sample chord. It applies to
 taps that are active in their segment, because the chord of an element far
 outside the aperture in the near field can miss by more than 1/16 sample, and
-such a tap carries zero weight. The phase rounding to 1/16 sample belongs to
+such a tap carries zero weight. The phase rounding to 1/64 sample belongs to
 the beamforming error budget, not to the delay target.
 
 The corners that bound the chord error are 1,400 and 1,650 m/s, pitches of

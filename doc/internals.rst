@@ -34,11 +34,8 @@ Delay generator to coarse delay
    * - frame
      - kind
      - taps for depth
-   * - ``T_k + L + m0 - 2``
-     - ``RecPrime0``
-     - ``m0``
-   * - ``T_k + L + m0 - 1``
-     - ``RecPrime1``
+   * - ``T_k + L + m0 - 4`` to ``T_k + L + m0 - 1``
+     - ``RecPrime0`` to ``RecPrime3``
      - ``m0``
    * - ``T_k + L + m``
      - ``RecSample``
@@ -68,10 +65,41 @@ frame it drives ``part_valid``, ``part_line``, ``part_delay_range[b]`` and
 Summation to DMA
 ----------------
 
-``szb_sum`` drives one ``szb_beam_t`` per beam, at most one sample per frame.
-``tag`` is valid with ``first`` and ``flags`` with ``last``. Until the
-demodulator exists, ``szb_sum`` drives the DMA directly and only the RF format
-is produced.
+``szb_sum`` drives one ``szb_beam_t`` per beam to ``szb_iqd``, at most one
+sample per frame, with the RF sample in ``data[15:0]``. ``tag`` is valid with
+``first`` and ``flags`` with ``last``.
+
+Demodulator to DMA
+------------------
+
+``szb_iqd`` takes the beam streams of ``szb_sum`` and the receive profile from
+the load bus (format, decimation, NCO increment, FIR half). It drives one
+``szb_beam_t`` per beam to ``szb_dma`` with the same rules: ``tag`` valid with
+``first`` and ``flags`` with ``last``, at most one sample per frame and beam.
+In RF format the stream passes with a fixed delay. In IQ format ``data`` holds
+I in bits 15:0 and Q in bits 31:16, ``tag.format`` is ``FmtIq``,
+``tag.decim`` is the decimation (log2) and ``tag.count`` is the number of IQ
+samples of the line. ``sat_o`` pulses for every saturation of the mixer or
+the FIR.
+
+Transmit
+--------
+
+``szb_txbf`` takes ``firing`` and the transmit profile from the load bus and
+drives the raw pulser codes ``tx_code[c]`` and ``tx_hv`` to ``szb_safe``. The
+first code of a channel with transmit delay ``d`` appears at ``pulser_o`` in
+cycle ``10 T_k + TxLatency + d`` (``TxLatency`` is in ``szb_pkg``, and it
+includes the output register of ``szb_safe``). ``tx_active`` is high from the
+first to the last non-clamp code of the firing.
+
+``szb_safe`` holds the output registers of ``pulser_o`` and ``hv_sel_o``. Its
+inputs are the raw codes, ``tx_hv``, the firing start (``firing.valid``), the
+holdoff from ``szb_cfg``, the static limits port and three controls from the
+``szb_cfg`` registers: transmit enable, a watchdog kick pulse and a fault
+clear pulse. It drives ``fault`` (latched), ``cause`` (``szb_safe_cause_t``)
+to ``szb_cfg`` and ``szb_seq``, and ``duty_used`` (its live block-bound
+estimate, the value that it compares with ``duty_max``) to the validator.
+
 
 Firing and load bus
 -------------------

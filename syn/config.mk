@@ -5,8 +5,9 @@ export DESIGN_NICKNAME = szolnok_bf
 export DESIGN_NAME ?= szb_top_reduced
 
 SZB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-SZB_FILES := $(shell sed -e 's/^-f //' $(SZB_ROOT)/rtl/top/top.f | while read f; do \
-  case "$$f" in *.f) sed -e 's/^-f //' $(SZB_ROOT)/$$f ;; *) echo $$f ;; esac; done)
+SZB_LISTS := $(shell sed -n 's/^-f //p' $(SZB_ROOT)/rtl/top/top.f)
+SZB_FILES := $(foreach f,$(SZB_LISTS),$(shell grep -v '^-f' $(SZB_ROOT)/$(f))) \
+  $(shell grep -v '^-f' $(SZB_ROOT)/rtl/top/top.f)
 
 export VERILOG_FILES = $(addprefix $(SZB_ROOT)/,$(SZB_FILES))
 export VERILOG_DEFINES = -DSYNTHESIS -DSZB_ASAP7_MACROS

@@ -69,7 +69,10 @@ package szb_pkg;
   localparam int unsigned SampleWidth = 14;
   localparam int unsigned LaneWordWidth = 16;
   localparam int unsigned DelayWidth = 16;
-  localparam int unsigned PhaseWidth = 4;
+  localparam int unsigned PhaseWidth = 6;
+  localparam int unsigned WindowTaps = 8;
+  localparam int unsigned CoefSets = 33;
+  localparam int unsigned PrimeFrames = 4;
   localparam int unsigned WeightWidth = 16;
   localparam int unsigned CoefWidth = 16;
   localparam int unsigned InterpWidth = 16;
@@ -186,11 +189,13 @@ package szb_pkg;
   } szb_line_t;
 
   // Record kinds from the delay generator
-  typedef enum logic [1:0] {
-    RecIdle   = 2'd0,
-    RecPrime0 = 2'd1,
-    RecPrime1 = 2'd2,
-    RecSample = 2'd3
+  typedef enum logic [2:0] {
+    RecIdle   = 3'd0,
+    RecPrime0 = 3'd1,
+    RecPrime1 = 3'd2,
+    RecPrime2 = 3'd3,
+    RecPrime3 = 3'd4,
+    RecSample = 3'd5
   } szb_rec_e;
 
   // Per element and beam tap command from the delay generator
@@ -202,7 +207,7 @@ package szb_pkg;
 
   // Per element and beam window from the coarse delay to the interpolators
   typedef struct packed {
-    logic signed [3:0][SampleWidth-1:0] samples;
+    logic signed [WindowTaps-1:0][SampleWidth-1:0] samples;
     logic [PhaseWidth-1:0]               phase;
     logic [WeightWidth-1:0]              weight;
   } szb_win_t;
@@ -240,6 +245,21 @@ package szb_pkg;
     logic [1:0]  hv_max;
     logic [23:0] watchdog_timeout;
   } szb_safe_limits_t;
+
+  // Safety fault causes
+  typedef struct packed {
+    logic watchdog;
+    logic code;
+    logic hv;
+    logic duty;
+    logic burst;
+  } szb_safe_cause_t;
+
+  // Transmit timing: cycles from slot 0 of frame T_k to the first code of a
+  // channel with zero delay at pulser_o
+  localparam int unsigned TxLatency = 8;
+  localparam int unsigned TxDelayWidth = 14;
+  localparam int unsigned TxSegmentMin = 8;
 
   // Pulser codes
   localparam logic [1:0] PulseClamp = 2'b00;
