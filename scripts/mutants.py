@@ -145,14 +145,40 @@ def copy_tree(destination):
         shutil.copy2(source, target)
 
 
+def locate(row, lines):
+    """Line number of the row's text: its own line, or the one line it moved to."""
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def relocate(args):
+    rows = read_table_rows()
+    gone = 0
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        number = locate(row, lines)
+        if number is None:
+            print(f"mutants: {row['id']} {row['file']}:{row['line']} line gone")
+            gone += 1
+        elif str(number) != row["line"]:
+            print(f"mutants: {row['id']} {row['file']} moved from line {row['line']} to {number}")
+            row["line"] = str(number)
+    write_table(rows)
+    return 1 if gone else 0
+
+
 def run_row(row, timeout):
     with tempfile.TemporaryDirectory(prefix=f"szb_mutant_{row['id']}_") as tmp:
         work = pathlib.Path(tmp)
         copy_tree(work)
         path = work / row["file"]
-        lines = path.read_text().splitlines(keepends=True)
-        number = int(row["line"])
-        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+        number = locate(row, lines)
+        if number is None:
             return "line gone"
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"
@@ -221,7 +247,10 @@ def main():
     run_parser.add_argument("--id", action="append")
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--jobs", type=int, default=4)
+    sub.add_parser("relocate", help="follow rows whose line moved within its file")
     args = parser.parse_args()
+    if args.command == "relocate":
+        return relocate(args)
     if args.command == "draw":
         draw(args)
         return 0
