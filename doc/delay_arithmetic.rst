@@ -295,10 +295,21 @@ Setup timing
 
 The reciprocal, the CORDIC (one beam after the other), the focal points, the
 exact points ``D_0`` and ``D_1`` and the weights of segment 0 are computed after
-``load_done``. This
-takes 420 cycles in the full build and 132 in the reduced build (measured by
-the same targets), within the 640 cycles between the latest ``load_done`` and
-``T_k``. After that, the exact points ``D_{s+1}`` and the weights of segment
+``load_done``. Segment 0 is in place 459 cycles after ``load_done`` in the
+full build and 171 cycles after it in the reduced build (measured by the same
+targets).
+
+The first priming record of a line is loaded into the output registers in
+slot 9 of frame ``T_k + L + m0 - 5``. The latest ``load_done`` comes 640 cycles
+before ``T_k``, so the setup has ``599 + 10 (L + m0)`` cycles, which is enough
+for every ``L`` and ``m0``. The tightest case in the unit test is the
+one-element aperture at depth zero with the smallest line latency that the
+validator accepts for it (``L = 5``, ``m0 = 0`` and ``t0 = 0``), whose first
+priming record comes in frame ``T_k + 1``, 649 cycles after ``load_done``. An
+assertion checks in every firing that segment 0 is in place before the first
+priming record is loaded.
+
+After the setup, the exact points ``D_{s+1}`` and the weights of segment
 ``s`` are issued, one element per cycle for all beams at once, in slot 0 of the
 frame two frames before segment ``s - 1`` starts. They leave the 39-stage
 pipeline during segment ``s - 1`` into the second of two banks per element and

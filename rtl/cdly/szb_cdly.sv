@@ -34,8 +34,10 @@ module szb_cdly #(
   localparam int unsigned BeamWidth = (NumBeams > 1) ? $clog2(NumBeams) : 1;
   // Positions relative to T_k reach L + m, beyond the 16-bit delay range
   localparam int unsigned PosWidth = 20;
-  localparam int unsigned LowOffset = Cfg.RingDepth - 2;
-  localparam int unsigned HighOffset = 3;
+  // Window around q, from q - 3 to q + 4
+  localparam int unsigned WindowLag = 3;
+  localparam int unsigned MinDistance = WindowTaps;
+  localparam int unsigned MaxDistance = Cfg.RingDepth - 1;
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(SlotsPerFrame - 1);
 
   typedef logic signed [PosWidth-1:0] pos_t;
@@ -47,8 +49,11 @@ module szb_cdly #(
 
   // Record and firing state
   logic [FrameWidth-1:0] start_frame_q;
+  addr_t origin_addr_q;
   szb_rec_e kind_q;
   szb_line_t line_q;
+  pos_t newest_rel;
+  pos_t ahead_q;
   pos_t low_q;
   pos_t high_q;
   addr_t low_addr_q;
@@ -56,9 +61,13 @@ module szb_cdly #(
   logic span_error_q;
   logic [FrameWidth-1:0] span_offset;
   logic prime_shift_q;
+  logic follow;
 
   // Read schedule
   szb_rec_e issue_kind;
+  logic [FrameWidth-1:0] issue_newest;
+  addr_t issue_offset;
+  addr_t issue_base;
   logic issue;
   logic [BeamWidth-1:0] issue_beam;
   logic issue_second;
@@ -82,25 +91,32 @@ module szb_cdly #(
   assign span_offset = elem_index_i - start_frame_q;
   assign frame_start = (slot == '0);
   assign frame_end = (slot == LastSlot);
+  assign follow = (kind_q == RecSample) && !line_q.first;
 
   // Latch T_k and the receive errors in the line span
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_frame_q <= '0;
+      origin_addr_q <= '0;
       span_error_q  <= 1'b0;
     end else if (firing_i.valid) begin
       start_frame_q <= firing_i.start_frame;
+      origin_addr_q <= addr_t'(firing_i.start_frame) - addr_t'(WindowLag);
       span_error_q  <= 1'b0;
     end else if (elem_valid_i && elem_error_i && frame_start && !span_offset[FrameWidth-1]) begin
       span_error_q <= 1'b1;
     end
   end
 
-  // Capture the record and its ring bounds
+  // Capture the record with its ring bounds, as positions relative to T_k
+  // and as window addresses
+  assign newest_rel = pos_t'(dly_line_i.newest - start_frame_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kind_q <= RecIdle;
       line_q <= '0;
+      ahead_q <= '0;
       low_q <= '0;
       high_q <= '0;
       low_addr_q <= '0;
@@ -108,30 +124,49 @@ module szb_cdly #(
     end else if (frame_start) begin
       kind_q <= dly_kind_i;
       line_q <= dly_line_i;
-      low_q <= pos_t'(dly_line_i.newest - start_frame_q) - pos_t'(LowOffset);
-      high_q <= pos_t'(dly_line_i.newest - start_frame_q) - pos_t'(HighOffset);
-      low_addr_q <= addr_t'(dly_line_i.newest) - addr_t'(LowOffset + 1);
-      high_addr_q <= addr_t'(dly_line_i.newest) - addr_t'(HighOffset + 1);
+      ahead_q <= newest_rel + pos_t'(WindowLag);
+      low_q <= newest_rel + pos_t'(WindowLag) - pos_t'(MaxDistance);
+      high_q <= newest_rel + pos_t'(WindowLag) - pos_t'(MinDistance);
+      low_addr_q <= addr_t'(dly_line_i.newest) - addr_t'(MaxDistance);
+      high_addr_q <= addr_t'(dly_line_i.newest) - addr_t'(MinDistance);
     end
   end
 
-  // Schedule the reads: two per beam, slots 1 to 8, or 2 to 9 while priming
+  // Schedule the reads: two per beam, slots 1 to 8, or 2 to 9 for the first
+  // priming record, whose addresses need the captured delays
   always_comb begin
     logic [SlotWidth-1:0] first_slot;
     logic wanted;
     issue_kind = frame_start ? dly_kind_i : kind_q;
+    issue_newest = frame_start ? dly_line_i.newest : line_q.newest;
     first_slot = (issue_kind == RecPrime0) ? SlotWidth'(2) : SlotWidth'(1);
     issue_slot = slot + SlotWidth'(1);
     read_slot = issue_slot - first_slot;
     issue_beam = BeamWidth'(read_slot >> 1);
     issue_second = read_slot[0];
     unique case (issue_kind)
-      RecPrime0, RecPrime1: wanted = 1'b1;
+      RecPrime0, RecPrime1, RecPrime2, RecPrime3: wanted = 1'b1;
       RecSample: wanted = !(frame_start ? dly_line_i.first : line_q.first);
       default: wanted = 1'b0;
     endcase
     issue = wanted && !frame_end && (issue_slot >= first_slot)
         && (read_slot < SlotWidth'(2 * NumBeams));
+  end
+
+  // Offset the read from the window's oldest sample. Priming walks the
+  // window two samples per record, and a depth reads the two samples after
+  // the previous window.
+  always_comb begin
+    addr_t first_offset;
+    unique case (issue_kind)
+      RecPrime1: first_offset = addr_t'(2);
+      RecPrime2: first_offset = addr_t'(4);
+      RecPrime3: first_offset = addr_t'(6);
+      RecSample: first_offset = addr_t'(WindowTaps - 1);
+      default:   first_offset = '0;
+    endcase
+    issue_offset = first_offset + addr_t'(issue_second);
+    issue_base   = addr_t'(issue_newest) + issue_offset;
   end
 
   // Follow the reads to their data
@@ -153,7 +188,7 @@ module szb_cdly #(
     end
   end
 
-  // Shift primed windows once the last priming read has landed
+  // Shift the first primed samples once their last read has landed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prime_shift_q <= 1'b0;
@@ -177,29 +212,31 @@ module szb_cdly #(
         .write_data_i  (elem_sample_i[e]),
         .capture_i     (frame_start),
         .tap_i         (dly_tap_i[e]),
-        .start_addr_i  (start_frame_q[AddrWidth-1:0]),
+        .eval_i        (slot == SlotWidth'(1)),
+        .kind_i        (kind_q),
+        .follow_i      (follow),
+        .ahead_i       (ahead_q),
         .low_i         (low_q),
         .high_i        (high_q),
         .low_addr_i    (low_addr_q),
         .high_addr_i   (high_addr_q),
-        .follow_i      (kind_q == RecSample && !line_q.first),
-        .inner_en_i    (slot == SlotWidth'(1)),
-        .clamp_en_i    (slot == SlotWidth'(2)),
-        .good_en_i     (slot == SlotWidth'(3)),
+        .origin_addr_i (origin_addr_q),
         .issue_i       (issue),
-        .issue_kind_i  (issue_kind),
+        .issue_first_i (issue_kind == RecPrime0),
+        .issue_base_i  (issue_base),
         .issue_beam_i  (issue_beam),
         .issue_second_i(issue_second),
         .load_i        (load_q),
         .load_beam_i   (load_beam_q),
         .load_second_i (load_second_q),
         .end_i         (frame_end),
-        .end_kind_i    (kind_q),
         .prime_shift_i (prime_shift_q && slot == SlotWidth'(1)),
         .win_o         (win_o[e]),
         .range_o       (elem_range[e]),
         .start_frame_i (start_frame_q),
-        .write_index_i (elem_index_i)
+        .write_index_i (elem_index_i),
+        .issue_newest_i(issue_newest),
+        .issue_offset_i(issue_offset)
     );
   end
 
@@ -233,20 +270,32 @@ module szb_cdly #(
   assign delay_range_o = win_valid_q && (win_range != '0);
 
 `ifndef SYNTHESIS
-  // Assertions sample the reset in their disable condition
+  // Each assertion is one expression, which the formal flow can read as well
   /* verilator lint_off SYNCASYNCNET */
 
   // Records and windows keep to their slots
-  assert property (@(posedge clk_i) disable iff (!rst_ni) win_valid_o |-> slot == '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) elem_valid_i |-> frame_start);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      elem_valid_i |-> elem_index_i == time_i.frame);
+  assert property (@(posedge clk_i) !rst_ni || !win_valid_o || slot == '0);
+  assert property (@(posedge clk_i) !rst_ni || !elem_valid_i || frame_start);
+  assert property (@(posedge clk_i) !rst_ni || !elem_valid_i || elem_index_i == time_i.frame);
 
-  // Priming comes in order
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      frame_start && dly_kind_i == RecPrime1 |-> kind_q == RecPrime0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      frame_start && dly_kind_i == RecSample && dly_line_i.first |-> kind_q == RecPrime1);
+  // Priming comes in order and ends in the frame before its depth
+  assert property (@(posedge clk_i)
+      !rst_ni || !frame_start || dly_kind_i != RecPrime1 || kind_q == RecPrime0);
+  assert property (@(posedge clk_i)
+      !rst_ni || !frame_start || dly_kind_i != RecPrime2 || kind_q == RecPrime1);
+  assert property (@(posedge clk_i)
+      !rst_ni || !frame_start || dly_kind_i != RecPrime3 || kind_q == RecPrime2);
+  assert property (@(posedge clk_i)
+      !rst_ni || !frame_start || dly_kind_i != RecSample || !dly_line_i.first
+      || kind_q == RecPrime3);
+  assert property (@(posedge clk_i)
+      !rst_ni || !frame_start || dly_kind_i == RecIdle
+      || dly_line_i.newest == time_i.frame + FrameWidth'(RecSample) - FrameWidth'(dly_kind_i));
+
+  // Depths after the first follow one another in consecutive frames
+  assert property (@(posedge clk_i)
+      !rst_ni || !frame_start || dly_kind_i != RecSample || dly_line_i.first
+      || kind_q == RecSample && dly_line_i.newest == line_q.newest + 1);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

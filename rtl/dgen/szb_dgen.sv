@@ -473,10 +473,14 @@ module szb_dgen #(
         ahead_q             <= rel_q[FrameWidth-1] ? '0 : rel_q;
         advance_next_q      <= armed && !rel_q[FrameWidth-1] && rel_q < count_before;
         advance_bank_next_q <= rel_q[4];
-        if (armed && (rel_q == -2)) begin
+        if (armed && (rel_q == -4)) begin
           kind_next_q <= RecPrime0;
-        end else if (armed && (rel_q == -1)) begin
+        end else if (armed && (rel_q == -3)) begin
           kind_next_q <= RecPrime1;
+        end else if (armed && (rel_q == -2)) begin
+          kind_next_q <= RecPrime2;
+        end else if (armed && (rel_q == -1)) begin
+          kind_next_q <= RecPrime3;
         end else if (armed && !rel_q[FrameWidth-1] && rel_q < signed'(FrameWidth'(count_q))) begin
           kind_next_q <= RecSample;
         end else begin
@@ -548,10 +552,30 @@ module szb_dgen #(
   // Setup ends before the first record of the line
   property p_setup_in_time;
     @(posedge clk_i) disable iff (!rst_ni)
-      (state_q == StFocus || state_q == StPasses) && time_i.slot == SlotWidth'(1) |-> rel_q < -2;
+      (state_q == StFocus || state_q == StPasses) && time_i.slot == SlotWidth'(1)
+      |-> rel_q < -signed'(FrameWidth'(PrimeFrames));
   endproperty
   a_setup_in_time :
   assert property (p_setup_in_time);
+
+  // Segment 0 is written before its first priming record is loaded
+  logic fill_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_done_q <= 1'b0;
+    end else if (firing_i.valid) begin
+      fill_done_q <= 1'b0;
+    end else if (write_valid && !write_init && write_elem == ElemWidth'(NumElems - 1)) begin
+      fill_done_q <= 1'b1;
+    end
+  end
+
+  property p_prime_filled;
+    @(posedge clk_i) disable iff (!rst_ni) load_q && kind_next_q == RecPrime0 |-> fill_done_q;
+  endproperty
+  a_prime_filled :
+  assert property (p_prime_filled);
 
   // Load done comes only after a firing
   property p_load_after_firing;

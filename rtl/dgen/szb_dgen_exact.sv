@@ -55,6 +55,8 @@ module szb_dgen_exact #(
   localparam int unsigned HalfWidth = 14;
   localparam int unsigned ProductWidth = RatioWidth + PosWidth;
   localparam int unsigned IndexWidth = 6;
+  // Half a phase step in 1/256 sample, so that the phase bits of E round to 1/64
+  localparam int unsigned PhaseRound = 2;
 
   // Stage numbers, counted from the issue cycle
   localparam int unsigned StageTerm = 2;
@@ -281,7 +283,7 @@ module szb_dgen_exact #(
 
     always_ff @(posedge clk_i) begin
       step_q  <= delay_q[StepWidth-1:0] - previous;
-      accum_q <= {delay_q[AccumWidth-5:0] + (AccumWidth - 4)'(8), 4'b0000};
+      accum_q <= {delay_q[AccumWidth-5:0] + (AccumWidth - 4)'(PhaseRound), 4'b0000};
     end
 
     assign write_accum_o[b] = accum_q;

@@ -14,6 +14,11 @@ module tb_szb_cdly;
   localparam int MaxCount = 64;
   localparam int TimeoutCycles = 200000;
 
+  // Coarse delay rule: window [q - 3, q + 4], lo = N - 1020, hi = N - 5
+  localparam int WindowLag = 3;
+  localparam int LowBack = 1020;
+  localparam int HighBack = 5;
+
   // Tap behaviours along a line
   typedef enum int {
     ModeWalk,
@@ -22,7 +27,8 @@ module tb_szb_cdly;
     ModeAhead,
     ModeBehind,
     ModeWild,
-    ModeRun
+    ModeRun,
+    ModeLeap
   } mode_e;
 
   logic clk = 1'b0;
@@ -86,9 +92,16 @@ module tb_szb_cdly;
   int active_bad = 0;
   int inactive_clamped = 0;
   int oldest_good = 0;
+  int newest_good = 0;
   int went_back = 0;
   int jumped = 0;
   int advanced_two = 0;
+  int leaped_after_priming = 0;
+  int clamped_low = 0;
+  int clamped_high = 0;
+  int active_above = 0;
+  int active_below = 0;
+  int quiet_windows = 0;
 
   function automatic int next_random(int range);
     seed = seed * 1103515245 + 12345;
@@ -126,21 +139,26 @@ module tb_szb_cdly;
         if (mode_mix == 0) mode = ModeWalk;
         else if (mode_mix == 1)
           mode = (pick < 70) ? ModeOldest : (pick < 85) ? ModeNewest : ModeWalk;
+        else if (mode_mix == 3)
+          mode = (pick < 40) ? ModeNewest : (pick < 60) ? ModeLeap : (pick < 80) ? ModeWalk : ModeRun;
+        else if (mode_mix == 4)
+          mode = (pick < 50) ? ModeWalk : (pick < 75) ? ModeAhead : ModeBehind;
         else if (pick < 30) mode = ModeWalk;
         else if (pick < 40) mode = ModeOldest;
         else if (pick < 50) mode = ModeNewest;
         else if (pick < 60) mode = ModeAhead;
         else if (pick < 70) mode = ModeBehind;
-        else if (pick < 90) mode = ModeWild;
-        else mode = ModeRun;
-        delay = latency + first - 3 - next_random(1020);
+        else if (pick < 85) mode = ModeWild;
+        else if (pick < 92) mode = ModeRun;
+        else mode = ModeLeap;
+        delay = latency + first - HighBack - next_random(LowBack - HighBack + 1);
         for (int i = 0; i < count; i++) begin
           int newest;
           int low;
           int high;
           newest = latency + first + i;
-          low = newest - 1022;
-          high = newest - 3;
+          low = newest - LowBack;
+          high = newest - HighBack;
           unique case (mode)
             ModeWalk: begin
               delay = (i == 0) ? clamp(delay, low, high) : delay + next_random(3);
@@ -152,11 +170,14 @@ module tb_szb_cdly;
             ModeBehind: delay = low - 1 - next_random(3);
             ModeWild: delay = (i == 0) ? delay : delay + next_random(8) - 3;
             ModeRun: delay = (i == 0) ? low + next_random(10) : delay + 2;
+            ModeLeap: delay = (i == 0) ? clamp(delay, low, high - 4) : (i == 1) ? delay + 2 : delay;
             default: ;
           endcase
           delay_of[e][b][i]  = delay;
           weight_of[e][b][i] = (next_random(4) == 0) ? 0 : 1 + next_random(65535);
-          phase_of[e][b][i]  = next_random(16);
+          phase_of[e][b][i]  = next_random(64);
+          if (mode == ModeLeap && i == 1) weight_of[e][b][i] = 1 + next_random(65535);
+          if (mode_mix == 4 && mode != ModeWalk) weight_of[e][b][i] = 0;
 
           // Count the moves of active taps that the rule has to limit
           if (i > 0 && weight_of[e][b][i] != 0) begin
@@ -164,12 +185,20 @@ module tb_szb_cdly;
             if (delay >= delay_of[e][b][i-1] + 3) jumped++;
             if (delay == delay_of[e][b][i-1] + 2 && delay <= high) advanced_two++;
           end
+          if (weight_of[e][b][i] == 0 && delay < low) clamped_low++;
+          if (weight_of[e][b][i] == 0 && delay > high) clamped_high++;
 
           // Expected position from the rule
           if (i == 0) position_of[e][b][i] = clamp(delay, low, high);
           else begin
             position_of[e][b][i] =
                 clamp(clamp(delay, position_of[e][b][i-1], position_of[e][b][i-1] + 2), low, high);
+          end
+
+          // Count active taps that move by two right after priming
+          if (i == 1 && weight_of[e][b][i] != 0 && position_of[e][b][i] == delay
+              && delay == position_of[e][b][0] + 2) begin
+            leaped_after_priming++;
           end
         end
       end
@@ -215,7 +244,9 @@ module tb_szb_cdly;
   // Compare one window against the model
   task automatic check_window(int record_index, bit rx_error_expected);
     logic [NumBeams-1:0] range_expected;
-    range_expected = '0;
+    bit clamped_inactive;
+    range_expected   = '0;
+    clamped_inactive = 1'b0;
     checks++;
     if (win_line.depth != DepthWidth'(line_first + record_index)
         || win_line.first != (record_index == 0)
@@ -234,12 +265,20 @@ module tb_szb_cdly;
         if (!good && weight_of[e][b][record_index] != 0) begin
           range_expected[b] = 1'b1;
           active_bad++;
+          if (delay_of[e][b][record_index] > position) active_above++;
+          else active_below++;
         end
-        if (!good && weight_of[e][b][record_index] == 0) inactive_clamped++;
-        if (good && position == line_latency + line_first + record_index - 1022) oldest_good++;
-        for (int k = 0; k < 4; k++) begin
+        if (!good && weight_of[e][b][record_index] == 0) begin
+          inactive_clamped++;
+          clamped_inactive = 1'b1;
+        end
+        if (good && weight != 0 && position == line_latency + line_first + record_index - LowBack)
+          oldest_good++;
+        if (good && weight != 0 && position == line_latency + line_first + record_index - HighBack)
+          newest_good++;
+        for (int k = 0; k < WindowTaps; k++) begin
           logic [SampleWidth-1:0] expected;
-          expected = sample_of(e, line_start_frame + position - 1 + k);
+          expected = sample_of(e, line_start_frame + position - WindowLag + k);
           if (win[e][b].samples[k] != expected) begin
             errors++;
             if (errors < 20) begin
@@ -260,6 +299,7 @@ module tb_szb_cdly;
         end
       end
     end
+    if (clamped_inactive && range_expected == '0) quiet_windows++;
     if (win_delay_range != range_expected || delay_range != (range_expected != '0)) begin
       errors++;
       $display("ERROR depth %0d: delay range %b pulse %b, expected %b", record_index,
@@ -280,7 +320,7 @@ module tb_szb_cdly;
     szb_win_t [NumChannels-1:0][NumBeams-1:0] held;
     int windows_before;
     plan_line(start_frame, latency, first, count, mode_mix);
-    prime_frame = start_frame + latency + first - 2;
+    prime_frame = start_frame + latency + first - PrimeFrames;
     last_frame = start_frame + latency + first + count;
     windows_before = windows_seen;
     $display("line %s: T %0d, L %0d, start %0d, count %0d", name, start_frame, latency, first,
@@ -292,13 +332,15 @@ module tb_szb_cdly;
         int output_index;
         bit window_due;
         szb_rec_e kind;
-        record_index = frame - prime_frame - 2;
+        record_index = frame - prime_frame - PrimeFrames;
         if (frame == prime_frame) kind = RecPrime0;
         else if (frame == prime_frame + 1) kind = RecPrime1;
+        else if (frame == prime_frame + 2) kind = RecPrime2;
+        else if (frame == prime_frame + 3) kind = RecPrime3;
         else if (record_index >= 0 && record_index < count) kind = RecSample;
         else kind = RecIdle;
         if (reset_at >= 0 && record_index >= reset_at) kind = RecIdle;
-        output_index = frame - prime_frame - 3;
+        output_index = frame - prime_frame - PrimeFrames - 1;
         window_due = output_index >= 0 && output_index < count
             && (reset_at < 0 || output_index < reset_at);
         @(negedge clk);
@@ -377,13 +419,20 @@ module tb_szb_cdly;
     run_line("one sample", 4500, 20, 3, 1, 2, 1'b0, -1);
     run_line("reset in the line", 4800, 30, 10, 60, 2, 1'b0, 25);
     run_line("after reset", 5200, 40, 20, 30, 2, 1'b0, -1);
+    run_line("depth zero, priming after T_k", 5600, 5, 0, 40, 3, 1'b0, -1);
+    run_line("depth zero, priming at T_k", 6000, 4, 0, 40, 2, 1'b0, -1);
+    run_line("inactive taps clamped", 6400, 300, 12, 40, 4, 1'b0, -1);
 
-    $display("taps: %0d active out of range, %0d inactive clamped, %0d good at distance 1023",
-             active_bad, inactive_clamped, oldest_good);
-    $display("active moves: %0d back, %0d by three or more, %0d by two", went_back, jumped,
-             advanced_two);
-    if (active_bad == 0 || inactive_clamped == 0 || oldest_good == 0 || went_back == 0
-        || jumped == 0 || advanced_two == 0) begin
+    $display("taps: %0d active out of range (%0d above hi, %0d below lo), %0d inactive clamped",
+             active_bad, active_above, active_below, inactive_clamped);
+    $display("inactive requests: %0d below lo, %0d above hi, %0d windows clamped without range",
+             clamped_low, clamped_high, quiet_windows);
+    $display("active good taps: %0d at distance 1023, %0d at distance 8", oldest_good, newest_good);
+    $display("active moves: %0d back, %0d by three or more, %0d by two, %0d by two after priming",
+             went_back, jumped, advanced_two, leaped_after_priming);
+    if (active_bad == 0 || active_above == 0 || active_below == 0 || inactive_clamped == 0
+        || clamped_low == 0 || clamped_high == 0 || quiet_windows == 0 || oldest_good == 0 || newest_good == 0
+        || went_back == 0 || jumped == 0 || advanced_two == 0 || leaped_after_priming == 0) begin
       errors++;
       $display("ERROR: a guard case was not reached");
     end

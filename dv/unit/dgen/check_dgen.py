@@ -10,6 +10,9 @@ SETUP_FRAMES = 128
 LOAD_RX = 384
 WINDOW_BASE = 64
 POSITION_BASE = 128
+PHASE_BITS = 6
+PRIME_FRAMES = 4
+REC_SAMPLE = 5
 
 BUILDS = {
     "reduced": {"elems": 16, "beams": 2},
@@ -143,14 +146,15 @@ def profiles(build):
             "enable": [1] * n, "nb": nbeams, "edge": None,
         })
 
-    # One-element aperture at depth zero, first record at T_k
+    # One-element aperture at depth zero with the smallest line latency, so
+    # the first priming record comes in frame T_k + 1
     pos = linear_array(n, 250)
     beams = [{"origin": pos[3 + b], "angle": steer[b % 4], "t0": 0} for b in range(nbeams)]
     enable = [1] * n
     enable[n - 1] = 0
     out.append({
         "name": "one-element aperture at depth zero", "speed": 49600, "fnum": 16, "start": 0,
-        "count": 64, "latency": 2, "positions": pos, "beams": beams, "window": window,
+        "count": 64, "latency": 5, "positions": pos, "beams": beams, "window": window,
         "enable": enable, "nb": max(1, nbeams - 1), "edge": None, "single": True,
     })
     return out
@@ -228,8 +232,8 @@ def read_dump(path, nbeams):
             beams = []
             for b in range(nbeams):
                 tap, accum = vals[2 * b], vals[2 * b + 1]
-                delay = ((tap >> 20) + 2 ** 15) % 2 ** 16 - 2 ** 15
-                beams.append([delay, (tap >> 16) & 15, tap & 0xFFFF, accum])
+                delay = ((tap >> (PHASE_BITS + 16)) + 2 ** 15) % 2 ** 16 - 2 ** 15
+                beams.append([delay, (tap >> 16) % 2 ** PHASE_BITS, tap & 0xFFFF, accum])
             taps.append(beams)
             i += 1
         records[frame] = (kind, valid, first, last, depth, newest, taps)
@@ -256,8 +260,8 @@ def check(build, dump):
         checked = 0
         errors = 0
         print(f"check_dgen: checking '{name}' ({count} depths, {nb} beams)")
-        frames = [(t_k + lat + m0 - 2, 1, m0), (t_k + lat + m0 - 1, 2, m0)]
-        frames += [(t_k + lat + m, 3, m) for m in range(m0, m0 + count)]
+        frames = [(t_k + lat + m0 - PRIME_FRAMES + i, 1 + i, m0) for i in range(PRIME_FRAMES)]
+        frames += [(t_k + lat + m, REC_SAMPLE, m) for m in range(m0, m0 + count)]
         for frame, kind, m in frames:
             expected_frames.add(frame)
             rec = records.get(frame)
@@ -278,7 +282,7 @@ def check(build, dump):
 
                     # Fixed-point model, bit for bit
                     d_model = (16 * exact[e][b][s] + j * (exact[e][b][s + 1] - exact[e][b][s])) >> 4
-                    d_design = ((accum - 128) % 2 ** 28) >> 4
+                    d_design = ((accum - 32) % 2 ** 28) >> 4
                     if d_design != d_model % 2 ** 24:
                         errors += 1
                         if errors < 20:
@@ -286,12 +290,13 @@ def check(build, dump):
 
                     # Output fields against the design's own D
                     d_full = d_model + ((d_design - d_model + 2 ** 23) % 2 ** 24 - 2 ** 23)
-                    q = (d_full + 8) >> 4
-                    p = ((q >> 4) + 2 ** 15) % 2 ** 16 - 2 ** 15
-                    if (delay, phase) != (p, q & 15):
+                    q = (d_full + 2) >> 2
+                    p = ((q >> PHASE_BITS) + 2 ** 15) % 2 ** 16 - 2 ** 15
+                    ph = q % 2 ** PHASE_BITS
+                    if (delay, phase) != (p, ph):
                         errors += 1
                         if errors < 20:
-                            failures.append(f"{name}: m={m} e={e} b={b} p,ph=({delay},{phase}) expected ({p},{q & 15})")
+                            failures.append(f"{name}: m={m} e={e} b={b} p,ph=({delay},{phase}) expected ({p},{ph})")
 
                     # Weight by the integer aperture rule
                     w_model, active = model_weight(prof, nb, b, e, m0 + 16 * s)
@@ -302,12 +307,12 @@ def check(build, dump):
 
                     # Geometry against float64
                     err = abs(d_full / 256 - float_delay(prof, b, e, m))
-                    if kind == 3 and j == 0:
+                    if kind == REC_SAMPLE and j == 0:
                         worst_point = max(worst_point, err)
-                    if kind == 3 and active:
+                    if kind == REC_SAMPLE and active:
                         active_taps += 1
                         worst_active = max(worst_active, err)
-                    elif kind == 3:
+                    elif kind == REC_SAMPLE:
                         worst_inactive = max(worst_inactive, err)
 
         # DR-04 named checks

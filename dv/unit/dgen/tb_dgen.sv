@@ -104,6 +104,21 @@ module tb_dgen;
     end
   end
 
+  // Report when segment 0 is written, against load_done and the first priming record
+  longint unsigned fill_cycle;
+  logic            fill_q;
+  always @(posedge clk) begin
+    fill_q <= u_dut.fill_done_q;
+    if (u_dut.fill_done_q && !fill_q) begin
+      fill_cycle <= cycle;
+      $display("tb_dgen: segment 0 written %0d cycles after load_done", cycle - done_cycle);
+    end
+    if (rst_n && time_base.slot == '0 && dly_kind == RecPrime0) begin
+      $display("tb_dgen: first priming record at frame T_k + %0d, %0d cycles after segment 0",
+               time_base.frame - firing.start_frame, cycle - fill_cycle);
+    end
+  end
+
   // Read the stimulus file
   typedef struct {
     byte             kind;
