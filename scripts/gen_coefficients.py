@@ -8,20 +8,29 @@ import sys
 import numpy as np
 from scipy import linalg
 
-PHASES = 16
-TAPS = 4
-OFFSETS = np.array([-1, 0, 1, 2])
+PHASES = 64
+TAPS = 8
+STORED = PHASES // 2 + 1
+OFFSETS = np.arange(TAPS) - 3
+UNIT_TAP = 3
 FRACTION_BITS = 14
 COEF_MIN = -(1 << 15)
 COEF_MAX = (1 << 15) - 1
 SAMPLE_MIN = -(1 << 13)
 SAMPLE_MAX = (1 << 13) - 1
-BAND_EDGE = 0.305
+INTERP_MIN = -(1 << 15)
+INTERP_MAX = (1 << 15) - 1
+PRODUCT_BITS = 30
+SUM_BITS = 33
+BAND_EDGE = 0.34
 BAND_TAIL = 0.0
-GRID_TAIL = 5
+GRID_TAIL = 3
 MEAN_WEIGHT = 5.0
-GRID_POINTS = 4096
+GRID_POINTS = 512
 ERROR_DELAYS = 4096
+SPECTRUM_POINTS = 1024
+FRACTIONAL_BANDWIDTH = 0.5
+ENVELOPE_PERIODS = 2.0 * np.sqrt(2.0 * np.log(2.0)) / (2.0 * np.pi * FRACTIONAL_BANDWIDTH)
 
 PKG_PATH = pathlib.Path("rtl/fdly/szb_fdly_coef_pkg.sv")
 DOC_PATH = pathlib.Path("doc/coefficients.rst")
@@ -35,8 +44,34 @@ def band_weight(frequency, band_edge, tail):
     return np.exp(-((excess / tail) ** 2))
 
 
-def phase_rows(omega, phase):
-    """Response error terms of one phase row, sum c_k exp(j w (k - d))."""
+def expansion():
+    """Map from the free coefficients to the full 64-row table.
+
+    Row 0 is fixed, rows 1 to 31 are free, row 32 is symmetric with four free
+    taps, and rows 33 to 63 mirror rows 31 to 1.
+    """
+    index = {}
+    for phase in range(1, PHASES // 2):
+        for tap in range(TAPS):
+            index[(phase, tap)] = len(index)
+    middle = PHASES // 2
+    for tap in range(TAPS // 2):
+        index[(middle, tap)] = len(index)
+    matrix = np.zeros((PHASES, TAPS, len(index)))
+    fixed = np.zeros((PHASES, TAPS))
+    fixed[0, UNIT_TAP] = 1.0
+    for phase in range(1, PHASES):
+        stored = phase if phase <= middle else PHASES - phase
+        for tap in range(TAPS):
+            stored_tap = tap if phase < middle else TAPS - 1 - tap
+            if stored == middle:
+                stored_tap = min(tap, TAPS - 1 - tap)
+            matrix[phase, tap, index[(stored, stored_tap)]] = 1.0
+    return matrix, fixed
+
+
+def phase_basis(omega, phase):
+    """Response of one row relative to its own delay, per tap."""
     return np.exp(1j * np.outer(omega, OFFSETS - phase / PHASES))
 
 
@@ -45,32 +80,38 @@ def design_table(band_edge, tail, mean_weight):
     frequency = np.linspace(0.0, band_edge + GRID_TAIL * tail, GRID_POINTS)
     omega = 2.0 * np.pi * frequency
     root_weight = np.sqrt(band_weight(frequency, band_edge, tail))[:, None]
-    unknowns = PHASES * TAPS
+    matrix, fixed = expansion()
+    unknowns = matrix.shape[2]
     blocks = []
+    targets = []
+    mean_block = np.zeros((len(omega), unknowns), dtype=complex)
+    mean_target = np.ones(len(omega), dtype=complex)
 
-    # Error of each phase row against its own delay
+    # Error of each phase row against its own delay. A mirrored row has the
+    # same error magnitude as its source, so rows 1 to 31 count twice.
     for phase in range(PHASES):
-        block = np.zeros((len(omega), unknowns), dtype=complex)
-        block[:, phase * TAPS:(phase + 1) * TAPS] = phase_rows(omega, phase)
-        blocks.append(block * root_weight)
+        basis = phase_basis(omega, phase)
+        block = basis @ matrix[phase]
+        target = 1.0 - basis @ fixed[phase]
+        mean_block += block / PHASES
+        mean_target -= (basis @ fixed[phase]) / PHASES
+        if 0 < phase < STORED:
+            count = 1.0 if phase == PHASES // 2 else 2.0
+            blocks.append(block * root_weight * np.sqrt(count))
+            targets.append(target * root_weight[:, 0] * np.sqrt(count))
 
     # Error of the response averaged over the phases, common to every channel
-    mean = np.hstack([phase_rows(omega, phase) for phase in range(PHASES)]) / PHASES
-    blocks.append(mean * root_weight * np.sqrt(mean_weight * PHASES))
+    scale = np.sqrt(mean_weight * PHASES)
+    blocks.append(mean_block * root_weight * scale)
+    targets.append(mean_target * root_weight[:, 0] * scale)
 
-    matrix = np.vstack(blocks)
-    target = np.tile(root_weight[:, 0], len(blocks)).astype(complex)
-    target[-len(omega):] *= np.sqrt(mean_weight * PHASES)
-
-    # Keep phase 0 a plain tap so that whole-sample delays stay exact
-    fixed = np.zeros(unknowns)
-    fixed[1] = 1.0
-    free = np.arange(TAPS, unknowns)
-    real_matrix = np.vstack([matrix.real, matrix.imag])
-    real_target = np.concatenate([target.real, target.imag]) - real_matrix @ fixed
-    solution, _, _, _ = linalg.lstsq(real_matrix[:, free], real_target)
-    fixed[free] = solution
-    return fixed.reshape(PHASES, TAPS)
+    stacked = np.vstack(blocks)
+    target = np.concatenate(targets)
+    real_matrix = np.vstack([stacked.real, stacked.imag])
+    real_target = np.concatenate([target.real, target.imag])
+    solution, _, _, _ = linalg.lstsq(real_matrix, real_target, lapack_driver="gelsy")
+    table = fixed + matrix @ solution
+    return table[:STORED]
 
 
 def quantize(table):
@@ -80,63 +121,85 @@ def quantize(table):
     return scaled
 
 
-def interpolator_range(coefs):
-    """Extremes of the rounded interpolator output over all 14-bit sample windows."""
+def full_table(stored):
+    """All 64 rows, with rows 33 to 63 mirrored from rows 31 to 1."""
+    rows = [stored[phase] if phase < STORED else stored[PHASES - phase][::-1]
+            for phase in range(PHASES)]
+    return np.array(rows)
+
+
+def accumulator_range(coefs):
+    """Extremes of the tap sum over all 14-bit sample windows."""
     high = np.where(coefs > 0, coefs * SAMPLE_MAX, coefs * SAMPLE_MIN).sum(axis=1)
     low = np.where(coefs > 0, coefs * SAMPLE_MIN, coefs * SAMPLE_MAX).sum(axis=1)
-    rounding = 1 << (FRACTION_BITS - 1)
-    return int(((low + rounding) >> FRACTION_BITS).min()), int(((high + rounding) >> FRACTION_BITS).max())
+    return int(low.min()), int(high.max())
 
 
 def response(coefs, frequency):
-    """Complex response of each phase row at a frequency in units of f_s."""
-    omega = 2.0 * np.pi * frequency
-    return (coefs / (1 << FRACTION_BITS)) @ np.exp(1j * omega * OFFSETS)
+    """Complex response of each phase row at frequencies in units of f_s."""
+    omega = 2.0 * np.pi * np.asarray(frequency)
+    return (coefs / (1 << FRACTION_BITS)) @ np.exp(1j * np.multiply.outer(OFFSETS, omega))
 
 
-def error_db(coefs, frequency, with_rounding):
-    """Mean squared error relative to a unit sinusoid, in dB."""
-    omega = 2.0 * np.pi * frequency
-    rows = response(coefs, frequency)
+def channel_error(coefs, frequency, with_rounding):
+    """Mean squared error of one channel relative to a unit sinusoid, per frequency."""
+    omega = 2.0 * np.pi * np.atleast_1d(frequency)
+    rows = response(coefs, omega / (2.0 * np.pi))
     if with_rounding:
-        # Delays uniform over one sample, rounded to the nearest sixteenth
+        # Delays uniform over one sample, rounded to the nearest 64th
         delays = (np.arange(ERROR_DELAYS) + 0.5) / ERROR_DELAYS
         steps = np.round(delays * PHASES).astype(int)
         phase = steps % PHASES
         whole = steps // PHASES
-        actual = rows[phase] * np.exp(1j * omega * whole)
-        ideal = np.exp(1j * omega * delays)
+        actual = rows[phase] * np.exp(1j * np.outer(whole, omega))
+        ideal = np.exp(1j * np.outer(delays, omega))
     else:
         actual = rows
-        ideal = np.exp(1j * omega * np.arange(PHASES) / PHASES)
-    return 10.0 * np.log10(np.mean(np.abs(actual - ideal) ** 2))
+        ideal = np.exp(1j * np.outer(np.arange(PHASES) / PHASES, omega))
+    return np.mean(np.abs(actual - ideal) ** 2, axis=0)
 
 
-def mean_error_db(coefs, frequency):
-    """Error of the response averaged over the phases, relative to a unit sinusoid, in dB."""
+def pulse_error(coefs, center):
+    """Channel error over the spectrum of a Gaussian pulse at a centre frequency."""
+    frequency = (np.arange(SPECTRUM_POINTS) + 0.5) * 0.5 / SPECTRUM_POINTS
+    sigma = center / (2.0 * np.pi * ENVELOPE_PERIODS)
+    energy = (np.exp(-(((frequency - center) / sigma) ** 2))
+              + np.exp(-(((frequency + center) / sigma) ** 2)))
+    errors = np.concatenate([channel_error(coefs, chunk, True)
+                             for chunk in np.array_split(frequency, SPECTRUM_POINTS // 128)])
+    return np.sum(energy * errors) / np.sum(energy)
+
+
+def mean_error(coefs, frequency):
+    """Squared error of the response averaged over the phases, relative to a unit sinusoid."""
     omega = 2.0 * np.pi * frequency
     rows = response(coefs, frequency) * np.exp(-1j * omega * np.arange(PHASES) / PHASES)
-    return 20.0 * np.log10(max(abs(rows.mean() - 1.0), 1e-12))
+    return max(abs(rows.mean() - 1.0) ** 2, 1e-24)
 
 
-def write_package(coefs, path):
+def decibels(value):
+    return 10.0 * np.log10(value)
+
+
+def write_package(stored, path):
     lines = [
         "// Generated by scripts/gen_coefficients.py; do not edit",
         "",
         "package szb_fdly_coef_pkg;",
         "",
-        "  localparam int unsigned CoefPhases = 16;",
-        "  localparam int unsigned CoefTaps = 4;",
+        f"  localparam int unsigned CoefFraction = {FRACTION_BITS};",
         "",
-        "  // Rows by phase, taps at offsets -1, 0, 1 and 2",
-        "  localparam logic signed [CoefPhases-1:0][CoefTaps-1:0][15:0] Coef = '{",
+        "  // Rows 0 to 32 by phase, taps from q - 3 to q + 4",
+        "  localparam logic signed [szb_pkg::CoefSets-1:0][szb_pkg::WindowTaps-1:0]"
+        "[szb_pkg::CoefWidth-1:0] Coef = '{",
     ]
     rows = []
-    # Packed array literal lists the highest index first
-    for phase in reversed(range(PHASES)):
+
+    # List the highest index first, as a packed array literal needs
+    for phase in reversed(range(STORED)):
         taps = ", ".join(
             f"-16'sd{-value}" if value < 0 else f"16'sd{value}"
-            for value in reversed(coefs[phase].tolist())
+            for value in reversed(stored[phase].tolist())
         )
         rows.append(f"      '{{{taps}}}")
     lines.append(",\n".join(rows))
@@ -144,62 +207,84 @@ def write_package(coefs, path):
     path.write_text("\n".join(lines))
 
 
-def write_document(coefs, errors, settings, path):
+def write_document(stored, errors, settings, ranges, path):
     band_edge, tail, mean_weight = settings
-    rolloff = f" and then by a Gaussian roll-off of {tail} f_s" if tail > 0.0 else ""
+    rolloff = f" and then with a Gaussian roll-off of {tail:g} f_s" if tail > 0.0 else ""
+    low, high = ranges
+    rounding = 1 << (FRACTION_BITS - 1)
+    interp_low = (low + rounding) >> FRACTION_BITS
+    interp_high = (high + rounding) >> FRACTION_BITS
     lines = [
         ".. Generated by scripts/gen_coefficients.py; do not edit.",
         "",
         "Interpolator coefficients",
         "=========================",
         "",
-        "All 16 rows are fitted together by least squares, rounded to signed "
-        f"16-bit values with {FRACTION_BITS} fraction bits. The fit weights "
-        f"frequencies evenly from 0 to {band_edge} f_s{rolloff}. It minimizes the error of each row against its "
-        "own delay, plus the error of the response averaged over the phases "
-        f"with weight {mean_weight:g}. The averaged error is the same on every "
-        "channel and so adds coherently in the beam sum, while the error "
-        "that differs between phases adds like noise. Row 0 is kept as a "
-        "plain tap so that whole-sample delays stay exact.",
+        "The fine delay uses 64 phases of eight taps. Rows 0 to 32 are listed "
+        "below, and rows 33 to 63 are their mirror images, "
+        "``C[ph][j] = C[64 - ph][7 - j]``. Row 32 is symmetric and row 0 is a "
+        "plain tap at ``q``, so whole-sample delays stay exact.",
+        "",
+        "The rows are fitted together by least squares, with the mirror "
+        "symmetry built in, and rounded to signed 16-bit values with "
+        f"{FRACTION_BITS} fraction bits. The fit weights frequencies evenly "
+        f"from 0 to {band_edge:g} f_s{rolloff}. It minimizes the error of each "
+        "of the 64 rows against its own delay, plus the error of the response "
+        f"averaged over the phases with weight {mean_weight:g}. The averaged "
+        "error is the same on every channel and so adds coherently in the beam "
+        "sum, while the error that differs between phases adds like noise.",
         "",
         ".. list-table::",
         "   :header-rows: 1",
         "",
         "   * - ``ph``",
-        "     - ``C[ph][0]`` (``q - 1``)",
-        "     - ``C[ph][1]`` (``q``)",
-        "     - ``C[ph][2]`` (``q + 1``)",
-        "     - ``C[ph][3]`` (``q + 2``)",
     ]
-    for phase in range(PHASES):
+    for tap, offset in enumerate(OFFSETS):
+        position = "q" if offset == 0 else f"q {'+' if offset > 0 else '-'} {abs(offset)}"
+        lines.append(f"     - ``C[ph][{tap}]`` (``{position}``)")
+    for phase in range(STORED):
         lines.append(f"   * - {phase}")
-        for value in coefs[phase]:
+        for value in stored[phase]:
             lines.append(f"     - {value}")
     lines += [
         "",
-        "The table below gives the error for a sinusoid as the mean squared "
-        "error relative to the signal. The first column takes one channel "
-        "with the delays at exact sixteenths. The second takes delays spread "
-        "evenly over one sample and rounded to the nearest sixteenth, which "
-        "is what a channel sees in operation. The third is the error of the "
-        "response averaged over the 16 phases, the part that every channel "
-        "shares. The generator computes these figures each time it writes "
-        "this page, and ``make -C dv/unit/fdly coef_check`` checks that the "
-        "committed page and package match it.",
+        "Over every window of 14-bit samples the tap sum ``acc`` stays between "
+        f"{low:,} and {high:,}, and the interpolated sample ``y`` between "
+        f"{interp_low:,} and {interp_high:,}, so ``y`` always fits 16 bits.",
+        "",
+        "Accuracy",
+        "--------",
+        "",
+        "The table below gives the error of one channel as its mean squared "
+        "error relative to the signal. The first column takes a sinusoid with "
+        "the delays at exact 64ths of a sample. The other columns take delays "
+        "spread evenly over one sample and rounded to the nearest 64th, which "
+        "is what a channel sees in operation. The narrowband column is a "
+        "sinusoid at the given frequency. The 50% bandwidth column is a pulse "
+        "with a Gaussian envelope whose standard deviation is "
+        f"{ENVELOPE_PERIODS:.2f} periods of the centre frequency, which gives "
+        "a bandwidth of half the centre frequency at -6 dB. Its error is "
+        "weighted by the pulse energy over frequency. The last column is the "
+        "error of the response averaged over the 64 phases, the part that "
+        "every channel shares. The generator computes these figures each time "
+        "it writes this page, and ``make -C dv/unit/fdly coef_check`` checks "
+        "that the committed page and package match it.",
         "",
         ".. list-table::",
         "   :header-rows: 1",
         "",
         "   * - frequency",
         "     - table alone",
-        "     - with phase rounding",
+        "     - narrowband",
+        "     - 50% bandwidth",
         "     - phase average",
     ]
-    for label, exact, rounded, mean in errors:
+    for label, exact, narrow, wide, mean in errors:
         lines += [
             f"   * - {label}",
             f"     - {exact:.1f} dB",
-            f"     - {rounded:.1f} dB",
+            f"     - {narrow:.1f} dB",
+            f"     - {wide:.1f} dB",
             f"     - {mean:.1f} dB",
         ]
     lines.append("")
@@ -217,37 +302,57 @@ def main():
     root = pathlib.Path(args.root)
 
     # Design and quantize the table
-    print(f"designing 16 phases of 4 taps jointly, band {args.band_edge} f_s, "
-          f"roll-off {args.tail} f_s, mean weight {args.mean_weight:g}")
-    table = design_table(args.band_edge, args.tail, args.mean_weight)
-    coefs = quantize(table)
+    print(f"designing {PHASES} phases of {TAPS} taps jointly, band {args.band_edge:g} f_s, "
+          f"roll-off {args.tail:g} f_s, mean weight {args.mean_weight:g}")
+    stored = quantize(design_table(args.band_edge, args.tail, args.mean_weight))
+    coefs = full_table(stored)
+
+    # Check the fixed rows and the mirror
+    unit = np.zeros(TAPS, dtype=np.int64)
+    unit[UNIT_TAP] = 1 << FRACTION_BITS
+    if not np.array_equal(stored[0], unit):
+        sys.exit("row 0 is not a plain tap at q")
+    if not np.array_equal(stored[PHASES // 2], stored[PHASES // 2][::-1]):
+        sys.exit("row 32 is not symmetric")
+    print(f"stored rows 0 to {STORED - 1}, row 0 a plain tap, row {PHASES // 2} symmetric")
 
     # Check that the rows keep unity gain at DC
     dc_gain = coefs.sum(axis=1)
     print(f"row sums: {dc_gain.min()} to {dc_gain.max()} (unity is {1 << FRACTION_BITS})")
 
-    # Check that no interpolator output can leave 16 bits
-    low, high = interpolator_range(coefs)
-    print(f"interpolator output range: {low} to {high}")
-    if low < COEF_MIN or high > COEF_MAX:
-        sys.exit("interpolator output can overflow 16 bits")
+    # Check that no intermediate value can overflow
+    low, high = accumulator_range(coefs)
+    rounding = 1 << (FRACTION_BITS - 1)
+    interp_low = (low + rounding) >> FRACTION_BITS
+    interp_high = (high + rounding) >> FRACTION_BITS
+    product = int(np.abs(coefs).max()) * (1 << 13)
+    print(f"largest product magnitude {product}, tap sum {low} to {high}, "
+          f"interpolated sample {interp_low} to {interp_high}")
+    if product > (1 << (PRODUCT_BITS - 1)):
+        sys.exit(f"product can overflow {PRODUCT_BITS} bits")
+    if low + rounding < -(1 << (SUM_BITS - 1)) or high + rounding >= (1 << (SUM_BITS - 1)):
+        sys.exit(f"tap sum can overflow {SUM_BITS} bits")
+    if interp_low < INTERP_MIN or interp_high > INTERP_MAX:
+        sys.exit("interpolated sample can overflow 16 bits")
 
     # Measure the per-channel and the common error
     errors = []
     for label, frequency in (("f_s/8", 0.125), ("f_s/4", 0.25), ("0.3 f_s", 0.3)):
-        exact = error_db(coefs, frequency, with_rounding=False)
-        rounded = error_db(coefs, frequency, with_rounding=True)
-        mean = mean_error_db(coefs, frequency)
-        print(f"error at {label}: {exact:.1f} dB table, {rounded:.1f} dB with rounding, "
-              f"{mean:.1f} dB phase average")
-        errors.append((label, exact, rounded, mean))
+        exact = decibels(channel_error(coefs, frequency, with_rounding=False)[0])
+        narrow = decibels(channel_error(coefs, frequency, with_rounding=True)[0])
+        wide = decibels(pulse_error(coefs, frequency))
+        mean = decibels(mean_error(coefs, frequency))
+        print(f"error per channel at {label}: {exact:.1f} dB table alone, {narrow:.1f} dB "
+              f"narrowband, {wide:.1f} dB 50% bandwidth, {mean:.1f} dB phase average")
+        errors.append((label, exact, narrow, wide, mean))
 
     # Write the package and the document
     for path in (PKG_PATH, DOC_PATH):
         (root / path).parent.mkdir(parents=True, exist_ok=True)
-    write_package(coefs, root / PKG_PATH)
+    write_package(stored, root / PKG_PATH)
     print(f"wrote {PKG_PATH}")
-    write_document(coefs, errors, (args.band_edge, args.tail, args.mean_weight), root / DOC_PATH)
+    write_document(stored, errors, (args.band_edge, args.tail, args.mean_weight), (low, high),
+                   root / DOC_PATH)
     print(f"wrote {DOC_PATH}")
 
 

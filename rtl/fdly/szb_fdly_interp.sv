@@ -7,7 +7,7 @@ module szb_fdly_interp (
     input logic                                                             valid_i,
     input logic                                                             first_i,
     input logic                                                             last_i,
-    input logic signed [                     3:0][szb_pkg::SampleWidth-1:0] samples_i,
+    input logic signed [ szb_pkg::WindowTaps-1:0][szb_pkg::SampleWidth-1:0] samples_i,
     input logic        [ szb_pkg::PhaseWidth-1:0]                           phase_i,
     input logic        [szb_pkg::WeightWidth-1:0]                           weight_i,
 
@@ -19,30 +19,40 @@ module szb_fdly_interp (
 
   import szb_pkg::*;
 
+  localparam int unsigned Taps = WindowTaps;
+  localparam int unsigned Pairs = Taps / 2;
+  localparam int unsigned Quads = Taps / 4;
+  localparam int unsigned RowWidth = $clog2(CoefSets);
   localparam int unsigned ProductWidth = CoefWidth + SampleWidth;
   localparam int unsigned PairWidth = ProductWidth + 1;
-  localparam int unsigned SumWidth = ProductWidth + 2;
-  localparam int unsigned CoefFraction = 14;
-  localparam int unsigned WeightFraction = 16;
+  localparam int unsigned QuadWidth = ProductWidth + 2;
+  localparam int unsigned SumWidth = ProductWidth + 3;
+  localparam int unsigned CoefFraction = szb_fdly_coef_pkg::CoefFraction;
+  localparam int unsigned WeightFraction = WeightWidth;
   localparam int unsigned ScaledWidth = InterpWidth + WeightWidth + 1;
-  localparam int unsigned Stages = 7;
-  localparam int unsigned WeightStage = 4;
+  localparam int unsigned Stages = 8;
+  localparam int unsigned WeightStage = 5;
+  localparam logic [PhaseWidth-1:0] MiddlePhase = PhaseWidth'(CoefSets - 1);
 
   logic [Stages-1:0] valid_q;
   logic [Stages-1:0] first_q;
   logic [Stages-1:0] last_q;
 
   // Stage 1: coefficients of the phase
-  logic signed [CoefWidth-1:0] coef_q[4];
-  logic signed [SampleWidth-1:0] samples_q[4];
+  logic mirror;
+  logic [PhaseWidth-1:0] row_phase;
+  logic [RowWidth-1:0] row;
+  logic signed [CoefWidth-1:0] coef_q[Taps];
+  logic signed [SampleWidth-1:0] samples_q[Taps];
   logic [WeightStage:0][WeightWidth-1:0] weight_q;
 
-  // Stages 2 to 4: products and the add tree
-  logic signed [ProductWidth-1:0] product_q[4];
-  logic signed [PairWidth-1:0] pair_q[2];
+  // Stages 2 to 5: products and the add tree
+  logic signed [ProductWidth-1:0] product_q[Taps];
+  logic signed [PairWidth-1:0] pair_q[Pairs];
+  logic signed [QuadWidth-1:0] quad_q[Quads];
   logic signed [SumWidth-1:0] sum_q;
 
-  // Stages 5 to 7: rounding, weight and rounding
+  // Stages 6 to 8: rounding, weight and rounding
   logic signed [SumWidth-1:0] sum_rounded;
   logic signed [InterpWidth-1:0] interp_q;
   logic signed [ScaledWidth-1:0] scaled_q;
@@ -50,12 +60,12 @@ module szb_fdly_interp (
   logic signed [ContribWidth-1:0] contrib_q;
 
   // Widen the factors before multiplying
-  logic signed [ProductWidth-1:0] coef_wide[4];
-  logic signed [ProductWidth-1:0] sample_wide[4];
+  logic signed [ProductWidth-1:0] coef_wide[Taps];
+  logic signed [ProductWidth-1:0] sample_wide[Taps];
   logic signed [ScaledWidth-1:0] interp_wide;
   logic signed [ScaledWidth-1:0] weight_wide;
 
-  for (genvar k = 0; k < 4; k++) begin : g_wide
+  for (genvar k = 0; k < Taps; k++) begin : g_wide
     assign coef_wide[k]   = ProductWidth'(coef_q[k]);
     assign sample_wide[k] = ProductWidth'(samples_q[k]);
   end
@@ -65,6 +75,11 @@ module szb_fdly_interp (
 
   assign sum_rounded = sum_q + SumWidth'(1 << (CoefFraction - 1));
   assign scaled_rounded = scaled_q + ScaledWidth'(1 << (WeightFraction - 1));
+
+  // Fold phases 33 to 63 onto rows 31 to 1 with the window reversed
+  assign mirror = phase_i > MiddlePhase;
+  assign row_phase = mirror ? PhaseWidth'(-phase_i) : phase_i;
+  assign row = row_phase[RowWidth-1:0];
 
   // Move the valid and position flags along
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,39 +98,45 @@ module szb_fdly_interp (
   always_ff @(posedge clk_i) begin
     // Look up the phase row
     if (valid_i) begin
-      for (int k = 0; k < 4; k++) begin
-        coef_q[k] <= szb_fdly_coef_pkg::Coef[phase_i][k];
-        samples_q[k] <= samples_i[k];
+      for (int k = 0; k < Taps; k++) begin
+        coef_q[k] <= szb_fdly_coef_pkg::Coef[row][k];
+        samples_q[k] <= mirror ? samples_i[Taps-1-k] : samples_i[k];
       end
     end
     weight_q <= {weight_q[WeightStage-1:0], weight_i};
 
     // Multiply the taps
     if (valid_q[0]) begin
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < Taps; k++) begin
         product_q[k] <= coef_wide[k] * sample_wide[k];
       end
     end
 
-    // Add the products
+    // Add the products in three levels
     if (valid_q[1]) begin
-      pair_q[0] <= PairWidth'(product_q[0]) + PairWidth'(product_q[1]);
-      pair_q[1] <= PairWidth'(product_q[2]) + PairWidth'(product_q[3]);
+      for (int k = 0; k < Pairs; k++) begin
+        pair_q[k] <= PairWidth'(product_q[2*k]) + PairWidth'(product_q[2*k+1]);
+      end
     end
     if (valid_q[2]) begin
-      sum_q <= SumWidth'(pair_q[0]) + SumWidth'(pair_q[1]);
+      for (int k = 0; k < Quads; k++) begin
+        quad_q[k] <= QuadWidth'(pair_q[2*k]) + QuadWidth'(pair_q[2*k+1]);
+      end
+    end
+    if (valid_q[3]) begin
+      sum_q <= SumWidth'(quad_q[0]) + SumWidth'(quad_q[1]);
     end
 
     // Round to the interpolated sample
-    if (valid_q[3]) begin
+    if (valid_q[4]) begin
       interp_q <= sum_rounded[CoefFraction+:InterpWidth];
     end
 
     // Apply the weight and round
-    if (valid_q[4]) begin
+    if (valid_q[5]) begin
       scaled_q <= interp_wide * weight_wide;
     end
-    if (valid_q[5]) begin
+    if (valid_q[6]) begin
       contrib_q <= scaled_rounded[WeightFraction+:ContribWidth];
     end
   end
@@ -124,6 +145,11 @@ module szb_fdly_interp (
   assign first_o   = first_q[Stages-1];
   assign last_o    = last_q[Stages-1];
   assign contrib_o = contrib_q;
+
+  // Check that the add tree matches the window
+  if (Taps != 8) begin : g_taps_check
+    $error("the add tree is built for eight taps");
+  end
 
 `ifndef SYNTHESIS
   // Assertions sample the reset in their disable condition
@@ -147,9 +173,17 @@ module szb_fdly_interp (
   };
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[3] |-> interp_full == interp_kept);
+      valid_q[4] |-> interp_full == interp_kept);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q[5] |-> contrib_full == contrib_kept);
+      valid_q[6] |-> contrib_full == contrib_kept);
+
+  // Stored rows only are looked up
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i |-> row <= RowWidth'(CoefSets - 1));
+
+  // Position flags travel with a valid element
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (first_i || last_i) |-> valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (first_o || last_o) |-> valid_o);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -91,6 +91,11 @@ module szb_fdly_slice #(
     assign part_o[b] = part_q[b];
   end
 
+  // Check that eight full-scale contributions fit the partial sum
+  if (ElemsPerSlice * (1 << (ContribWidth - 1)) > (1 << (PartialWidth - 1))) begin : g_width_check
+    $error("partial sum too narrow for the slice");
+  end
+
 `ifndef SYNTHESIS
   // Assertions sample the reset in their disable condition
   /* verilator lint_off SYNCASYNCNET */

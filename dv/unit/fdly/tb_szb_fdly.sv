@@ -15,12 +15,18 @@ module tb_szb_fdly;
   localparam int NumFrames = 3000;
   localparam int TimeoutCycles = 10 * NumFrames + 1000;
   localparam int ResetFrame = 1500;
+  localparam int SweepFrames = 128;
+  localparam int Phases = 64;
+  localparam int Taps = WindowTaps;
+  localparam int Styles = 9;
+  localparam int StyleZeroWeight = 8;
 
   typedef struct {
     szb_line_t line;
     logic [NumBeams-1:0] range;
     logic rx_error;
     int sent;
+    bit zero;
     longint part[NumSlices][NumBeams];
   } expect_t;
 
@@ -67,6 +73,21 @@ module tb_szb_fdly;
   int cycle = 0;
   int latency = -1;
   longint largest = 0;
+  longint acc_low = 0;
+  longint acc_high = 0;
+  int interp_low = 0;
+  int interp_high = 0;
+  int zero_frames = 0;
+  int phase_hits[Phases];
+  int style_frames[Styles];
+  logic [CoefWidth-1:0] coef_table[Phases*Taps];
+
+  // Coefficients of one row and tap, from the expanded specification table
+  function automatic longint coef_value(int phase, int tap);
+    logic signed [CoefWidth-1:0] coef;
+    coef = coef_table[phase*Taps+tap];
+    return longint'(coef);
+  endfunction
 
   function automatic int next_random(int range);
     seed = seed * 1103515245 + 12345;
@@ -79,18 +100,21 @@ module tb_szb_fdly;
     longint y;
     longint v;
     acc = 0;
-    for (int k = 0; k < 4; k++) begin
-      logic signed [CoefWidth-1:0] coef;
+    for (int j = 0; j < Taps; j++) begin
       logic signed [SampleWidth-1:0] sample;
-      longint coef_value;
-      longint sample_value;
-      coef = szb_fdly_coef_pkg::Coef[tap.phase][k];
-      sample = tap.samples[k];
-      coef_value = coef;
-      sample_value = sample;
-      acc += coef_value * sample_value;
+      sample = tap.samples[j];
+      acc += coef_value(int'(tap.phase), j) * longint'(sample);
     end
     y = (acc + (1 << 13)) >>> 14;
+    if (acc < acc_low) acc_low = acc;
+    if (acc > acc_high) acc_high = acc;
+    if (y < interp_low) interp_low = int'(y);
+    if (y > interp_high) interp_high = int'(y);
+    if (y < -32768 || y > 32767) begin
+      errors++;
+      $display("ERROR: interpolated sample %0d outside 16 bits at phase %0d", y, tap.phase);
+    end
+    if (tap.weight != '0) phase_hits[tap.phase]++;
     v = y * longint'(tap.weight);
     return (v + (1 << 15)) >>> 16;
   endfunction
@@ -104,10 +128,17 @@ module tb_szb_fdly;
     endcase
   endfunction
 
+  // Choose the frame's stimulus, sweeping the phases first
+  function automatic int frame_style(int frame);
+    if (frame < SweepFrames) return frame % 8;
+    return next_random(Styles);
+  endfunction
+
   task automatic new_windows(int frame);
     expect_t item;
     int style;
-    style = next_random(6);
+    style = frame_style(frame);
+    style_frames[style]++;
     win_line = '0;
     win_line.valid = 1'b1;
     win_line.first = (next_random(8) == 0);
@@ -118,7 +149,13 @@ module tb_szb_fdly;
     win_rx_error = next_random(2) == 1;
     for (int e = 0; e < NumChannels; e++) begin
       for (int b = 0; b < NumBeams; b++) begin
-        win[e][b].phase = PhaseWidth'(next_random(16));
+        // Sweep every phase over every interpolator, then draw at random
+        if (frame < SweepFrames) begin
+          win[e][b].phase = PhaseWidth'(e + 3 * b + frame);
+        end else begin
+          win[e][b].phase = PhaseWidth'(next_random(Phases));
+        end
+
         unique case (next_random(
             4
         ))
@@ -126,25 +163,57 @@ module tb_szb_fdly;
           1: win[e][b].weight = '0;
           default: win[e][b].weight = WeightWidth'(next_random(65536));
         endcase
-        for (int k = 0; k < 4; k++) begin
-          win[e][b].samples[k] = draw_sample((style == 3) ? next_random(3) : style);
-        end
 
-        // Drive the largest sum of either sign with full-scale samples
-        if (style >= 4) begin
-          win[e][b].weight = 16'hffff;
-          for (int k = 0; k < 4; k++) begin
-            logic coef_negative;
-            coef_negative = szb_fdly_coef_pkg::Coef[win[e][b].phase][k][CoefWidth-1];
-            win[e][b].samples[k] = (coef_negative == (style == 4)) ? 14'h2000 : 14'h1fff;
+        unique case (style)
+          // Largest tap sum of either sign, full weight
+          4, 5: begin
+            win[e][b].weight = 16'hffff;
+            for (int j = 0; j < Taps; j++) begin
+              logic coef_negative;
+              coef_negative = coef_value(int'(win[e][b].phase), j) < 0;
+              win[e][b].samples[j] = (coef_negative == (style == 4)) ? 14'h2000 : 14'h1fff;
+            end
           end
-        end
+
+          // Alternating full-scale signs
+          6: begin
+            logic polarity;
+            polarity = next_random(2) == 1;
+            for (int j = 0; j < Taps; j++) begin
+              win[e][b].samples[j] = ((j % 2 == 1) == polarity) ? 14'h2000 : 14'h1fff;
+            end
+          end
+
+          // One full-scale tap, which isolates one coefficient
+          7: begin
+            int tap;
+            tap = next_random(Taps);
+            win[e][b].weight = 16'hffff;
+            win[e][b].samples = '0;
+            win[e][b].samples[tap] = draw_sample(1);
+          end
+
+          // Zero weight everywhere
+          StyleZeroWeight: begin
+            win[e][b].weight = '0;
+            for (int j = 0; j < Taps; j++) begin
+              win[e][b].samples[j] = draw_sample(0);
+            end
+          end
+
+          default: begin
+            for (int j = 0; j < Taps; j++) begin
+              win[e][b].samples[j] = draw_sample((style == 3) ? next_random(3) : style);
+            end
+          end
+        endcase
       end
     end
     item.line = win_line;
     item.range = win_delay_range;
     item.rx_error = win_rx_error;
     item.sent = cycle;
+    item.zero = style == StyleZeroWeight;
     for (int s = 0; s < NumSlices; s++) begin
       for (int b = 0; b < NumBeams; b++) begin
         item.part[s][b] = 0;
@@ -168,6 +237,7 @@ module tb_szb_fdly;
       end else begin
         item = expected.pop_front();
         partials++;
+        if (item.zero) zero_frames++;
         if (latency < 0) latency = cycle - item.sent;
         if (cycle - item.sent != latency) begin
           errors++;
@@ -184,6 +254,11 @@ module tb_szb_fdly;
             longint got_value;
             got = part_sum[s][b];
             got_value = got;
+            if (item.zero && got_value != 0) begin
+              errors++;
+              $display("ERROR partial %0d slice %0d beam %0d: %0d with every weight zero",
+                       partials, s, b, got_value);
+            end
             if (got_value != item.part[s][b]) begin
               errors++;
               if (errors < 20) begin
@@ -206,6 +281,31 @@ module tb_szb_fdly;
     win_delay_range = '0;
     win_rx_error = 1'b0;
     $display("fdly test: %0d slices, %0d beams, %0d frames", NumSlices, NumBeams, NumFrames);
+
+    // Load the expanded coefficient table
+    begin
+      string path;
+      int file;
+      if (!$value$plusargs("coef_file=%s", path)) begin
+        $display("FAIL: no +coef_file given");
+        $fatal(1);
+      end
+      file = $fopen(path, "r");
+      if (file == 0) begin
+        $display("FAIL: cannot read %s", path);
+        $fatal(1);
+      end
+      $fclose(file);
+      coef_table = '{default: 'x};
+      $readmemh(path, coef_table);
+      for (int i = 0; i < Phases * Taps; i++) begin
+        if ($isunknown(coef_table[i])) begin
+          $display("FAIL: %s ends before entry %0d", path, i);
+          $fatal(1);
+        end
+      end
+      $display("loaded %0d phases of %0d taps from %s", Phases, Taps, path);
+    end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -243,9 +343,38 @@ module tb_szb_fdly;
              partials, latency, largest);
     $display("%0d partials dropped by the resets in frames %0d and %0d", dropped, ResetFrame,
              ResetFrame + 1);
+    $display("tap sum %0d to %0d, interpolated sample %0d to %0d", acc_low, acc_high, interp_low,
+             interp_high);
+    $display("%0d partials with every weight zero", zero_frames);
     if (partials + dropped != windows || expected.size() != 0 || dropped == 0) begin
       errors++;
       $display("ERROR: %0d partials for %0d windows", partials, windows);
+    end
+
+    // Check that every phase and stimulus was exercised
+    begin
+      int fewest;
+      fewest = phase_hits[0];
+      for (int p = 1; p < Phases; p++) begin
+        if (phase_hits[p] < fewest) fewest = phase_hits[p];
+      end
+      $display("every phase checked at least %0d times with a nonzero weight", fewest);
+    end
+    for (int p = 0; p < Phases; p++) begin
+      if (phase_hits[p] < 100) begin
+        errors++;
+        $display("ERROR: phase %0d checked only %0d times with a nonzero weight", p, phase_hits[p]);
+      end
+    end
+    for (int style = 0; style < Styles; style++) begin
+      if (style_frames[style] == 0) begin
+        errors++;
+        $display("ERROR: stimulus style %0d never sent", style);
+      end
+    end
+    if (zero_frames == 0) begin
+      errors++;
+      $display("ERROR: no partial with every weight zero was checked");
     end
     if (errors == 0 && partials > 0) begin
       $display("PASS");
