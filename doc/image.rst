@@ -224,42 +224,52 @@ checks that fail. A full bank and list validate in at most 65,536 cycles.
      - a used receive profile can bring an active tap outside the ring (see below)
    * - 11
      - BAD_PRI
-     - an entry's PRI is below ``L + start + count + 160`` frames of its receive profile
+     - an entry's PRI is below ``L + start + count + 160`` frames of its receive profile, or its transmit ends after the start of the next setup window
    * - 12
      - BAD_PROBE
      - the image probe ID differs from the synchronized ``probe_id_i``
    * - 13
      - UNSUPPORTED
-     - a used receive profile asks for the IQ format, or a beam's steering angle exceeds 45 degrees
+     - a used receive profile asks for format 2 or 3, or a beam's steering angle exceeds 45 degrees
    * - 14
      - TX_LIMIT
-     - reserved for the transmit waveform checks against the safety limits
+     - a used transmit profile has a segment shorter than 8 cycles or with level 3, a burst above ``burst_max`` or an HV level above ``hv_max``
    * - 15
      - DUTY
-     - reserved for the list duty check
+     - the list can exceed ``duty_max`` as it plays, or across the swap
 
 A profile is *used* when a list entry names it. The ring check takes, for each
 used receive profile, each beam below the largest beam count that names it and
-each element enabled in its aperture, the range of depths in which the element
-is active (from its aperture entry depth to ``start + count - 1``). It rejects the
-profile if the exact geometric delay ``delta`` (defined in :doc:`delay_arithmetic`)
-over that range could leave the ring, with a margin of one sample on each side::
+each element enabled in its aperture, the depths in which the element is
+active (from its aperture entry depth to ``start + count - 1``). It rejects the
+profile if a tap's window ``[p-3, p+4]`` could leave the ring, which is the
+ring distance rule of the Coarse delay section::
 
-    L + m - (delta(m) - 1) <= 1,022      (the sample is not yet overwritten)
-    delta(m) + 4 <= L + m                (the sample is already written)
+    L + k (e - o) . u - t0 + 3 <= 1,023    (the oldest sample is not yet overwritten)
+    |F - k e| - r + t0 + 5 <= L            (the newest sample is already written)
 
-The validator evaluates the bounds of the architecture, with squares instead of
-square roots: the lag bound at the depth where the element enters the aperture,
-and the lead bound ``L + k (e - o) . u - t0 + 2 <= 1,022``. A profile that passes
-can still be caught by the run-time guard of the coarse delay only through
-rounding, and then only at an inactive tap.
+The first bound admits a ring distance of exactly 1,023. The second is taken
+at the depth where the element enters the aperture. Both are evaluated with
+squares instead of square roots, on the delay after rounding to 1/64 sample,
+and a profile that passes never reaches the guard of the coarse delay at an
+active tap. :doc:`validation` gives the exact arithmetic and how early each
+bound can reject.
 
-The DUTY check, once the safety unit exists, walks the list as it plays and
-wraps with the safety unit's block bound, and before it passes a commit it also
-adds the new list's first duty window to the safety unit's live duty history
-and to the rest of the current firing. A RUN applies the same check to the
-active list. Two lists that each pass alone can therefore not trip the duty
-limit across a swap or a STOP and RUN.
+A transmit profile is checked against ``safe_limits_i``: every segment before
+the end of the waveform lasts at least 8 cycles and has a level from 0 to 2,
+the burst (the cycles of nonzero level) is at most ``burst_max`` and the HV
+level at most ``hv_max``. The transmit of every entry, ``8 + E`` cycles after
+slot 0 of its firing with ``E`` the largest delay plus waveform length of an
+enabled element, must end by ``10 (PRI - 128)``, the start of the next setup
+window.
+
+The DUTY check walks the list as it plays and wraps with the safety unit's
+block bound, for every alignment of the blocks against the firings. Before a
+pass it also adds the new list's opening windows to the safety unit's live
+estimate (``TX_DUTY_USED``) and to the firing in progress and the next one,
+each counted at twice ``burst_max``. If the swap has not happened when a
+second boundary passes, the commit runs the validation again. RUN does not
+apply the check to the active list, so a RUN soon after a STOP can trip DUTY.
 
 Probe change and holdoff
 ~~~~~~~~~~~~~~~~~~~~~~~~

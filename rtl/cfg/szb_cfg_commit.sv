@@ -129,6 +129,9 @@ module szb_cfg_commit
   logic probe_stale_q;
   logic run_pending_q;
   logic swap;
+  logic loader_busy_q;
+  logic boundary_seen;
+  logic [1:0] boundaries_q;
 
   logic [7:0] result_tag_q;
   logic [3:0] result_code_q;
@@ -261,10 +264,13 @@ module szb_cfg_commit
 
       StLengthWait: state_d = StSwap;
 
+      // Check the duty again when a second boundary passes without the swap
       StSwap: begin
         if (swap) begin
           finish  = 1'b1;
           state_d = StIdle;
+        end else if (boundary_seen && boundaries_q == 2'd1) begin
+          state_d = StValidate;
         end
       end
 
@@ -401,6 +407,26 @@ module szb_cfg_commit
     end
   end
 
+  // Count the boundaries after the validator's duty sample, by the loads that follow them.
+  // The validator samples the duty estimate two cycles before its result, and a load starts
+  // at least three cycles after its boundary, so counting from StLength misses none. The
+  // duty check covers the firing in progress and one more as old-bank firings.
+  assign boundary_seen = loader_busy_i && !loader_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loader_busy_q <= 1'b0;
+      boundaries_q  <= '0;
+    end else begin
+      loader_busy_q <= loader_busy_i;
+      if (!(state_q inside {StLength, StLengthWait, StSwap})) begin
+        boundaries_q <= '0;
+      end else if (boundary_seen && boundaries_q != 2'd2) begin
+        boundaries_q <= boundaries_q + 1'b1;
+      end
+    end
+  end
+
   // Swap at a boundary, or at once while the sequencer is idle
   assign swap_req_o = (state_q == StSwap);
   assign swap = swap_req_o && (swap_ack_i
@@ -528,7 +554,7 @@ module szb_cfg_commit
       past_swap_allowed_q <= swap_req_o && (swap_ack_i || seq_idle_i);
       if (state_q == StValidWait && valid_done_i && valid_code_i == ValPass) begin
         pass_seen_q <= 1'b1;
-      end else if (swap) begin
+      end else if (swap || state_q == StValidate) begin
         pass_seen_q <= 1'b0;
       end
     end
@@ -539,6 +565,13 @@ module szb_cfg_commit
 
   a_pass_flat :
   assert property (@(posedge clk_i) !rst_ni || !swap_req_o || pass_seen_q);
+
+  // A swap never follows a check that counted too few old-bank firings
+  property p_swap_within_two_boundaries;
+    @(posedge clk_i) disable iff (!rst_ni) swap |-> boundaries_q != 2'd2;
+  endproperty
+  a_swap_within_two_boundaries :
+  assert property (p_swap_within_two_boundaries);
 
   // An acknowledge answers a pending swap
   property p_ack_with_request;

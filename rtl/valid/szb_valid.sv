@@ -8,6 +8,7 @@ module szb_valid #(
     input  logic                                                   start_i,
     input  logic                      [                       7:0] probe_id_i,
     input  szb_pkg::szb_safe_limits_t                              safe_limits_i,
+    input  logic                      [                      23:0] duty_used_i,
     output logic                                                   img_req_o,
     output logic                      [$clog2(Cfg.ImageWords)-1:0] img_addr_o,
     input  logic                      [                      31:0] img_rdata_i,
@@ -36,7 +37,12 @@ module szb_valid #(
   localparam int unsigned BeamWidth = (Cfg.NumBeams > 1) ? $clog2(Cfg.NumBeams) : 1;
   localparam int unsigned HeadWords = RxWordAperture + MaskWords;
   localparam int unsigned OffsetWidth = 14;
-  localparam int unsigned WalkWidth = 6;
+  localparam int unsigned WalkWidth = 7;
+  localparam int unsigned BurstWidth = 20;
+  localparam int unsigned DutyWidth = 37;
+  localparam int unsigned DelayWords = NumElems / 2;
+  localparam int unsigned TxWaveWords = TxWordControl - TxWordWave;
+  localparam int unsigned TxReadWords = MaskWords + DelayWords + TxWaveWords + 1;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -68,6 +74,7 @@ module szb_valid #(
   read_e                                read_kind_q;
   logic   [      OffsetWidth-1:0]       read_offset_q;
   logic   [        BeamWidth-1:0]       read_beam_q;
+  logic   [          TxWidth-1:0]       read_tx_q;
   logic                                 issue;
   read_e                                issue_kind;
   logic   [        AddrWidth-1:0]       issue_addr;
@@ -96,12 +103,18 @@ module szb_valid #(
   logic   [         MaskBits-1:0]       elem_ok_q;
   logic   [         NumElems-1:0]       channel_seen_q;
 
+  // Walk control
+  logic                                 last_word;
+  logic                                 work_done;
+
   // Failed checks
   logic                                 map_bad_q;
   logic                                 masked_q;
   logic                                 ring_bad_q;
 
   // List pass
+  logic                                 pass_list_req;
+  logic   [                 11:0]       pass_list_index;
   logic                                 list_busy;
   logic   [                 31:0]       list_crc;
   logic                                 list_format_bad;
@@ -109,6 +122,7 @@ module szb_valid #(
   logic   [Cfg.NumRxProfiles-1:0]       used_rx;
   logic   [Cfg.NumRxProfiles-1:0][ 2:0] list_beams;
   logic   [Cfg.NumRxProfiles-1:0][19:0] list_pri;
+  logic   [Cfg.NumTxProfiles-1:0][19:0] list_tx_pri;
 
   szb_valid_list #(
       .Cfg(Cfg)
@@ -119,8 +133,8 @@ module szb_valid #(
       .length_i    (length_q),
       .tx_count_i  (tx_count_q),
       .rx_count_i  (rx_count_q),
-      .list_req_o  (list_req_o),
-      .list_index_o(list_index_o),
+      .list_req_o  (pass_list_req),
+      .list_index_o(pass_list_index),
       .list_rdata_i(list_rdata_i),
       .busy_o      (list_busy),
       .crc_o       (list_crc),
@@ -128,7 +142,8 @@ module szb_valid #(
       .used_tx_o   (used_tx),
       .used_rx_o   (used_rx),
       .beams_o     (list_beams),
-      .pri_o       (list_pri)
+      .pri_o       (list_pri),
+      .tx_pri_o    (list_tx_pri)
   );
 
   // Image CRC with words 4 and 5 taken as zero
@@ -193,11 +208,103 @@ module szb_valid #(
       .unsupported_o(unsupported)
   );
 
+  // Transmit profile checks
+  logic                                         tx_busy;
+  logic                                         tx_limit_bad;
+  logic                                         tx_end_bad;
+  logic [Cfg.NumTxProfiles-1:0][BurstWidth-1:0] tx_burst;
+  logic [       BurstWidth-1:0]                 tx_burst_peak;
+
+  szb_valid_tx #(
+      .Cfg(Cfg)
+  ) u_tx (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (start_i && state_q == StIdle),
+      .word_valid_i  (read_valid_q && read_kind_q == ReadTx),
+      .word_index_i  (read_offset_q[6:0]),
+      .word_profile_i(read_tx_q),
+      .word_i        (img_rdata_i),
+      .pri_i         (list_tx_pri),
+      .burst_max_i   (safe_limits_i.burst_max),
+      .hv_max_i      (safe_limits_i.hv_max),
+      .busy_o        (tx_busy),
+      .limit_bad_o   (tx_limit_bad),
+      .end_bad_o     (tx_end_bad),
+      .burst_o       (tx_burst),
+      .burst_peak_o  (tx_burst_peak)
+  );
+
+  // Duty walk once the burst lengths are known
+  logic duty_pending_q;
+  logic duty_start;
+  logic duty_busy;
+  logic duty_list_bad;
+  logic [DutyWidth-1:0] duty_opening;
+  logic [DutyWidth-1:0] swap_total_q;
+  logic swap_bad_q;
+  logic [1:0] duty_idle_q;
+  logic duty_list_req;
+  logic [11:0] duty_list_index;
+
+  assign duty_start = duty_pending_q && !tx_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      duty_pending_q <= 1'b0;
+    end else if (state_q == StTx && tx_index_q == TxWidth'(Cfg.NumTxProfiles - 1) &&
+                 !(used_tx[tx_index_q] && !last_word)) begin
+      duty_pending_q <= 1'b1;
+    end else if (duty_start) begin
+      duty_pending_q <= 1'b0;
+    end
+  end
+
+  szb_valid_duty #(
+      .Cfg(Cfg)
+  ) u_duty (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (duty_start),
+      .length_i    (length_q),
+      .burst_i     (tx_burst),
+      .burst_peak_i(tx_burst_peak),
+      .block_log2_i(safe_limits_i.duty_block_log2),
+      .blocks_i    (safe_limits_i.duty_blocks),
+      .duty_max_i  (safe_limits_i.duty_max),
+      .list_req_o  (duty_list_req),
+      .list_index_o(duty_list_index),
+      .list_rdata_i(list_rdata_i),
+      .busy_o      (duty_busy),
+      .list_bad_o  (duty_list_bad),
+      .opening_o   (duty_opening)
+  );
+
+  // Add the live estimate and two old-bank firings of up to two bursts each to the opening.
+  // The estimate is sampled two cycles before the result, and a firing boundary is seen by
+  // the commit logic at least three cycles after it happens, so none falls between the two.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_total_q <= '0;
+      swap_bad_q   <= 1'b0;
+      duty_idle_q  <= '0;
+    end else begin
+      swap_total_q <= duty_opening + DutyWidth'(duty_used_i) +
+          DutyWidth'({safe_limits_i.burst_max, 2'b0});
+      swap_bad_q <= swap_total_q > DutyWidth'(safe_limits_i.duty_max);
+      duty_idle_q <= {duty_idle_q[0], !duty_pending_q && !duty_busy};
+    end
+  end
+
+  // The list pass ends before the duty walk starts
+  assign list_req_o   = pass_list_req || duty_list_req;
+  assign list_index_o = duty_list_req ? duty_list_index : pass_list_index;
+
   // Ring range pipeline
   logic geom_valid;
   logic geom_busy;
-  logic lead_fail;
-  logic lag_fail;
+  logic oldest_fail;
+  logic newest_fail;
 
   assign geom_valid = read_valid_q && read_kind_q == ReadPosition &&
       aperture[MaskIndexWidth'(read_offset_q[ElemWidth-1:0])];
@@ -205,17 +312,30 @@ module szb_valid #(
   szb_valid_geom #(
       .Cfg(Cfg)
   ) u_geom (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (geom_valid),
-      .beam_i     (read_beam_q),
-      .position_i (img_rdata_i),
-      .profile_i  (geom_profile),
-      .beams_i    (geom_beams),
-      .busy_o     (geom_busy),
-      .lead_fail_o(lead_fail),
-      .lag_fail_o (lag_fail)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (geom_valid),
+      .beam_i       (read_beam_q),
+      .position_i   (img_rdata_i),
+      .profile_i    (geom_profile),
+      .beams_i      (geom_beams),
+      .busy_o       (geom_busy),
+      .oldest_fail_o(oldest_fail),
+      .newest_fail_o(newest_fail)
   );
+
+  // Transmit profile words: enables, delays, waveform, control
+  logic [WalkWidth-1:0] tx_offset;
+
+  always_comb begin
+    if (word_q < WalkWidth'(MaskWords)) begin
+      tx_offset = WalkWidth'(TxWordEnable) + word_q;
+    end else if (word_q < WalkWidth'(MaskWords + DelayWords)) begin
+      tx_offset = word_q - WalkWidth'(MaskWords);
+    end else begin
+      tx_offset = word_q + WalkWidth'(TxWordWave - MaskWords - DelayWords);
+    end
+  end
 
   // Issue side of the image reads
   always_comb begin
@@ -238,9 +358,8 @@ module szb_valid #(
       StTx: begin
         issue = used_tx[tx_index_q];
         issue_kind = ReadTx;
-        issue_addr   = AddrWidth'(ImgTxBase + TxWordEnable) +
-            AddrWidth'({tx_index_q, 7'b0}) + AddrWidth'(word_q);
-        issue_offset = OffsetWidth'(word_q);
+        issue_offset = OffsetWidth'(tx_offset);
+        issue_addr = AddrWidth'(ImgTxBase) + AddrWidth'({tx_index_q, 7'b0}) + AddrWidth'(tx_offset);
       end
       StRxHead: begin
         issue        = 1'b1;
@@ -267,19 +386,22 @@ module szb_valid #(
       read_kind_q   <= ReadScan;
       read_offset_q <= '0;
       read_beam_q   <= '0;
+      read_tx_q     <= '0;
     end else begin
       read_valid_q  <= issue;
       read_kind_q   <= issue_kind;
       read_offset_q <= issue_offset;
       read_beam_q   <= beam_q;
+      read_tx_q     <= tx_index_q;
     end
   end
 
   // Walk through the bank
-  logic last_word;
+
+  assign work_done = !read_valid_q && !geom_busy && !tx_busy && (&duty_idle_q);
 
   assign last_word = (state_q == StMap) ? (word_q == WalkWidth'(MapWords - 1)) :
-      (state_q == StTx) ? (word_q == WalkWidth'(MaskWords - 1)) :
+      (state_q == StTx) ? (word_q == WalkWidth'(TxReadWords - 1)) :
       (word_q == WalkWidth'(HeadWords - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -380,7 +502,7 @@ module szb_valid #(
           end
         end
         StFinish: begin
-          if (!read_valid_q && !geom_busy) begin
+          if (work_done) begin
             state_q <= StIdle;
           end
         end
@@ -461,9 +583,13 @@ module szb_valid #(
 
   // Checks
   logic tx_masked;
+  logic [ElemWidth-1:0] tx_enable_index;
 
+  assign tx_enable_index = ElemWidth'(read_offset_q - OffsetWidth'(TxWordEnable));
   assign tx_masked = read_valid_q && read_kind_q == ReadTx &&
-      |(img_rdata_i & ~elem_ok_q[32*read_offset_q[ElemWidth-1:0]+:32]);
+      read_offset_q >= OffsetWidth'(TxWordEnable) &&
+      read_offset_q < OffsetWidth'(TxWordEnable + MaskWords) &&
+      |(img_rdata_i & ~elem_ok_q[32*tx_enable_index+:32]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -476,7 +602,7 @@ module szb_valid #(
       if (tx_masked) begin
         masked_q <= 1'b1;
       end
-      if (lead_fail || lag_fail) begin
+      if (oldest_fail || newest_fail) begin
         ring_bad_q <= 1'b1;
       end
     end
@@ -500,9 +626,11 @@ module szb_valid #(
     failed[ValBadSpeed] = speed_bad;
     failed[ValBadFnumber] = fnumber_bad;
     failed[ValRingRange] = ring_bad_q;
-    failed[ValBadPri] = pri_bad;
+    failed[ValBadPri] = pri_bad || tx_end_bad;
     failed[ValBadProbe] = probe_q != probe_id_i;
     failed[ValUnsupported] = unsupported;
+    failed[ValTxLimit] = tx_limit_bad;
+    failed[ValDuty] = duty_list_bad || swap_bad_q;
     code = ValPass;
     for (int c = 15; c >= 1; c--) begin
       if (failed[c]) begin
@@ -517,7 +645,7 @@ module szb_valid #(
       code_o <= ValPass;
     end else begin
       done_o <= 1'b0;
-      if (state_q == StFinish && !read_valid_q && !geom_busy) begin
+      if (state_q == StFinish && work_done) begin
         done_o <= 1'b1;
         code_o <= code;
       end
@@ -526,9 +654,10 @@ module szb_valid #(
 
   assign busy_o = state_q != StIdle;
 
-  // Transmit limits wait for the transmit units
-  logic unused_limits;
-  assign unused_limits = ^safe_limits_i;
+
+  // The watchdog limit belongs to the safety unit alone
+  logic unused_watchdog;
+  assign unused_watchdog = ^safe_limits_i.watchdog_timeout;
 
 `ifndef SYNTHESIS
   // Lint counts the disable condition as a synchronous use of the reset
@@ -539,10 +668,13 @@ module szb_valid #(
   else $error("szb_valid: done while busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) img_req_o |-> 32'(img_addr_o) < UsedWords)
   else $error("szb_valid: read beyond the used image");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !list_busy && !geom_busy)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_o |-> !list_busy && !geom_busy && !tx_busy && !duty_busy)
   else $error("szb_valid: done with work in flight");
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_q |-> !$isunknown(img_rdata_i))
   else $error("szb_valid: unknown image word");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pass_list_req && duty_list_req))
+  else $error("szb_valid: list pass and duty walk read together");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -12,22 +12,26 @@ module szb_valid_geom #(
     input  szb_valid_pkg::szb_valid_prof_t                    profile_i,
     input  szb_valid_pkg::szb_valid_beam_t [Cfg.NumBeams-1:0] beams_i,
     output logic                                              busy_o,
-    output logic                                              lead_fail_o,
-    output logic                                              lag_fail_o
+    output logic                                              oldest_fail_o,
+    output logic                                              newest_fail_o
 );
 
   import szb_valid_pkg::*;
 
   localparam int unsigned Stages = 13;
-  localparam int unsigned VWidth = 22;
+  localparam int unsigned VFrac = SampleFrac + 4;
+  localparam int unsigned VWidth = 26;
   localparam int unsigned PWidth = 24;
+  localparam int unsigned PFineWidth = PWidth + VFrac - SampleFrac;
   localparam int unsigned AWidth = 26;
   localparam int unsigned MagWidth = 23;
   localparam int unsigned SquareWidth = 2 * MagWidth;
   localparam int unsigned SplitBits = 11;
   localparam int unsigned ScaleSplit = 13;
-  localparam int unsigned VShift = ScaleFrac - SampleFrac;
-  localparam int unsigned PShift = UnitFrac;
+  localparam int unsigned VShift = ScaleFrac - VFrac;
+  localparam int unsigned PShift = UnitFrac + VFrac - SampleFrac;
+  localparam int unsigned PFineShift = UnitFrac;
+  localparam int unsigned EntryShift = VFrac - SampleFrac + 3;
   localparam logic [RangeWidth-1:0] RangeMax = '1;
   localparam logic [26:0] EntryOffset = 27'(8 << SampleFrac);
   localparam logic [VWidth-1:0] MagMargin = VWidth'(1);
@@ -77,7 +81,7 @@ module szb_valid_geom #(
     end
   end
 
-  // Offset in samples, rounded to 8 fraction bits
+  // Offset in samples, rounded to 12 fraction bits
   localparam logic signed [43:0] VRound = 44'sd1 <<< (VShift - 1);
   logic signed [43:0] vx_full, vz_full;
   logic signed [VWidth-1:0] vx_3_q, vz_3_q;
@@ -188,29 +192,34 @@ module szb_valid_geom #(
       xc_6_q        <= (ProdWidth'(xc_hi_5_q) <<< SplitBits) + ProdWidth'(xc_lo_5_q);
       zs_6_q        <= (ProdWidth'(zs_hi_5_q) <<< SplitBits) + ProdWidth'(zs_lo_5_q);
       // Take 2 F# |vx| to 8 fraction bits, rounding down
-      entry_6_q     <= 27'(entry_5_q >> 3) + EntryOffset;
+      entry_6_q     <= 27'(entry_5_q >> EntryShift) + EntryOffset;
       on_origin_6_q <= on_origin_5_q;
     end
   end
 
   // Along and across the beam, and the entry range
   localparam logic signed [ProdWidth-1:0] PRound = ProdWidth'(1) <<< (PShift - 1);
-  logic signed [ProdWidth-1:0] along_full, across_full;
+  logic signed [ProdWidth-1:0] along_sum, along_full, across_full;
   logic signed [PWidth-1:0] along_7_q, across_7_q;
+  logic signed [PFineWidth-1:0] along_fine_7_q;
   logic [RangeWidth-1:0] range_7_q;
   logic [RangeWidth-1:0] entry_sat;
 
-  assign along_full  = xs_6_q + zc_6_q + PRound;
+  assign along_sum   = xs_6_q + zc_6_q;
+  assign along_full  = along_sum + PRound;
   assign across_full = xc_6_q - zs_6_q + PRound;
   assign entry_sat   = (entry_6_q > 27'(RangeMax)) ? RangeMax : entry_6_q[RangeWidth-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      along_7_q  <= '0;
-      across_7_q <= '0;
-      range_7_q  <= '0;
+      along_7_q      <= '0;
+      along_fine_7_q <= '0;
+      across_7_q     <= '0;
+      range_7_q      <= '0;
     end else if (valid_q[6]) begin
-      along_7_q  <= PWidth'(along_full >>> PShift);
+      along_7_q <= PWidth'(along_full >>> PShift);
+      // Keep the oldest-sample bound at 12 fraction bits, rounded down
+      along_fine_7_q <= PFineWidth'(along_sum >>> PFineShift);
       across_7_q <= PWidth'(across_full >>> PShift);
       if (on_origin_6_q || entry_sat < profile_i.start_half) begin
         range_7_q <= profile_i.start_half;
@@ -220,35 +229,35 @@ module szb_valid_geom #(
     end
   end
 
-  // Lead bound, focal offset and lag allowance
+  // Oldest-sample bound, focal offset and newest-sample allowance
   logic signed [AWidth-1:0] focal_8_q;
   logic signed [LimitWidth-1:0] allow_8_q;
   logic signed [PWidth-1:0] across_8_q;
-  logic lead_8_q, skip_8_q;
-  logic signed [LimitWidth-1:0] lead_limit_8, lag_base_8;
+  logic oldest_8_q, skip_8_q;
+  logic signed [LimitWidth-1:0] oldest_limit_8, newest_base_8;
 
-  assign lead_limit_8 = beams_i[beam_q[7]].lead_limit;
-  assign lag_base_8   = beams_i[beam_q[7]].lag_base;
+  assign oldest_limit_8 = beams_i[beam_q[7]].oldest_limit;
+  assign newest_base_8  = beams_i[beam_q[7]].newest_base;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       focal_8_q  <= '0;
       allow_8_q  <= '0;
       across_8_q <= '0;
-      lead_8_q   <= 1'b0;
+      oldest_8_q <= 1'b0;
       skip_8_q   <= 1'b0;
     end else if (valid_q[7]) begin
       focal_8_q  <= AWidth'(signed'({1'b0, range_7_q})) - AWidth'(along_7_q);
-      allow_8_q  <= LimitWidth'(signed'({1'b0, range_7_q})) + lag_base_8;
+      allow_8_q  <= LimitWidth'(signed'({1'b0, range_7_q})) + newest_base_8;
       across_8_q <= across_7_q;
-      lead_8_q   <= LimitWidth'(along_7_q) > lead_limit_8;
+      oldest_8_q <= (LimitWidth + 4)'(along_fine_7_q) > ((LimitWidth + 4)'(oldest_limit_8) <<< 4);
       skip_8_q   <= LimitWidth'(range_7_q) > profile_i.skip_limit;
     end
   end
 
   // Magnitudes
   logic [MagWidth-1:0] focal_9_q, across_9_q, allow_9_q;
-  logic big_9_q, negative_9_q, lead_9_q, skip_9_q;
+  logic big_9_q, negative_9_q, oldest_9_q, skip_9_q;
   logic [AWidth-1:0] focal_abs;
   logic [PWidth-1:0] across_abs;
 
@@ -262,7 +271,7 @@ module szb_valid_geom #(
       allow_9_q    <= '0;
       big_9_q      <= 1'b0;
       negative_9_q <= 1'b0;
-      lead_9_q     <= 1'b0;
+      oldest_9_q   <= 1'b0;
       skip_9_q     <= 1'b0;
     end else if (valid_q[8]) begin
       focal_9_q <= focal_abs[MagWidth-1:0];
@@ -271,7 +280,7 @@ module szb_valid_geom #(
       allow_9_q <= (allow_8_q >= LimitWidth'(1 << MagWidth)) ? '1 : allow_8_q[MagWidth-1:0];
       big_9_q <= (focal_abs >= AWidth'(1 << MagWidth)) || (across_abs >= PWidth'(1 << MagWidth));
       negative_9_q <= allow_8_q[LimitWidth-1];
-      lead_9_q <= lead_8_q;
+      oldest_9_q <= oldest_8_q;
       skip_9_q <= skip_8_q;
     end
   end
@@ -281,7 +290,7 @@ module szb_valid_geom #(
   logic [2*HiWidth-1:0] focal_hh_10_q, across_hh_10_q, allow_hh_10_q;
   logic [HiWidth+SplitBits-1:0] focal_hl_10_q, across_hl_10_q, allow_hl_10_q;
   logic [2*SplitBits-1:0] focal_ll_10_q, across_ll_10_q, allow_ll_10_q;
-  logic big_10_q, negative_10_q, lead_10_q, skip_10_q;
+  logic big_10_q, negative_10_q, oldest_10_q, skip_10_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,7 +305,7 @@ module szb_valid_geom #(
       allow_ll_10_q  <= '0;
       big_10_q       <= 1'b0;
       negative_10_q  <= 1'b0;
-      lead_10_q      <= 1'b0;
+      oldest_10_q    <= 1'b0;
       skip_10_q      <= 1'b0;
     end else if (valid_q[9]) begin
       focal_hh_10_q  <= focal_9_q[MagWidth-1:SplitBits] * focal_9_q[MagWidth-1:SplitBits];
@@ -310,14 +319,14 @@ module szb_valid_geom #(
       allow_ll_10_q  <= allow_9_q[SplitBits-1:0] * allow_9_q[SplitBits-1:0];
       big_10_q       <= big_9_q;
       negative_10_q  <= negative_9_q;
-      lead_10_q      <= lead_9_q;
+      oldest_10_q    <= oldest_9_q;
       skip_10_q      <= skip_9_q;
     end
   end
 
   // Squares
   logic [SquareWidth-1:0] focal_sq_11_q, across_sq_11_q, allow_sq_11_q;
-  logic big_11_q, negative_11_q, lead_11_q, skip_11_q;
+  logic big_11_q, negative_11_q, oldest_11_q, skip_11_q;
 
   function automatic logic [SquareWidth-1:0] square_sum(logic [2*HiWidth-1:0] high,
                                                         logic [HiWidth+SplitBits-1:0] middle,
@@ -333,7 +342,7 @@ module szb_valid_geom #(
       allow_sq_11_q  <= '0;
       big_11_q       <= 1'b0;
       negative_11_q  <= 1'b0;
-      lead_11_q      <= 1'b0;
+      oldest_11_q    <= 1'b0;
       skip_11_q      <= 1'b0;
     end else if (valid_q[10]) begin
       focal_sq_11_q  <= square_sum(focal_hh_10_q, focal_hl_10_q, focal_ll_10_q);
@@ -341,7 +350,7 @@ module szb_valid_geom #(
       allow_sq_11_q  <= square_sum(allow_hh_10_q, allow_hl_10_q, allow_ll_10_q);
       big_11_q       <= big_10_q;
       negative_11_q  <= negative_10_q;
-      lead_11_q      <= lead_10_q;
+      oldest_11_q    <= oldest_10_q;
       skip_11_q      <= skip_10_q;
     end
   end
@@ -349,7 +358,7 @@ module szb_valid_geom #(
   // Distance squared
   logic [  SquareWidth:0] distance_sq_12_q;
   logic [SquareWidth-1:0] allow_sq_12_q;
-  logic big_12_q, negative_12_q, lead_12_q, skip_12_q;
+  logic big_12_q, negative_12_q, oldest_12_q, skip_12_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,14 +366,14 @@ module szb_valid_geom #(
       allow_sq_12_q    <= '0;
       big_12_q         <= 1'b0;
       negative_12_q    <= 1'b0;
-      lead_12_q        <= 1'b0;
+      oldest_12_q      <= 1'b0;
       skip_12_q        <= 1'b0;
     end else if (valid_q[11]) begin
       distance_sq_12_q <= (SquareWidth + 1)'(focal_sq_11_q) + (SquareWidth + 1)'(across_sq_11_q);
       allow_sq_12_q    <= allow_sq_11_q;
       big_12_q         <= big_11_q;
       negative_12_q    <= negative_11_q;
-      lead_12_q        <= lead_11_q;
+      oldest_12_q      <= oldest_11_q;
       skip_12_q        <= skip_11_q;
     end
   end
@@ -372,11 +381,11 @@ module szb_valid_geom #(
   // Results
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lead_fail_o <= 1'b0;
-      lag_fail_o  <= 1'b0;
+      oldest_fail_o <= 1'b0;
+      newest_fail_o <= 1'b0;
     end else begin
-      lead_fail_o <= valid_q[12] && lead_12_q;
-      lag_fail_o  <= valid_q[12] && !skip_12_q &&
+      oldest_fail_o <= valid_q[12] && oldest_12_q;
+      newest_fail_o  <= valid_q[12] && !skip_12_q &&
           (negative_12_q || big_12_q || distance_sq_12_q > (SquareWidth + 1)'(allow_sq_12_q));
     end
   end
@@ -401,7 +410,7 @@ module szb_valid_geom #(
   else $error("szb_valid_geom: unknown position");
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> 32'(beam_i) < Cfg.NumBeams)
   else $error("szb_valid_geom: beam out of range");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lead_fail_o || lag_fail_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_fail_o || newest_fail_o |-> $past(
       valid_q[12]
   ))
   else $error("szb_valid_geom: result without token");

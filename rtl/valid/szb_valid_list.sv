@@ -18,7 +18,8 @@ module szb_valid_list #(
     output logic [Cfg.NumTxProfiles-1:0]       used_tx_o,
     output logic [Cfg.NumRxProfiles-1:0]       used_rx_o,
     output logic [Cfg.NumRxProfiles-1:0][ 2:0] beams_o,
-    output logic [Cfg.NumRxProfiles-1:0][19:0] pri_o
+    output logic [Cfg.NumRxProfiles-1:0][19:0] pri_o,
+    output logic [Cfg.NumTxProfiles-1:0][19:0] tx_pri_o
 );
 
   localparam int unsigned MaxEntries = 4096;
@@ -44,6 +45,8 @@ module szb_valid_list #(
   logic   [19:0] current_pri_q;
   logic   [ 2:0] current_beams_q;
   logic          current_used_q;
+  logic   [19:0] current_tx_pri_q;
+  logic          current_tx_used_q;
   logic   [ 7:0] tx_count_q;
   logic   [ 7:0] rx_count_q;
 
@@ -84,17 +87,19 @@ module szb_valid_list #(
   // Sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= StIdle;
-      remaining_q     <= '0;
-      index_q         <= '0;
-      entry_q         <= '0;
-      pending_q       <= 1'b0;
-      current_pri_q   <= '0;
-      current_beams_q <= '0;
-      current_used_q  <= 1'b0;
-      tx_count_q      <= '0;
-      rx_count_q      <= '0;
-      format_bad_o    <= 1'b0;
+      state_q           <= StIdle;
+      remaining_q       <= '0;
+      index_q           <= '0;
+      entry_q           <= '0;
+      pending_q         <= 1'b0;
+      current_pri_q     <= '0;
+      current_beams_q   <= '0;
+      current_used_q    <= 1'b0;
+      current_tx_pri_q  <= '0;
+      current_tx_used_q <= 1'b0;
+      tx_count_q        <= '0;
+      rx_count_q        <= '0;
+      format_bad_o      <= 1'b0;
     end else begin
       unique case (state_q)
         StIdle: begin
@@ -118,10 +123,12 @@ module szb_valid_list #(
           state_q <= StSecond;
         end
         StSecond: begin
-          current_pri_q   <= pri_o[entry_rx_index];
-          current_beams_q <= beams_o[entry_rx_index];
-          current_used_q  <= used_rx_o[entry_rx_index];
-          pending_q       <= 1'b1;
+          current_pri_q     <= pri_o[entry_rx_index];
+          current_beams_q   <= beams_o[entry_rx_index];
+          current_used_q    <= used_rx_o[entry_rx_index];
+          current_tx_pri_q  <= tx_pri_o[entry_tx_index];
+          current_tx_used_q <= used_tx_o[entry_tx_index];
+          pending_q         <= 1'b1;
           if (entry_tx >= tx_count_q || entry_rx >= rx_count_q || entry_beams == '0 ||
               32'(entry_beams) > Cfg.NumBeams) begin
             format_bad_o <= 1'b1;
@@ -146,12 +153,16 @@ module szb_valid_list #(
       used_rx_o <= '0;
       beams_o   <= '0;
       pri_o     <= '0;
+      tx_pri_o  <= '0;
     end else if (start_i && state_q == StIdle) begin
       used_tx_o <= '0;
       used_rx_o <= '0;
     end else if (pending_q) begin
       if (entry_tx_in) begin
         used_tx_o[entry_tx_index] <= 1'b1;
+        if (!current_tx_used_q || entry_pri < current_tx_pri_q) begin
+          tx_pri_o[entry_tx_index] <= entry_pri;
+        end
       end
       if (entry_rx_in) begin
         used_rx_o[entry_rx_index] <= 1'b1;

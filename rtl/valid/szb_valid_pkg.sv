@@ -11,10 +11,6 @@ package szb_valid_pkg;
   localparam int unsigned RangeWidth = 22;
   localparam int unsigned LimitWidth = 28;
 
-  // Margins in 1/256 sample
-  localparam int LeadMargin = 16;
-  localparam int LagMargin = 16;
-
   // Profile constants of the ring check
   typedef struct packed {
     logic [ScaleWidth-1:0] scale;
@@ -29,8 +25,8 @@ package szb_valid_pkg;
     logic signed [15:0]           origin_z;
     logic signed [UnitWidth-1:0]  sin;
     logic signed [UnitWidth-1:0]  cos;
-    logic signed [LimitWidth-1:0] lead_limit;
-    logic signed [LimitWidth-1:0] lag_base;
+    logic signed [LimitWidth-1:0] oldest_limit;
+    logic signed [LimitWidth-1:0] newest_base;
   } szb_valid_beam_t;
 
 endpackage

@@ -37,7 +37,9 @@ module szb_valid_rx #(
   localparam logic signed [15:0] AngleMax = 16'sd8192;
   localparam int unsigned DepthLimit = 16384;
   localparam int unsigned PriSetup = 160;
-  localparam int unsigned RingLast = 1022;
+  // Ring limits on the window position: lo = N - 1020, hi = N - 5
+  localparam int unsigned RingLow = 1020;
+  localparam int unsigned RingHigh = 5;
   localparam logic signed [31:0] OffsetMax = 32'sd33554431;
   localparam logic signed [31:0] OffsetMin = -32'sd33554432;
 
@@ -52,8 +54,8 @@ module szb_valid_rx #(
   logic [Cfg.NumBeams-1:0][15:0] angle_q;
   logic [Cfg.NumBeams-1:0][31:0] offset_q;
   logic [Cfg.NumBeams-1:0][LimitWidth-1:0] offset_sat_q;
-  logic [Cfg.NumBeams-1:0][LimitWidth-1:0] lead_limit_q;
-  logic [Cfg.NumBeams-1:0][LimitWidth-1:0] lag_base_q;
+  logic [Cfg.NumBeams-1:0][LimitWidth-1:0] oldest_limit_q;
+  logic [Cfg.NumBeams-1:0][LimitWidth-1:0] newest_base_q;
 
   // Capture of the profile words
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -147,8 +149,8 @@ module szb_valid_rx #(
     assign beams_o[b].origin_z = origin_z_q[b];
     assign beams_o[b].sin = beam_sin[b];
     assign beams_o[b].cos = beam_cos[b];
-    assign beams_o[b].lead_limit = lead_limit_q[b];
-    assign beams_o[b].lag_base = lag_base_q[b];
+    assign beams_o[b].oldest_limit = oldest_limit_q[b];
+    assign beams_o[b].newest_base = newest_base_q[b];
   end
 
   function automatic logic [LimitWidth-1:0] offset_clamped(logic [31:0] offset);
@@ -163,19 +165,19 @@ module szb_valid_rx #(
   // Beam bounds in 1/256 sample, clamped offset first
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offset_sat_q <= '0;
-      lead_limit_q <= '0;
-      lag_base_q   <= '0;
+      offset_sat_q   <= '0;
+      oldest_limit_q <= '0;
+      newest_base_q  <= '0;
     end else if (launch_i) begin
       for (int b = 0; b < Cfg.NumBeams; b++) begin
         offset_sat_q[b] <= offset_clamped(offset_q[b]);
       end
     end else if (compute_i) begin
       for (int b = 0; b < Cfg.NumBeams; b++) begin
-        lead_limit_q[b] <= LimitWidth'((RingLast - 2) * 256) - LimitWidth'({latency_q, 8'b0}) +
-            offset_sat_q[b] - LimitWidth'(LeadMargin);
-        lag_base_q[b] <= LimitWidth'({latency_q, 8'b0}) - offset_sat_q[b] -
-            LimitWidth'(4 * 256 + LagMargin);
+        oldest_limit_q[b] <= LimitWidth'(RingLow * 256) - LimitWidth'({latency_q, 8'b0}) +
+            offset_sat_q[b];
+        newest_base_q[b] <= LimitWidth'({latency_q, 8'b0}) - offset_sat_q[b] -
+            LimitWidth'(RingHigh * 256);
       end
     end
   end
@@ -230,7 +232,7 @@ module szb_valid_rx #(
       if (pri_min_i < 20'(line_frames)) begin
         pri_bad_o <= 1'b1;
       end
-      if (format_q != FmtRf || angle_bad) begin
+      if (format_q > 2'(FmtIq) || angle_bad) begin
         unsupported_o <= 1'b1;
       end
     end

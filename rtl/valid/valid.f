@@ -5,4 +5,6 @@ rtl/valid/szb_valid_cordic.sv
 rtl/valid/szb_valid_geom.sv
 rtl/valid/szb_valid_list.sv
 rtl/valid/szb_valid_rx.sv
+rtl/valid/szb_valid_tx.sv
+rtl/valid/szb_valid_duty.sv
 rtl/valid/szb_valid.sv

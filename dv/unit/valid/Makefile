@@ -4,8 +4,8 @@ REPO := $(abspath ../../..)
 BUILD := $(REPO)/build/valid
 PYTHON ?= python3
 VERILATOR ?= verilator
-SOURCES := $(REPO)/rtl/pkg/szb_pkg.sv $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/valid/valid.f))
-VFLAGS := --binary --timing --assert -Wall -Wno-fatal -O2 -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+SOURCES := $(REPO)/rtl/pkg/szb_pkg.sv $(REPO)/rtl/prim/szb_fifo.sv $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/valid/valid.f))
+VFLAGS := --binary --timing --assert -CFLAGS -O0 -Wall -Wno-fatal -O2 -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
 	--top-module tb_szb_valid -I$(REPO)/rtl/valid
 
 .PHONY: test lint clean
@@ -31,7 +31,7 @@ $(BUILD)/reduced/Vtb_szb_valid: $(SOURCES) tb_szb_valid.sv
 
 $(BUILD)/math/Vtb_szb_valid_math: $(SOURCES) tb_szb_valid_math.sv
 	@mkdir -p $(BUILD)/math
-	$(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 --top-module tb_szb_valid_math \
+	$(VERILATOR) --binary --timing --assert -CFLAGS -O0 -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 --top-module tb_szb_valid_math \
 	  -Mdir $(BUILD)/math $(SOURCES) tb_szb_valid_math.sv
 
 lint:

@@ -22,10 +22,22 @@ FILL_LIST = 0xFFFFFFFFFFFFFFFF
 
 PASS, FETCH_ERROR, BAD_MAGIC, BAD_IMAGE_CRC, BAD_LIST_CRC, BAD_FORMAT = 0, 1, 2, 3, 4, 5
 BAD_MAP, MASKED_ELEMENT, BAD_SPEED, BAD_FNUMBER, RING_RANGE = 6, 7, 8, 9, 10
-BAD_PRI, BAD_PROBE, UNSUPPORTED = 11, 12, 13
+BAD_PRI, BAD_PROBE, UNSUPPORTED, TX_LIMIT, DUTY = 11, 12, 13, 14, 15
+
+# Transmit timing of the interface specification
+TX_LATENCY = 8
+TX_SEGMENT_MIN = 8
+SETUP_FRAMES = 128
+
+# Safety limits and live duty estimate of a case, unless it sets its own
+LIMITS = dict(burst_max=4000, hv_max=2, block_log2=16, blocks=8, duty_max=(1 << 24) - 1,
+              duty_used=0)
 
 # A ring slack below this many samples is too close to call for a conservative check
 AMBIGUOUS = 0.25
+
+# Largest ring distance, newest written sample minus the oldest sample of a window
+RING_LAST = 1023
 
 
 def s16(value):
@@ -50,6 +62,7 @@ class Bank:
         self.entries = []
         self.length = None
         self.fix_crc = True
+        self.limits = dict(LIMITS)
 
     # Header and probe section
     def set_header(self, tx_count, rx_count):
@@ -87,17 +100,24 @@ class Bank:
     def rx_addr(self, index):
         return self.rx_base + 64 * index
 
-    def set_tx(self, index, enabled):
+    def set_tx(self, index, enabled, segments=((8, 1), (8, 2)), delays=None, hv=1):
         base = self.tx_addr(index)
         for word in range(64):
             self.image[base + word] = ((7 * word) & 0x3FFF) | (((7 * word + 3) & 0x3FFF) << 16)
+        for element, delay in (delays or {}).items():
+            shift = 16 * (element % 2)
+            word = self.image[base + element // 2] & ~(0x3FFF << shift)
+            self.image[base + element // 2] = word | ((delay & 0x3FFF) << shift)
         for word in range(4):
             self.image[base + 64 + word] = 0
         for element in enabled:
             self.image[base + 64 + element // 32] |= 1 << (element % 32)
-        self.image[base + 68] = 8 | (1 << 14) | ((8 | (2 << 14)) << 16)
-        self.image[base + 69] = 0
-        self.image[base + 100] = 1
+        for word in range(32):
+            self.image[base + 68 + word] = 0
+        for number, (duration, level) in enumerate(segments):
+            self.image[base + 68 + number // 2] |= \
+                ((duration & 0x3FFF) | ((level & 3) << 14)) << (16 * (number % 2))
+        self.image[base + 100] = hv
 
     def set_rx(self, index, speed=49280, fnumber=16, start=0, count=2000, latency=600, fmt=0,
                beams=None, aperture=None):
@@ -165,7 +185,7 @@ class Bank:
 
 # Reference evaluation of the validation table
 def ring_values(bank, index, beam_count):
-    """Largest lead and lag values of a receive profile, in samples, float64."""
+    """Largest values of the oldest-sample and newest-sample bounds of a profile, float64."""
     cfg = bank.cfg
     word0 = bank.rx_field(index, 0)
     speed = (word0 & 0xFFFF) / 32.0
@@ -175,9 +195,9 @@ def ring_values(bank, index, beam_count):
     last_range = (start + count - 1) / 2.0
     k = FS_HZ / speed * 1e-6 if speed > 0 else 0.0
     aperture = [(bank.rx_field(index, 16 + e // 32) >> (e % 32)) & 1 for e in range(cfg["channels"])]
-    lead_max = -math.inf
-    lag_max = -math.inf
-    skip_lag_max = -math.inf
+    oldest_max = -math.inf
+    newest_max = -math.inf
+    skip_newest_max = -math.inf
     for b in range(beam_count):
         origin = bank.rx_field(index, 4 + 3 * b)
         ox, oz = s16(origin), s16(origin >> 16)
@@ -188,17 +208,70 @@ def ring_values(bank, index, beam_count):
             if not aperture[e]:
                 continue
             ex, ez = bank.position(e)
-            lead = k * ((ex - ox) * ux + (ez - oz) * uz) - t0 + 2.0
-            lead_max = max(lead_max, lead)
+            oldest = k * ((ex - ox) * ux + (ez - oz) * uz) - t0 + 3.0
+            oldest_max = max(oldest_max, oldest)
             lateral = abs(ex - ox)
             entry = start / 2.0 if lateral == 0 else max(start / 2.0, 2.0 * fnumber * k * lateral + 8.0)
             fx, fz = k * ox + entry * ux, k * oz + entry * uz
-            lag = math.hypot(fx - k * ex, fz - k * ez) - entry + t0 + 4.0
+            newest = math.hypot(fx - k * ex, fz - k * ez) - entry + t0 + 5.0
             if entry <= last_range:
-                lag_max = max(lag_max, lag)
+                newest_max = max(newest_max, newest)
             elif entry <= last_range + 1.0:
-                skip_lag_max = max(skip_lag_max, lag)
-    return lead_max, lag_max, skip_lag_max
+                skip_newest_max = max(skip_newest_max, newest)
+    return oldest_max, newest_max, skip_newest_max
+
+
+def tx_values(bank, index):
+    """Segment check, waveform length, burst length, HV level and transmit end of a profile."""
+    img = bank.image
+    base = bank.tx_addr(index)
+    bad, length, burst = False, 0, 0
+    for number in range(64):
+        half = (img[base + 68 + number // 2] >> (16 * (number % 2))) & 0xFFFF
+        duration, level = half & 0x3FFF, half >> 14
+        if duration == 0:
+            break
+        bad |= duration < TX_SEGMENT_MIN or level == 3
+        length += duration
+        burst += duration if level else 0
+    n = bank.cfg["channels"]
+    delays = [(img[base + e // 2] >> (16 * (e % 2))) & 0x3FFF for e in range(n)
+              if (img[base + 64 + e // 32] >> (e % 32)) & 1]
+    end = TX_LATENCY + (max(delays) + length if delays and length else 0)
+    return bad, length, burst, img[base + 100] & 3, end
+
+
+def duty_values(bank, listed, used_tx):
+    """Duty bound of the list as it plays and wraps, and of its opening after a swap."""
+    limits = bank.limits
+    block_log2 = min(max(limits["block_log2"], 4), 24)
+    window = (limits["blocks"] + 1) << block_log2
+    frames = -(-window // 10)
+    count = len(listed)
+    bursts = {tx: tx_values(bank, tx)[2] for tx in used_tx}
+    pri = [(e >> 32) & 0xFFFFF for e in listed]
+    burst = [bursts.get(e & 0xFF, 0) for e in listed]
+    lap = sum(pri)
+    if lap == 0:
+        return None
+    laps = frames // lap * sum(burst)
+    rest = frames % lap
+    boundaries = limits["blocks"] * max(bursts.values(), default=0)
+
+    def window_sum(first):
+        """Burst cycles of the entries from first on, up to one lap, starting within rest frames."""
+        total, offset = 0, 0
+        for step in range(count):
+            if offset >= rest:
+                break
+            total += burst[(first + step) % count]
+            offset += pri[(first + step) % count]
+        return total
+
+    opening = laps + window_sum(0) + boundaries
+    playing = max(burst[t] + laps + window_sum(t + 1) for t in range(count)) + boundaries
+    swap = opening + limits["duty_used"] + 4 * limits["burst_max"]
+    return playing, swap
 
 
 def evaluate(bank, probe):
@@ -261,19 +334,32 @@ def evaluate(bank, probe):
             failed.add(BAD_SPEED)
         if fnumber < 16:
             failed.add(BAD_FNUMBER)
-        lead, lag, skip_lag = ring_values(bank, rx, beam_count)
-        lead += latency
-        if lead > 1022 or lag > latency:
+        oldest, newest, skip_newest = ring_values(bank, rx, beam_count)
+        oldest += latency
+        if oldest > RING_LAST or newest > latency:
             failed.add(RING_RANGE)
-        elif lead > 1022 - AMBIGUOUS or lag > latency - AMBIGUOUS or skip_lag > latency - AMBIGUOUS:
+        elif (oldest > RING_LAST - AMBIGUOUS or newest > latency - AMBIGUOUS
+              or skip_newest > latency - AMBIGUOUS):
             ambiguous = True
         if pri_of[rx] < latency + start + count + 160:
             failed.add(BAD_PRI)
-        if fmt != 0:
+        if fmt > 1:
             failed.add(UNSUPPORTED)
         for b in range(beam_count):
             if abs(s16(bank.rx_field(rx, 5 + 3 * b))) > 8192:
                 failed.add(UNSUPPORTED)
+    for tx in used_tx:
+        bad, length, burst, hv, end = tx_values(bank, tx)
+        if bad or burst > bank.limits["burst_max"] or hv > bank.limits["hv_max"]:
+            failed.add(TX_LIMIT)
+    for entry in listed:
+        tx, pri = entry & 0xFF, (entry >> 32) & 0xFFFFF
+        if tx in used_tx and tx_values(bank, tx)[4] > 10 * (pri - SETUP_FRAMES):
+            failed.add(BAD_PRI)
+    if listed:
+        duty = duty_values(bank, listed, used_tx)
+        if duty is not None and max(duty) > bank.limits["duty_max"]:
+            failed.add(DUTY)
     if (img[1] & 0xFF) != probe:
         failed.add(BAD_PROBE)
     return (min(failed) if failed else PASS), failed, ambiguous
@@ -324,24 +410,36 @@ def edge_bank(cfg, latency=600):
     return bank
 
 
+def axis_bank(cfg, latency, t0):
+    """A one-element aperture on the unsteered beam axis from depth zero."""
+    bank = base_bank(cfg)
+    element = cfg["channels"] // 2
+    x0, _ = bank.position(element)
+    bank.set_rx(0, start=0, count=2000, latency=latency, beams=[(x0, 0, 0, t0)] * 4,
+                aperture=[element])
+    bank.entries = [Bank.entry(0, 0, latency + 2000 + 160, cfg["beams"], line=i)
+                    for i in range(4)]
+    return bank
+
+
 def with_t0(bank, t0):
     for b in range(4):
         bank.set_beam_t0(0, b, t0)
     return bank
 
 
-def lead_t0(bank, over):
-    """Time offset that puts the lead bound at 1022 + over samples (to within 1/256)."""
+def oldest_t0(bank, over):
+    """Time offset that puts the oldest bound at 1023 + over samples (to within 1/256)."""
     latency = bank.rx_field(0, 2) & 0xFFFF
-    lead0, _, _ = ring_values(with_t0(bank, 0), 0, bank.cfg["beams"])
-    return math.ceil((latency + lead0 - 1022 - over) * 256)
+    oldest0, _, _ = ring_values(with_t0(bank, 0), 0, bank.cfg["beams"])
+    return math.ceil((latency + oldest0 - RING_LAST - over) * 256)
 
 
-def lag_t0(bank, over):
-    """Time offset that puts the lag bound at L + over samples (to within 1/256)."""
+def newest_t0(bank, over):
+    """Time offset that puts the newest bound at L + over samples (to within 1/256)."""
     latency = bank.rx_field(0, 2) & 0xFFFF
-    _, lag0, _ = ring_values(with_t0(bank, 0), 0, bank.cfg["beams"])
-    return math.floor((latency - lag0 + over) * 256)
+    _, newest0, _ = ring_values(with_t0(bank, 0), 0, bank.cfg["beams"])
+    return math.floor((latency - newest0 + over) * 256)
 
 
 def worst_bank(cfg):
@@ -379,25 +477,25 @@ def random_ring_bank(cfg, rng):
     bank.set_rx(0, speed=rng.randrange(44800, 52801), fnumber=rng.randrange(16, 49), start=start,
                 count=count, latency=0, beams=beams, aperture=aperture)
     beam_count = rng.randrange(1, cfg["beams"] + 1)
-    lead, lag, _ = ring_values(bank, 0, beam_count)
+    oldest, newest, _ = ring_values(bank, 0, beam_count)
     if rng.random() < 0.5:
-        latency = math.ceil(lag) + rng.randrange(-2, 3)
+        latency = math.ceil(newest) + rng.randrange(-2, 3)
     else:
-        latency = math.floor(1022 - lead) + rng.randrange(-2, 3)
+        latency = math.floor(RING_LAST - oldest) + rng.randrange(-2, 3)
     latency = min(max(latency, 2), 0xFFFF)
     bank.set_rx_field(0, 2, latency)
     bank.entries = [Bank.entry(0, 0, latency + start + count + 160, beam_count)]
     return bank
 
 
-def cases(cfg, random_count):
+def cases(cfg, random_count, duty_count):
     n = cfg["channels"]
     out = []
 
-    def add(name, bank, expected, probe=PROBE):
+    def add(name, bank, expected, probe=PROBE, exact=False):
         bank.finish()
         code, failed, ambiguous = evaluate(bank, probe)
-        if code != expected or ambiguous:
+        if code != expected or (ambiguous and not exact):
             sys.exit(f"build_images: case {name} evaluates to {code} {sorted(failed)}"
                      f"{' (ambiguous ring slack)' if ambiguous else ''}, meant {expected}")
         if expected != PASS and len(failed) != 1 and not name.startswith("lowest_"):
@@ -525,17 +623,27 @@ def cases(cfg, random_count):
     add("pass_edge_line", edge_bank(cfg), PASS)
     for maker, label in ((phased_bank, "phased"), (edge_bank, "edge")):
         bank = maker(cfg)
-        add(f"ring_{label}_lead_one_over", with_t0(bank, lead_t0(bank, 1.0)), RING_RANGE)
+        add(f"ring_{label}_oldest_one_over", with_t0(bank, oldest_t0(bank, 1.0)), RING_RANGE)
         bank = maker(cfg)
-        add(f"ring_{label}_lead_just_over", with_t0(bank, lead_t0(bank, 1 / 256)), RING_RANGE)
+        add(f"ring_{label}_oldest_just_over", with_t0(bank, oldest_t0(bank, 1 / 256)), RING_RANGE)
         bank = maker(cfg)
-        add(f"pass_{label}_lead_quarter", with_t0(bank, lead_t0(bank, -0.25)), PASS)
+        add(f"pass_{label}_oldest_quarter", with_t0(bank, oldest_t0(bank, -0.25)), PASS)
         bank = maker(cfg)
-        add(f"ring_{label}_lag_one_over", with_t0(bank, lag_t0(bank, 1.0)), RING_RANGE)
+        add(f"ring_{label}_newest_one_over", with_t0(bank, newest_t0(bank, 1.0)), RING_RANGE)
         bank = maker(cfg)
-        add(f"ring_{label}_lag_just_over", with_t0(bank, lag_t0(bank, 1 / 256)), RING_RANGE)
+        add(f"ring_{label}_newest_just_over", with_t0(bank, newest_t0(bank, 4 / 256)), RING_RANGE)
         bank = maker(cfg)
-        add(f"pass_{label}_lag_quarter", with_t0(bank, lag_t0(bank, -0.25)), PASS)
+        add(f"pass_{label}_newest_quarter", with_t0(bank, newest_t0(bank, -0.25)), PASS)
+
+    # One element on the beam axis, where the fixed-point geometry is exact
+    for latency, t0, expected, name in (
+            (1020, 0, PASS, "pass_ring_1023"), (1020, -256, RING_RANGE, "ring_1024"),
+            (3000, 1980 * 256, PASS, "pass_ring_1023_late"),
+            (3000, 1979 * 256, RING_RANGE, "ring_1024_late"),
+            (5, 0, PASS, "pass_newest_smallest_latency"), (4, 0, RING_RANGE, "ring_newest_latency_below"),
+            (9, 896, PASS, "pass_newest_smallest_offset"),
+            (8, 896, RING_RANGE, "ring_newest_offset_below")):
+        add(name, axis_bank(cfg, latency, t0), expected, exact=True)
 
     bank = edge_bank(cfg, latency=160)
     bank.set_rx_field(0, 1, 2000 << 16)
@@ -552,11 +660,108 @@ def cases(cfg, random_count):
     bank.entries[1] = Bank.entry(1, 1, 600 + 0 + 2000 + 159, 1)
     add("pri_below", bank, BAD_PRI)
 
+    # Transmit waveforms against the safety limits
+    def tx_case(name, expected, segments=((8, 1), (8, 2)), hv=1, **limits):
+        bank = base_bank(cfg)
+        bank.set_tx(1, range(n), segments=segments, hv=hv)
+        bank.limits.update(limits)
+        add(name, bank, expected)
+
+    tx_case("pass_tx_burst_limit", PASS, segments=((500, 1), (100, 0), (500, 2)), burst_max=1000)
+    tx_case("tx_burst_over", TX_LIMIT, segments=((500, 1), (100, 0), (501, 2)), burst_max=1000)
+    tx_case("pass_tx_segment_min", PASS, segments=((8, 1), (8, 0), (8, 2)))
+    tx_case("tx_segment_short", TX_LIMIT, segments=((8, 1), (7, 0), (8, 2)))
+    tx_case("tx_level_three", TX_LIMIT, segments=((8, 1), (8, 3)))
+    tx_case("pass_tx_after_end", PASS, segments=((8, 1), (0, 0), (3, 3)))
+    tx_case("pass_tx_64_segments", PASS, segments=[(8, 1 + i % 2) for i in range(64)])
+    tx_case("pass_tx_hv_limit", PASS, hv=2, hv_max=2)
+    tx_case("tx_hv_over", TX_LIMIT, hv=3, hv_max=2)
+    tx_case("pass_tx_hv_zero", PASS, hv=0, hv_max=1)
+    bank = base_bank(cfg)
+    for index in range(4):
+        bank.set_tx(index, range(n), hv=0)
+    bank.limits.update(hv_max=0)
+    bank.set_tx(2, range(n), hv=1)
+    add("tx_hv_over_zero", bank, TX_LIMIT)
+    bank = base_bank(cfg)
+    bank.set_tx(3, range(n), segments=((4, 3),), hv=3)
+    bank.entries = [e for e in bank.entries if (e & 0xFF) != 3]
+    add("pass_tx_unused_bad", bank, PASS)
+
+    # Transmit end against the next setup window, the disabled element 4 delayed the most
+    for extra, expected, name in ((0, PASS, "pass_tx_end_limit"), (1, BAD_PRI, "tx_end_over")):
+        bank = base_bank(cfg)
+        bank.set_rx(1, count=100, latency=600)
+        pri = 600 + 100 + 160
+        delays = {e: 0 for e in range(n)}
+        delays[3], delays[4] = 1000, 16383
+        length = 10 * (pri - SETUP_FRAMES) - TX_LATENCY - 1000 + extra
+        bank.set_tx(1, [e for e in range(n) if e != 4], segments=((16, 1), (length - 16, 0)),
+                    delays=delays)
+        bank.entries[1] = Bank.entry(1, 1, pri, 1)
+        add(name, bank, expected)
+
+    # Duty: a B-mode run then a Doppler ensemble, with the heaviest window in the Doppler part
+    def duty_bank(doppler_tx=1, length=24, **limits):
+        bank = base_bank(cfg)
+        bank.set_tx(1, range(n), segments=((1000, 1), (1000, 2)))
+        bank.set_tx(2, range(n), segments=((1000, 1), (1001, 2)))
+        bank.entries = [Bank.entry(0, 0, 2800, 1, line=i) for i in range(length * 2 // 3)]
+        bank.entries += [Bank.entry(doppler_tx, 0, 2800, 1, line=i)
+                         for i in range(length - len(bank.entries))]
+        bank.limits.update(dict(burst_max=2001, block_log2=16, blocks=4, duty_max=24080))
+        bank.limits.update(limits)
+        return bank
+
+    add("pass_duty_list_limit", duty_bank(), PASS)
+    add("duty_list_over", duty_bank(duty_max=24079), DUTY)
+    bank = duty_bank()
+    bank.entries[20] = Bank.entry(2, 0, 2800, 1)
+    add("duty_list_entry_over", bank, DUTY)
+    add("pass_duty_swap_limit", duty_bank(duty_used=24080 - 16196), PASS)
+    add("duty_swap_over", duty_bank(duty_used=24080 - 16195), DUTY)
+    for name, limits in (("laps", dict(block_log2=22, blocks=15)),
+                         ("short", dict(block_log2=4, blocks=1)),
+                         ("clip_low", dict(block_log2=1, blocks=2)),
+                         ("clip_high", dict(block_log2=40, blocks=0)),
+                         ("no_history", dict(block_log2=20, blocks=0))):
+        bank = duty_bank(length=3, **limits)
+        bank.finish()
+        used = {e & 0xFF for e in bank.entries}
+        bank.limits["duty_max"] = max(duty_values(bank, bank.entries, used))
+        add(f"pass_duty_{name}_limit", bank, PASS)
+        bank = duty_bank(length=3, **limits)
+        bank.limits["duty_max"] = max(duty_values(bank, bank.entries, used)) - 1
+        add(f"duty_{name}_over", bank, DUTY)
+
+    # Random lists and limits near the duty bound
+    rng = random.Random(1215)
+    for number in range(duty_count):
+        bank = base_bank(cfg)
+        for index in range(4):
+            segments = [(rng.randrange(8, 400), rng.randrange(3)) for _ in range(rng.randrange(1, 12))]
+            bank.set_tx(index, range(n), segments=segments)
+        bank.entries = [Bank.entry(rng.randrange(4), rng.randrange(4), rng.randrange(2760, 9000), 1)
+                        for _ in range(rng.choice([rng.randrange(1, 48), rng.randrange(1, 600)]))]
+        bank.limits.update(dict(block_log2=rng.randrange(4, 25), blocks=rng.randrange(16),
+                                duty_used=rng.randrange(5000)))
+        used = {e & 0xFF for e in bank.entries}
+        bank.limits["duty_max"] = min(max(duty_values(bank, bank.entries, used)) +
+                                      rng.choice([-1, 0, 0, 1, -100]), (1 << 24) - 1)
+        bank.finish()
+        code, _, _ = evaluate(bank, PROBE)
+        add(f"random_duty_{number}", bank, code)
+
     # Probe and unsupported requests
     add("bad_probe", base_bank(cfg), BAD_PROBE, probe=PROBE ^ 1)
-    bank = base_bank(cfg)
-    bank.set_rx(2, fmt=1)
-    add("unsupported_iq", bank, UNSUPPORTED)
+    for decimation in range(4):
+        bank = base_bank(cfg)
+        bank.set_rx(2, fmt=1 | (decimation << 2))
+        add(f"pass_iq_decimation_{1 << decimation}", bank, PASS)
+    for fmt in (2, 3):
+        bank = base_bank(cfg)
+        bank.set_rx(2, fmt=fmt)
+        add(f"unsupported_format_{fmt}", bank, UNSUPPORTED)
     bank = base_bank(cfg)
     bank.set_rx(2, beams=[(0, 0, 0, 0), (0, 0, 8193, 0)])
     add("unsupported_angle", bank, UNSUPPORTED)
@@ -575,7 +780,7 @@ def cases(cfg, random_count):
     bank.entries = [e for e in bank.entries if ((e >> 8) & 0xFF) != 3]
     add("pass_unused_rx", bank, PASS)
     bank = base_bank(cfg)
-    bank.set_rx(1, speed=40000, fmt=1)
+    bank.set_rx(1, speed=40000, fmt=2)
     add("lowest_speed_probe_iq", bank, BAD_SPEED, probe=PROBE ^ 2)
 
     add("pass_worst_case", worst_bank(cfg), PASS)
@@ -599,17 +804,20 @@ def main():
     parser.add_argument("--config", choices=sorted(CONFIGS), required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--random", type=int, default=60, help="random ring cases")
+    parser.add_argument("--random-duty", type=int, default=12, help="random duty cases")
     args = parser.parse_args()
     cfg = CONFIGS[args.config]
     os.makedirs(args.out, exist_ok=True)
-    built = cases(cfg, args.random)
+    built = cases(cfg, args.random, args.random_duty)
     manifest = os.path.join(args.out, "cases.txt")
     with open(manifest, "w") as handle:
         for name, code, probe, bank in built:
             image_path = os.path.join(args.out, f"{name}.image.hex")
             list_path = os.path.join(args.out, f"{name}.list.hex")
             bank.write(image_path, list_path)
-            handle.write(f"{name} {code} {probe:02x} {image_path} {list_path}\n")
+            limits = " ".join(str(bank.limits[key]) for key in
+                              ("burst_max", "hv_max", "block_log2", "blocks", "duty_max", "duty_used"))
+            handle.write(f"{name} {code} {probe:02x} {image_path} {list_path} {limits}\n")
             print(f"build_images: {args.config} {name} expects code {code}")
     print(f"build_images: {len(built)} cases written to {manifest}")
 

@@ -17,6 +17,7 @@ module tb_szb_valid;
   logic                             start;
   logic             [          7:0] probe_id;
   szb_safe_limits_t                 safe_limits;
+  logic             [         23:0] duty_used;
   logic                             img_req;
   logic             [AddrWidth-1:0] img_addr;
   logic             [         31:0] img_rdata;
@@ -48,6 +49,7 @@ module tb_szb_valid;
       .start_i      (start),
       .probe_id_i   (probe_id),
       .safe_limits_i(safe_limits),
+      .duty_used_i  (duty_used),
       .img_req_o    (img_req),
       .img_addr_o   (img_addr),
       .img_rdata_i  (img_rdata),
@@ -79,11 +81,18 @@ module tb_szb_valid;
     string worst_name;
     int cases;
     int failures;
+    int burst_max;
+    int hv_max;
+    int block_log2;
+    int blocks;
+    int duty_max;
+    int used;
 
     rst_n = 1'b0;
     start = 1'b0;
     probe_id = '0;
     safe_limits = '0;
+    duty_used = '0;
     cases = 0;
     failures = 0;
     worst_cycles = 0;
@@ -102,11 +111,29 @@ module tb_szb_valid;
     repeat (2) @(posedge clk);
 
     while ($fscanf(
-        fd, "%s %d %h %s %s", name, expected, probe, image_file, list_file
-    ) == 5) begin
+        fd,
+        "%s %d %h %s %s %d %d %d %d %d %d",
+        name,
+        expected,
+        probe,
+        image_file,
+        list_file,
+        burst_max,
+        hv_max,
+        block_log2,
+        blocks,
+        duty_max,
+        used
+    ) == 11) begin
       $readmemh(image_file, image_mem);
       $readmemh(list_file, list_mem);
       probe_id = 8'(probe);
+      safe_limits.burst_max = 16'(burst_max);
+      safe_limits.hv_max = 2'(hv_max);
+      safe_limits.duty_block_log2 = 8'(block_log2);
+      safe_limits.duty_blocks = 4'(blocks);
+      safe_limits.duty_max = 24'(duty_max);
+      duty_used = 24'(used);
       @(negedge clk);
       start = 1'b1;
       @(negedge clk);
