@@ -86,20 +86,38 @@ Transmit
 --------
 
 ``szb_txbf`` takes ``firing`` and the transmit profile from the load bus and
-drives the raw pulser codes ``tx_code[c]`` and ``tx_hv`` to ``szb_safe``. The
-first code of a channel with transmit delay ``d`` appears at ``pulser_o`` in
-cycle ``10 T_k + TxLatency + d`` (``TxLatency`` is in ``szb_pkg``, and it
-includes the output register of ``szb_safe``). ``tx_active`` is high from the
-first to the last non-clamp code of the firing.
+drives the raw pulser codes ``code[c]`` and the HV request ``hv`` to
+``szb_safe``. Both are registers, and their value in cycle ``t`` is the
+request ``r_c(t + 1)`` and ``h(t + 1)`` of the specification, because
+``szb_safe`` adds its output register. Delays arrive before the enables, so
+txbf scatters each delay word through its copy of the element map as it
+arrives and walks the element enables two per cycle after the HV word.
+Channels are built in groups of eight (``szb_txbf_group``). Each group has one
+read port into the 64-entry waveform table and gives it to its channels in
+turn, one per cycle, and every channel fetches its next segment while the
+current one plays. A segment lasts at least 8 cycles, so the fetch always
+lands in time, with a bypass for a fetch in the segment's last cycle. The
+announcement of the next firing cuts every channel.
 
 ``szb_safe`` holds the output registers of ``pulser_o`` and ``hv_sel_o``. Its
-inputs are the raw codes, ``tx_hv``, the firing start (``firing.valid``), the
-holdoff from ``szb_cfg``, the static limits port and three controls from the
-``szb_cfg`` registers: transmit enable, a watchdog kick pulse and a fault
-clear pulse. It drives ``fault`` (latched), ``cause`` (``szb_safe_cause_t``)
-to ``szb_cfg`` and ``szb_seq``, and ``duty_used`` (its live block-bound
-estimate, the value that it compares with ``duty_max``) to the validator.
+inputs are the raw codes, ``hv``, the firing announcement (``firing.valid``,
+which restarts the burst counts), the holdoff from ``szb_cfg``, the static
+limits port and three controls from the ``szb_cfg`` registers: transmit
+enable, a kick pulse and a clear pulse, both in the cycle of the register
+access. It drives ``fault`` (latched) to ``szb_cfg`` and ``szb_seq``,
+``cause`` (``szb_safe_cause_t``) and ``violation`` (the persisting violation
+of the previous cycle, which ``szb_cfg`` uses to refuse a clear) to
+``szb_cfg``, and ``duty_used`` to the validator.
 
+Every check and the gate act in the cycle before the output register, so a
+violating request never reaches a pin. The block maximum is kept exactly
+without a 128-input comparator tree: it grows by one in a cycle in which a
+channel at the maximum pulses. The next block's threshold (``duty_max``
+minus the history sum) is prepared one cycle ahead with and without that
+increment, so the block end only selects between the two. This is why the
+block length is at least 16 cycles. In the first cycle after reset the
+threshold register is not yet loaded, so the gate stays closed in that
+cycle.
 
 Firing and load bus
 -------------------

@@ -48,7 +48,7 @@ Control, commit and status
    * - ``0x008``
      - ``CTRL``
      - W
-     - bit 0 RUN, bit 1 STOP (write 1 to request; reads 0). RUN while the holdoff is set gets PSLVERR
+     - bit 0 RUN, bit 1 STOP (write 1 to request; reads 0). RUN while the holdoff is set or a transmit fault is latched gets PSLVERR
    * - ``0x00C``
      - ``STATUS``
      - RO
@@ -113,6 +113,62 @@ Control, commit and status
      - ``SUM_SAT_COUNT``
      - RO, write clears
      - summation and gain saturations
+
+Transmit and safety
+~~~~~~~~~~~~~~~~~~~
+
+The limit registers show the static ``safe_limits_i`` port. The keys are
+``0x4B49434B`` for ``TX_KICK`` and ``0x434C5246`` for ``TX_CLEAR``, written
+with every byte strobe set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - contents
+   * - ``0x060``
+     - ``TX_CTRL``
+     - RW
+     - 0
+     - bit 0 ENABLE
+   * - ``0x064``
+     - ``TX_KICK``
+     - W
+     - --
+     - the kick key restarts the watchdog. Any other value gets PSLVERR
+   * - ``0x068``
+     - ``TX_CLEAR``
+     - W
+     - --
+     - the clear key clears the fault and its cause bits. Any other value, or the key while a violation persists, gets PSLVERR
+   * - ``0x06C``
+     - ``TX_STATUS``
+     - RO
+     - 0
+     - bit 0 BURST, 1 DUTY, 2 HV, 3 CODE, 4 WATCHDOG (cause bits), 8 FAULT, 9 VIOLATION
+   * - ``0x070``
+     - ``TX_DUTY_USED``
+     - RO
+     - 0
+     - bits 23:0 duty estimate ``H + max on_c``
+   * - ``0x074``
+     - ``TX_LIMITS``
+     - RO
+     - --
+     - bits 15:0 ``burst_max``, 17:16 ``hv_max``, 23:20 ``duty_blocks``, 31:24 ``duty_block_log2``
+   * - ``0x078``
+     - ``TX_DUTY_MAX``
+     - RO
+     - --
+     - bits 23:0 ``duty_max``
+   * - ``0x07C``
+     - ``TX_WATCHDOG_TIMEOUT``
+     - RO
+     - --
+     - bits 23:0 ``watchdog_timeout``
 
 DMA
 ~~~

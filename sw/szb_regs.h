@@ -106,6 +106,41 @@
 #define SZB_RESULT_COUNT_SHIFT          24u
 #define SZB_RESULT_COUNT_MASK           0xFF000000u
 
+/* Transmit and safety */
+#define SZB_TX_CTRL                     0x060u
+#define SZB_TX_KICK                     0x064u
+#define SZB_TX_CLEAR                    0x068u
+#define SZB_TX_STATUS                   0x06Cu
+#define SZB_TX_DUTY_USED                0x070u
+#define SZB_TX_LIMITS                   0x074u
+#define SZB_TX_DUTY_MAX                 0x078u
+#define SZB_TX_WATCHDOG_TIMEOUT         0x07Cu
+
+#define SZB_TX_CTRL_ENABLE              0x00000001u
+#define SZB_TX_KICK_KEY                 0x4B49434Bu
+#define SZB_TX_CLEAR_KEY                0x434C5246u
+
+#define SZB_TX_STATUS_BURST             0x00000001u
+#define SZB_TX_STATUS_DUTY              0x00000002u
+#define SZB_TX_STATUS_HV                0x00000004u
+#define SZB_TX_STATUS_CODE              0x00000008u
+#define SZB_TX_STATUS_WATCHDOG          0x00000010u
+#define SZB_TX_STATUS_CAUSE_MASK        0x0000001Fu
+#define SZB_TX_STATUS_FAULT             0x00000100u
+#define SZB_TX_STATUS_VIOLATION         0x00000200u
+
+#define SZB_TX_DUTY_USED_MASK           0x00FFFFFFu
+#define SZB_TX_LIMITS_BURST_MAX_SHIFT   0u
+#define SZB_TX_LIMITS_BURST_MAX_MASK    0x0000FFFFu
+#define SZB_TX_LIMITS_HV_MAX_SHIFT      16u
+#define SZB_TX_LIMITS_HV_MAX_MASK       0x00030000u
+#define SZB_TX_LIMITS_BLOCKS_SHIFT      20u
+#define SZB_TX_LIMITS_BLOCKS_MASK       0x00F00000u
+#define SZB_TX_LIMITS_BLOCK_LOG2_SHIFT  24u
+#define SZB_TX_LIMITS_BLOCK_LOG2_MASK   0xFF000000u
+#define SZB_TX_DUTY_MAX_MASK            0x00FFFFFFu
+#define SZB_TX_WATCHDOG_TIMEOUT_MASK    0x00FFFFFFu
+
 /* DMA */
 #define SZB_DMA_CTRL                    0x100u
 #define SZB_DMA_STATUS                  0x104u

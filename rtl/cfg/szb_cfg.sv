@@ -60,7 +60,14 @@ module szb_cfg
     input  logic                     dma_line_drop_i,
     input  logic                     dma_halt_i,
     input  logic                     tx_fault_i,
-    output logic                     irq_o
+    output logic                     irq_o,
+    // Transmit safety
+    input  szb_safe_cause_t          tx_cause_i,
+    input  logic                     tx_violation_i,
+    input  logic             [ 23:0] duty_used_i,
+    output logic                     tx_enable_o,
+    output logic                     tx_kick_o,
+    output logic                     tx_clear_o
 );
 
   localparam int unsigned ImageAddrWidth = $clog2(Cfg.ImageWords);
@@ -234,7 +241,14 @@ module szb_cfg
       .dma_line_drop_i(dma_line_drop_i),
       .dma_halt_i     (dma_halt_i),
       .tx_fault_i     (tx_fault_i),
-      .irq_o          (irq_o)
+      .irq_o          (irq_o),
+      .safe_limits_i  (safe_limits_i),
+      .tx_cause_i     (tx_cause_i),
+      .tx_violation_i (tx_violation_i),
+      .tx_duty_used_i (duty_used_i),
+      .tx_enable_o    (tx_enable_o),
+      .tx_kick_o      (tx_kick_o),
+      .tx_clear_o     (tx_clear_o)
   );
 
   szb_cfg_commit #(
@@ -300,6 +314,7 @@ module szb_cfg
       .start_i      (valid_start),
       .probe_id_i   (probe_id_i),
       .safe_limits_i(safe_limits_i),
+      .duty_used_i  (duty_used_i),
       .img_req_o    (valid_image_req),
       .img_addr_o   (valid_image_addr),
       .img_rdata_i  (image_rdata),

@@ -5,58 +5,66 @@ module szb_cfg_regs
 #(
     parameter szb_cfg_t Cfg = SzbCfgFull
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // Register access, answered one cycle later
-    input  logic                    access_i,
-    input  logic                    write_i,
-    input  logic [             5:0] word_i,
-    input  logic [            31:0] wdata_i,
-    input  logic [             3:0] strb_i,
-    output logic [            31:0] rdata_o,
-    output logic                    error_o,
-    input  logic                    refused_i,
+    input  logic                                access_i,
+    input  logic                                write_i,
+    input  logic             [             5:0] word_i,
+    input  logic             [            31:0] wdata_i,
+    input  logic             [             3:0] strb_i,
+    output logic             [            31:0] rdata_o,
+    output logic                                error_o,
+    input  logic                                refused_i,
     // Commit queue
-    output logic                    push_o,
-    output logic                    fetch_image_o,
-    output logic                    fetch_list_o,
-    output logic [             7:0] tag_o,
-    output logic [    AxiAddrW-1:0] image_addr_o,
-    output logic [            15:0] image_words_o,
-    output logic [    AxiAddrW-1:0] list_addr_o,
-    output logic [            12:0] list_entries_o,
-    input  logic                    full_i,
-    input  logic                    busy_i,
-    input  logic                    waiting_i,
-    input  logic                    swap_pending_i,
-    input  logic [             7:0] result_tag_i,
-    input  logic [             3:0] result_code_i,
-    input  logic                    result_valid_i,
-    input  logic [             7:0] result_count_i,
-    input  logic                    commit_done_i,
-    input  logic                    commit_fail_i,
-    input  logic                    probe_change_i,
+    output logic                                push_o,
+    output logic                                fetch_image_o,
+    output logic                                fetch_list_o,
+    output logic             [             7:0] tag_o,
+    output logic             [    AxiAddrW-1:0] image_addr_o,
+    output logic             [            15:0] image_words_o,
+    output logic             [    AxiAddrW-1:0] list_addr_o,
+    output logic             [            12:0] list_entries_o,
+    input  logic                                full_i,
+    input  logic                                busy_i,
+    input  logic                                waiting_i,
+    input  logic                                swap_pending_i,
+    input  logic             [             7:0] result_tag_i,
+    input  logic             [             3:0] result_code_i,
+    input  logic                                result_valid_i,
+    input  logic             [             7:0] result_count_i,
+    input  logic                                commit_done_i,
+    input  logic                                commit_fail_i,
+    input  logic                                probe_change_i,
     // Bank and sequencer state
-    input  logic                    active_bank_i,
-    input  logic                    bank_valid_i,
-    input  logic                    holdoff_i,
-    input  logic [ProbeIdWidth-1:0] probe_id_i,
-    input  logic                    running_i,
-    input  logic [            31:0] firing_count_i,
-    output logic                    run_req_o,
-    output logic                    stop_req_o,
+    input  logic                                active_bank_i,
+    input  logic                                bank_valid_i,
+    input  logic                                holdoff_i,
+    input  logic             [ProbeIdWidth-1:0] probe_id_i,
+    input  logic                                running_i,
+    input  logic             [            31:0] firing_count_i,
+    output logic                                run_req_o,
+    output logic                                stop_req_o,
     // Status and events
-    input  logic                    rx_locked_i,
-    input  logic                    rx_lane_error_i,
-    input  logic                    delay_range_i,
-    input  logic                    sum_sat_i,
-    input  logic                    dma_idle_i,
-    input  logic                    dma_halted_i,
-    input  logic                    dma_line_done_i,
-    input  logic                    dma_line_drop_i,
-    input  logic                    dma_halt_i,
-    input  logic                    tx_fault_i,
-    output logic                    irq_o
+    input  logic                                rx_locked_i,
+    input  logic                                rx_lane_error_i,
+    input  logic                                delay_range_i,
+    input  logic                                sum_sat_i,
+    input  logic                                dma_idle_i,
+    input  logic                                dma_halted_i,
+    input  logic                                dma_line_done_i,
+    input  logic                                dma_line_drop_i,
+    input  logic                                dma_halt_i,
+    input  logic                                tx_fault_i,
+    output logic                                irq_o,
+    // Transmit safety
+    input  szb_safe_limits_t                    safe_limits_i,
+    input  szb_safe_cause_t                     tx_cause_i,
+    input  logic                                tx_violation_i,
+    input  logic             [            23:0] tx_duty_used_i,
+    output logic                                tx_enable_o,
+    output logic                                tx_kick_o,
+    output logic                                tx_clear_o
 );
 
   // Word addresses
@@ -79,6 +87,17 @@ module szb_cfg_regs
   localparam logic [5:0] WordCommitFullCount = 6'h11;
   localparam logic [5:0] WordFiringCount = 6'h14;
   localparam logic [5:0] WordSumSatCount = 6'h15;
+  localparam logic [5:0] WordTxCtrl = 6'h18;
+  localparam logic [5:0] WordTxKick = 6'h19;
+  localparam logic [5:0] WordTxClear = 6'h1A;
+  localparam logic [5:0] WordTxStatus = 6'h1B;
+  localparam logic [5:0] WordTxDutyUsed = 6'h1C;
+  localparam logic [5:0] WordTxLimits = 6'h1D;
+  localparam logic [5:0] WordTxDutyMax = 6'h1E;
+  localparam logic [5:0] WordTxWatchdog = 6'h1F;
+
+  localparam logic [31:0] KickKey = 32'h4B49_434B;
+  localparam logic [31:0] ClearKey = 32'h434C_5246;
 
   localparam int unsigned IrqBits = 9;
   localparam int unsigned StickyBits = 3;
@@ -92,6 +111,7 @@ module szb_cfg_regs
   logic do_read;
   logic run_refused;
   logic commit_refused;
+  logic key_refused;
   logic read_only;
   logic known;
 
@@ -109,6 +129,7 @@ module szb_cfg_regs
   logic [31:0] full_count_q;
   logic [31:0] sum_sat_count_q;
   logic tx_fault_q;
+  logic tx_enable_q;
   logic run_q;
   logic stop_q;
   logic irq_q;
@@ -128,6 +149,8 @@ module szb_cfg_regs
     read_only = 1'b0;
     unique case (word_i)
       WordId, WordBuild, WordStatus, WordCommitResult, WordFiringCount: read_only = 1'b1;
+      WordTxStatus, WordTxDutyUsed, WordTxLimits, WordTxDutyMax, WordTxWatchdog: read_only = 1'b1;
+      WordTxCtrl, WordTxKick, WordTxClear: ;
       WordCtrl, WordSticky, WordIrqStatus, WordIrqEnable, WordCommit: ;
       WordImageAddrLo, WordImageAddrHi, WordImageWords: ;
       WordListAddrLo, WordListAddrHi, WordListEntries: ;
@@ -136,9 +159,14 @@ module szb_cfg_regs
     endcase
   end
 
-  assign run_refused = (word_i == WordCtrl) && wdata[0] && (holdoff_i || !bank_valid_i);
+  assign run_refused = (word_i == WordCtrl) && wdata[0] && (holdoff_i || !bank_valid_i || tx_fault_i);
   assign commit_refused = (word_i == WordCommit) && full_i;
-  assign do_write = access_i && write_i && known && !read_only && !run_refused && !commit_refused;
+
+  // Take a key only when it is whole, and a clear only when no violation persists
+  assign key_refused = ((word_i == WordTxKick) && (wdata != KickKey))
+      || ((word_i == WordTxClear) && ((wdata != ClearKey) || tx_violation_i));
+  assign do_write = access_i && write_i && known && !read_only && !run_refused && !commit_refused
+      && !key_refused;
   assign do_read = access_i && !write_i && known;
 
   // Queue a commit with the fetch registers as they stand
@@ -150,6 +178,11 @@ module szb_cfg_regs
   assign image_words_o = image_words_q;
   assign list_addr_o = {list_addr_hi_q, list_addr_lo_q};
   assign list_entries_o = list_entries_q;
+
+  // Pass kicks and clears to the safety unit in the access cycle
+  assign tx_enable_o = tx_enable_q;
+  assign tx_kick_o = do_write && (word_i == WordTxKick);
+  assign tx_clear_o = do_write && (word_i == WordTxClear);
 
   // Collect the interrupt events
   assign irq_events = {
@@ -174,6 +207,7 @@ module szb_cfg_regs
       list_addr_hi_q  <= '0;
       list_entries_q  <= '0;
       irq_enable_q    <= '0;
+      tx_enable_q     <= 1'b0;
       run_q           <= 1'b0;
       stop_q          <= 1'b0;
     end else begin
@@ -189,6 +223,7 @@ module szb_cfg_regs
           WordListAddrLo: list_addr_lo_q <= (list_addr_lo_q & ~strobe_mask) | wdata;
           WordListAddrHi: list_addr_hi_q <= (list_addr_hi_q & ~strobe_mask[7:0]) | wdata[7:0];
           WordListEntries: list_entries_q <= (list_entries_q & ~strobe_mask[12:0]) | wdata[12:0];
+          WordTxCtrl: tx_enable_q <= (tx_enable_q & ~strobe_mask[0]) | wdata[0];
           default: ;
         endcase
       end
@@ -269,7 +304,7 @@ module szb_cfg_regs
       rdata_q <= '0;
       error_q <= 1'b0;
     end else if (access_i) begin
-      error_q <= !known || (write_i && (read_only || run_refused || commit_refused));
+      error_q <= !known || (write_i && (read_only || run_refused || commit_refused || key_refused));
       rdata_q <= '0;
       if (do_read) begin
         unique case (word_i)
@@ -291,6 +326,19 @@ module szb_cfg_regs
           WordCommitFullCount: rdata_q <= full_count_q;
           WordFiringCount: rdata_q <= firing_count_i;
           WordSumSatCount: rdata_q <= sum_sat_count_q;
+          WordTxCtrl: rdata_q <= 32'(tx_enable_q);
+          WordTxStatus: rdata_q <= {22'b0, tx_violation_i, tx_fault_i, 3'b0, tx_cause_i};
+          WordTxDutyUsed: rdata_q <= 32'(tx_duty_used_i);
+          WordTxLimits:
+          rdata_q <= {
+            safe_limits_i.duty_block_log2,
+            safe_limits_i.duty_blocks,
+            2'b0,
+            safe_limits_i.hv_max,
+            safe_limits_i.burst_max
+          };
+          WordTxDutyMax: rdata_q <= 32'(safe_limits_i.duty_max);
+          WordTxWatchdog: rdata_q <= 32'(safe_limits_i.watchdog_timeout);
           default: rdata_q <= '0;
         endcase
       end
@@ -313,14 +361,21 @@ module szb_cfg_regs
   a_refused_commit :
   assert property (p_refused_commit);
 
-  // RUN never passes under the holdoff
+  // RUN never passes under the holdoff or a transmit fault
   property p_run_not_held;
     @(posedge clk_i) disable iff (!rst_ni) run_q |-> $past(
-        !holdoff_i && bank_valid_i
+        !holdoff_i && bank_valid_i && !tx_fault_i
     );
   endproperty
   a_run_not_held :
   assert property (p_run_not_held);
+
+  // A clear reaches the safety unit only while no violation persists
+  property p_clear_clean;
+    @(posedge clk_i) disable iff (!rst_ni) tx_clear_o |-> !tx_violation_i;
+  endproperty
+  a_clear_clean :
+  assert property (p_clear_clean);
 `endif
 
 endmodule

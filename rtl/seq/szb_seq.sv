@@ -11,6 +11,7 @@ module szb_seq
     input  logic                run_req_i,
     input  logic                stop_req_i,
     input  logic                holdoff_i,
+    input  logic                tx_fault_i,
     input  logic                bank_valid_i,
     input  logic                active_bank_i,
     input  logic         [12:0] list_length_i,
@@ -50,6 +51,8 @@ module szb_seq
   szb_firing_t firing_q;
   logic holdoff_q;
   logic aborted_q;
+  logic fault_q;
+  logic faulted_q;
 
   logic [ProfileIndexWidth-1:0] entry_tx;
   logic [ProfileIndexWidth-1:0] entry_rx;
@@ -101,7 +104,7 @@ module szb_seq
       unique case (state_q)
         StIdle: begin
           stop_pending_q <= 1'b0;
-          if (run_req_i && bank_valid_i && !holdoff_i) begin
+          if (run_req_i && bank_valid_i && !holdoff_i && !tx_fault_i) begin
             state_q <= StArmed;
           end
         end
@@ -123,7 +126,7 @@ module szb_seq
 
         // Apply a pending swap in the boundary cycle
         StSwap: begin
-          if (stop_pending_q || holdoff_i || !bank_valid_i) begin
+          if (stop_pending_q || holdoff_i || tx_fault_i || !bank_valid_i) begin
             state_q <= StIdle;
           end else begin
             if (swap_req_i) begin
@@ -167,7 +170,7 @@ module szb_seq
   assign list_rd_req_o.valid = (state_q == StRead);
   assign list_rd_req_o.index = index_q;
   assign swap_ack_o = (state_q == StSwap) && swap_req_i && !stop_pending_q && !holdoff_i
-      && bank_valid_i;
+      && !tx_fault_i && bank_valid_i;
   assign boundary_o = (state_q == StSwap);
   assign firing_o = firing_q;
   assign seq_idle_o = (state_q == StIdle);
@@ -189,7 +192,23 @@ module szb_seq
     end
   end
 
-  assign tx_flags_o = {aborted_q, 1'b0};
+  // Flag the current firing when a transmit fault latches in it, and every
+  // firing announced while the fault stays latched
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q   <= 1'b0;
+      faulted_q <= 1'b0;
+    end else begin
+      fault_q <= tx_fault_i;
+      if (firing_q.valid) begin
+        faulted_q <= tx_fault_i;
+      end else if (tx_fault_i && !fault_q && state_q != StIdle) begin
+        faulted_q <= 1'b1;
+      end
+    end
+  end
+
+  assign tx_flags_o = {aborted_q, faulted_q};
 
 `ifndef SYNTHESIS
   // The list read answers within its latency

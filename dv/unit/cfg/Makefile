@@ -11,12 +11,12 @@ VALID_FILES = dv/unit/cfg/szb_valid_test_double.sv
 endif
 
 SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f $(VALID_FILES) dv/unit/cfg/tb_cfg.sv
-VFLAGS = --binary --timing --assert -Wno-fatal -Wno-DECLFILENAME -Wno-WIDTH -Wno-UNUSED -O2 \
+VFLAGS = --binary --timing --assert -CFLAGS -O0 -Wno-fatal -Wno-DECLFILENAME -Wno-WIDTH -Wno-UNUSED -O2 \
 	--x-assign unique --x-initial unique -j 2
 
-.PHONY: test test-full test-reduced lint clean
+.PHONY: test test-full test-reduced test-commit lint clean
 
-test: test-full test-reduced
+test: test-full test-reduced test-commit
 
 test-full:
 	cd $(ROOT) && verilator $(VFLAGS) $(SOURCES) --top-module tb_cfg \
@@ -27,6 +27,12 @@ test-reduced:
 	cd $(ROOT) && verilator $(VFLAGS) -DCFG_REDUCED $(SOURCES) --top-module tb_cfg \
 		--Mdir $(BUILD)/reduced_$(VALID) -o tb_cfg
 	$(BUILD)/reduced_$(VALID)/tb_cfg +verilator+seed+1 +verilator+rand+reset+2
+
+test-commit:
+	mkdir -p $(BUILD)/commit
+	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f \
+		dv/unit/cfg/tb_cfg_commit.sv --top-module tb_cfg_commit --Mdir $(BUILD)/commit -o tb_cfg_commit
+	$(BUILD)/commit/tb_cfg_commit
 
 # Lint the unit in both builds; the reduced build is linted through a renamed copy
 lint:

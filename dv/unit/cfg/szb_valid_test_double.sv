@@ -14,8 +14,9 @@ module szb_valid
     input  logic                                          start_i,
     input  logic             [                       7:0] probe_id_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The limits are not checked by the double
+    // The limits and the duty estimate are not checked by the double
     input  szb_safe_limits_t                              safe_limits_i,
+    input  logic             [                      23:0] duty_used_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                          img_req_o,
     output logic             [$clog2(Cfg.ImageWords)-1:0] img_addr_o,

@@ -38,6 +38,16 @@ module tb_cfg;
   localparam logic [17:0] AddrFullCount = 18'h044;
   localparam logic [17:0] AddrFiringCount = 18'h050;
   localparam logic [17:0] AddrSumSat = 18'h054;
+  localparam logic [17:0] AddrTxCtrl = 18'h060;
+  localparam logic [17:0] AddrTxKick = 18'h064;
+  localparam logic [17:0] AddrTxClear = 18'h068;
+  localparam logic [17:0] AddrTxStatus = 18'h06C;
+  localparam logic [17:0] AddrTxDutyUsed = 18'h070;
+  localparam logic [17:0] AddrTxLimits = 18'h074;
+  localparam logic [17:0] AddrTxDutyMax = 18'h078;
+  localparam logic [17:0] AddrTxWatchdog = 18'h07C;
+  localparam logic [31:0] KickKey = 32'h4B49434B;
+  localparam logic [31:0] ClearKey = 32'h434C5246;
   localparam logic [17:0] ImageWindow = 18'h10000;
   localparam logic [17:0] ListWindow = 18'h20000;
 
@@ -99,6 +109,14 @@ module tb_cfg;
   logic dma_halt = 1'b0;
   logic tx_fault = 1'b0;
   logic irq;
+  szb_safe_cause_t tx_cause = '0;
+  logic tx_violation = 1'b0;
+  logic [23:0] duty_used = '0;
+  logic tx_enable;
+  logic tx_kick;
+  logic tx_clear;
+  int kicks = 0;
+  int clears = 0;
 
   always #1 clk = ~clk;
 
@@ -149,8 +167,20 @@ module tb_cfg;
       .dma_line_drop_i   (dma_line_drop),
       .dma_halt_i        (dma_halt),
       .tx_fault_i        (tx_fault),
-      .irq_o             (irq)
+      .irq_o             (irq),
+      .tx_cause_i        (tx_cause),
+      .tx_violation_i    (tx_violation),
+      .duty_used_i       (duty_used),
+      .tx_enable_o       (tx_enable),
+      .tx_kick_o         (tx_kick),
+      .tx_clear_o        (tx_clear)
   );
+
+  // Count the kick and clear pulses to the safety unit
+  always @(posedge clk) begin
+    if (tx_kick) kicks <= kicks + 1;
+    if (tx_clear) clears <= clears + 1;
+  end
 
   // Watchdog
   always @(posedge clk) begin
@@ -1104,6 +1134,56 @@ module tb_cfg;
     wr(AddrSumSat, 32'h0);
     rd_check(AddrSumSat, 32'd0);
     tx_fault = 1'b0;
+
+    // ------------------------------------------------------------------
+    $display("case: transmit safety registers, keys and refusals");
+    begin
+      int kicks_before;
+      int clears_before;
+      rd_check(AddrTxCtrl, 32'h0);
+      check(!tx_enable, "transmit disabled after reset");
+      wr(AddrTxCtrl, 32'h1);
+      rd_check(AddrTxCtrl, 32'h1);
+      check(tx_enable, "transmit enable follows TX_CTRL");
+      kicks_before = kicks;
+      wr(AddrTxKick, KickKey);
+      wr(AddrTxKick, 32'h1234_5678, 1);
+      wr(AddrTxKick, KickKey, 1, 4'b0111);
+      step(2);
+      check(kicks == kicks_before + 1, $sformatf("%0d kicks for one good key", kicks - kicks_before
+            ));
+      clears_before = clears;
+      tx_violation  = 1'b1;
+      wr(AddrTxClear, ClearKey, 1);
+      tx_violation = 1'b0;
+      wr(AddrTxClear, 32'h0, 1);
+      wr(AddrTxClear, ClearKey);
+      step(2);
+      check(clears == clears_before + 1, $sformatf(
+            "%0d clears for one accepted key", clears - clears_before));
+      tx_fault = 1'b1;
+      tx_violation = 1'b1;
+      tx_cause = 5'b10101;
+      step(2);
+      rd_check(AddrTxStatus, 32'h0000_0315);
+      rd(AddrStatus, status);
+      check(status[11], "TX_FAULT in status");
+      check(bank_valid && !holdoff, "bank valid and holdoff clear before the RUN under a fault");
+      wr(AddrCtrl, 32'h1, 1);
+      wr(AddrTxStatus, 32'h0, 1);
+      tx_fault = 1'b0;
+      tx_violation = 1'b0;
+      tx_cause = '0;
+      duty_used = 24'hABC123;
+      step(2);
+      rd_check(AddrTxDutyUsed, 32'h00AB_C123);
+      duty_used = '0;
+      rd_check(AddrTxLimits, {8'd10, 4'd8, 2'b0, 2'd3, 16'hFFFF});
+      rd_check(AddrTxDutyMax, 32'h00FF_FFFF);
+      rd_check(AddrTxWatchdog, 32'h00FF_FFFF);
+      wr(AddrTxCtrl, 32'h0);
+      check(!tx_enable, "transmit disabled again");
+    end
 
     step(10);
     if (errors == 0) begin

@@ -1,0 +1,30 @@
+# Safety limiter unit test
+
+REPO_ROOT ?= $(abspath ../../..)
+BUILD ?= $(REPO_ROOT)/build/safe
+VERILATOR ?= verilator
+VFLAGS = --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
+         --top-module tb_szb_safe -f rtl/pkg/pkg.f -f rtl/safe/safe.f
+
+.PHONY: test test_full test_reduced formal formal_bmc formal_prove clean
+
+test: test_reduced test_full
+
+test_full test_reduced: test_%:
+	@echo "building safe test, $* configuration"
+	@mkdir -p $(BUILD)/$*
+	@cd $(REPO_ROOT) && $(VERILATOR) $(VFLAGS) $(if $(filter reduced,$*),-DCFG_REDUCED) \
+	  --Mdir $(BUILD)/$* dv/unit/safe/tb_szb_safe.sv > $(BUILD)/$*/build.log 2>&1 \
+	  || (tail -20 $(BUILD)/$*/build.log; exit 1)
+	$(BUILD)/$*/Vtb_szb_safe +verilator+rand+reset+2 +verilator+seed+7
+
+# Bounded check and unbounded proof of the clamp and burst properties
+formal: formal_bmc formal_prove
+
+formal_bmc formal_prove: formal_%:
+	@echo "running safe formal task $*"
+	@mkdir -p $(BUILD)
+	sby -f -d $(BUILD)/formal_$* safe.sby $*
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,76 @@
+// Safety limiter formal harness
+
+module szb_safe_formal
+  import szb_pkg::*;
+(
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input szb_safe_limits_t            limits_i,
+    input logic             [3:0][1:0] code_i,
+    input logic             [1:0]      hv_i,
+    input logic                        firing_start_i,
+    input logic                        holdoff_i,
+    input logic                        enable_i,
+    input logic                        kick_i,
+    input logic                        clear_i
+);
+
+  // Four channels are enough: every check is per channel or global
+  localparam szb_cfg_t Cfg = '{
+      NumChannels: 4,
+      NumLanes: 1,
+      NumBeams: 1,
+      RingDepth: 1024,
+      NumTxProfiles: 1,
+      NumRxProfiles: 1,
+      ImageWords: 1024,
+      ListDepth: 16,
+      AxiAddrWidth: 40,
+      AxiDataWidth: 128,
+      AxiIdWidth: 4,
+      OutBufBeats: 16,
+      ApbAddrWidth: 18
+  };
+
+  logic [3:0][1:0] pulser;
+  logic [1:0] hv_sel;
+  logic fault;
+  szb_safe_cause_t cause;
+  logic violation;
+  logic [23:0] duty_used;
+  szb_safe_limits_t limits_q;
+  logic started_q = 1'b0;
+
+  szb_safe #(
+      .Cfg(Cfg)
+  ) u_safe (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .limits_i      (limits_i),
+      .code_i        (code_i),
+      .hv_i          (hv_i),
+      .firing_start_i(firing_start_i),
+      .holdoff_i     (holdoff_i),
+      .enable_i      (enable_i),
+      .kick_i        (kick_i),
+      .clear_i       (clear_i),
+      .pulser_o      (pulser),
+      .hv_sel_o      (hv_sel),
+      .fault_o       (fault),
+      .cause_o       (cause),
+      .violation_o   (violation),
+      .duty_used_o   (duty_used)
+  );
+
+  // Start in reset and hold the limits, as the straps do
+  always_ff @(posedge clk_i) begin
+    limits_q  <= limits_i;
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) assume (!rst_ni);
+    if (started_q) assume (limits_i == limits_q);
+  end
+
+endmodule

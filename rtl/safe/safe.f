@@ -1,0 +1,1 @@
+rtl/safe/szb_safe.sv
