@@ -21,6 +21,7 @@ host memory. The design notes describe the units behind it.
    internals
    rxin
    slice
+   iqd
    cfg
    dma_design
 
