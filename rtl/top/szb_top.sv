@@ -94,8 +94,21 @@ module szb_top
   logic signed [NumSlices-1:0][NumBeams-1:0][PartialWidth-1:0] part_sum;
   logic [NumBeams-1:0] part_delay_range;
   logic part_rx_error;
+  szb_beam_t [NumBeams-1:0] rf_beam;
+  logic rf_sat;
   szb_beam_t [NumBeams-1:0] beam;
   logic sum_sat;
+
+  // Transmit and safety
+  logic [NumChannels-1:0][1:0] tx_code;
+  logic [1:0] tx_hv;
+  logic tx_enable;
+  logic tx_kick;
+  logic tx_clear;
+  logic tx_fault;
+  szb_safe_cause_t tx_cause;
+  logic tx_violation;
+  logic [23:0] duty_used;
 
   // DMA status
   logic dma_idle;
@@ -129,6 +142,7 @@ module szb_top
       .run_req_i     (run_req),
       .stop_req_i    (stop_req),
       .holdoff_i     (holdoff),
+      .tx_fault_i    (tx_fault),
       .bank_valid_i  (bank_valid),
       .active_bank_i (active_bank),
       .list_length_i (list_length),
@@ -192,8 +206,14 @@ module szb_top
       .dma_line_done_i   (dma_line_done),
       .dma_line_drop_i   (dma_line_drop),
       .dma_halt_i        (dma_halt),
-      .tx_fault_i        (1'b0),
-      .irq_o             (irq_o)
+      .tx_fault_i        (tx_fault),
+      .irq_o             (irq_o),
+      .tx_cause_i        (tx_cause),
+      .tx_violation_i    (tx_violation),
+      .duty_used_i       (duty_used),
+      .tx_enable_o       (tx_enable),
+      .tx_kick_o         (tx_kick),
+      .tx_clear_o        (tx_clear)
   );
 
   szb_rxin #(
@@ -288,8 +308,22 @@ module szb_top
       .part_delay_range_i(part_delay_range),
       .part_rx_error_i   (part_rx_error),
       .tx_flags_i        (tx_flags),
-      .beam_o            (beam),
-      .sat_o             (sum_sat)
+      .beam_o            (rf_beam),
+      .sat_o             (rf_sat)
+  );
+
+  szb_iqd #(
+      .Cfg(Cfg)
+  ) u_iqd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .firing_i   (firing),
+      .load_i     (load),
+      .load_done_i(load_done),
+      .beam_i     (rf_beam),
+      .sat_i      (rf_sat),
+      .beam_o     (beam),
+      .sat_o      (sum_sat)
   );
 
   szb_dma #(
@@ -318,22 +352,38 @@ module szb_top
       .halt_o            (dma_halt)
   );
 
-  // Hold the pulser outputs at clamp until the transmit units exist
-  logic [NumChannels-1:0][1:0] pulser_q;
-  logic [1:0] hv_sel_q;
+  szb_txbf #(
+      .Cfg(Cfg)
+  ) u_txbf (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .time_i  (time_base),
+      .firing_i(firing),
+      .load_i  (load),
+      .code_o  (tx_code),
+      .hv_o    (tx_hv)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pulser_q <= '0;
-      hv_sel_q <= '0;
-    end else begin
-      pulser_q <= {NumChannels{PulseClamp}};
-      hv_sel_q <= '0;
-    end
-  end
-
-  assign pulser_o = pulser_q;
-  assign hv_sel_o = hv_sel_q;
+  szb_safe #(
+      .Cfg(Cfg)
+  ) u_safe (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .limits_i      (safe_limits_i),
+      .code_i        (tx_code),
+      .hv_i          (tx_hv),
+      .firing_start_i(firing.valid),
+      .holdoff_i     (holdoff),
+      .enable_i      (tx_enable),
+      .kick_i        (tx_kick),
+      .clear_i       (tx_clear),
+      .pulser_o      (pulser_o),
+      .hv_sel_o      (hv_sel_o),
+      .fault_o       (tx_fault),
+      .cause_o       (tx_cause),
+      .violation_o   (tx_violation),
+      .duty_used_o   (duty_used)
+  );
 
 `ifndef SYNTHESIS
   // No pulser output is nonzero while transmit is held off

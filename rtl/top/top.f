@@ -8,6 +8,9 @@
 -f rtl/cdly/cdly.f
 -f rtl/fdly/fdly.f
 -f rtl/sum/sum.f
+-f rtl/iqd/iqd.f
+-f rtl/txbf/txbf.f
+-f rtl/safe/safe.f
 -f rtl/dma/dma.f
 rtl/top/szb_top.sv
 rtl/top/szb_top_reduced.sv
