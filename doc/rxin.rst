@@ -22,8 +22,8 @@ Units
      - lock and alignment control, instances
      - lock index and marker phase
    * - ``szb_rxin_lane``
-     - word framing, group FIFO, pop and resynchronization
-     - ``szb_fifo`` of 8 groups of 113 bits, 7 staging words
+     - word framing, arrival timing and fillers, group FIFO, pop and resynchronization
+     - ``szb_fifo`` of 8 groups of 114 bits, 7 staging words
    * - ``szb_rxin_dc``
      - DC removal and saturation counts for one lane, one channel per cycle
      - 8 estimates of 31 bits, 8 counters of 16 bits, in flops
@@ -81,14 +81,8 @@ Lock and resynchronization
 A lane frames words from its first ``tuser`` word and counts groups from
 that marker. A word is out of place when ``tlast`` is not on the eighth word,
 or ``tuser`` is high on another word than the first of every 64th group. A
-dropped group therefore shows up at the latest when the next marker arrives
-one group early. A marker word that ends a framing error starts the next group
-at once, so the dropped group counts as one event. On a lane in sync, such an
-early marker keeps the FIFO. The lane pops the groups ahead of it, then finds
-the marked group at its head in slot 0 of a frame with ``frame mod 64`` not
-equal to the lock phase. It pops nothing in that frame and rejoins in the next
-frame with the lock phase, so it is zero for exactly one frame, whatever its
-FIFO fill.
+marker word that ends a framing error starts the next group at once, so one
+fault counts as one event.
 
 .. list-table::
    :header-rows: 1
@@ -100,11 +94,11 @@ FIFO fill.
      - start-up alignment, or a marked head in a frame with ``frame mod 64`` equal to the lock phase
      - sync
    * - sync
-     - underrun in slot 0, overflow, ``tlast`` or ``tuser`` out of place, or a marked head in slot 0 of a frame with ``frame mod 64`` not equal to the lock phase
+     - underrun in slot 0, overflow, ``tlast`` or ``tuser`` out of place, a lost marked group, a second lost group in a row, or a marked head in slot 0 of a frame with ``frame mod 64`` not equal to the lock phase
      - wait
 
-An error other than an early marker clears the lane FIFO, drops the partial
-group and counts one event. The lane is zero from the next pop on. While the receiver is unlocked, all
+An error clears the lane FIFO, drops the partial group and counts one event.
+The lane is zero from the next pop on. While the receiver is unlocked, all
 lanes are in the wait state, and the receiver aligns in the first slot 0 in
 which every lane has a marked head and at least two groups. ``RX_LOCK_INDEX``
 is the pop frame plus two, which is the index of the aligning vector. When no
@@ -112,16 +106,37 @@ lane is left in sync the receiver drops the lock and aligns again from the
 start. Errors are counted in every state, so overflows of a lane that waits
 too long for alignment are counted too.
 
-A dropped group on a lane that holds a spare group in its FIFO causes no
-underrun. That lane then delivers each sample one index early, without the
-error bit, until its next marker reaches the head one frame early and
-resynchronizes it, which can take up to 63 frames. The rules of the interface specification
-give no earlier signal for this case.
+A lane that restarts its framing while the receiver is locked queues nothing
+until a second marker arrives exactly 64 groups after the first. A stray
+``tuser`` on the first word of an unmarked group therefore costs the lane one
+more marker period of zeros instead of a misaligned rejoin. At start-up the
+first marker is trusted, and the receiver sets the error bit on the 64 vectors
+from ``RX_LOCK_INDEX`` on, the period in which a lane aligned on a stray
+marker finds its true one.
 
 ``tready`` is registered and is low only while the FIFO holds eight groups,
 during reset and in the first cycle after it. A word sent while the FIFO is
 full is lost and resynchronizes the lane. A word offered while ``tready`` is
 low for reset waits and is not counted.
+
+Lost groups
+-----------
+
+A counter per lane holds the cycles since the last word of the previous group.
+When it reaches 15 without the next group ending, the lane pushes a filler
+group into its FIFO, advances its marker count and sets the counter as if the
+lost group had ended ten cycles after the one before it. A marker word
+that arrives one group early (count 63) pushes a filler for that group in the
+same way. The filler pops like a group but clears the lane's valid bit, so the
+DC unit passes zeros and keeps its state, and the vector's error bit is set.
+With the jitter of the specification, the last words of two groups in a row
+are at most 14 cycles apart, and with one group lost they are at least 16
+apart. The filler is therefore queued before the group behind the lost one,
+and the lane delivers nothing at a wrong index. A lost group is counted as one
+event. A second lost group before the next real one, a lost marked group, or a
+filler that finds the FIFO full resynchronizes the lane. A lane whose AFE
+stops therefore counts one lost group and one resynchronization, or only an
+underrun if its FIFO runs empty first.
 
 DC removal
 ----------
@@ -167,20 +182,27 @@ Verification
 ``make -C dv/unit/rxin test`` lints both builds with Verilator and slang
 and runs the unit testbench for the full and the reduced build. The
 testbench drives every lane from a per-channel table of AFE samples with skew
-of up to two groups and jitter of up to two cycles, and injects a dropped
-group, a misplaced ``tlast``, a misplaced ``tuser`` and an overflow. It stops
-every lane five times for at least 100 frames and restarts them at another
-marker phase. The first run uses frozen estimates and the next three track
-with shifts of 3, 0 and 9. The last run sends 65,712 full-scale samples on
-two channels and expects their counters to stop at 65,535. With shift 0 the testbench also writes ``RX_DC`` twelve
-times while the lanes run. A reference model in the testbench predicts every
-element vector from ``RX_LOCK_INDEX``, the DC arithmetic and the map and mask
-of each firing, and compares the saturation counts and DC estimates read at
-the first four stops. Around each injected fault a lane may be either aligned or zero,
-and everywhere else it must be aligned. The testbench also checks that
-``locked_o`` rises within 14 cycles after every lane has received its second
-group, and never before.
+of up to two groups and jitter of up to three cycles on the last word of a
+group. The first run injects a misplaced ``tlast``, a misplaced ``tuser``, an
+overflow, single dropped groups at marker phases 63, 1, 32 and 62, a dropped
+marked group, two dropped groups in a row, and a stray ``tuser`` on the first
+word of an unmarked group while a lane resynchronizes. It stops every lane
+five times for at least 100 frames and restarts them at another marker phase.
+The first run uses frozen estimates and the next three track with shifts of
+3, 0 and 9. The last run sends 65,712 full-scale samples on two channels and
+expects their counters to stop at 65,535. With shift 0 the testbench also
+writes ``RX_DC`` twelve times while the lanes run.
 
-The dropped group of the testbench is the one just ahead of a marker, which
-the marker check catches at once. The receiver's share of the
-project's mutants runs against this testbench.
+A reference model in the testbench predicts every element vector from
+``RX_LOCK_INDEX``, the DC arithmetic and the map and mask of each firing, and
+compares the saturation counts and DC estimates read at the first four stops.
+A single dropped unmarked group must zero its lane in exactly the vector of
+the lost sample, with the error bit. Around every other fault, and in the last
+eight samples before a stop, a lane may be either aligned or zero, with the
+error bit when zero, and everywhere else it must be aligned. The vectors of
+the first marker period after each lock must carry the error bit. The lane
+error count must lie between the events of the faults plus one per lane and
+stop, and that plus a second event per lane and stop. The testbench also
+checks that ``locked_o`` rises within 14 cycles after every lane has received
+its second group, and never before. The receiver's share of the project's
+mutants runs against this testbench.

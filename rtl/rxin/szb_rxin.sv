@@ -39,6 +39,7 @@ module szb_rxin #(
   logic pop_slot;
   logic align;
   logic rejoin;
+  logic marker_frame;
   logic [NumLanes-1:0] lane_ready;
   logic [NumLanes-1:0] lane_sync;
   logic [NumLanes-1:0] lane_error;
@@ -53,8 +54,9 @@ module szb_rxin #(
   logic [MarkerPeriodLog2-1:0] lock_phase_q;
 
   assign align = pop_slot && !locked_q && (&lane_ready);
-  assign rejoin = pop_slot && locked_q && (|lane_sync) &&
+  assign marker_frame = pop_slot && locked_q &&
       (time_i.frame[MarkerPeriodLog2-1:0] == lock_phase_q);
+  assign rejoin = marker_frame && (|lane_sync);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,6 +74,22 @@ module szb_rxin #(
 
   assign locked_o = locked_q;
 
+  // Flag the first marker period after an alignment. A lane aligned on a
+  // stray tuser cannot be told apart until its next marker, which comes
+  // within this period.
+  logic settle_q;
+  logic [NumLanes-1:0] group_clean;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= 1'b0;
+    end else if (pop_slot) begin
+      settle_q <= align || (settle_q && locked_q && !marker_frame);
+    end
+  end
+
+  assign group_clean = settle_q ? '0 : group_valid;
+
   // Frame and queue each lane
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     szb_rxin_lane #(
@@ -85,6 +103,7 @@ module szb_rxin #(
         .pop_slot_i   (pop_slot),
         .align_i      (align),
         .rejoin_i     (rejoin),
+        .confirm_i    (locked_q),
         .ready_o      (lane_ready[lane]),
         .sync_o       (lane_sync[lane]),
         .group_valid_o(group_valid[lane]),
@@ -168,7 +187,7 @@ module szb_rxin #(
       .chan_index_i (chan_index[0]),
       .chan_bank_i  (chan_bank[0]),
       .chan_sample_i(chan_sample),
-      .group_valid_i(group_valid),
+      .group_valid_i(group_clean),
       .firing_i     (firing_i),
       .load_i       (load_i),
       .load_done_i  (load_done_i),

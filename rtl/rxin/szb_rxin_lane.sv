@@ -6,10 +6,13 @@ module szb_rxin_lane #(
     localparam int unsigned Channels = szb_pkg::ChannelsPerLane,
     localparam int unsigned SampleWidth = szb_pkg::SampleWidth,
     localparam int unsigned GroupDepth = 8,
-    localparam int unsigned GroupWidth = Channels * SampleWidth + 1,
+    localparam int unsigned GroupWidth = Channels * SampleWidth + 2,
     localparam int unsigned WordIndexWidth = $clog2(Channels),
     localparam int unsigned MarkerPeriodLog2 = 6,
-    localparam int unsigned CountWidth = $clog2(GroupDepth + 1)
+    localparam int unsigned CountWidth = $clog2(GroupDepth + 1),
+    localparam int unsigned GroupCycles = szb_pkg::SlotsPerFrame,
+    localparam int unsigned LostLimit = 15,
+    localparam int unsigned SinceWidth = $clog2(LostLimit + 1)
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -18,6 +21,7 @@ module szb_rxin_lane #(
     input  logic                                      pop_slot_i,
     input  logic                                      align_i,
     input  logic                                      rejoin_i,
+    input  logic                                      confirm_i,
     output logic                                      ready_o,
     output logic                                      sync_o,
     output logic                                      group_valid_o,
@@ -40,15 +44,26 @@ module szb_rxin_lane #(
   logic [WordIndexWidth-1:0] word_q;
   logic [MarkerPeriodLog2-1:0] phase_q;
   logic [Channels-2:0][SampleWidth-1:0] stage_q;
+  logic [SinceWidth-1:0] since_q;
+  logic filled_q;
+  logic trusted_q;
   logic tready_q;
 
   logic accept;
   logic overflow;
+  logic word_error;
   logic framing_error;
+  logic group_end;
+  logic late;
+  logic late_fill;
+  logic early_fill;
+  logic fill;
+  logic lost_error;
+  logic marker_in_place;
+  logic push_group;
+  logic push_fill;
   logic underrun;
   logic error;
-  logic early_marker;
-  logic clear;
   logic hold;
   logic first_word;
   logic last_word;
@@ -57,6 +72,7 @@ module szb_rxin_lane #(
   logic push;
   logic pop;
   logic head_marked;
+  logic head_filler;
   logic [GroupWidth-1:0] push_data;
   logic [GroupWidth-1:0] head_data;
   logic fifo_full;
@@ -73,26 +89,37 @@ module szb_rxin_lane #(
   assign first_word = (word_q == '0);
   assign last_word = (word_q == WordIndexWidth'(Channels - 1));
   assign expect_user = first_word && (phase_q == '0);
-  assign framing_error = accept && (frame_state_q == FrameBody) &&
+  assign word_error = accept && (frame_state_q == FrameBody) &&
       ((lane_req_i.tuser != expect_user) || (lane_req_i.tlast != last_word));
   assign underrun = pop_slot_i && (lane_state_q == LaneSync) && fifo_empty;
-  assign error = overflow || framing_error || underrun;
 
   // A marked first word after an error starts the next group at once, so a
   // dropped group costs one event and not two.
   assign marker_start = accept && lane_req_i.tuser && !lane_req_i.tlast &&
       ((frame_state_q == FrameHunt) || first_word);
+  assign marker_in_place = accept && (frame_state_q == FrameBody) && expect_user &&
+      lane_req_i.tuser && !lane_req_i.tlast;
 
-  // Keep the FIFO when a marker arrives early on a lane in sync. The groups
-  // ahead of it are still popped, so the lane goes zero only when the marker
-  // reaches the head, at the same sample whatever the FIFO fill.
-  assign early_marker = framing_error && marker_start && !overflow && !underrun &&
-      (lane_state_q == LaneSync);
-  assign clear = error && !early_marker;
+  // Find a lost group by its arrival. A group that has not ended LostLimit
+  // cycles after the one before it is replaced by a filler group, which
+  // keeps the lane aligned and zeroes that one sample. A marker one group
+  // early is the same loss seen first at the marker.
+  assign group_end = accept && (frame_state_q == FrameBody) && last_word;
+  assign late = (frame_state_q == FrameBody) && !group_end && (since_q == SinceWidth'(LostLimit));
+  assign late_fill = late && !filled_q && (phase_q != '0);
+  assign early_fill = word_error && marker_start && !filled_q &&
+      (phase_q == MarkerPeriodLog2'((1 << MarkerPeriodLog2) - 1));
+  assign fill = late_fill || early_fill;
+  assign lost_error = (late && !late_fill) || (fill && fifo_full);
+  assign framing_error = word_error && !early_fill;
+  assign error = overflow || framing_error || underrun || lost_error;
 
   // Assemble groups
-  assign push = accept && (frame_state_q == FrameBody) && !framing_error && last_word && !error;
-  assign push_data = {(phase_q == '0), lane_req_i.tdata[SampleWidth-1:0], stage_q};
+  assign push_group = group_end && !error && trusted_q;
+  assign push_fill = fill && !error && trusted_q;
+  assign push = push_group || push_fill;
+  assign push_data = push_fill ? {1'b0, 1'b1, {(GroupWidth - 2) {1'b0}}} :
+      {(phase_q == '0), 1'b0, lane_req_i.tdata[SampleWidth-1:0], stage_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,7 +127,7 @@ module szb_rxin_lane #(
       word_q <= '0;
       phase_q <= '0;
       stage_q <= '0;
-    end else if (error) begin
+    end else if (error || early_fill) begin
       if (marker_start) begin
         frame_state_q <= FrameBody;
         word_q <= WordIndexWidth'(1);
@@ -110,22 +137,58 @@ module szb_rxin_lane #(
         frame_state_q <= FrameHunt;
         word_q <= '0;
       end
-    end else if (accept) begin
-      if (frame_state_q == FrameHunt) begin
-        if (marker_start) begin
-          frame_state_q <= FrameBody;
-          word_q <= WordIndexWidth'(1);
-          phase_q <= '0;
-          stage_q[0] <= lane_req_i.tdata[SampleWidth-1:0];
-        end
-      end else begin
-        word_q <= word_q + 1'b1;
-        if (last_word) begin
-          phase_q <= phase_q + 1'b1;
+    end else begin
+      if (late_fill) begin
+        phase_q <= phase_q + 1'b1;
+      end
+      if (accept) begin
+        if (frame_state_q == FrameHunt) begin
+          if (marker_start) begin
+            frame_state_q <= FrameBody;
+            word_q <= WordIndexWidth'(1);
+            phase_q <= '0;
+            stage_q[0] <= lane_req_i.tdata[SampleWidth-1:0];
+          end
         end else begin
-          stage_q[word_q] <= lane_req_i.tdata[SampleWidth-1:0];
+          word_q <= word_q + 1'b1;
+          if (last_word) begin
+            phase_q <= phase_q + 1'b1;
+          end else begin
+            stage_q[word_q] <= lane_req_i.tdata[SampleWidth-1:0];
+          end
         end
       end
+    end
+  end
+
+  // Time group arrivals. A filler stands for a group that ended GroupCycles
+  // after the previous one, so the next group is timed from there.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q  <= '0;
+      filled_q <= 1'b0;
+    end else if (marker_start || group_end) begin
+      since_q  <= SinceWidth'(1);
+      filled_q <= early_fill;
+    end else if (late_fill) begin
+      since_q  <= SinceWidth'(LostLimit + 1 - GroupCycles);
+      filled_q <= 1'b1;
+    end else if (since_q != SinceWidth'(LostLimit)) begin
+      since_q <= since_q + 1'b1;
+    end
+  end
+
+  // Trust a marker at once only while the receiver is unlocked. A lane that
+  // rejoins a locked receiver queues nothing until a second marker comes
+  // exactly one marker period after the first, so a stray tuser cannot
+  // place it one or more samples off.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trusted_q <= 1'b0;
+    end else if ((error || (frame_state_q == FrameHunt)) && marker_start) begin
+      trusted_q <= !confirm_i;
+    end else if (marker_in_place && !error) begin
+      trusted_q <= 1'b1;
     end
   end
 
@@ -136,7 +199,7 @@ module szb_rxin_lane #(
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(clear),
+      .clear_i(error),
       .push_i (push),
       .wdata_i(push_data),
       .full_o (fifo_full),
@@ -147,12 +210,13 @@ module szb_rxin_lane #(
   );
 
   assign head_marked = head_data[GroupWidth-1];
+  assign head_filler = head_data[GroupWidth-2];
 
   // Hold a marked head outside the marker frames
   assign hold = pop_slot_i && (lane_state_q == LaneSync) && !fifo_empty && head_marked && !rejoin_i;
 
   // Pop each frame, join on a marker
-  assign pop = pop_slot_i && !clear && !hold && !fifo_empty &&
+  assign pop = pop_slot_i && !error && !hold && !fifo_empty &&
       ((lane_state_q == LaneSync) || ((align_i || rejoin_i) && head_marked));
 
   assign ready_o = (lane_state_q == LaneWait) && head_marked && (fifo_count >= CountWidth'(2));
@@ -161,7 +225,7 @@ module szb_rxin_lane #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_state_q <= LaneWait;
-    end else if (clear || hold) begin
+    end else if (error || hold) begin
       lane_state_q <= LaneWait;
     end else if (pop) begin
       lane_state_q <= LaneSync;
@@ -174,9 +238,9 @@ module szb_rxin_lane #(
       group_valid_o <= 1'b0;
       group_o <= '0;
     end else if (pop_slot_i) begin
-      group_valid_o <= pop;
+      group_valid_o <= pop && !head_filler;
       if (pop) begin
-        group_o <= head_data[GroupWidth-2:0];
+        group_o <= head_data[GroupWidth-3:0];
       end
     end
   end
@@ -187,7 +251,7 @@ module szb_rxin_lane #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tready_q <= 1'b0;
-    end else if (clear) begin
+    end else if (error) begin
       tready_q <= 1'b1;
     end else begin
       tready_q <= (count_next != CountWidth'(GroupDepth));
@@ -199,7 +263,7 @@ module szb_rxin_lane #(
     lane_rsp_o.tready = tready_q;
   end
 
-  assign error_o = error;
+  assign error_o = error || fill;
 
 `ifndef SYNTHESIS
   property p_push_room;
@@ -218,7 +282,16 @@ module szb_rxin_lane #(
     @(posedge clk_i) disable iff (!rst_ni) pop && (lane_state_q == LaneWait) |-> head_marked;
   endproperty
   property p_no_pop_with_error;
-    @(posedge clk_i) disable iff (!rst_ni) clear |-> !pop && !push;
+    @(posedge clk_i) disable iff (!rst_ni) error |-> !pop && !push;
+  endproperty
+  property p_one_filler_in_a_row;
+    @(posedge clk_i) disable iff (!rst_ni) push_fill |-> !filled_q;
+  endproperty
+  property p_filler_pops_in_sync;
+    @(posedge clk_i) disable iff (!rst_ni) pop && head_filler |-> (lane_state_q == LaneSync);
+  endproperty
+  property p_trusted_before_push;
+    @(posedge clk_i) disable iff (!rst_ni) push |-> trusted_q;
   endproperty
   property p_marker_pops_in_marker_frame;
     @(posedge clk_i) disable iff (!rst_ni) pop && head_marked |-> align_i || rejoin_i;
@@ -237,6 +310,12 @@ module szb_rxin_lane #(
   assert property (p_no_pop_with_error);
   a_marker_pops_in_marker_frame :
   assert property (p_marker_pops_in_marker_frame);
+  a_one_filler_in_a_row :
+  assert property (p_one_filler_in_a_row);
+  a_filler_pops_in_sync :
+  assert property (p_filler_pops_in_sync);
+  a_trusted_before_push :
+  assert property (p_trusted_before_push);
 `endif
 
 endmodule

@@ -15,7 +15,9 @@ module tb_rxin #(
   localparam int CounterLimitFrames = 65700;
   localparam int MaxConfigs = 40;
   localparam int MaxEpochs = 8;
-  localparam int MaxFaults = 8;
+  localparam int MaxFaults = 16;
+  localparam int FaultWindow = 144;
+  localparam int StopWindow = 8;
   localparam int FirstStart = 200;
   localparam int FiringPeriod = 230;
   localparam int StopFrames = 100;
@@ -147,6 +149,8 @@ module tb_rxin #(
   int drv_skew[NumLanes];
   bit drv_runahead[NumLanes];
   int drv_drop_a[NumLanes];
+  int drv_drop_len[NumLanes];
+  int drv_stray_a[NumLanes];
   int drv_last_a[NumLanes];
   int drv_user_a[NumLanes];
   int drv_over_a[NumLanes];
@@ -165,6 +169,9 @@ module tb_rxin #(
   int fault_a[MaxFaults];
   string fault_kind[MaxFaults];
   int fault_zeroed[MaxFaults];
+  int fault_last[MaxFaults];
+  bit fault_exact[MaxFaults];
+  int fault_events[MaxFaults];
 
   function automatic int group_delay(int lane, int a);
     return int'(mix(a * 131 + lane * 7 + 32'h1234) % 3);
@@ -182,6 +189,9 @@ module tb_rxin #(
     fault_a[fault_count] = a;
     fault_kind[fault_count] = kind;
     fault_zeroed[fault_count] = 0;
+    fault_last[fault_count] = a + FaultWindow;
+    fault_exact[fault_count] = 1'b0;
+    fault_events[fault_count] = 1;
     fault_count++;
     $display("[tb_rxin] cycle %0d: %s on lane %0d at AFE sample %0d", cycle, kind, lane, a);
   endtask
@@ -212,9 +222,20 @@ module tb_rxin #(
         if (drv_word[lane] < 0 && drv_enable && drv_next_a[lane] < drv_stop_a) begin
           a = drv_next_a[lane];
           if (a == drv_drop_a[lane]) begin
+            // A single unmarked group is replaced by a filler, so exactly its
+            // sample is zero. Two in a row, or a marked one, resynchronize.
             drv_drop_a[lane] = -1;
-            drv_next_a[lane] = a + 1;
-            record_fault(lane, a, "dropped group");
+            drv_next_a[lane] = a + drv_drop_len[lane];
+            if (drv_drop_len[lane] > 1) begin
+              record_fault(lane, a, $sformatf("%0d dropped groups", drv_drop_len[lane]));
+              fault_events[fault_count-1] = 2;
+            end else if (a % 64 == 0) begin
+              record_fault(lane, a, "dropped marked group");
+            end else begin
+              record_fault(lane, a, $sformatf("dropped group at marker phase %0d", a % 64));
+              fault_exact[fault_count-1] = 1'b1;
+            end
+            drv_drop_len[lane] = 1;
           end else begin
             if (a == drv_over_a[lane]) begin
               drv_over_a[lane]   = -1;
@@ -255,6 +276,18 @@ module tb_rxin #(
               drv_user_a[lane] = -1;
               record_fault(lane, a, "misplaced tuser");
             end
+
+            // Mark an unmarked group while the lane hunts. The lane must not
+            // rejoin on it, so it stays zero until its marker spacing checks.
+            // The stray counts as a misplaced tuser, and the next true marker
+            // arrives one group early against it.
+            if (a == drv_stray_a[lane] && drv_word[lane] == 0) begin
+              word.tuser = 1'b1;
+              drv_stray_a[lane] = -1;
+              record_fault(lane, a, "stray tuser while resynchronizing");
+              fault_events[fault_count-1] = 2;
+              fault_last[fault_count-1]   = (a / 64 + 2) * 64 + 16;
+            end
             if (a == drv_a_lock + 1 && drv_word[lane] == ChannelsPerLane - 1) begin
               drv_second_done[lane] = cycle;
             end
@@ -281,6 +314,8 @@ module tb_rxin #(
       drv_skew[lane] = int'(mix(a_base + lane * 5) % 21);
       drv_runahead[lane] = 1'b0;
       drv_drop_a[lane] = -1;
+      drv_drop_len[lane] = 1;
+      drv_stray_a[lane] = -1;
       drv_last_a[lane] = -1;
       drv_user_a[lane] = -1;
       drv_over_a[lane] = -1;
@@ -543,6 +578,19 @@ module tb_rxin #(
     while (cycle < stop_cycle + StopFrames * SlotsPerFrame) @(posedge clk);
   endtask
 
+  // Drop len groups from the next sample at a marker phase
+  task automatic drop_at(int lane, int phase, int len);
+    int a;
+    int count;
+    a = current_a() + 8;
+    while (a % 64 != phase) a++;
+    count = fault_count;
+    drv_drop_len[lane] = len;
+    drv_drop_a[lane] = a;
+    while (fault_count == count) @(posedge clk);
+    wait_frames(150);
+  endtask
+
   // Record estimate writes under traffic
   localparam int MaxDcWrites = 16;
   int dc_write_count = 0;
@@ -610,9 +658,12 @@ module tb_rxin #(
     return e;
   endfunction
 
+  // Take the latest fault whose window holds the sample
   function automatic int fault_of(int lane, int a);
-    for (int f = 0; f < fault_count; f++) begin
-      if (fault_lane[f] == lane && a >= fault_a[f] - 12 && a <= fault_a[f] + 96) return f;
+    for (int f = fault_count - 1; f >= 0; f--) begin
+      if (fault_lane[f] != lane) continue;
+      if (fault_exact[f] && a == fault_a[f]) return f;
+      if (!fault_exact[f] && a >= fault_a[f] - 12 && a <= fault_last[f]) return f;
     end
     return -1;
   endfunction
@@ -636,6 +687,7 @@ module tb_rxin #(
       bit zero_ok[NumLanes];
       bit any_zero;
       bit ambiguous;
+      bit settling;
       e = epoch_of(n);
       k = config_of(n);
       a = (e >= 0) ? ep_a_lock[e] + n - ep_lock_index[e] : 0;
@@ -699,6 +751,21 @@ module tb_rxin #(
           lane_zero[lane] = 1'b1;
           if (!zero_ok[lane])
             fail($sformatf("vector %0d lane %0d not zero while stopped", n, lane));
+        end else if (f >= 0 && fault_exact[f]) begin
+          // Expect the filler of a dropped group, and nothing else
+          lane_zero[lane] = 1'b1;
+          fault_zeroed[f]++;
+          if (normal_ok[lane] && zero_ok[lane]) ambiguous = 1'b1;
+          if (!zero_ok[lane]) begin
+            fail($sformatf("vector %0d lane %0d not zero for its %s", n, lane, fault_kind[f]));
+          end
+        end else if (a > ep_a_last[e] - StopWindow && !normal_ok[lane]) begin
+          // Accept a lane that stops a few samples early, as it finds the
+          // missing groups and resynchronizes before the last ones pop
+          lane_zero[lane] = 1'b1;
+          if (!zero_ok[lane]) begin
+            fail($sformatf("vector %0d lane %0d neither aligned nor zero at the stop", n, lane));
+          end
         end else if (f >= 0) begin
           if (normal_ok[lane] && zero_ok[lane]) ambiguous = 1'b1;
           if (!normal_ok[lane]) begin
@@ -717,8 +784,15 @@ module tb_rxin #(
         any_zero |= lane_zero[lane];
       end
 
+      // Expect the error bit through the first marker period after each lock
+      settling = (e >= 0) && (n < ep_lock_index[e] + 64);
+      if (settling && !vec_error[n]) begin
+        fail($sformatf("vector %0d within a marker period of the lock without error bit", n));
+      end
       if (any_zero && !vec_error[n]) fail($sformatf("vector %0d zeroed without error bit", n));
-      if (!any_zero && vec_error[n] && !ambiguous) fail($sformatf("vector %0d error bit set", n));
+      if (!any_zero && vec_error[n] && !ambiguous && !settling) begin
+        fail($sformatf("vector %0d error bit set", n));
+      end
       if (any_zero) zeroed_vectors++;
 
       // Advance the estimates and counts of the lanes that delivered
@@ -833,7 +907,31 @@ module tb_rxin #(
     wait_frames(160);
     drv_over_a[3%NumLanes] = current_a() + 5;
     wait_frames(250);
-    if (fault_count != 4) fail($sformatf("%0d faults injected, 4 planned", fault_count));
+
+    // Drop groups at several points against the marker
+    drop_at(0, 1, 1);
+    drop_at(1 % NumLanes, 32, 1);
+    drop_at(2 % NumLanes, 62, 1);
+    drop_at(3 % NumLanes, 0, 1);
+    drop_at(0, 20, 2);
+
+    // Send a stray marker just after the true one while a lane resynchronizes.
+    // The lane with the least skew has the stray at its head before the
+    // marker frame, so a lane that trusted it would rejoin one sample early.
+    begin
+      int base;
+      int lane;
+      lane = 0;
+      for (int other = 1; other < NumLanes; other++) begin
+        if (drv_skew[other] < drv_skew[lane]) lane = other;
+      end
+      base = ((current_a() + 8) / 64 + 1) * 64;
+      drv_last_a[lane] = base + 5;
+      drv_stray_a[lane] = base + 65;
+      while (fault_count < 11) @(posedge clk);
+      wait_frames(260);
+    end
+    if (fault_count != 11) fail($sformatf("%0d faults injected, 11 planned", fault_count));
     stop_lanes(0);
 
     // Run tracking epochs after stops
@@ -878,12 +976,17 @@ module tb_rxin #(
     end
 
     // Check lane error count and pulses
-    expected_events = fault_count + 5 * NumLanes;
+    // A stopped lane counts its first missing group as lost and the second
+    // as a resynchronization, unless an underrun comes first.
+    expected_events = 5 * NumLanes;
+    for (int f = 0; f < fault_count; f++) expected_events += fault_events[f];
     reg_read(AddrLaneErrorCount, value);
-    $display("[tb_rxin] LANE_ERROR_COUNT %0d, expected %0d, %0d pulse cycles", value,
-             expected_events, error_pulses);
-    if (value != expected_events) fail("LANE_ERROR_COUNT");
-    if (error_pulses < fault_count + 5 || error_pulses > expected_events) fail("lane_error pulses");
+    $display("[tb_rxin] LANE_ERROR_COUNT %0d, expected %0d to %0d, %0d pulse cycles", value,
+             expected_events, expected_events + 5 * NumLanes, error_pulses);
+    if (value < expected_events || value > expected_events + 5 * NumLanes) begin
+      fail("LANE_ERROR_COUNT");
+    end
+    if (error_pulses < fault_count + 5 || error_pulses > value) fail("lane_error pulses");
     reg_write(AddrLaneErrorCount, 32'd0);
     reg_read(AddrLaneErrorCount, value);
     if (value != 0) fail("LANE_ERROR_COUNT not cleared");

@@ -359,6 +359,12 @@ module tb_szb_sum;
     play_line("reset in the line", 2000, 3, 40);
     setup(NumBeams, 2500, 50, 1);
     play_line("after reset", 2500, 3, -1);
+
+    // Reset in a saturating line, then expect a clear flag on a quiet line
+    setup(NumBeams, 300, 120, 1);
+    play_line("reset in an overload", 300, 1, 60);
+    setup(NumBeams, 900, 40, 0);
+    play_line("quiet line after reset", 900, 0, -1);
     repeat (30) tick();
 
     $display("%0d samples; saturation: sum high %0d, low %0d, rf high %0d, low %0d", samples,
@@ -370,7 +376,7 @@ module tb_szb_sum;
       $display("ERROR: saturation pulse count");
     end
     $display("%0d samples dropped by the reset", dropped);
-    if (expected.size() != 0 || dropped != 1) begin
+    if (expected.size() != 0 || dropped != 2) begin
       errors++;
       $display("ERROR: %0d samples missing", expected.size());
     end
