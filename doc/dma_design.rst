@@ -76,8 +76,11 @@ The prefetch reads one descriptor per 2-beat burst while ``RING_PROD`` is ahead
 of the fetch count, the writer is running, and the pool has room for every
 buffer that could come back to it. The pool has eight entries more than the
 number of records (24 in the full build, 16 in the reduced build), so at least
-eight free buffers can always be prefetched. The low four bits of a buffer
-address are ignored.
+eight free buffers can always be prefetched. The sum of held records is
+registered, so it is one cycle behind the pool when a line takes a buffer. The
+record opened in the previous cycle is added to it, because otherwise a
+descriptor read in that cycle can bring one buffer more than the pool holds.
+The low four bits of a buffer address are ignored.
 
 A table fetch is accepted with ``fetch_ack_o`` when no other fetch runs. Its
 reads share AR with the prefetch and go first. Beats pass through a 2-entry
@@ -120,10 +123,14 @@ Drops, halt and restart
      - write-back response
      - ``DROP_HALTED``
 
-A line that overflows its queue discards its remaining samples. Beats already
-in the queue are still written to the buffer, and the line is counted when
-their responses have arrived. A line that found a buffer too small moves that
-buffer to the tail of the pool. A dropped line returns its buffer to the pool
+A line that overflows its queue discards its remaining samples and is cut back
+to the beats already issued as bursts. Its other beats leave the queue at once
+(the write pointer steps back), so the queue and the write bandwidth go to the
+next line. Without the cut, a host that stays slower than the samples keeps
+every queue full with beats of lines that are already lost, and no line is
+published again. The line is counted when the responses of its issued bursts
+have arrived. A line that found a buffer too small moves that buffer to the
+tail of the pool. A dropped line returns its buffer to the pool
 unless the writer is halted, because a restart empties the pool anyway.
 Samples beyond the header's count are discarded, and the descriptor gives the
 number of samples written.
@@ -250,9 +257,11 @@ ring filled and checks every published descriptor, and line generators that
 play firings at one sample per frame on every beam. The checker computes the
 expected beats from the samples it sent and compares header fields, bytes
 written, count, flags, data and padding. It also checks the per-beam order,
-that no line is published twice or from before a reset, and that the counters
-add up to the lines sent in each phase. The generators use fixed seeds, and
-``+seed=N`` on the simulation command line gives another traffic pattern.
+that no line is published twice or from before a reset, that the counters add
+up to the lines sent in each phase, and on every cycle that the buffers in the
+pool, in descriptor reads and in line records never exceed the pool's depth.
+The generators use fixed seeds, and ``+seed=N`` on the simulation command line
+gives another traffic pattern.
 
 .. list-table::
    :header-rows: 1
@@ -273,6 +282,8 @@ add up to the lines sent in each phase. The generators use fixed seeds, and
      - ``DROP_BRESP`` is 1
    * - writes stalled for 30,000 cycles
      - ``DROP_OVERFLOW`` above 0, no line published partly, then recovery
+   * - twelve firings of 1,024-sample IQ lines with W ready in 3% of cycles
+     - ``DROP_OVERFLOW`` above 0, lines of the last six firings still published
    * - no buffer given
      - ``DROP_NOBUF`` equals the lines sent
    * - buffers of 64 bytes
@@ -298,12 +309,12 @@ banks, a line of one sample or a line that ends on a full beat.
      - lines published and checked
      - result
    * - full
-     - 320
-     - 262
+     - 368
+     - 286
      - PASS
    * - reduced
-     - 162
-     - 134
+     - 184
+     - 151
      - PASS
 
 Limitations
@@ -311,7 +322,8 @@ Limitations
 
 * A line of one beam must end before the next starts, and a beam's samples
   must be at least ten cycles apart. Both are asserted, not handled.
-* A line that overflows its queue still writes its queued beats, which uses
-  write bandwidth while the host is already slow.
+* A line that overflows its queue still writes the bursts that were issued
+  before the overflow, which uses write bandwidth while the host is already
+  slow.
 * After a failed write-back, lines waiting for write-back are dropped as
   ``DROP_HALTED``, so one error can count several lines.

@@ -70,6 +70,8 @@ module szb_dma_linebuf
   logic [NumBeams-1:0] pend_write_q;
   logic [NumBeams-1:0] pend_final_q;
   logic [NumBeams-1:0][PtrWidth-1:0] write_ptr_q;
+  logic [NumBeams-1:0][PtrWidth-1:0] rx_start_q;
+  logic [NumBeams-1:0][PtrWidth-1:0] issue_ptr_q;
 
   // Line records
   szb_pkg::szb_tag_t rec_tag_q[NumBeams][RecDepth];
@@ -96,6 +98,7 @@ module szb_dma_linebuf
   logic [NumBeams-1:0][LineBeatWidth-1:0] cand_avail_q;
   logic [NumBeams-1:0][RecWidth-1:0] cand_rec_q;
   logic [HeldWidth-1:0] held_q;
+  logic take_q;
 
   // Line events
   logic start_any;
@@ -121,6 +124,9 @@ module szb_dma_linebuf
   logic [BeamWidth-1:0] write_beam;
   logic write_overflow;
   logic [PtrWidth-1:0] write_occupancy;
+  logic [PtrWidth-1:0] cut_ptr;
+  logic [LineBeatWidth-1:0] cut_beats;
+  logic [NumBeams-1:0][PtrWidth-1:0] write_ptr_next;
 
   // Per-beam views of the sample and the records
   logic [NumBeams-1:0][SampleWidth-1:0] sample_index;
@@ -140,6 +146,9 @@ module szb_dma_linebuf
   logic [NumBeams-1:0] advance;
   logic [NumBeams-1:0][4:0] burst_max;
   logic [NumBeams-1:0][4:0] burst_beats;
+  logic [NumBeams-1:0][LineBeatWidth-1:0] issue_beats_next;
+  logic [NumBeams-1:0][PtrWidth-1:0] issue_ptr_next;
+  logic [NumBeams-1:0] rx_is_issue;
 
   // Return the low bits of a record pointer
   /* verilator lint_off UNUSEDSIGNAL */
@@ -271,7 +280,8 @@ module szb_dma_linebuf
   assign drop_o = start_drop || comp_drop;
   assign drop_cause_o = start_cause | comp_cause;
   assign drop_beam_o = start_drop ? start_beam : comp_beam;
-  assign held_o = held_q;
+  // The held sum lags the pool by a cycle, so add the record opened in the last one
+  assign held_o = held_q + HeldWidth'(take_q);
 
   // Consume staged samples
   always_comb begin
@@ -295,6 +305,24 @@ module szb_dma_linebuf
     write_occupancy = write_ptr_q[write_beam] - read_ptr_i[write_beam];
     write_overflow = write_any && pend_write_q[write_beam] &&
         (write_occupancy == PtrWidth'(QueueBeats));
+
+    // Cut an overflowing line back to its issued beats
+    cut_ptr = rx_is_issue[write_beam] ? issue_ptr_next[write_beam] : rx_start_q[write_beam];
+    cut_beats = rx_is_issue[write_beam] ? issue_beats_next[write_beam] : '0;
+  end
+
+  // Next write pointer of every beam
+  always_comb begin
+    for (int beam = 0; beam < NumBeams; beam++) begin
+      write_ptr_next[beam] = write_ptr_q[beam];
+      if (write_any && (write_beam == BeamWidth'(beam))) begin
+        if (write_overflow) begin
+          write_ptr_next[beam] = cut_ptr;
+        end else if (ram_we_o) begin
+          write_ptr_next[beam] = write_ptr_q[beam] + 1'b1;
+        end
+      end
+    end
   end
 
   assign ram_we_o = write_any && pend_write_q[write_beam] && !write_overflow;
@@ -321,6 +349,20 @@ module szb_dma_linebuf
       burst_addr_o[beam] = cand_addr_q[beam];
       burst_len_o[beam] = 4'(burst_beats[beam] - 5'd1);
       burst_rec_o[beam] = cand_rec_q[beam];
+    end
+  end
+
+  // Beats issued up to the end of this cycle
+  always_comb begin
+    for (int beam = 0; beam < NumBeams; beam++) begin
+      issue_beats_next[beam] = issue_beats_q[beam];
+      issue_ptr_next[beam]   = issue_ptr_q[beam];
+      if (burst_take_i[beam]) begin
+        issue_beats_next[beam] = issue_beats_q[beam] + LineBeatWidth'(burst_beats[beam]);
+        issue_ptr_next[beam]   = issue_ptr_q[beam] + PtrWidth'(burst_beats[beam]);
+      end
+      rx_is_issue[beam] = (issue_q[beam] != tail_q[beam]) &&
+          (issue_rec[beam] == rec_index(tail_q[beam] - 1'b1));
     end
   end
 
@@ -387,14 +429,16 @@ module szb_dma_linebuf
       pend_write_q <= '0;
       pend_final_q <= '0;
       write_ptr_q  <= '0;
+      rx_start_q   <= '0;
+      issue_ptr_q  <= '0;
     end else begin
       for (int beam = 0; beam < NumBeams; beam++) begin
+        write_ptr_q[beam] <= write_ptr_next[beam];
+        issue_ptr_q[beam] <= issue_ptr_next[beam];
+
         // Retire the written beat
         if (write_any && (write_beam == BeamWidth'(beam))) begin
           pend_q[beam] <= 1'b0;
-          if (ram_we_o) begin
-            write_ptr_q[beam] <= write_ptr_q[beam] + 1'b1;
-          end
           if (write_overflow && !pend_final_q[beam]) begin
             rx_active_q[beam]  <= 1'b0;
             rx_discard_q[beam] <= 1'b1;
@@ -408,6 +452,9 @@ module szb_dma_linebuf
           rx_iq_q[beam]      <= sample_iq[beam];
           rx_limit_q[beam]   <= sample_limit[beam];
           rx_samples_q[beam] <= '0;
+        end
+        if (consume_take[beam]) begin
+          rx_start_q[beam] <= write_ptr_next[beam];
         end
 
         // Pack a sample of an open line
@@ -482,6 +529,7 @@ module szb_dma_linebuf
             rec_beats_q[beam][rx_rec[beam]] <= rec_beats_q[beam][rx_rec[beam]] + 1'b1;
           end
           if (write_overflow) begin
+            rec_beats_q[beam][rx_rec[beam]]    <= cut_beats;
             rec_overflow_q[beam][rx_rec[beam]] <= 1'b1;
             rec_ended_q[beam][rx_rec[beam]]    <= 1'b1;
           end else if (pend_final_q[beam]) begin
@@ -491,7 +539,7 @@ module szb_dma_linebuf
 
         // Issue bursts and move to the next record
         if (burst_take_i[beam]) begin
-          issue_beats_q[beam] <= issue_beats_q[beam] + LineBeatWidth'(burst_beats[beam]);
+          issue_beats_q[beam] <= issue_beats_next[beam];
         end else if (advance[beam]) begin
           issue_q[beam] <= issue_q[beam] + 1'b1;
           issue_beats_q[beam] <= '0;
@@ -544,15 +592,19 @@ module szb_dma_linebuf
       cand_avail_q <= '0;
       cand_rec_q   <= '0;
       held_q       <= '0;
+      take_q       <= 1'b0;
     end else begin
       for (int beam = 0; beam < NumBeams; beam++) begin
-        cand_live_q[beam]  <= (issue_q[beam] != tail_q[beam]) && !advance[beam];
-        cand_fresh_q[beam] <= !(burst_take_i[beam] || advance[beam]);
+        // A cut line leaves a candidate sized from beats that are gone
+        cand_live_q[beam] <= (issue_q[beam] != tail_q[beam]) && !advance[beam];
+        cand_fresh_q[beam] <= !(burst_take_i[beam] || advance[beam] ||
+            (write_overflow && (write_beam == BeamWidth'(beam))));
         cand_ended_q[beam] <= rec_ended_q[beam][issue_rec[beam]];
         cand_avail_q[beam] <= rec_beats_q[beam][issue_rec[beam]] - issue_beats_q[beam];
-        cand_rec_q[beam]   <= issue_rec[beam];
+        cand_rec_q[beam] <= issue_rec[beam];
       end
       held_q <= held_count(head_q, tail_q);
+      take_q <= start_take;
     end
   end
 
@@ -566,10 +618,13 @@ module szb_dma_linebuf
   // Sum the records held by every beam
   function automatic logic [HeldWidth-1:0] held_count(logic [NumBeams-1:0][RecPtrWidth-1:0] head,
                                                       logic [NumBeams-1:0][RecPtrWidth-1:0] tail);
-    logic [HeldWidth-1:0] sum;
+    logic [  HeldWidth-1:0] sum;
+    logic [RecPtrWidth-1:0] count;
     sum = '0;
     for (int beam = 0; beam < NumBeams; beam++) begin
-      sum = sum + HeldWidth'(tail[beam] - head[beam]);
+      // Subtract at pointer width, because a wider cast would not wrap
+      count = tail[beam] - head[beam];
+      sum   = sum + HeldWidth'(count);
     end
     return sum;
   endfunction
@@ -600,12 +655,14 @@ module szb_dma_linebuf
   // Find records opened before the last restart. A restart waits for them, so that the
   // one-bit epoch never matches a record from two restarts ago.
   always_comb begin
+    logic [RecWidth-1:0] offset;
+    logic [RecPtrWidth-1:0] count;
     stale_o = 1'b0;
     for (int beam = 0; beam < NumBeams; beam++) begin
+      count = tail_q[beam] - head_q[beam];
       for (int rec = 0; rec < RecDepth; rec++) begin
-        if ((RecPtrWidth'(RecWidth'(rec) - rec_index(
-                head_q[beam]
-            )) < (tail_q[beam] - head_q[beam])) && (rec_epoch_q[beam][rec] != epoch_i)) begin
+        offset = RecWidth'(rec) - rec_index(head_q[beam]);
+        if ((RecPtrWidth'(offset) < count) && (rec_epoch_q[beam][rec] != epoch_i)) begin
           stale_o = 1'b1;
         end
       end
@@ -673,6 +730,14 @@ module szb_dma_linebuf
     a_rec_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (tail_q[beam] - head_q[beam]) <= RecPtrWidth'(RecDepth));
+    // Issued beats lie between the read and write pointers, and a cut keeps them
+    a_issue_in_queue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (issue_ptr_q[beam] - read_ptr_i[beam]) <= (write_ptr_q[beam] - read_ptr_i[beam]));
+    a_cut_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_overflow && (write_beam == BeamWidth'(beam)) |->
+        (cut_ptr - issue_ptr_next[beam]) <= (write_ptr_q[beam] - issue_ptr_next[beam]));
     a_issue_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (issue_q[beam] - head_q[beam]) <= (tail_q[beam] - head_q[beam]));
@@ -705,6 +770,10 @@ module szb_dma_linebuf
         head_q[beam]
     )]);
   end
+
+  // The prefetch never sees fewer held records than there are
+  a_held_covers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_o >= held_count(head_q, tail_q));
 
   // Every line event is exactly one of publish and drop
   a_event_exclusive :

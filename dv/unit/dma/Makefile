@@ -2,7 +2,7 @@
 ROOT := ../../..
 BUILD := build/dma
 SOURCES := -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/dma/dma.f
-VERILATOR_FLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VERILATOR_FLAGS := --binary --timing --assert -CFLAGS -O0 -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-SYNCASYNCNET --top-module tb_szb_dma
 
 .PHONY: test test_full test_reduced lint clean

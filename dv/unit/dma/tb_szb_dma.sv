@@ -683,6 +683,25 @@ module tb_szb_dma;
     end
   end
 
+  // Buffers in the pool, being fetched or held by lines never exceed the pool's room
+  localparam int PoolDepth = 8 + 4 * NumBeams;
+  int most_owned = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int owned;
+      owned = int'(dut.u_pool.count_q) + int'(dut.u_fetch.inflight_q);
+      for (int b = 0; b < NumBeams; b++) begin
+        owned += int'(3'(dut.u_linebuf.tail_q[b] - dut.u_linebuf.head_q[b]));
+      end
+      if (owned > most_owned) most_owned = owned;
+      if (owned > PoolDepth) begin
+        fail($sformatf("%0d buffers owned (pool %0d, reads %0d), pool room is %0d", owned,
+                       dut.u_pool.count_q, dut.u_fetch.inflight_q, PoolDepth));
+      end
+    end
+  end
+
   // ------------------------------------------------------------------
   // Table fetch
   // ------------------------------------------------------------------
@@ -862,6 +881,8 @@ module tb_szb_dma;
   initial begin
     logic [31:0] value;
     int halts_before;
+    int late_seq;
+    int late_published;
     int unsigned seed = 0;
 
     gen_state   = 32'h1234_5678;
@@ -1012,6 +1033,30 @@ module tb_szb_dma;
     play_firings(2, 20);
     wait_idle("overflow recovery");
     check_counts("overflow recovery", 0, 0, 0, 0, 0);
+
+    // Writes slowed to 3% of cycles for many firings of long IQ lines. Lines that
+    // cannot be written whole are dropped, and lines keep being published to the end.
+    model_profile(30, 3, 70, 80, 4, 80, 1, 30);
+    host_pause();
+    ring_setup(5, 0);
+    host_run = 1;
+    clear_counters();
+    format_mode = 1;
+    count_min   = 1024;
+    count_max   = 1024;
+    play_firings(6, 130);
+    late_seq = line_seq;
+    play_firings(6, 130);
+    wait_idle("slow writes");
+    check_counts("slow writes", 0, -2, 0, 0, 0);
+    late_published = 0;
+    foreach (lines[key]) begin
+      if (lines[key].published && (lines[key].seq >= late_seq)) late_published++;
+    end
+    $display("[%0d] slow writes: %0d of the last %0d lines published, at most %0d buffers owned",
+             cycle, late_published, line_seq - late_seq, most_owned);
+    if (late_published == 0) fail("slow writes: no line of the last six firings published");
+    model_profile(70, 80, 70, 80, 1, 40, 1, 30);
 
     // No free buffer
     host_pause();
