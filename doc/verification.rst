@@ -22,11 +22,19 @@ targets are measured against.
    * - ``szb_dgen_model``
      - integer delay generator: scale, CORDIC, exact points, interpolation, weights
    * - ``szb_rx_model``
-     - DC removal, mask and map, coarse-delay position and good rule, fine delay, sums, gain, flags
+     - DC removal, mask and map, coarse-delay position and good rule, coefficient page parser, fine delay, sums, gain, flags
+   * - ``szb_iqd_model``
+     - NCO, mixer, FIR, decimation and sample counts of the demodulator, fixed point and float64
+   * - ``szb_budget``
+     - error budget of the receive path, step by step, against the float64 delay-and-sum
    * - ``szb_stimulus``
      - point-target echoes per physical channel as an analytic function
    * - ``build_case``, ``check_lines``
      - case builder and top-level line checker
+   * - ``szb_tx_model``
+     - transmit requests after the element map, HV request, safety gate with the burst, duty, HV, code and watchdog checks, fault latch and clear
+   * - ``check_pulser``
+     - pulser trace checker, cycle by cycle against ``szb_tx_model``
 
 A case in ``dv/tests/cases`` is a JSON file. Its ``model`` section describes
 the probe, the images in commit order (receive profiles, list entries, the
@@ -41,8 +49,10 @@ To build the inputs of a case, run::
 This writes ``image<i>.hex`` and ``list<i>.hex`` for every image,
 ``stim.hex`` and ``plusargs.txt``. The builder also evaluates the validator
 checks that the model covers (format, map, masked element, speed, F-number,
-ring range, PRI, probe and unsupported), and it fails when an image would not
-give its expected code.
+ring range, PRI, probe and unsupported, and the transmit limits, transmit end
+and duty walk against the case's ``safe_*`` limits), and it fails when an
+image would not give its expected code. The duty check across a swap depends
+on the live estimate at the pass, which the builder takes as 0.
 
 The AFE stimulus holds one line per AFE sample with the 16-bit lane words of
 every physical channel. Past its last line the AFE model sends zeros, and the
@@ -60,7 +70,9 @@ line indices, receive profiles and beam counts), computes every published
 line from the stimulus and compares the data, the header and the RX_ERROR,
 DELAY_RANGE and SUM_SAT flags. Missing lines must be matched by the drop
 counters. Any mismatch, a missing record or a line that cannot be parsed fails
-the check.
+the check. In a case with ``stop_after_lines``, a firing that starts later than
+the list's PRIs give is taken as the first firing after the STOP and RUN, and it
+must carry entry 0 of the active list.
 
 For every profile the checker also prints the worst delay error of an active
 tap against the float64 delay, the largest ring distance of an active tap and
@@ -70,6 +82,15 @@ The delay-and-sum uses the generated weights and the exact delays, so it
 measures the delay, interpolation and rounding errors together. A figure below
 its target is printed as ``MISS``, and it fails the check only when the case
 lists it as required.
+
+An IQ line is compared bit for bit with the model's demodulation of the model's
+RF line, and its header must carry format 1, the decimation and the IQ sample
+count. IQ lines do not carry the RF samples, so for an IQ profile the checker
+prints the error of the published IQ samples against the float64 demodulation
+of the model's RF (the accuracy formula of IQ demodulation in the interface
+specification) in place of the RF figure. A case with ``identical_lines`` also
+requires every line of one line index, receive profile, bank and beam to carry
+the same data in every firing.
 
 The cases below come with the model. The testbench's own cases (``tb_*``) use
 the same format.
@@ -106,7 +127,31 @@ the same format.
      - PRI of exactly ``L + start + count + 160``
    * - ``ring_limit``
      - reduced
-     - ``L`` at the validator's lead bound, inactive taps at ring distance 1,023, then a profile one sample over that must fail with RING_RANGE
+     - ``L`` at the validator's bound, an active tap (the element at the beam origin) and inactive taps at ring distance 1,023, then a profile one sample over that must fail with RING_RANGE
+   * - ``one_element_min_latency``
+     - reduced
+     - one-element aperture at depth zero with ``L`` at the validator's smallest accepted value, then ``L`` one smaller that must fail with RING_RANGE (DR-12)
+   * - ``speed_alternate``
+     - reduced
+     - sound speeds of 1,400 and 1,650 m/s alternating firing by firing in one list
+   * - ``iq_decimation_full``
+     - full
+     - IQ at decimations 1, 2, 4 and 8 with four beams, four NCO frequencies, counts that are not multiples of the decimation
+   * - ``iq_doppler_interleave``
+     - reduced
+     - B-mode RF lines interleaved with a four-firing Doppler IQ ensemble on another receive profile and PRI
+   * - ``iq_doppler_coherent``
+     - reduced
+     - Doppler IQ ensemble on still targets with an NCO frequency that is not commensurate with the PRI, identical IQ lines in every firing
+   * - ``iq_backpressure_full``
+     - full
+     - four beams of IQ at decimation 1 with AW, W and B channels too slow for the line rate, lines dropped whole for overflow and counted, every published line whole
+   * - ``iq_rf_swap``
+     - reduced
+     - bank swap from an RF profile to an IQ profile while running, every line checked against its own bank's profile
+   * - ``iq_saturation``
+     - reduced
+     - IQ samples clipped by a filter with a gain of about 9 while the RF is not, SUM_SAT flag
    * - ``speed_change``
      - reduced
      - second image at another sound speed committed while running
@@ -127,24 +172,224 @@ the same format.
      - beam sum and gain saturation, SUM_SAT flag
    * - ``lane_drop``
      - reduced
-     - one lane drops a group, runs one group ahead until its next marked group and is then resynchronized, RX_ERROR flag
+     - one lane loses an unmarked group, which a filler group replaces, RX_ERROR flag
 
-The model reads a lane fault as follows. A lane that drops group ``s`` runs one
-group ahead until its next marked group ``M`` reaches the head one frame early.
-The lane holds it for that frame, so it is zero for AFE sample ``M - 1`` only
-and used again from ``M``.
+The model reads a lane fault as follows. A lane that loses the unmarked group
+of AFE sample ``s`` queues a filler in its place, so its channels are zero, with
+the error bit, in the vector of sample ``s`` only. The model also sets the error
+bit in every vector of the first marker period after the lock.
 
-A delay of exactly 1,023 samples cannot be reached by an active tap of a
-profile that passes validation, because the ring check keeps a margin of one
-sample. ``ring_limit`` therefore brings inactive taps to 1,023 and active taps
-to the validator's bound.
+``ring_limit`` reaches a ring distance of exactly 1,023 on an active tap as
+follows. Both beams start on an element and are steered away from the enabled
+elements, so the largest ``k (e - o) . u - t0`` over the aperture is 0, at the
+origin element. The validator's bound then admits an ``L`` of 1,020, and the
+origin element, whose delay equals its depth, sits at ``q = N - 1020`` at every
+depth.
 
 The self-tests of the model run with ``python3 -m pytest dv/model/test_model.py``
 or ``python3 dv/model/test_model.py``. They cover the CRC, the image layout,
 the geometry and delay generator against hand-computed values, the fine delay
-and the coarse-delay rules. They also run the checker on lines produced by the
+on a table of their own, the parsing and mirroring of the coefficient page
+(which fails on a missing or doubled row and on a listed row that is not the
+mirror), the shape of the committed table, the coarse-delay rules and the
+demodulator (NCO table and rounding, a hand-computed filter, the window
+position at each decimation, the sample counts, clipping and the float64
+accuracy). They also run the checker on lines produced by the
 model itself and check that a changed sample, flag, start frame, bank or a
 missing line makes it fail.
+
+Error budget
+------------
+
+The RF target of 48 dB is measured end to end by the ``rf48`` cases. To see
+where the error comes from, the budget runs the receive path of the model one
+step at a time on the line of one firing of each case, without a simulation::
+
+    python3 dv/tests/run_rf_case.py --budget dv/tests/cases/rf48_linear_full.json \
+        dv/tests/cases/rf48_phased_fs4.json dv/tests/cases/rf48_phased_fs8.json
+
+Each step replaces an ideal operation with the real one, in signal order, and
+its row is the energy of the change that it makes to the beam output, in dB
+below the energy of the float64 delay-and-sum. The float64 reference uses the
+generated weights and good flags and the exact delays, so the window
+quantization is not an error by this measure. The rows are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - what changes
+   * - 16-sample chord
+     - the exact delay becomes the float64 line between the exact delays at the segment starts
+   * - fixed-point arithmetic
+     - the float64 chord becomes the generated delay ``D(m) / 256``
+   * - phase rounding
+     - ``D(m)`` is rounded to the table's phase step, ``p + ph / 64``
+   * - interpolator response
+     - the ideal fractional delay becomes the table row applied to the analytic echo at the sample times
+   * - ADC quantization
+     - the analytic samples become the AFE stimulus integers
+   * - DC removal
+     - the samples pass through the DC removal of the case
+   * - interpolator output rounding
+     - ``y`` is rounded at bit 14
+   * - apodization product rounding
+     - ``c`` is rounded at bit 16
+   * - gain, saturation and output rounding
+     - the beam sum is saturated, and the gain product is rounded and saturated
+
+After the last step the output equals the model's lines bit for bit, and the
+command fails if it does not. The rows add up in amplitude to the total, not in
+power. The floor in ``D(m) = E >>> 4`` lowers the delay by 0.43/256 sample on
+average, and the half-up rounding to 1/64 raises it by 0.5/256, so these two
+rows largely cancel, and their sum is given as a row of its own. The interpolator
+response of a table averaged over its phases is the same on every channel, so it
+adds coherently over the aperture. That average is printed for each case. The
+on-axis and off-axis rows split the four linear steps by the targets on each
+beam's axis and the others.
+
+The first design had 4 taps at 1/16 sample. Its budget was measured with the
+coefficient page of that design (the previous revision of
+:doc:`coefficients`) and the options ``--coefficients``, ``--taps 4``,
+``--phases 16`` and ``--all-rows``. All figures are in dB below signal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step, 4 taps at 1/16 sample
+     - ``rf48_linear_full``
+     - ``rf48_phased_fs4``
+     - ``rf48_phased_fs8``
+   * - 16-sample chord
+     - 68.4
+     - 65.7
+     - 71.7
+   * - fixed-point arithmetic
+     - 52.1
+     - 52.0
+     - 57.6
+   * - phase rounding
+     - 42.2
+     - 44.0
+     - 49.6
+   * - arithmetic and phase rounding together
+     - 42.8
+     - 43.7
+     - 49.7
+   * - interpolator response
+     - 40.5
+     - 40.2
+     - 39.8
+   * - ADC quantization
+     - 66.9
+     - 68.6
+     - 69.2
+   * - DC removal
+     - exact
+     - exact
+     - exact
+   * - interpolator output rounding
+     - 68.3
+     - 69.7
+     - 70.5
+   * - apodization product rounding
+     - 63.9
+     - 66.0
+     - 66.9
+   * - gain, saturation and output rounding
+     - 66.5
+     - 63.8
+     - 66.6
+   * - linear steps, on-axis targets
+     - 41.0
+     - 41.3
+     - 40.8
+   * - linear steps, off-axis targets
+     - 43.1
+     - 42.7
+     - 45.0
+   * - total
+     - 38.9
+     - 38.9
+     - 39.3
+
+The interpolator response and the rounding of the phase to 1/16 sample cost
+the most. The response averaged over the 16 phases is -53.9 dB at f_s/4 and
+-42.0 dB at f_s/8, so at f_s/4 the response error is mostly the part that
+differs between phases.
+
+With 8 taps at 1/64 sample and the committed table, the same command without
+options gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step, 8 taps at 1/64 sample
+     - ``rf48_linear_full``
+     - ``rf48_phased_fs4``
+     - ``rf48_phased_fs8``
+   * - 16-sample chord
+     - 68.4
+     - 65.7
+     - 71.7
+   * - fixed-point arithmetic
+     - 52.1
+     - 52.0
+     - 57.6
+   * - phase rounding
+     - 49.3
+     - 49.4
+     - 55.5
+   * - arithmetic and phase rounding together
+     - 53.2
+     - 53.7
+     - 60.1
+   * - interpolator response
+     - 56.6
+     - 56.1
+     - 55.2
+   * - ADC quantization
+     - 66.7
+     - 68.4
+     - 69.0
+   * - DC removal
+     - exact
+     - exact
+     - exact
+   * - interpolator output rounding
+     - 68.6
+     - 69.5
+     - 70.5
+   * - apodization product rounding
+     - 64.0
+     - 65.9
+     - 66.5
+   * - gain, saturation and output rounding
+     - 66.1
+     - 63.8
+     - 66.6
+   * - linear steps, on-axis targets
+     - 54.1
+     - 53.8
+     - 54.5
+   * - linear steps, off-axis targets
+     - 54.9
+     - 55.3
+     - 61.5
+   * - total
+     - 50.9
+     - 50.9
+     - 53.1
+
+The model now meets the 48 dB target on all three cases. The largest part
+left is the rounding of the delay to 1/64 sample, with the delay generator's
+arithmetic, at -53.2 and -53.7 dB at f_s/4. It is partly coherent because
+neighbouring elements near the aperture centre have nearly the same delay and
+round alike. The interpolator response averaged over the 64 phases is
+-74.6 dB at f_s/4 and -56.0 dB at f_s/8.
+
+The top-level runs of the three cases (``top_rf48_*`` in ``make test``) are bit
+for bit equal to the model and report the same totals, 50.9, 50.9 and 53.1 dB.
 
 Top-level testbench
 -------------------
@@ -299,6 +544,24 @@ The ``tb`` section of a case holds plusargs of the testbench.
    * - ``expect_drops``, ``expect_overflow``, ``expect_code<i>``
      - off
      - drops allowed, overflow drops required, validator code of image ``i``
+   * - ``safe_burst_max``, ``safe_duty_block_log2``, ``safe_duty_blocks``, ``safe_duty_max``, ``safe_hv_max``, ``safe_watchdog_timeout``
+     - FFFF, A, 8, FFFFFF, 3, FFFFFF
+     - fields of ``safe_limits_i`` (hex), held for the whole run
+   * - ``tx_enable``, ``kick_period``
+     - off
+     - set ``TX_CTRL.ENABLE`` before RUN, and write the kick key every ``kick_period`` cycles
+   * - ``watchdog_after_lines``
+     - off
+     - after that many lines, kick once in a burst and stop kicking, then check the fault, the refused RUN and clear, and the clear after a kick
+   * - ``sync_hv``, ``sync_offset``
+     - off
+     - write the second commit so that it passes ``sync_offset`` cycles after the HV rise of the first firing at level ``sync_hv`` that follows one at another level
+   * - ``duty_restart``
+     - off
+     - with ``stop_after_lines``, expect a DUTY fault after the RUN, then check the refused RUN and the clear after the burst
+   * - ``probe_after_lines``, ``probe_delay``, ``probe_new``
+     - off
+     - after that many lines, change ``probe_id_i`` to ``probe_new`` (hex) ``probe_delay`` cycles into a burst, then check the holdoff and the refused RUN
 
 Testbench cases
 ~~~~~~~~~~~~~~~
@@ -353,6 +616,103 @@ After a reset the log continues with a new ``LOCK`` record, the new commits
 and descriptor numbers from 0. After a DMA restart the descriptor numbers also
 start again from 0. The counters cover the time since the last reset.
 
+Pulser trace
+~~~~~~~~~~~~
+
+The testbench also writes ``pulser.txt``, a record of every change of
+``pulser_o`` and ``hv_sel_o`` and of every register write. Cycles count the
+rising edges of the clock from the start of the simulation. An output
+registered at an edge and a write that completes at that edge carry the same
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - contents
+   * - ``RESET <cycle> <level>``
+     - a change of ``rst_ni``
+   * - ``PROBE <cycle> <id>``
+     - the value of ``probe_id_i`` at the start and at each change
+   * - ``P <cycle> <hv_sel> <pulser>``
+     - ``hv_sel_o`` and ``pulser_o`` in hex after a change, channel 0 in bits 1:0
+   * - ``W <cycle> <address> <data> <pslverr>``
+     - a completed register write below the bank windows, in hex, and its response
+   * - ``PENDING <cycle> <pending>``
+     - the first poll after a timed commit that shows the swap pending (1) or the commit finished (0)
+   * - ``END <cycle>``
+     - the end of a complete run
+
+A transmit case describes its profiles and its expectations in the ``model``
+section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - key
+     - meaning
+   * - ``tx_profiles`` of an image
+     - a count of default profiles, or a list of profiles with ``delays`` (a list per element, or ``offset`` and ``step``), ``enable``, ``segments`` (``[duration, level]`` pairs, or a ``pattern`` and its ``repeat``) and ``hv``
+   * - ``transmit.faults``
+     - the cause of every fault that the model must see, in order
+   * - ``transmit.min_pulse_changes``
+     - the fewest output changes with a pulse that the trace must hold
+   * - ``transmit.burst_at_probe_change``
+     - an output must be driving when the probe changes
+   * - ``transmit.pass_before_hv``
+     - the timed commit must pass in the setup window of a firing at this HV level
+   * - ``transmit.restarts``
+     - take each firing's entry from its line index (see below)
+   * - ``transmit_flags``
+     - let ``check_lines`` pass lines with TX_FAULT or TX_ABORTED, which the pulser checker judges
+
+To run a transmit case, from its inputs through the line check to the pulser
+check, run::
+
+    python3 dv/tests/run_tx_case.py dv/tests/cases/tx_playback.json
+
+The pulser checker rebuilds the firings from the published lines, takes each
+firing's transmit profile from its bank and computes every channel's requests
+and the HV request. It then runs the safety gate of the model with the
+register writes of the trace (``TX_CTRL``, ``TX_KICK``, ``TX_CLEAR`` and
+``CTRL``) and compares every output change, cycle by cycle.
+
+The specification counts cycles from the release of the internal reset but
+does not give the length of the reset synchronizer. The checker therefore
+takes the offset between the two cycle counts from the first driven output and
+requires the block's cycle 0 to lie at most 16 cycles after the release of
+``rst_ni``. Every other change is compared exactly at that offset. In the same
+way, the synchronizer of ``probe_id_i`` has no specified length, so after a
+probe change the checker takes the holdoff 1 to 6 cycles after the change,
+whichever explains the trace, and prints the value.
+
+For every fault of the model the checker prints the violating cycle, the
+number of outputs driving just before it and the cycles until every output is
+at clamp, and it fails above the limit of 4. It also checks the TX_FAULT and
+TX_ABORTED flags of every line, that no firing starts after the one at which
+the sequencer must stop, and the PSLVERR of every write whose response the
+model decides. Without the model it checks that no output shows code 11 and
+that no burst between two firing announcements exceeds ``burst_max``.
+
+A write logged at cycle ``P`` ends its access phase in cycle ``P - 1``, which
+is cycle ``E`` of the write timing rule in the specification's Watchdog
+section. The checker therefore applies every write to ``TX_CTRL``, ``TX_KICK``,
+``TX_CLEAR`` and ``CTRL`` from cycle ``P - 2``, so a kick gives a watchdog
+count of 0 in cycle ``P - 2``, and WATCHDOG fails ``watchdog_timeout`` cycles
+later. A fault or holdoff that comes
+after the last sample of the current firing's line cannot reach that line's
+header, so the checker does not require the flag in that case. A case that
+sets ``restarts`` in its ``transmit`` section has a line index for every
+entry, and the checker takes each firing's entry from its line header instead
+of following the list's PRIs, which lets it follow a STOP and RUN.
+
+The validator rejects any profile over the burst and HV limits, and
+``safe_limits_i`` may not change out of reset, so the BURST, HV and CODE
+causes cannot be reached from the ports and are exercised only by the
+testbench of ``szb_safe``. At the top level the watchdog trips the gate, and
+so does DUTY after a RUN that follows a STOP closely, because RUN does not
+repeat the duty check.
+
 Test plan
 ---------
 
@@ -368,7 +728,7 @@ reported without failing the target.
    * - test
      - what it covers
    * - ``model_selftest``
-     - CRC vectors, image layout, geometry, fixed-point fine delay and the checker's own failure paths
+     - CRC vectors, image layout, geometry, fixed-point fine delay, the coefficient page parser, the demodulator, the checker's own failure paths on RF and IQ lines
    * - ``dgen_unit``
      - delay accuracy at the DR-01 corners, window weights at the aperture centre, edge and beyond (DR-04), a sound speed change between firings, a one-element aperture at depth zero
    * - ``rxin_unit``
@@ -387,20 +747,48 @@ reported without failing the target.
      - host back-pressure and stalls, queue overflow, no free buffer, BRESP errors, descriptor errors with table fetch and restart (DR-10), drain and reset in traffic (DR-11)
    * - ``top_*``
      - the cases in ``dv/tests/cases``, end to end from the AFE lanes to published lines, bit-exact against the model
+   * - ``tx_model_selftest``
+     - the transmit model's playback, HV window, burst, duty, HV, code and watchdog checks against hand-computed cycles, and the pulser checker's own failure paths
+   * - ``top_tx_*``
+     - the transmit cases, with every change of ``pulser_o`` and ``hv_sel_o`` compared with the model cycle by cycle
 
-The following entries of the plan wait for the transmit units and are not
-built yet:
+The transmit cases run with ``run_tx_case.py``, which adds the pulser check
+to the line check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what it exercises
+   * - ``tx_playback``
+     - delays 0, 1 and 16,383, one segment and 64 segments with every level, enables, the element map across lanes, HV levels 1 to 3, and the profiles of the other bank after a swap
+   * - ``tx_playback_full``
+     - the full build, delays from 16,383 down, 64 segments on 96 enabled elements of 128, the element map across 16 lanes
+   * - ``tx_watchdog_fault``
+     - the watchdog running out 2,048 cycles after a kick written in a burst, every output at clamp, TX_FAULT on the firing's line and the sequencer stopped, RUN, the clear and wrong keys refused while the violation persists, the clear accepted after a kick
+   * - ``tx_probe_abort``
+     - a probe change 100 cycles into a burst, every output at clamp, TX_ABORTED on the firing's line, holdoff and the sequencer stopped, RUN refused
+   * - ``tx_duty_restart``
+     - STOP after a dense run of bursts and RUN at once, so that the list's dense opening trips DUTY on top of the live history, with the clear in the burst judged by the model and the clear after it accepted
+   * - ``tx_duty_limit``
+     - a list whose duty walk equals ``duty_max`` exactly, played for more than four duty windows with no fault, and the same list with one more dense entry rejected with DUTY (DR-03)
+   * - ``tx_end_limit``
+     - a transmit that ends in the last cycle before the next setup window accepted and played, and one cycle longer rejected with BAD_PRI (DR-08)
+   * - ``tx_commit_before_doppler``
+     - a commit timed to pass in the setup window of a Doppler firing near the duty limit, with no fault, no skipped firing and the swap one boundary later (DR-14)
+
+The testbench writes the commit of ``tx_commit_before_doppler`` early by the
+validation time of its first commit, which it measures, and logs a
+``PENDING`` record when it sees the swap pending, at most one poll (about ten
+cycles) after the pass. The checker requires that cycle to fall in the setup
+window of a Doppler firing and prints the model's duty estimate there.
+
+The following entry of the plan is not built yet:
 
 .. list-table::
    :header-rows: 1
 
    * - entry
      - case
-   * - ``duty_list_limit``
-     - a list at the duty limit played for several duty windows with no fault, and one entry over the limit rejected (DR-03)
    * - ``duty_across_swap``
      - two lists that pass alone, with the second committed at the end of the first one's Doppler ensemble, rejected when their combined window exceeds the limit (second review, case 2)
-   * - ``tx_end_limit``
-     - a transmit delay and waveform ending exactly at the next setup window accepted, and one cycle over rejected (DR-08)
-   * - ``probe_change_burst``
-     - a probe change with a burst in flight, clamping every output within four cycles

@@ -18,11 +18,15 @@ from .szb_dgen_model import DelayGenerator
 from .szb_image import (BUILDS, Beam, Entry, Image, RxProfile, TxProfile, angle_units, encode_image,
                         fnumber_units, gain_curve, hann_window, linear_positions, rect_window,
                         speed_units, write_image_hex, write_list_hex)
+from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, design_fir
 from .szb_stimulus import Stimulus, write_stim_hex
+from .szb_tx_model import Limits, duty_walk, validator_codes
 
 SETUP_FRAMES = 128
 PRI_MARGIN = 160
-RING_LAST = 1022
+RING_LAST = 1023
+WINDOW_BEFORE = 3
+WINDOW_AFTER = 4
 MARKER_PERIOD = 64
 
 
@@ -72,6 +76,26 @@ def element_list(spec, count):
     return list(spec)
 
 
+# Transmit profile from the case description
+def make_tx_profile(spec, elements):
+    profile = TxProfile()
+    profile.enable = element_list(spec.get("enable", "all"), elements)
+    delays = spec.get("delays", "zero")
+    if isinstance(delays, dict):
+        # Linear steering: offset + step * element, folded into the 14-bit range
+        profile.delays = [(delays.get("offset", 0) + delays.get("step", 0) * e) % 16384
+                          for e in range(len(profile.delays))]
+    elif isinstance(delays, list):
+        profile.delays = list(delays) + [0] * (len(profile.delays) - len(delays))
+    segments = spec.get("segments")
+    if isinstance(segments, dict):
+        segments = segments["pattern"] * segments.get("repeat", 1)
+    if segments is not None:
+        profile.segments = [tuple(segment) for segment in segments]
+    profile.hv_level = spec.get("hv", 0)
+    return profile
+
+
 # Receive profile from the case description
 def make_rx_profile(spec, positions, elements, build, beams_used):
     profile = RxProfile()
@@ -79,8 +103,15 @@ def make_rx_profile(spec, positions, elements, build, beams_used):
     profile.fnumber = fnumber_units(spec.get("fnumber", 1.0))
     profile.start = spec.get("start", 0)
     profile.count = spec.get("count", 256)
-    profile.fmt = spec.get("format", 0)
+    profile.fmt = {"rf": FORMAT_RF, "iq": FORMAT_IQ}.get(spec.get("format", 0), spec.get("format", 0))
     profile.decimation = spec.get("decimation", 0)
+    if "nco_frequency" in spec:
+        profile.nco = int(round(spec["nco_frequency"] * 2 ** 32)) & 0xFFFFFFFF
+    fir = spec.get("fir")
+    if isinstance(fir, dict):
+        profile.fir = design_fir(fir["cutoff"])
+    elif fir is not None:
+        profile.fir = [int(value) for value in fir]
     beams = spec.get("beams", [{}])
     profile.beams = []
     profile.aperture = element_list(spec.get("aperture", "all"), elements)
@@ -140,25 +171,25 @@ def lead_term(profile, positions, settings, element):
 def auto_latency(profile, positions, elements, build, beams_used, mode, margin):
     highest, lowest, lead = delay_spread(profile, positions, elements, build, beams_used)
     if mode == "max":
-        return int(math.floor(RING_LAST - 2 - lead))
+        return int(math.floor(RING_LAST - WINDOW_BEFORE - lead))
     if mode == "over":
         # One sample past the exact rule, so both forms of the check reject it
-        return int(math.floor(RING_LAST - 1 + lowest)) + 1
-    return int(math.ceil(highest + 4)) + margin
+        return int(math.floor(RING_LAST - WINDOW_BEFORE + lowest)) + 1
+    return int(math.ceil(highest + WINDOW_AFTER + 1)) + margin
 
 
 def ring_check(profile, positions, elements, build, beams_used):
-    """RING_RANGE rule of the validator, exact form and lead bound."""
+    """RING_RANGE rule of the validator for the eight-sample window, exact form and bound."""
     highest, lowest, lead = delay_spread(profile, positions, elements, build, beams_used)
     if highest == -math.inf:
         return True
-    lag_ok = highest + 4 <= profile.latency
-    exact_lead_ok = profile.latency - lowest + 1 <= RING_LAST
-    bound_lead_ok = profile.latency + lead + 2 <= RING_LAST
-    return lag_ok and exact_lead_ok and bound_lead_ok
+    newest_ok = highest + WINDOW_AFTER + 1 <= profile.latency
+    exact_oldest_ok = profile.latency - lowest + WINDOW_BEFORE <= RING_LAST
+    bound_oldest_ok = profile.latency + lead + WINDOW_BEFORE <= RING_LAST
+    return newest_ok and exact_oldest_ok and bound_oldest_ok
 
 
-def expected_code(image, build, probe_id):
+def expected_code(image, build, probe_id, limits=None):
     """Lowest validator code among the checks that this model evaluates."""
     codes = []
     used_rx = {entry.rx for entry in image.entries}
@@ -185,7 +216,7 @@ def expected_code(image, build, probe_id):
             beams_used = max(entry.beams for entry in image.entries if entry.rx == index)
             if not ring_check(profile, image.positions_um, build.channels, build, beams_used):
                 codes.append(10)
-            if profile.fmt != 0 or any(abs(beam.angle) > 8192 for beam in profile.beams[:beams_used]):
+            if profile.fmt > FORMAT_IQ or any(abs(beam.angle) > 8192 for beam in profile.beams[:beams_used]):
                 codes.append(13)
     for index in used_tx:
         if index < len(image.tx_profiles):
@@ -199,6 +230,7 @@ def expected_code(image, build, probe_id):
                 codes.append(11)
     if image.probe_id != probe_id:
         codes.append(12)
+    codes += validator_codes(image, build.channels, limits or Limits())
     return min(codes) if codes else 0
 
 
@@ -227,10 +259,11 @@ def load_case(path):
         for index, rx_spec in enumerate(image_spec["rx_profiles"]):
             image.rx_profiles.append(make_rx_profile(rx_spec, positions, elements, build,
                                                      beams_by_profile.get(index, 1)))
-        for _ in range(image_spec.get("tx_profiles", 1)):
-            transmit = TxProfile()
-            transmit.enable = list(range(elements))
-            image.tx_profiles.append(transmit)
+        transmit_specs = image_spec.get("tx_profiles", 1)
+        if isinstance(transmit_specs, int):
+            transmit_specs = [{}] * transmit_specs
+        for transmit_spec in transmit_specs:
+            image.tx_profiles.append(make_tx_profile(transmit_spec, elements))
         for item in list_spec:
             profile = image.rx_profiles[item.get("rx", 0)]
             pri = item.get("pri", "auto")
@@ -306,7 +339,7 @@ def write_case(case, out_dir):
 
 def describe(case):
     for index, image in enumerate(case.images):
-        code = expected_code(image, case.build, image.probe_id)
+        code = expected_code(image, case.build, image.probe_id, Limits.from_tb(case.tb))
         print(f"build_case: image {index} tag {case.tags[index]}: {len(image.rx_profiles)} receive "
               f"profiles, {len(image.entries)} entries, model validator code {code}, "
               f"expected {case.expect_codes[index]}")
@@ -314,6 +347,11 @@ def describe(case):
             print(f"build_case:   profile {number}: speed {profile.speed / 32:.2f} m/s, "
                   f"F# {profile.fnumber / 16:.3f}, start {profile.start}, count {profile.count}, "
                   f"L {profile.latency}")
+        if image.entries and all(entry.tx < len(image.tx_profiles) for entry in image.entries):
+            limits = Limits.from_tb(case.tb)
+            walk = duty_walk(image, limits)
+            print(f"build_case:   duty walk {walk.walk}, swap bound {walk.swap} with no live estimate, "
+                  f"duty_max {limits.duty_max}")
         yield code == case.expect_codes[index]
 
 

@@ -10,8 +10,9 @@ from . import szb_geometry as geometry
 from .build_case import load_case
 from .szb_dgen_model import DelayGenerator
 from .szb_image import read_image_hex
+from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, demodulate_float, is_iq, output_count
 from .szb_rx_model import (FLAG_DELAY_RANGE, FLAG_RX_ERROR, FLAG_SUM_SAT, Firing, ReceiveInput,
-                           gain_at, interpolator_bias, load_coefficients, receive_line)
+                           gain_at, interpolator_bias, load_coefficients, receive_line, window_before)
 from .szb_stimulus import read_stim_hex
 
 DONE_BIT = 1 << 31
@@ -153,6 +154,7 @@ class Checker:
         self.required = set(self.case.model.get("required", []))
         self.targets = self.case.model.get("targets", {})
         self.generators = {}
+        self.iq_stats = {}
 
     def fail(self, message):
         self.errors.append(message)
@@ -285,11 +287,26 @@ class Checker:
                 records[step] = {"start": frame, "bank": bank, "lines": [], "inferred": True}
                 self.place(records, step, image_index, position, frame, bank)
             _, image_index, position, frame, _ = plan[-1]
-            if record["start"] != frame:
+            restarted = self.restart_explains(record, previous, image_index, frame)
+            if restarted:
+                # A RUN after a STOP plays the active list from entry 0
+                print(f"check_lines: firing {number} starts at frame {record['start']}, taken as the "
+                      f"first firing after a STOP and RUN, at entry 0")
+                position = 0
+            elif record["start"] != frame:
                 self.fail(f"firing {number}: start frame {record['start']}, expected {frame} "
                           f"from the list's PRIs")
             self.place(records, number, image_index, position, record["start"], record["bank"])
         return records
+
+    def restart_explains(self, record, previous, image_index, frame):
+        """Whether a STOP and RUN of the case explains a firing that starts later than the list says."""
+        if "stop_after_lines" not in self.case.tb or record["start"] == frame:
+            return False
+        if (record["start"] - previous["start"]) & 0xFFFFFFFF <= (frame - previous["start"]) & 0xFFFFFFFF:
+            return False
+        entry = self.case.images[image_index].entries[0]
+        return all(line.line_index == entry.line and line.rx_profile == entry.rx for line in record["lines"])
 
     def next_swap(self, bank_image, first, bank):
         for index in range(first, len(bank_image)):
@@ -312,19 +329,15 @@ class Checker:
         return any(key in self.case.tb for key in ("error_descriptor", "error_high", "halt_recover"))
 
     def lane_faults(self):
-        """AFE sample ranges that a lane fault shifts by one group or zeroes, per lane."""
-        zeroed, shifted = [], []
+        """AFE sample ranges that a lane fault zeroes, per lane."""
+        zeroed = []
         for fault in self.case.model.get("lane_faults", []):
             if fault["kind"] != "drop" or fault["sample"] % 64 == 0:
                 raise ValueError(f"lane fault {fault} is not modelled")
-            lane, sample = fault["lane"], fault["sample"]
-            marker = (sample // 64 + 1) * 64
 
-            # The lane runs one group ahead until its marked group reaches the head
-            # out of place, waits there one frame and pops it with the other lanes
-            shifted.append((lane, sample, marker - 2))
-            zeroed.append((lane, marker - 1, marker - 1))
-        return zeroed, shifted
+            # The lane queues a filler group in place of the lost one
+            zeroed.append((fault["lane"], fault["sample"], fault["sample"]))
+        return zeroed
 
     def rx_control(self):
         """DC tracking mode and shift, from the model section or the testbench's RX_CTRL value."""
@@ -350,14 +363,17 @@ class Checker:
         image = self.case.images[record["image"]]
         profile = image.rx_profiles[record["entry"].rx]
         label = f"descriptor {line.descriptor} (firing {line.firing}, beam {line.beam})"
-        expected_bytes = -(-profile.count * 2 // 16) * 16
+        count = output_count(profile)
+        iq = is_iq(profile)
+        expected_bytes = -(-count * (4 if iq else 2) // 16) * 16
+        expected_format = FORMAT_IQ if iq else FORMAT_RF
         header_ok = True
         checks = [
             (line.words[3] == 0, f"word 3 is {line.words[3]:#x}"),
             (line.words[7] & DONE_BIT, "DONE is clear"),
-            (line.count == profile.count, f"count {line.count}, expected {profile.count}"),
+            (line.count == count, f"count {line.count}, expected {count}"),
             (line.bytes_written == expected_bytes, f"bytes {line.bytes_written}, expected {expected_bytes}"),
-            (line.fmt == 0, f"format {line.fmt}"),
+            (line.fmt == expected_format, f"format {line.fmt}, expected {expected_format}"),
             (line.decimation == profile.decimation, f"decimation {line.decimation}"),
             ((line.words[7] >> 24) & 0x7F == 0, "reserved bits 30:24 of word 7 set"),
             (len(line.data) == line.bytes_written // 4, f"{len(line.data)} DATA words"),
@@ -371,15 +387,21 @@ class Checker:
 
         # Data, bit-exact
         seen = line.samples()
-        expected = result.rf
+        expected = result.data
         data_ok = True
-        mismatch = np.nonzero(seen[:profile.count] != expected)[0]
+        mismatch = np.nonzero(seen[:len(expected)] != expected)[0]
         if len(mismatch):
             data_ok = False
-            shown = ", ".join(f"depth {profile.start + i}: expected {expected[i]} seen {seen[i]}"
-                              for i in mismatch[:MAX_REPORTED])
-            self.fail(f"{label}: {len(mismatch)} of {profile.count} samples differ ({shown})")
-        if (seen[profile.count:] != 0).any():
+            if iq:
+                shown = ", ".join(f"sample {i // 2} {'IQ'[i % 2]}: expected {expected[i]} seen {seen[i]}"
+                                  for i in mismatch[:MAX_REPORTED])
+            else:
+                shown = ", ".join(f"depth {profile.start + i}: expected {expected[i]} seen {seen[i]}"
+                                  for i in mismatch[:MAX_REPORTED])
+            self.fail(f"{label}: {len(mismatch)} of {len(expected)} values differ ({shown})")
+        if iq:
+            self.iq_accuracy(record, seen[:len(expected)], result, profile)
+        if (seen[len(expected):] != 0).any():
             self.fail(f"{label}: padding is not zero")
             data_ok = False
 
@@ -394,6 +416,16 @@ class Checker:
             self.fail(f"{label}: unexpected flags {self.flag_text(seen_flags & ~PREDICTED_FLAGS)}")
             data_ok = False
         return data_ok
+
+    def iq_accuracy(self, record, seen, result, profile):
+        """Error of the published IQ samples against the float64 demodulation of the model's RF."""
+        reference = demodulate_float(result.rf, profile)
+        published = seen[0::2] + 1j * seen[1::2]
+        key = (record["image"], record["entry"].rx)
+        stats = self.iq_stats.setdefault(key, [0.0, 0.0, 0])
+        stats[0] += float(np.sum(np.abs(reference) ** 2))
+        stats[1] += float(np.sum(np.abs(published - reference) ** 2))
+        stats[2] += 1
 
     @staticmethod
     def flag_text(flags):
@@ -445,11 +477,13 @@ class Checker:
                         value = np.where((afe >= 0) & (afe <= stimulus.length - 1), value, 0.0)
                     return value
 
+                stats["iq"] = is_iq(profile)
                 reference = geometry.delay_and_sum(signal, taps, exact, record["start"]) * gain
                 stats["signal"] += float(np.sum(reference ** 2))
                 stats["error"] += float(np.sum((result.rf - reference) ** 2))
                 stats["lines"] += 1
-                distance = profile.latency + depth[None, :] - (result.positions - 1)
+                oldest = result.positions - window_before(self.coefficients.shape[1])
+                distance = profile.latency + depth[None, :] - oldest
                 used = result.good & (weight[:, beam, :] != 0)
                 stats["ring_all"] = max(stats.get("ring_all", 0), int(distance.max()))
                 if used.any():
@@ -479,6 +513,9 @@ class Checker:
                 self.misses.append(("points", label))
             print(f"check_lines: {label}: largest ring distance {stats.get('ring_active', 0)} on an active "
                   f"tap, {stats.get('ring_all', 0)} on any tap")
+            if stats.get("iq"):
+                self.report_iq((image_index, profile_index), label)
+                continue
             if stats["signal"] <= 0 or stats["lines"] == 0:
                 print(f"check_lines: {label}: no echo energy in the lines, RF error not measured MISS")
                 self.misses.append(("rf", label))
@@ -490,6 +527,17 @@ class Checker:
                   f"over {stats['lines']} lines, effective channels {channels:.1f} {verdict}")
             if verdict == "MISS":
                 self.misses.append(("rf", label))
+
+    def report_iq(self, key, label):
+        """IQ figure in place of the RF figure, which IQ lines do not carry."""
+        if key not in self.iq_stats or self.iq_stats[key][0] <= 0:
+            print(f"check_lines: {label}: no IQ line with echo energy, IQ error not measured MISS")
+            self.misses.append(("iq", label))
+            return
+        reference, error, lines = self.iq_stats[key]
+        ratio = 10 * math.log10(reference / max(error, 1e-30))
+        print(f"check_lines: {label}: IQ error {ratio:.1f} dB below the float64 demodulation of the "
+              f"model's RF over {lines} lines (RF error not measured on IQ lines)")
 
     # Whole run
     def run(self):
@@ -522,13 +570,13 @@ class Checker:
         records = self.firings(session, bank_image)
         for record in records.values():
             record["known"] = "image" in record and record["start"] is not None
-        zeroed, shifted = self.lane_faults()
+        zeroed = self.lane_faults()
         track, shift = self.rx_control()
         receive = ReceiveInput(
             samples=self.samples, lock_index=session.lock_index, lock_afe=session.lock_afe,
             track=track, shift=shift,
             dc_initial=self.case.model.get("rx", {}).get("dc"),
-            zeroed=zeroed, shifted=shifted, periodic=bool(self.case.model.get("stimulus", {}).get("periodic", False)),
+            zeroed=zeroed, periodic=bool(self.case.model.get("stimulus", {}).get("periodic", False)),
             firings=[Firing(number, record["start"], record["bank"], self.case.images[record["image"]])
                      for number, record in records.items() if record["known"]],
             first_firing_known=1 in records)
@@ -560,6 +608,8 @@ class Checker:
                     self.fail(f"firing {number} beam {beam}: model interpolator overflow "
                               f"({result.interp_overflows} taps), the specification says none can occur")
         print(f"check_lines: {passed} of {checked} lines match the model")
+        if self.case.model.get("identical_lines"):
+            self.check_identical(session)
         last_afe = max((receive.lock_afe + record["start"] - receive.lock_index
                         + self.profile_of(record).latency + self.profile_of(record).start
                         + self.profile_of(record).count
@@ -571,6 +621,24 @@ class Checker:
         if counters is not None:
             self.check_completeness(session, records, counters)
         self.report_figures(self.figures(receive, records, results))
+
+    def check_identical(self, session):
+        """Lines of one line index, profile, bank and beam carry the same data in every firing."""
+        groups = {}
+        for line in session.lines:
+            groups.setdefault((line.line_index, line.rx_profile, line.bank, line.beam), []).append(line)
+        compared = [lines for lines in groups.values() if len(lines) > 1]
+        if not compared:
+            self.fail("identical_lines: no line index and beam was published in two firings")
+            return
+        for lines in compared:
+            first = lines[0]
+            for line in lines[1:]:
+                if line.data != first.data:
+                    self.fail(f"firing {line.firing} beam {line.beam}: data differ from firing "
+                              f"{first.firing}, the target is still")
+        print(f"check_lines: {sum(len(lines) for lines in compared)} lines of {len(compared)} line "
+              f"and beam pairs compared across firings for identical data")
 
     def check_completeness(self, session, records, counters):
         policy = self.case.model.get("lines", {})

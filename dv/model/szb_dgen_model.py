@@ -3,6 +3,7 @@
 import numpy as np
 
 SEGMENT = 16
+PHASE_BITS = 6
 CORDIC_GAIN = 652032874
 CORDIC_ANGLES = [
     536870912, 316933406, 167458907, 85004756, 42667331,
@@ -96,7 +97,7 @@ class DelayGenerator:
                           self.window[index], 0)
         return active & self.enabled[:, None], weight
 
-    def taps(self):
+    def taps(self, phase_bits=PHASE_BITS):
         """p, ph, w, D(m) and active per element, beam and depth, shape (elements, 4, count)."""
         count = self.profile.count
         beams_total = min(len(self.profile.beams), self.slots)
@@ -114,9 +115,10 @@ class DelayGenerator:
             slope = points[:, 1:] - points[:, :-1]
             value = 16 * points[:, segment] + step[None, :] * slope[:, segment]
             fine_delay = value >> 4
-            sixteenths = (fine_delay + 8) >> 4
-            delay[:, beam, :] = to_int16(sixteenths >> 4)
-            phase[:, beam, :] = sixteenths & 15
+            shift = 8 - phase_bits
+            quantized = (fine_delay + (1 << (shift - 1))) >> shift
+            delay[:, beam, :] = to_int16(quantized >> phase_bits)
+            phase[:, beam, :] = quantized & ((1 << phase_bits) - 1)
             fine[:, beam, :] = fine_delay
             segment_active, segment_weight = self.segment_weights(beam)
             weight[:, beam, :] = segment_weight[:, segment]

@@ -6,6 +6,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from .szb_iqd_model import demodulate, interleave, is_iq
+
 SAMPLE_MIN = -8192
 SAMPLE_MAX = 8191
 BEAM_SUM_MIN = -(1 << 19)
@@ -13,8 +15,9 @@ BEAM_SUM_MAX = (1 << 19) - 1
 RF_MIN = -(1 << 15)
 RF_MAX = (1 << 15) - 1
 RING_DEPTH = 1024
-PHASES = 16
-TAPS = 4
+MARKER_PERIOD = 64
+PHASES = 64
+TAPS = 8
 
 FLAG_RX_ERROR = 1
 FLAG_DELAY_RANGE = 2
@@ -22,8 +25,8 @@ FLAG_SUM_SAT = 4
 
 
 # Coefficient table
-def parse_coefficients(text):
-    """Fine-delay table from the first list-table whose rows hold a phase and four integers."""
+def table_rows(text, taps):
+    """Rows of list-tables in the text whose cells are a phase and the given number of integers."""
     rows = []
     current = None
     for line in text.splitlines():
@@ -35,33 +38,59 @@ def parse_coefficients(text):
             current.append(stripped[2:].strip())
         elif stripped and not stripped.startswith("-"):
             current = None
+    return [[int(cell) for cell in row] for row in rows
+            if len(row) == taps + 1 and all(re.fullmatch(r"-?\d+", cell) for cell in row)]
+
+
+def parse_coefficients(text, taps=TAPS, phases=PHASES, mirrored=True):
+    """Full fine-delay table, shape (phases, taps).
+
+    A mirrored table lists rows 0 to phases / 2, and row ph above that is row phases - ph reversed.
+    """
+    stored = phases // 2 + 1 if mirrored else phases
     table = {}
-    for row in rows:
-        if len(row) != 5 or not all(re.fullmatch(r"-?\d+", cell) for cell in row):
-            continue
-        phase = int(row[0])
-        if 0 <= phase < PHASES and phase not in table:
-            table[phase] = [int(cell) for cell in row[1:]]
-    if sorted(table) != list(range(PHASES)):
-        raise ValueError(f"coefficient table incomplete: phases {sorted(table)}")
-    result = np.array([table[phase] for phase in range(PHASES)], dtype=np.int64)
+    for row in table_rows(text, taps):
+        phase = row[0]
+        if not 0 <= phase < phases:
+            raise ValueError(f"coefficient table lists phase {phase}, outside 0 to {phases - 1}")
+        if phase in table:
+            raise ValueError(f"coefficient table lists phase {phase} twice")
+        table[phase] = row[1:]
+    missing = [phase for phase in range(stored) if phase not in table]
+    if missing:
+        raise ValueError(f"coefficient table incomplete: {len(table)} rows of {taps} taps, "
+                         f"phases {missing} missing")
+    result = np.zeros((phases, taps), dtype=np.int64)
+    for phase in range(phases):
+        if phase < stored:
+            result[phase] = table[phase]
+        else:
+            result[phase] = result[phases - phase][::-1]
+            if phase in table and list(table[phase]) != result[phase].tolist():
+                raise ValueError(f"coefficient row {phase} is not the mirror of row {phases - phase}")
     if result.min() < -32768 or result.max() > 32767:
         raise ValueError("coefficient out of 16-bit range")
     return result
 
 
+def window_before(taps):
+    """Samples of the window before the effective position q."""
+    return taps // 2 - 1
+
+
 def interpolator_bias(coefficients, frequency):
-    """Mean response error over the 16 phases at a frequency in cycles per sample, in dB."""
-    offsets = np.arange(TAPS)[None, :] - 1 - np.arange(PHASES)[:, None] / PHASES
+    """Mean response error over the phases at a frequency in cycles per sample, in dB."""
+    phases, taps = np.shape(coefficients)
+    offsets = np.arange(taps)[None, :] - window_before(taps) - np.arange(phases)[:, None] / phases
     response = (np.asarray(coefficients, dtype=np.float64) / 16384.0
                 * np.exp(-2j * np.pi * frequency * offsets)).sum(axis=1)
     return 20 * np.log10(max(abs(response.mean() - 1), 1e-12))
 
 
-def load_coefficients(repo_root):
-    path = os.path.join(repo_root, "doc", "coefficients.rst")
+def load_coefficients(repo_root, path=None, taps=TAPS, phases=PHASES, mirrored=True):
+    path = path or os.path.join(repo_root, "doc", "coefficients.rst")
     with open(path) as handle:
-        return parse_coefficients(handle.read())
+        return parse_coefficients(handle.read(), taps, phases, mirrored)
 
 
 # Fixed-point helpers
@@ -85,7 +114,7 @@ def dc_remove(samples, track, shift, initial):
 
 
 def fine_delay(coefficients, window, phase, weight):
-    """Interpolate, round and apodize. window (..., 4) oldest first."""
+    """Interpolate, round and apodize. window (..., taps) oldest first."""
     acc = np.einsum("...j,...j->...", coefficients[phase], window)
     y = (acc + (1 << 13)) >> 14
     overflow = (y < -32768) | (y > 32767)
@@ -120,7 +149,6 @@ class ReceiveInput:
     shift: int = 0
     dc_initial: list = None
     zeroed: list = field(default_factory=list)
-    shifted: list = field(default_factory=list)
     firings: list = field(default_factory=list)
     first_firing_known: bool = True
     periodic: bool = False
@@ -147,24 +175,21 @@ class ReceiveInput:
         if self._cleaned is None or self._cleaned.shape[0] < count:
             afe = self._afe(np.arange(self.lock_index, self.lock_index + max(count, 1)))
             raw = self._raw(afe)
-            for lane, first_afe, last_afe in self.shifted:
-                rows = (afe >= first_afe) & (afe <= last_afe)
-                lanes = slice(8 * lane, 8 * lane + 8)
-                raw[rows, lanes] = self._raw(afe[rows] + 1)[:, lanes]
             initial = self.dc_initial if self.dc_initial is not None else [0] * self.channels
             self._cleaned = dc_remove(raw, self.track, self.shift, initial)
         return self._cleaned
 
     def _zeroed_indices(self, index):
-        """Per lane, the indices zeroed by a resynchronization, from AFE sample ranges."""
+        """Per lane, the indices zeroed by a resynchronization or a filler, from AFE sample ranges."""
         for lane, first_afe, last_afe in self.zeroed:
             first = self.lock_index + first_afe - self.lock_afe
             last = self.lock_index + last_afe - self.lock_afe
             yield lane, (index >= first) & (index <= last)
 
     def error(self, index):
+        """Error bit of the vectors, set before lock and in the first marker period after it."""
         index = np.asarray(index, dtype=np.int64)
-        flag = index < self.lock_index
+        flag = index < self.lock_index + MARKER_PERIOD
         for _, hit in self._zeroed_indices(index):
             flag = flag | hit
         return flag
@@ -206,14 +231,17 @@ class LineResult:
     interp_overflows: int
     positions: np.ndarray = None
     good: np.ndarray = None
+    data: np.ndarray = None
+    iq: tuple = None
+    iq_saturations: int = 0
 
 
-def effective_positions(delays, latency, depths):
+def effective_positions(delays, latency, depths, taps=TAPS):
     """Coarse-delay effective positions and good flags, arrays (elements, beams, depths)."""
     q = np.empty_like(delays)
     newest = latency + np.asarray(depths, dtype=np.int64)
-    low = newest - (RING_DEPTH - 2)
-    high = newest - 3
+    low = newest - (RING_DEPTH - 1) + window_before(taps)
+    high = newest - 1 - (taps - 1 - window_before(taps))
     for column in range(delays.shape[-1]):
         request = delays[..., column]
         if column == 0:
@@ -229,16 +257,18 @@ def receive_line(receive, image, profile, start_frame, taps, coefficients, beams
     """Expected RF lines of one firing for beams 0..beams-1."""
     delays, phases, weights = taps
     elements = delays.shape[0]
+    length = coefficients.shape[1]
+    before = window_before(length)
     depth = np.arange(profile.start, profile.start + profile.count, dtype=np.int64)
-    q, good = effective_positions(delays, profile.latency, depth)
+    q, good = effective_positions(delays, profile.latency, depth, length)
 
     # Gather windows from the element samples
-    first = start_frame + int(q.min()) - 1
-    last = start_frame + int(q.max()) + 2
+    first = start_frame + int(q.min()) - before
+    last = start_frame + int(q.max()) + length - 1 - before
     samples = receive.elements(first, last, elements)
-    offset = q + start_frame - 1 - first
+    offset = q + start_frame - before - first
     element_index = np.arange(elements)[:, None, None]
-    window = np.stack([samples[element_index, offset + j] for j in range(TAPS)], axis=-1)
+    window = np.stack([samples[element_index, offset + j] for j in range(length)], axis=-1)
 
     # Interpolate, apodize and sum
     contribution, overflow = fine_delay(coefficients, window, phases, weights)
@@ -259,11 +289,21 @@ def receive_line(receive, image, profile, start_frame, taps, coefficients, beams
             flags |= FLAG_DELAY_RANGE
         if sum_saturated[beam].any() or rf_saturated[beam].any():
             flags |= FLAG_SUM_SAT
-        results.append(LineResult(
+        result = LineResult(
             rf=rf[beam], flags=flags,
             beam_sum_saturations=int(sum_saturated[beam].sum()),
             rf_saturations=int(rf_saturated[beam].sum()),
             delay_range_taps=int(bad_active.sum()),
             interp_overflows=int((overflow[:, beam, :] & good[:, beam, :]).sum()),
-            positions=q[:, beam, :], good=good[:, beam, :]))
+            positions=q[:, beam, :], good=good[:, beam, :], data=rf[beam])
+
+        # Demodulate an IQ line
+        if is_iq(profile):
+            i_values, q_values, clipped = demodulate(rf[beam], profile)
+            result.iq = (i_values, q_values)
+            result.iq_saturations = clipped
+            result.data = interleave(i_values, q_values)
+            if clipped:
+                result.flags |= FLAG_SUM_SAT
+        results.append(result)
     return results

@@ -1,5 +1,6 @@
 # Reference model self-tests
 
+import json
 import math
 import os
 import sys
@@ -19,6 +20,8 @@ from .szb_dgen_model import DelayGenerator, cordic, isqrt, speed_scale
 from .szb_image import (FULL, REDUCED, Beam, Entry, Image, RxProfile, TxProfile, crc32_words,
                         decode_image, encode_image, hann_window, linear_positions, read_list_hex,
                         write_list_hex)
+from .szb_iqd_model import (SINE, demodulate, demodulate_float, design_fir, fir_taps, interleave, nco,
+                            output_count)
 from .szb_rx_model import (Firing, ReceiveInput, dc_remove, effective_positions, fine_delay,
                            gain_at, interpolator_bias, load_coefficients, parse_coefficients)
 from .szb_stimulus import Stimulus, read_stim_hex, write_stim_hex
@@ -181,8 +184,9 @@ def test_dgen_exact_points_against_float():
         assert np.abs(points - reference).max() < 1 / 256
         error = np.abs(fine[:, beam, :] / 256.0 - exact)
         assert error[active[:, beam, :]].max() <= 1 / 16
-        recombined = delay[:, beam, :] * 16 + phase[:, beam, :]
-        assert (recombined == (fine[:, beam, :] + 8) >> 4).all()
+        recombined = delay[:, beam, :] * 64 + phase[:, beam, :]
+        assert (recombined == (fine[:, beam, :] + 2) >> 2).all()
+        assert phase.max() <= 63 and phase.min() >= 0
 
 
 def test_dgen_one_element_aperture():
@@ -230,39 +234,85 @@ def test_delay_and_sum_hand_computed():
 
 
 # Fixed-point receive path
+def synthetic_table():
+    """Eight-tap table with a plain tap at q in row 0 and distinct values elsewhere."""
+    table = np.zeros((64, 8), dtype=np.int64)
+    table[0, 3] = 16384
+    for phase in range(1, 64):
+        table[phase] = [-100 - phase, 300, -900, 16384 - 256 * phase, 256 * phase, -800, 250, -90]
+    return table
+
+
 def test_fine_delay_hand_computed():
-    table = load_coefficients(REPO_ROOT)
-    window = np.array([100, 200, 300, 400])
-    # Phase 0 passes sample q through
+    table = synthetic_table()
+    window = np.array([10, -20, 30, 100, 200, -40, 50, -60])
+    # Phase 0 passes sample q (window position 3) through
     value, _ = fine_delay(table, window, np.array(0), np.array(65535))
-    assert int(value) == (200 * 65535 + 32768) >> 16 == 200
-    # Phase 8 with the listed row: -1802, 9774, 9774, -1802
-    assert [int(v) for v in table[8]] == [-1802, 9774, 9774, -1802]
-    acc = -1802 * 100 + 9774 * 200 + 9774 * 300 - 1802 * 400
+    assert int(value) == (100 * 65535 + 32768) >> 16 == 100
+    # Phase 5: exact sum, round at bit 14, weight, round at bit 16
+    acc = int(np.dot(table[5], window))
     y = (acc + 8192) >> 14
-    assert y == 243
-    value, _ = fine_delay(table, window, np.array(8), np.array(40000))
-    assert int(value) == (243 * 40000 + 32768) >> 16 == 148
+    value, _ = fine_delay(table, window, np.array(5), np.array(40000))
+    assert int(value) == (y * 40000 + 32768) >> 16
     # Negative values round toward minus infinity after the offset
-    value, _ = fine_delay(table, -window, np.array(8), np.array(65535))
-    assert int(value) == ((-243) * 65535 + 32768) >> 16 == -243
-    value, _ = fine_delay(table, np.array([0, -1, 0, 0]), np.array(1), np.array(65535))
+    value, _ = fine_delay(table, -window, np.array(5), np.array(65535))
+    assert int(value) == ((-acc + 8192) >> 14) * 65535 + 32768 >> 16
+    value, _ = fine_delay(table, np.array([0, 0, 0, -1, 0, 0, 0, 0]), np.array(0), np.array(65535))
     assert int(value) == -1
 
 
-def test_interpolator_bias():
+def table_text(rows):
+    lines = [".. list-table::", "   :header-rows: 1", "", "   * - ``ph``"]
+    lines += [f"     - C{j}" for j in range(8)]
+    for phase, row in rows:
+        lines.append(f"   * - {phase}")
+        lines += [f"     - {value}" for value in row]
+    return "\n".join(lines) + "\n"
+
+
+def test_coefficient_parser_mirrors_rows():
+    table = synthetic_table()
+    parsed = parse_coefficients(table_text([(phase, table[phase]) for phase in range(33)]))
+    assert parsed.shape == (64, 8)
+    assert (parsed[:33] == table[:33]).all()
+    for phase in range(33, 64):
+        assert parsed[phase].tolist() == table[64 - phase][::-1].tolist()
+
+    # Listed mirror rows must agree with the mirror
+    rows = [(phase, table[phase]) for phase in range(33)] + [(40, table[24][::-1])]
+    assert parse_coefficients(table_text(rows))[40].tolist() == table[24][::-1].tolist()
+    bad = [(phase, table[phase]) for phase in range(33)] + [(40, table[24])]
+    for text in (table_text(bad), table_text([(phase, table[phase]) for phase in range(32)]),
+                 table_text([(phase, table[phase]) for phase in range(33) if phase != 17]),
+                 table_text([(phase, table[phase]) for phase in range(33)] + [(64, table[0])]),
+                 table_text([(phase, table[phase]) for phase in range(33)] + [(3, table[3])])):
+        try:
+            parse_coefficients(text)
+        except ValueError:
+            continue
+        raise AssertionError("a bad coefficient table was accepted")
+
+
+def test_committed_coefficient_table():
     table = load_coefficients(REPO_ROOT)
-    ideal = np.zeros((16, 4))
-    ideal[:, 1] = 16384
+    assert table.shape == (64, 8)
+    assert table[0].tolist() == [0, 0, 0, 16384, 0, 0, 0, 0]
+    assert table[32].tolist() == table[32][::-1].tolist()
+    assert (table[1:].sum(axis=1) > 16384 - 256).all() and (table[1:].sum(axis=1) < 16384 + 256).all()
+
+
+def test_interpolator_bias():
+    table = synthetic_table()
     direct = 20 * math.log10(abs(table.sum(axis=1).mean() / 16384 - 1))
     assert abs(interpolator_bias(table, 0.0) - direct) < 1e-9
-    assert interpolator_bias(table, 0.25) < interpolator_bias(table, 0.3)
+    ideal = np.zeros((64, 8))
+    ideal[:, 3] = 16384
     assert abs(interpolator_bias(ideal, 0.25) - 20 * math.log10(abs(np.mean(
-        np.exp(2j * math.pi * 0.25 * np.arange(16) / 16)) - 1))) < 1e-9
+        np.exp(2j * math.pi * 0.25 * np.arange(64) / 64)) - 1))) < 1e-9
 
 
 def test_coefficient_parser_rejects_incomplete_table():
-    text = "* - 0\n  - 1\n  - 2\n  - 3\n  - 4\n"
+    text = "* - 0\n  - 1\n  - 2\n  - 3\n  - 4\n  - 5\n  - 6\n  - 7\n  - 8\n"
     try:
         parse_coefficients(text)
     except ValueError:
@@ -287,32 +337,39 @@ def test_coarse_delay_rules():
     q, good = effective_positions(delays, 1000, np.arange(5))
     assert q[0, 0].tolist() == [5, 5, 7, 9, 9]
     assert good[0, 0].tolist() == [True, True, False, False, False]
-    # Ring limits: lo = L + m - 1022, hi = L + m - 3
-    delays = np.array([[[-100, 0, 10]]])
+    # Ring limits: lo = L + m - 1020, hi = L + m - 5
+    delays = np.array([[[-100, 2, 10]]])
     q, good = effective_positions(delays, 1022, np.arange(3))
-    assert q[0, 0].tolist() == [0, 1, 3]
+    assert q[0, 0].tolist() == [2, 3, 5]
     assert good[0, 0].tolist() == [False, False, False]
-    q, good = effective_positions(np.array([[[0, 1]]]), 1022, np.arange(2))
-    assert good[0, 0].tolist() == [True, True]
+    q, good = effective_positions(np.array([[[2, 3, 3]]]), 1022, np.arange(3))
+    assert good[0, 0].tolist() == [True, True, False]
+    # Ring distance N - (q - 3) is 1,023 at q = lo
+    assert 1022 + 0 - (q[0, 0, 0] - 3) == 1023
+    q, good = effective_positions(np.array([[[0, 1, 9]]]), 5, np.arange(3))
+    assert q[0, 0].tolist() == [0, 1, 2] and good[0, 0].tolist() == [True, True, False]
+    q, good = effective_positions(np.array([[[1]]]), 5, np.arange(1))
+    assert q[0, 0].tolist() == [0] and not good[0, 0, 0]
 
 
 def test_lane_drop_reading():
     checker = Checker.__new__(Checker)
     checker.case = load_case(os.path.join(CASES, "lane_drop.json"))
-    zeroed, shifted = checker.lane_faults()
-    assert shifted == [(1, 1750, 1790)] and zeroed == [(1, 1791, 1791)]
+    zeroed = checker.lane_faults()
+    assert zeroed == [(1, 1750, 1750)]
 
-    # Samples of lane 1 run one ahead, then read zero with the error bit
+    # Lane 1 reads zero with the error bit in the vector of the lost sample only
     samples = np.arange(4096 * 16, dtype=np.int64).reshape(4096, 16) % 8000
     image = Image(build=REDUCED, element_map=list(range(16)), mask=list(range(16)))
-    receive = ReceiveInput(samples=samples, lock_index=10, lock_afe=0, zeroed=zeroed, shifted=shifted,
+    receive = ReceiveInput(samples=samples, lock_index=10, lock_afe=0, zeroed=zeroed,
                            firings=[Firing(1, 0, 1, image)])
-    values = receive.elements(1749 + 10, 1792 + 10 + 64, 16)
-    assert values[8, 0] == samples[1749, 8] and values[8, 1] == samples[1751, 8]
-    assert values[0, 1] == samples[1750, 0]
-    assert values[8, 1790 - 1749] == samples[1791, 8] and values[8, 1791 - 1749] == 0
-    assert values[8, 1792 - 1749] == samples[1792, 8]
-    assert receive.error(np.array([1790, 1791, 1792]) + 10).tolist() == [False, True, False]
+    values = receive.elements(1749 + 10, 1751 + 10, 16)
+    assert values[8].tolist() == [samples[1749, 8], 0, samples[1751, 8]]
+    assert values[15, 1] == 0 and values[7, 1] == samples[1750, 7]
+    assert receive.error(np.array([1749, 1750, 1751]) + 10).tolist() == [False, True, False]
+
+    # Every vector of the first marker period after the lock carries the error bit
+    assert receive.error(np.array([9, 10, 73, 74])).tolist() == [True, True, True, False]
 
 
 def test_gain_interpolation():
@@ -322,9 +379,75 @@ def test_gain_interpolation():
     assert int(gain_at(falling, np.array(1))) == 8192 + ((-100 * 1) >> 8)
 
 
+# IQ demodulator
+def iq_profile(count, decimation=0, increment=0, half=None, start=0):
+    return RxProfile(start=start, count=count, fmt=1, decimation=decimation, nco=increment,
+                     fir=half if half is not None else [0] * 15 + [16384])
+
+
+def test_nco_table_and_rounding():
+    assert SINE[0] == 0 and SINE[1024] == 32767 and SINE[2048] == 0 and SINE[3072] == -32767
+    assert SINE[512] == round(32767 * math.sin(math.pi / 4))
+    cosine, minus_sine = nco(1 << 30, np.arange(4))
+    assert cosine.tolist() == [32767, 0, -32767, 0]
+    assert minus_sine.tolist() == [0, -32767, 0, 32767]
+    # The phase is rounded to 12 bits, half up, and wraps
+    cosine, minus_sine = nco(1, np.array([(1 << 19) - 1, 1 << 19]))
+    assert cosine.tolist() == [32767, SINE[1025]] and minus_sine.tolist() == [0, SINE[4095]]
+    cosine, _ = nco(0xFFFFFFFF, np.array([1]))
+    assert cosine.tolist() == [32767]
+
+
+def test_iq_hand_computed():
+    rf = np.array([1000, -2000, 3000])
+    i_values, q_values, clipped = demodulate(rf, iq_profile(3))
+    mixed = [(1000 * 32767 + 16384) >> 15, (-2000 * 32767 + 16384) >> 15, (3000 * 32767 + 16384) >> 15]
+    assert mixed == [1000, -2000, 3000]
+    expected = [(16384 * (mixed[i] + (mixed[i - 1] if i else 0)) + 16384) >> 15 for i in range(3)]
+    assert expected == [500, -500, 500]
+    assert i_values.tolist() == expected and q_values.tolist() == [0, 0, 0] and clipped == 0
+    assert interleave(i_values, q_values).tolist() == [500, 0, -500, 0, 500, 0]
+
+
+def test_iq_window_and_counts():
+    # An impulse at n0 meets taps 0 and 31 at samples with D i + 15 = n0 and D i - 16 = n0
+    half = [20000] + [0] * 15
+    assert fir_taps(half).tolist() == [20000] + [0] * 30 + [20000]
+    rf = np.zeros(64, dtype=np.int64)
+    rf[17] = 1000
+    i_values, _, _ = demodulate(rf, iq_profile(64, decimation=1, half=half))
+    assert np.nonzero(i_values)[0].tolist() == [1]
+    i_values, _, _ = demodulate(rf, iq_profile(64, decimation=0, half=half))
+    assert np.nonzero(i_values)[0].tolist() == [2, 33]
+    for d, (first, second) in enumerate([(1000, 1001), (500, 501), (250, 251), (125, 126)]):
+        assert output_count(iq_profile(1000, d)) == first
+        assert output_count(iq_profile(1001, d)) == second
+    assert output_count(RxProfile(count=1001, fmt=0, decimation=3)) == 1001
+
+
+def test_iq_saturation_and_accuracy():
+    rf = np.full(40, 32767)
+    i_values, _, clipped = demodulate(rf, iq_profile(40, half=[16384] * 16))
+    assert clipped > 0 and i_values.max() == 32767
+
+    # A tone at f_s/4 keeps its amplitude, and the fixed point is close to the float64 reference
+    half = design_fir(0.1)
+    assert sum(half) == 32768
+    depth = np.arange(100, 1100)
+    rf = np.round(3000 * np.cos(2 * math.pi * 0.25 * depth + 0.3)
+                  * np.exp(-0.5 * ((depth - 600) / 60.0) ** 2)).astype(np.int64)
+    for d in range(4):
+        profile = iq_profile(1000, d, 1 << 30, half, start=100)
+        i_values, q_values, _ = demodulate(rf, profile)
+        reference = demodulate_float(rf, profile)
+        error = np.sum(np.abs(i_values + 1j * q_values - reference) ** 2) / np.sum(np.abs(reference) ** 2)
+        assert 10 * math.log10(error) < -60
+        assert abs(np.abs(reference).max() - 3000) < 30
+
+
 # Checker against a run written by the model itself
 def model_run(case, out_dir, lock_index=5000, lock_afe=128, first_start=7000, corrupt=None,
-              swap_after=None, firings_total=None):
+              swap_after=None, firings_total=None, restart_after=None):
     checker = Checker.__new__(Checker)
     checker.case = case
     checker.coefficients = load_coefficients(REPO_ROOT)
@@ -338,6 +461,9 @@ def model_run(case, out_dir, lock_index=5000, lock_afe=128, first_start=7000, co
         image_index = 1 if swap_after is not None and number > swap_after else 0
         if swap_after is not None and number == swap_after + 1:
             position = 0
+        if restart_after is not None and number == restart_after + 1:
+            position = 0
+            start += 3000
         entries = case.images[image_index].entries
         entry = entries[position % len(entries)]
         position += 1
@@ -357,7 +483,7 @@ def model_run(case, out_dir, lock_index=5000, lock_afe=128, first_start=7000, co
         results = checker.expected(receive, record)
         profile = image.rx_profiles[entry.rx]
         for beam, result in enumerate(results):
-            rf = result.rf.copy()
+            rf = result.data.copy()
             if corrupt == "sample" and descriptor == 1:
                 rf[3] += 1
             padded = np.zeros(-(-len(rf) // 8) * 8, dtype=np.int64)
@@ -370,8 +496,9 @@ def model_run(case, out_dir, lock_index=5000, lock_afe=128, first_start=7000, co
             bank = 1 - image_index
             if corrupt == "bank" and number == swap_after + 1:
                 bank = 1
-            w6 = entry.line | beam << 16 | bank << 18 | entry.rx << 20
-            w7 = profile.count | flags << 16 | 1 << 31
+            w6 = entry.line | beam << 16 | bank << 18 | entry.rx << 20 | (profile.fmt & 1) << 28 \
+                | profile.decimation << 30
+            w7 = output_count(profile) | flags << 16 | 1 << 31
             words = [0x1000 * descriptor, 0, len(padded) * 2, 0, number, start, w6, w7]
             if corrupt == "frame" and descriptor == 2:
                 words[5] += 1
@@ -441,6 +568,50 @@ def test_checker_across_a_swap():
         assert "expects no drop" in checker.errors[0] and "the case needs" in checker.errors[1]
 
 
+def test_checker_on_iq_runs():
+    case_path = os.path.join(CASES, "iq_doppler_coherent.json")
+    case = load_case(case_path)
+    with tempfile.TemporaryDirectory() as folder:
+        model_run(case, folder)
+        checker = Checker(case_path, folder, REPO_ROOT)
+        assert checker.run() == 0
+        assert checker.iq_stats and all(stats[2] > 0 for stats in checker.iq_stats.values())
+        model_run(case, folder, corrupt="sample")
+        checker = Checker(case_path, folder, REPO_ROOT)
+        assert checker.run() == 1
+        assert any("data differ" in error for error in checker.errors), checker.errors
+
+    # RF lines before the swap and IQ lines after it, each checked with its own bank's profile
+    case_path = os.path.join(CASES, "iq_rf_swap.json")
+    case = load_case(case_path)
+    with tempfile.TemporaryDirectory() as folder:
+        model_run(case, folder, swap_after=3, firings_total=6)
+        assert Checker(case_path, folder, REPO_ROOT).run() == 0
+        model_run(case, folder, swap_after=3, firings_total=6, corrupt="bank")
+        assert Checker(case_path, folder, REPO_ROOT).run() == 1
+
+
+def test_checker_across_a_restart():
+    source = os.path.join(CASES, "beam_counts.json")
+    with open(source) as handle:
+        spec = json.load(handle)
+    with tempfile.TemporaryDirectory() as folder:
+        case_path = os.path.join(folder, "restart.json")
+        spec["tb"]["stop_after_lines"] = 3
+        with open(case_path, "w") as handle:
+            json.dump(spec, handle)
+        case = load_case(case_path)
+        run_dir = os.path.join(folder, "run")
+        model_run(case, run_dir, firings_total=6, restart_after=3)
+        assert Checker(case_path, run_dir, REPO_ROOT).run() == 0
+
+        # Without a STOP in the case the late firing is an error
+        del spec["tb"]["stop_after_lines"]
+        with open(case_path, "w") as handle:
+            json.dump(spec, handle)
+        assert Checker(case_path, run_dir, REPO_ROOT).run() == 1
+
+
 def expected_lines(case, entry_index=0, start=7000):
     checker = Checker.__new__(Checker)
     checker.case = case
@@ -458,11 +629,24 @@ def test_case_sum_saturation_sets_flag():
     assert all(result.flags & 4 for result in results)
 
 
+def test_case_iq_saturation_sets_flag():
+    results, _ = expected_lines(load_case(os.path.join(CASES, "iq_saturation.json")))
+    for result in results:
+        assert result.iq_saturations > 0 and result.flags & 4
+        assert result.beam_sum_saturations == 0 and result.rf_saturations == 0
+
+
 def test_case_ring_limit_reaches_1023():
     results, profile = expected_lines(load_case(os.path.join(CASES, "ring_limit.json")))
     depth = np.arange(profile.start, profile.start + profile.count)
-    largest = max(int((profile.latency + depth[None, :] - (result.positions - 1)).max())
-                  for result in results)
+    image = load_case(os.path.join(CASES, "ring_limit.json")).images[0]
+    _, _, weight, _, _ = DelayGenerator(image, profile, 2, 16, slots=2).taps()
+    largest = 0
+    for beam, result in enumerate(results):
+        distance = profile.latency + depth[None, :] - (result.positions - 3)
+        active = result.good & (weight[:, beam, :] != 0)
+        largest = max(largest, int(distance[active].max()))
+        assert distance.max() <= 1023
     assert largest == 1023
     assert all(result.flags == 0 for result in results)
 
@@ -475,6 +659,17 @@ def test_case_one_element_aperture():
     for beam in range(2):
         assert ((weight[:, beam, :32] != 0).sum(axis=0) == 1).all()
         assert (weight[:, beam, 32:] != 0).sum(axis=0).max() > 1
+
+
+def test_case_one_element_min_latency():
+    case = load_case(os.path.join(CASES, "one_element_min_latency.json"))
+    results, profile = expected_lines(case)
+    assert profile.latency == 5 and case.images[1].rx_profiles[0].latency == 4
+    assert case.expect_codes == [0, 10]
+    # The window of depth 0 ends at sample N - 1 = 4, the newest the guard allows
+    assert results[0].positions[5, 0] == profile.latency - 5
+    assert results[0].good[5].all() and results[0].flags == 0
+    assert np.abs(results[0].rf).max() > 100
 
 
 def test_cases_build():

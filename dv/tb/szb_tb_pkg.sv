@@ -23,6 +23,16 @@ package szb_tb_pkg;
   localparam logic [17:0] RegFiringCount = 18'h00050;
   localparam logic [17:0] RegSumSatCount = 18'h00054;
 
+  // Transmit and safety registers
+  localparam logic [17:0] RegTxCtrl = 18'h00060;
+  localparam logic [17:0] RegTxKick = 18'h00064;
+  localparam logic [17:0] RegTxClear = 18'h00068;
+  localparam logic [17:0] RegTxStatus = 18'h0006C;
+  localparam logic [17:0] RegTxDutyUsed = 18'h00070;
+  localparam logic [17:0] RegTxLimits = 18'h00074;
+  localparam logic [17:0] RegTxDutyMax = 18'h00078;
+  localparam logic [17:0] RegTxWatchdogTimeout = 18'h0007C;
+
   // DMA registers
   localparam logic [17:0] RegDmaCtrl = 18'h00100;
   localparam logic [17:0] RegDmaStatus = 18'h00104;
@@ -86,6 +96,14 @@ package szb_tb_pkg;
   localparam int unsigned DmaHalted = 1;
   localparam int unsigned RxLocked = 0;
   localparam int unsigned DescDone = 31;
+  localparam int unsigned StatusTxFault = 11;
+  localparam int unsigned TxEnable = 0;
+  localparam int unsigned TxCauseDuty = 1;
+  localparam int unsigned TxCauseWatchdog = 4;
+  localparam int unsigned TxFault = 8;
+  localparam int unsigned TxViolation = 9;
+  localparam logic [31:0] TxKickKey = 32'h4B49_434B;
+  localparam logic [31:0] TxClearKey = 32'h434C_5246;
 
   // AXI responses
   localparam logic [1:0] RespOkay = 2'b00;

@@ -110,6 +110,55 @@ module szb_tb_top;
 
   always @(negedge clk) irq_sampled <= irq;
 
+  // Pulser trace
+  // The outputs are sampled at the falling edge, so a value registered at
+  // rising edge P is logged as cycle P, the same number that register writes
+  // completing at that edge get.
+  int pulser_fd;
+  logic [Cfg.NumChannels-1:0][1:0] pulser_logged;
+  logic [1:0] hv_logged;
+  logic rst_logged;
+  logic [7:0] probe_logged;
+  bit pulser_any;
+  longint unsigned hv_rise_cycle;
+  logic [1:0] hv_rise_level;
+  logic [1:0] hv_rise_before;
+
+  initial begin
+    pulser_fd = 0;
+    hv_rise_cycle = 0;
+    pulser_any = 0;
+  end
+
+  always @(negedge clk) begin
+    if (pulser_fd != 0) begin
+      if (rst_n !== rst_logged) $fdisplay(pulser_fd, "RESET %0d %b", cycle, rst_n);
+      if (probe_id !== probe_logged) $fdisplay(pulser_fd, "PROBE %0d %0d", cycle, probe_id);
+      if (pulser !== pulser_logged || hv_sel !== hv_logged) begin
+        $fdisplay(pulser_fd, "P %0d %h %h", cycle, hv_sel, pulser);
+      end
+    end
+    if (hv_sel != hv_logged && hv_sel != 0) begin
+      hv_rise_cycle <= cycle;
+      hv_rise_level <= hv_sel;
+      hv_rise_before <= hv_rise_level;
+    end
+    rst_logged <= rst_n;
+    probe_logged <= probe_id;
+    pulser_logged <= pulser;
+    hv_logged <= hv_sel;
+    pulser_any <= pulser != '0;
+  end
+
+  // Log every register write below the bank windows with its response
+  always @(posedge clk) begin
+    if (pulser_fd != 0 && apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite &&
+        apb_req.paddr < ImageWindowBase) begin
+      $fdisplay(pulser_fd, "W %0d %h %h %0d", cycle + 1, apb_req.paddr, apb_req.pwdata,
+                apb_rsp.pslverr);
+    end
+  end
+
   // Scenario settings
   string run_dir;
   int lines_fd;
@@ -150,12 +199,24 @@ module szb_tb_top;
   longint unsigned dump_after;
   int unsigned expect_code[MaxImages];
   bit expect_code_given[MaxImages];
+  bit tx_enable;
+  int unsigned kick_period;
+  bit duty_restart;
+  int unsigned sync_hv;
+  int unsigned sync_offset;
+  longint unsigned commit_cycles;
+  int unsigned watchdog_after_lines;
+  int unsigned probe_after_lines;
+  int unsigned probe_delay;
+  logic [7:0] probe_new;
 
   // Host state
   logic [15:0] next_desc;
   logic [15:0] produced;
   int unsigned published;
   int unsigned published_epoch;
+  // The ring in host memory is read only between building it and the next reset
+  bit ring_valid = 0;
   int unsigned commits_issued;
   bit commit_open;
   int unsigned commit_open_tag;
@@ -176,10 +237,13 @@ module szb_tb_top;
   bit with_block[logic [39:0]];
   longint unsigned last_line_cycle;
   bit dumped;
+  bit kicking;
+  bit tx_event_done;
 
   // Close the run with a verdict
   function automatic void finish_run();
     if (lines_fd != 0) $fflush(lines_fd);
+    if (pulser_fd != 0) $fflush(pulser_fd);
     if (error_count == 0) begin
       $display("[%0t] cycles %0d, lines published %0d", $time, cycle, published);
       $display("PASS");
@@ -257,6 +321,7 @@ module szb_tb_top;
       give_descriptor(produced);
       produced++;
     end
+    ring_valid = 1;
     u_mem.watch_addr.delete();
     for (int unsigned i = 0; i < ring_size; i++) begin
       u_mem.watch_addr.push_back(buffer_addr(i) + 40'(line_bytes) - 40'd16);
@@ -351,7 +416,8 @@ module szb_tb_top;
     logic [31:0] status;
     bit gave;
     gave = 0;
-    while (u_mem.read32(slot_addr(next_desc) + 28) [DescDone]) begin
+    // A descriptor written before a reset is not taken as published after it
+    while (ring_valid && u_mem.read32(slot_addr(next_desc) + 28) [DescDone]) begin
       take_line(next_desc);
       next_desc++;
       if (host_lag != 0) begin
@@ -579,6 +645,7 @@ module szb_tb_top;
     logic [31:0] value;
     #(HalfPeriod / 2);
     rst_n = 1'b0;
+    ring_valid = 0;
     if (planned) tb_info("planned reset asserted");
     else tb_info("reset asserted under traffic");
     repeat (reset_length) @(posedge clk);
@@ -768,6 +835,242 @@ module szb_tb_top;
     check_after_reset(0);
   endtask
 
+  // Check the transmit registers against the limits port
+  task automatic check_tx_registers();
+    logic [31:0] value;
+    u_apb.read(RegTxLimits, value);
+    if (value != {safe_limits.duty_block_log2, safe_limits.duty_blocks, 2'b00, safe_limits.hv_max,
+                  safe_limits.burst_max}) begin
+      tb_error($sformatf("TX_LIMITS reads %h", value));
+    end
+    u_apb.read(RegTxDutyMax, value);
+    if (value != {8'h0, safe_limits.duty_max}) tb_error($sformatf("TX_DUTY_MAX reads %h", value));
+    u_apb.read(RegTxWatchdogTimeout, value);
+    if (value != {8'h0, safe_limits.watchdog_timeout}) begin
+      tb_error($sformatf("TX_WATCHDOG_TIMEOUT reads %h", value));
+    end
+    u_apb.read(RegTxCtrl, value);
+    if (value != 0) tb_error($sformatf("TX_CTRL reads %h before the first write", value));
+    u_apb.read(RegTxStatus, value);
+    if (value != 0) tb_error($sformatf("TX_STATUS reads %h before any transmit", value));
+  endtask
+
+  // Kick the watchdog while the scenario asks for it
+  initial begin
+    kicking = 0;
+    forever begin
+      @(posedge clk);
+      if (kicking && kick_period != 0 && cycle % kick_period == 0) u_apb.write(RegTxKick, TxKickKey);
+    end
+  end
+
+  // Wait for the start of a burst, so that the firing's line is still in progress
+  task automatic wait_burst();
+    longint unsigned start;
+    start = cycle;
+    while (pulser_any) begin
+      @(posedge clk);
+      service();
+      if (cycle - start > IdleTimeout) begin
+        tb_error("pulser outputs never return to clamp");
+        return;
+      end
+    end
+    while (!pulser_any) begin
+      @(posedge clk);
+      service();
+      if (cycle - start > IdleTimeout) begin
+        tb_error("no burst on any pulser output");
+        return;
+      end
+    end
+  endtask
+
+  // Wait until the sequencer has stopped by itself
+  task automatic wait_stopped();
+    logic [31:0] value;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      wait_cycles(64);
+      u_apb.read(RegStatus, value);
+      if (cycle - start > IdleTimeout) begin
+        tb_error($sformatf("sequencer still running, STATUS %h", value));
+        return;
+      end
+    end while (value[StatusRunning]);
+    tb_info($sformatf("sequencer stopped, %0d lines published", published));
+  endtask
+
+  // Wait for a transmit fault with one cause and check the status bits
+  task automatic wait_fault(int unsigned cause, output bit latched);
+    logic [31:0] value;
+    longint unsigned start;
+    latched = 0;
+    start = cycle;
+    do begin
+      wait_cycles(16);
+      u_apb.read(RegTxStatus, value);
+      if (cycle - start > IdleTimeout) begin
+        tb_error($sformatf("no transmit fault, TX_STATUS %h", value));
+        return;
+      end
+    end while (!value[TxFault]);
+    latched = 1;
+    tb_info($sformatf("transmit fault latched, TX_STATUS %h", value));
+    if (value[4:0] != 5'(1 << cause)) begin
+      tb_error($sformatf("TX_STATUS %h, expected cause bit %0d alone", value, cause));
+    end
+    u_apb.read(RegStatus, value);
+    if (!value[StatusTxFault]) tb_error($sformatf("STATUS %h lacks TX_FAULT", value));
+    u_apb.read(RegIrqStatus, value);
+    if (!value[IrqTxFault]) tb_error($sformatf("IRQ_STATUS %h lacks TX_FAULT", value));
+  endtask
+
+  // Let the watchdog run out in a burst, then refuse and accept the clear
+  task automatic watchdog_fault();
+    logic [31:0] value;
+    bit latched;
+    wait_burst();
+    u_apb.write(RegTxKick, TxKickKey);
+    kicking = 0;
+    tb_info("last kick written in a burst");
+    wait_fault(TxCauseWatchdog, latched);
+    if (!latched) return;
+
+    // Refuse RUN, the clear and wrong keys while the violation persists
+    u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
+    u_apb.write_refused(RegTxClear, TxClearKey);
+    u_apb.write_refused(RegTxClear, ~TxClearKey);
+    u_apb.write_refused(RegTxKick, ~TxKickKey);
+    u_apb.read(RegTxStatus, value);
+    if (!value[TxFault] || !value[TxViolation]) begin
+      tb_error($sformatf("TX_STATUS %h after refused writes", value));
+    end
+    wait_stopped();
+
+    // Kick, so that nothing persists, then clear
+    u_apb.write(RegTxKick, TxKickKey);
+    u_apb.read(RegTxStatus, value);
+    if (value[TxViolation]) tb_error($sformatf("TX_STATUS %h after the kick", value));
+    u_apb.write(RegTxClear, TxClearKey);
+    u_apb.read(RegTxStatus, value);
+    if (value != 0) tb_error($sformatf("TX_STATUS %h after the clear", value));
+    u_apb.write(RegTxCtrl, 32'h0);
+    tb_info("fault cleared and transmit disabled");
+  endtask
+
+  // Trip DUTY after a quick restart, then clear once the burst has ended
+  task automatic duty_fault();
+    logic [31:0] value;
+    longint unsigned start;
+    bit latched;
+    bit refused;
+    wait_fault(TxCauseDuty, latched);
+    if (!latched) return;
+    u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
+
+    // The violation lasts only while the burst requests pulses, so the
+    // checker's model judges the response to this clear
+    u_apb.write_status(RegTxClear, TxClearKey, refused);
+    if (refused) tb_info("clear in the burst refused");
+    else tb_info("clear in the burst accepted");
+    wait_stopped();
+    start = cycle;
+    do begin
+      wait_cycles(16);
+      u_apb.read(RegTxStatus, value);
+      if (cycle - start > IdleTimeout) begin
+        tb_error($sformatf("violation persists, TX_STATUS %h", value));
+        return;
+      end
+    end while (value[TxViolation]);
+    u_apb.write(RegTxClear, TxClearKey);
+    u_apb.read(RegTxStatus, value);
+    if (value != 0) tb_error($sformatf("TX_STATUS %h after the clear", value));
+    u_apb.write(RegTxCtrl, 32'h0);
+    tb_info("fault cleared and transmit disabled");
+  endtask
+
+  // Change the probe in a burst and wait for the holdoff to stop the sequencer
+  task automatic probe_change();
+    logic [31:0] value;
+    longint unsigned start;
+    wait_burst();
+    repeat (probe_delay) @(posedge clk);
+    @(negedge clk);
+    probe_id = probe_new;
+    tb_info($sformatf("probe ID changed to %0d in a burst", probe_new));
+    start = cycle;
+    do begin
+      wait_cycles(16);
+      u_apb.read(RegStatus, value);
+      if (cycle - start > IdleTimeout) begin
+        tb_error($sformatf("no holdoff after the probe change, STATUS %h", value));
+        return;
+      end
+    end while (!value[StatusHoldoff]);
+    if (value[23:16] != probe_new) tb_error($sformatf("STATUS %h, probe ID %0d", value, probe_new));
+    u_apb.read(RegIrqStatus, value);
+    if (!value[IrqHoldoff]) tb_error($sformatf("IRQ_STATUS %h lacks HOLDOFF", value));
+    wait_stopped();
+    u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
+    u_apb.write(RegTxCtrl, 32'h0);
+    kicking = 0;
+  endtask
+
+  // Wait for the first firing with HV level sync_hv after one with another
+  // level, and time the commit from its start
+  // The commit is written early by the validation time of the first commit,
+  // so that its pass falls sync_offset cycles after the HV rise.
+  task automatic wait_sync();
+    longint unsigned seen;
+    longint unsigned start;
+    longint unsigned target;
+    seen = hv_rise_cycle;
+    start = cycle;
+    while (hv_rise_cycle == seen || hv_rise_level != 2'(sync_hv) ||
+           hv_rise_before == 2'(sync_hv)) begin
+      @(posedge clk);
+      service();
+      if (cycle - start > IdleTimeout) begin
+        tb_error($sformatf("no firing with HV level %0d", sync_hv));
+        return;
+      end
+    end
+    target = hv_rise_cycle + sync_offset - commit_cycles;
+    tb_info($sformatf("HV level %0d at cycle %0d, commit due at cycle %0d", sync_hv,
+                      hv_rise_cycle, target));
+    if (target < cycle) tb_error("commit due before the HV rise was seen");
+    while (cycle < target) begin
+      @(posedge clk);
+      if (target - cycle > 64) service();
+    end
+  endtask
+
+  // Log the cycle at which the pass leaves the swap pending
+  task automatic log_pending();
+    logic [31:0] value;
+    logic [31:0] result;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      u_apb.read(RegStatus, value);
+      u_apb.read(RegCommitResult, result);
+      if (cycle - start > ResultTimeout) begin
+        tb_error("swap never pending after the commit");
+        return;
+      end
+    end while (!value[StatusSwapPending] && result[31:24] == commit_count_before);
+    $fdisplay(pulser_fd, "PENDING %0d %0d", cycle, value[StatusSwapPending]);
+    if (value[StatusSwapPending]) begin
+      tb_info($sformatf("swap pending at cycle %0d, %0d cycles after the commit", cycle, cycle - start));
+    end else begin
+      tb_info($sformatf("commit finished at cycle %0d, %0d cycles after it was written", cycle,
+                        cycle - start));
+    end
+  endtask
+
   // Bring the block up and run one session until the line target
   task automatic run_session(bit first_time);
     bit finished;
@@ -782,11 +1085,21 @@ module szb_tb_top;
 
     // Load and commit the first image
     prepare_commit(0, fetch);
+    commit_cycles = cycle;
     issue_commit(0, fetch);
     wait_commit();
+    commit_cycles = cycle - commit_cycles;
     if (first_time) begin
       check_irq(32'h1 << IrqCommitDone, 32'h1 << IrqLineDone);
       clear_irq(32'h1FF);
+    end
+
+    // Enable transmit before the first firing
+    if (tx_enable) begin
+      if (first_time) check_tx_registers();
+      u_apb.write(RegTxCtrl, 32'h1 << TxEnable);
+      kicking = kick_period != 0;
+      tb_info($sformatf("transmit enabled, kick every %0d cycles", kick_period));
     end
 
     // Start the DMA and the sequencer
@@ -819,7 +1132,9 @@ module szb_tb_top;
           repeat (line_end_delay) @(posedge clk);
           tb_info($sformatf("line end seen at cycle %0d", u_mem.watch_cycle));
         end
+        if (sync_hv != 0) wait_sync();
         issue_commit(1, fetch);
+        if (sync_hv != 0) log_pending();
       end
       if (commit_open && cycle % 64 == 0) poll_commit(finished);
 
@@ -835,6 +1150,10 @@ module szb_tb_top;
         u_apb.write(RegCtrl, 32'h1 << CtrlRun);
         running = 1;
         tb_info("RUN written again");
+        if (duty_restart) begin
+          duty_fault();
+          break;
+        end
       end
 
       if (!reset_done && reset_after_lines != 0 && published >= reset_after_lines) begin
@@ -843,6 +1162,17 @@ module szb_tb_top;
         repeat (reset_delay) @(posedge clk);
         reset_block(0);
         return;
+      end
+
+      if (!tx_event_done && watchdog_after_lines != 0 && published >= watchdog_after_lines) begin
+        tx_event_done = 1;
+        watchdog_fault();
+        break;
+      end
+      if (!tx_event_done && probe_after_lines != 0 && published >= probe_after_lines) begin
+        tx_event_done = 1;
+        probe_change();
+        break;
       end
 
       if (halt_seen && halt_recover) begin
@@ -901,6 +1231,16 @@ module szb_tb_top;
     beams_per_firing = arg_int("beams_per_firing", 1);
     host_lag = arg_int("host_lag", 0);
     dump_after = arg_int("dump_after", 100_000);
+    tx_enable = arg_int("tx_enable", 0) != 0;
+    sync_hv = arg_int("sync_hv", 0);
+    duty_restart = arg_int("duty_restart", 0) != 0;
+    sync_offset = arg_int("sync_offset", 0);
+    commit_cycles = 0;
+    kick_period = arg_int("kick_period", 0);
+    watchdog_after_lines = arg_int("watchdog_after_lines", 0);
+    probe_after_lines = arg_int("probe_after_lines", 0);
+    probe_delay = arg_int("probe_delay", 0);
+    tx_event_done = 0;
     last_line_cycle = 0;
     dumped = 0;
     num_images = 0;
@@ -936,6 +1276,7 @@ module szb_tb_top;
     safe_limits.hv_max = 2'(arg_hex("safe_hv_max", 2'd3));
     safe_limits.watchdog_timeout = 24'(arg_hex("safe_watchdog_timeout", 24'hFF_FFFF));
     probe_id = 8'(arg_hex("probe_id", 0));
+    probe_new = 8'(arg_hex("probe_new", 0));
 
     // Take the probe and the first line's size from the first image, as its author knows them
     if (num_images != 0) begin
@@ -960,6 +1301,12 @@ module szb_tb_top;
       tb_error($sformatf("cannot write %s/lines.txt", run_dir));
       finish_run();
     end
+    pulser_fd = $fopen({run_dir, "/pulser.txt"}, "w");
+    if (pulser_fd == 0) begin
+      tb_error($sformatf("cannot write %s/pulser.txt", run_dir));
+      finish_run();
+    end
+    $fdisplay(pulser_fd, "P %0d %h %h", cycle, hv_sel, pulser);
     if (num_images == 0) tb_error("no +image0 given");
     tb_info($sformatf("testbench: %0d channels, %0d lanes, load %s, %0d lines, seed %0d",
                       Cfg.NumChannels, Cfg.NumLanes, load_mode, lines_target, seed));
@@ -983,6 +1330,9 @@ module szb_tb_top;
     $fdisplay(lines_fd, "END");
     $fclose(lines_fd);
     lines_fd = 0;
+    $fdisplay(pulser_fd, "END %0d", cycle);
+    $fclose(pulser_fd);
+    pulser_fd = 0;
     finish_run();
   end
 

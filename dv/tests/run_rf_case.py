@@ -12,7 +12,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, ROOT)
 
 from dv.model.build_case import load_case  # noqa: E402
+from dv.model.szb_budget import Budget, report  # noqa: E402
 from dv.model.szb_check import RunFormatError, parse_run  # noqa: E402
+from dv.model.szb_rx_model import PHASES, TAPS, load_coefficients  # noqa: E402
 
 
 def say(message):
@@ -61,13 +63,48 @@ def timing(run_dir):
     return session.lock_index, session.lock_afe, starts
 
 
+def budget(args):
+    """Error budget of each case on the model alone, without a simulation."""
+    say(f"budget: coefficients from {args.coefficients or 'doc/coefficients.rst'}, "
+        f"{args.taps} taps, {args.phases} phases")
+    try:
+        coefficients = load_coefficients(ROOT, args.coefficients, args.taps, args.phases,
+                                         not args.all_rows)
+    except (OSError, ValueError) as error:
+        say(f"budget: {error}")
+        say("FAIL")
+        return 1
+    results = []
+    for case in args.case:
+        say(f"budget: case {case}")
+        results.append(Budget(case, coefficients).run(say))
+    report(results, say)
+    if not all(result.bit_exact for result in results):
+        say("FAIL (the chained steps do not reproduce the model's output)")
+        return 1
+    say("PASS (budget)")
+    return 0
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Run an RF case twice, the second time with the "
                                      "echoes aligned to the firing starts")
-    parser.add_argument("case")
+    parser.add_argument("case", nargs="+", help="one case, or several with --budget")
     parser.add_argument("--build-root", default="build")
     parser.add_argument("--timeout", type=int, default=3600, help="simulation time limit in seconds")
+    parser.add_argument("--budget", action="store_true",
+                        help="print the error of every receive step on the model alone")
+    parser.add_argument("--coefficients", help="coefficient page to use instead of the committed one")
+    parser.add_argument("--taps", type=int, default=TAPS)
+    parser.add_argument("--phases", type=int, default=PHASES)
+    parser.add_argument("--all-rows", action="store_true",
+                        help="the page lists every phase instead of the mirrored half")
     args = parser.parse_args(argv)
+    if args.budget:
+        return budget(args)
+    if len(args.case) != 1:
+        parser.error("give one case without --budget")
+    args.case = args.case[0]
 
     with open(args.case) as handle:
         spec = json.load(handle)

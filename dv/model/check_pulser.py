@@ -1,0 +1,458 @@
+# Pulser trace check
+
+import argparse
+import os
+import sys
+import traceback
+
+if __package__ in (None, ""):
+    sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+    __package__ = "dv.model"
+
+from .build_case import load_case
+from .szb_check import Checker, RunFormatError, parse_run
+from .szb_tx_model import (REG_CTRL, REG_TX_CLEAR, REG_TX_CTRL, REG_TX_KICK, SLOTS,
+                           Firing, Limits, SafetyModel, Write, build_requests, cause_text)
+
+FLAG_TX_FAULT = 1 << 3
+FLAG_TX_ABORTED = 1 << 4
+CLAMP_LIMIT = 4
+WRITE_LEAD = 2
+RESET_SETTLE = 16
+MAX_REPORTED = 8
+TX_REGISTERS = (REG_CTRL, REG_TX_CTRL, REG_TX_KICK, REG_TX_CLEAR)
+
+
+class TraceFormatError(Exception):
+    pass
+
+
+def say(message):
+    print(f"check_pulser: {message}", flush=True)
+
+
+def parse_trace(path, channels):
+    """Records of pulser.txt: resets, probe changes, output changes and register writes."""
+    trace = {"resets": [], "probes": [], "changes": [], "writes": [], "pending": [], "end": None}
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            fields = raw.split()
+            if not fields:
+                continue
+            try:
+                kind = fields[0]
+                cycle = int(fields[1])
+                if kind == "RESET":
+                    trace["resets"].append((cycle, int(fields[2])))
+                elif kind == "PROBE":
+                    trace["probes"].append((cycle, int(fields[2])))
+                elif kind == "P":
+                    hv = int(fields[2], 16)
+                    vector = int(fields[3], 16)
+                    codes = tuple((vector >> (2 * channel)) & 3 for channel in range(channels))
+                    trace["changes"].append((cycle, hv, codes))
+                elif kind == "W":
+                    trace["writes"].append(Write(cycle, int(fields[2], 16), int(fields[3], 16),
+                                                 int(fields[4])))
+                elif kind == "PENDING":
+                    trace["pending"].append((cycle, int(fields[2])))
+                elif kind == "END":
+                    trace["end"] = cycle
+                else:
+                    raise TraceFormatError(f"line {number}: unknown record {kind}")
+            except (ValueError, IndexError) as error:
+                raise TraceFormatError(f"line {number}: {error}: {raw.strip()}") from error
+    return trace
+
+
+def write_effect(logged, offset):
+    """Block cycle from which a write logged at testbench cycle P applies.
+
+    Its access phase ends in cycle E = P - 1, and a transmit register write
+    acts in cycle E - 2, so it holds from cycle E - 1.
+    """
+    return logged - offset - WRITE_LEAD
+
+
+def value_at(changes, cycle):
+    """Output of a change list in one cycle."""
+    current = None
+    for at, hv, codes in changes:
+        if at > cycle:
+            break
+        current = (hv, codes)
+    return current
+
+
+class PulserChecker:
+    def __init__(self, case_path, run_dir):
+        # Reuse the line checker's firing reconstruction, which needs no receive model
+        self.lines = Checker.__new__(Checker)
+        self.lines.case = load_case(case_path)
+        self.lines.errors = []
+        self.case = self.lines.case
+        self.run_dir = run_dir
+        self.channels = self.case.build.channels
+        self.limits = Limits.from_tb(self.case.tb)
+        self.settings = self.case.model.get("transmit", {})
+        self.errors = []
+
+    def fail(self, message):
+        self.errors.append(message)
+        say(f"ERROR {message}")
+
+    # Firings from the published lines
+    def direct_records(self, session, bank_image):
+        """Firings taken straight from the line headers when each line index names one entry."""
+        records = {}
+        for line in session.lines:
+            images = [index for bank, index in bank_image if bank == line.bank]
+            matches = [(index, position) for index in images
+                       for position, entry in enumerate(self.case.images[index].entries)
+                       if entry.line == line.line_index and entry.rx == line.rx_profile]
+            if len({(index, self.case.images[index].entries[position].tx)
+                    for index, position in matches}) != 1:
+                return None
+            index, position = matches[0]
+            records[line.firing] = {"start": line.start_frame, "bank": line.bank, "image": index,
+                                    "entry": self.case.images[index].entries[position]}
+        return records
+
+    def firings(self, session):
+        bank_image = self.lines.banks(session)
+        records = self.direct_records(session, bank_image) if self.settings.get("restarts") else None
+        if records is None:
+            records = self.lines.firings(session, bank_image)
+        else:
+            say(f"{len(records)} firings taken from the line headers, each line index naming one entry")
+        for message in self.lines.errors:
+            self.fail(f"firing reconstruction: {message}")
+        firings = []
+        for number, record in sorted(records.items()):
+            if "image" not in record:
+                continue
+            image = self.case.images[record["image"]]
+            entry = record["entry"]
+            if entry.tx >= len(image.tx_profiles):
+                self.fail(f"firing {number}: transmit profile {entry.tx} is not in the image")
+                continue
+            firings.append(Firing(number, record["start"], image, image.tx_profiles[entry.tx]))
+        return firings, records
+
+    def expected(self, firings, writes, holdoff, end, probes=()):
+        requests = build_requests(firings, self.channels)
+        model = SafetyModel(self.channels, self.limits)
+        return model.run(requests, writes, holdoff, [firing.announce for firing in firings], end,
+                         probes)
+
+    @staticmethod
+    def first_drive(changes):
+        for cycle, hv, codes in changes:
+            if hv or any(codes):
+                return cycle
+        return None
+
+    def compare(self, expected, observed, offset, start, end):
+        """Compare the two change lists over block cycles start to end."""
+        seen = [(cycle - offset, hv, codes) for cycle, hv, codes in observed]
+        initial = value_at(seen, start)
+        seen = [(start, initial[0], initial[1])] + [item for item in seen if start < item[0] < end]
+        wanted = [item for item in expected if item[0] < end]
+        initial = value_at(wanted, start)
+        wanted = [(start, initial[0], initial[1])] + [item for item in wanted if start < item[0]]
+        mismatches = []
+        cycles = sorted({item[0] for item in seen} | {item[0] for item in wanted})
+        for cycle in cycles:
+            have = value_at(seen, cycle)
+            want = value_at(wanted, cycle)
+            if have != want:
+                mismatches.append((cycle, want, have))
+        return mismatches, len(wanted)
+
+    def describe(self, cycle, want, have):
+        parts = []
+        if want[0] != have[0]:
+            parts.append(f"hv_sel expected {want[0]} seen {have[0]}")
+        differ = [c for c in range(self.channels) if want[1][c] != have[1][c]]
+        for channel in differ[:4]:
+            parts.append(f"channel {channel} expected {want[1][channel]:02b} seen {have[1][channel]:02b}")
+        if len(differ) > 4:
+            parts.append(f"{len(differ) - 4} more channels")
+        return f"cycle {cycle}: " + ", ".join(parts)
+
+    # Clamp latency after each fault and after a probe change
+    def clamp_latency(self, observed, offset, cycle):
+        """Cycles from a cycle until every output is at clamp for good, and the outputs driving just before.
+
+        The clamp that counts is the one in force at or after the cycle. When the
+        outputs were already at clamp in the cycle, it starts at the change that
+        clamped them, so the latency is negative if that came earlier.
+        """
+        seen = [(at - offset, hv, codes) for at, hv, codes in observed]
+
+        def clamped(value):
+            return value is not None and not value[0] and not any(value[1])
+
+        def driving_at(at):
+            value = value_at(seen, at)
+            return 0 if value is None else sum(1 for code in value[1] if code) + (1 if value[0] else 0)
+
+        start = None
+        if clamped(value_at(seen, cycle)):
+            earlier = [item[0] for item in seen if item[0] <= cycle]
+            start = earlier[-1] if earlier else cycle
+        else:
+            for at, hv, codes in seen:
+                if at > cycle and not hv and not any(codes):
+                    start = at
+                    break
+        if start is None:
+            return None, driving_at(cycle - 1)
+        return start - cycle, driving_at(start - 1)
+
+    def check_flags(self, session, firings, records, fault_cycles, holdoff_cycle):
+        by_number = {firing.number: firing for firing in firings}
+        announces = sorted((firing.announce, firing.number) for firing in firings)
+
+        def current(cycle):
+            numbers = [number for at, number in announces if at <= cycle]
+            return numbers[-1] if numbers else None
+
+        def line_over(number, cycle):
+            """True when the firing's newest line sample is older than the cycle."""
+            record = records[number]
+            profile = self.case.images[record["image"]].rx_profiles[record["entry"].rx]
+            return cycle >= SLOTS * (record["start"] + profile.latency + profile.start + profile.count - 1)
+
+        # A flag raised after the line's last sample cannot reach its header, so
+        # either value is taken then
+        fault_firings = {current(cycle) for cycle in fault_cycles} - {None}
+        loose = {current(cycle) for cycle in fault_cycles if current(cycle) and line_over(current(cycle), cycle)}
+        abort_firing = current(holdoff_cycle) if holdoff_cycle is not None else None
+        if abort_firing is not None and line_over(abort_firing, holdoff_cycle):
+            loose.add(abort_firing)
+        for number in sorted(loose):
+            say(f"firing {number}: the flag comes after its line's last sample, so it is not required")
+        wrong = 0
+        for line in session.lines:
+            want = (FLAG_TX_FAULT if line.firing in fault_firings else 0) | \
+                (FLAG_TX_ABORTED if line.firing == abort_firing else 0)
+            have = line.flags & (FLAG_TX_FAULT | FLAG_TX_ABORTED)
+            if line.firing in loose:
+                have &= ~want
+                want = 0
+            if have != want:
+                wrong += 1
+                if wrong <= MAX_REPORTED:
+                    self.fail(f"firing {line.firing} beam {line.beam}: transmit flags {have:#x}, "
+                              f"expected {want:#x}")
+        say(f"{len(session.lines) - wrong} of {len(session.lines)} lines carry the expected "
+            f"TX_FAULT and TX_ABORTED flags")
+        stop_firing = max(fault_firings | ({abort_firing} - {None}), default=None)
+        if stop_firing is not None:
+            later = sorted(number for number in by_number if number > stop_firing)
+            if later:
+                self.fail(f"firings {later[:MAX_REPORTED]} started after firing {stop_firing}, "
+                          f"where the sequencer should have stopped")
+            else:
+                say(f"the sequencer stopped after firing {stop_firing}")
+            if stop_firing not in {line.firing for line in session.lines}:
+                self.fail(f"firing {stop_firing} published no line")
+
+    def check_pass_window(self, pending, offset, firings):
+        """A timed commit must pass in the setup window of a firing with the given HV level."""
+        level = self.settings.get("pass_before_hv")
+        if level is None:
+            return
+        if len(pending) != 1 or not pending[0][1]:
+            self.fail(f"the timed commit left no pending swap ({pending})")
+            return
+        cycle = pending[0][0] - offset
+        windows = [firing for firing in firings if firing.profile.hv_level == level
+                   and SLOTS * (firing.start_frame - 128) <= cycle < SLOTS * firing.start_frame]
+        if not windows:
+            self.fail(f"the commit passed at cycle {cycle}, outside the setup window of every "
+                      f"firing with HV level {level}")
+            return
+        firing = windows[0]
+        say(f"the commit passed at cycle {cycle}, {SLOTS * firing.start_frame - cycle} cycles before "
+            f"firing {firing.number} with HV level {level}")
+
+    # Properties that need no model
+    def properties(self, observed, offset, firings):
+        bad_codes = [cycle for cycle, _, codes in observed if 3 in codes]
+        if bad_codes:
+            self.fail(f"pulser code 11 driven at cycles {bad_codes[:MAX_REPORTED]}")
+        announces = sorted(firing.announce + offset for firing in firings)
+        longest = 0
+        counts = [0] * self.channels
+        previous = None
+        for cycle, _, codes in observed + [(None, 0, (0,) * self.channels)]:
+            if previous is not None:
+                span_end = cycle if cycle is not None else previous[0] + 1
+                # Restart the counts at the announcements inside the span
+                for channel, code in enumerate(previous[2]):
+                    if code:
+                        counts[channel] += span_end - previous[0]
+                        longest = max(longest, counts[channel])
+                if any(previous[0] < at <= span_end for at in announces):
+                    counts = [0] * self.channels
+            previous = (cycle, None, codes)
+        say(f"longest burst seen {longest} pulse cycles, limit {self.limits.burst_max}")
+        if longest > self.limits.burst_max:
+            self.fail(f"a burst of {longest} pulse cycles exceeds burst_max {self.limits.burst_max}")
+
+    def run(self):
+        lines_path = os.path.join(self.run_dir, "lines.txt")
+        trace_path = os.path.join(self.run_dir, "pulser.txt")
+        say(f"case {self.case.name}, reading {trace_path}")
+        for path in (lines_path, trace_path):
+            if not os.path.isfile(path):
+                self.fail(f"{path} is missing")
+                return self.finish()
+        try:
+            run = parse_run(lines_path)
+            trace = parse_trace(trace_path, self.channels)
+        except (RunFormatError, TraceFormatError) as error:
+            self.fail(str(error))
+            return self.finish()
+        if trace["end"] is None:
+            self.fail("pulser.txt has no END record")
+            return self.finish()
+        if len(run.sessions) != 1:
+            self.fail(f"{len(run.sessions)} sessions in lines.txt, the pulser check takes one")
+            return self.finish()
+        session = run.sessions[0]
+        releases = [cycle for cycle, level in trace["resets"] if level == 1]
+        if not releases:
+            self.fail("pulser.txt shows no release of reset")
+            return self.finish()
+        release = releases[-1]
+        firings, records = self.firings(session)
+        say(f"{len(firings)} firings from the lines, {len(trace['changes'])} output changes, "
+            f"{len(trace['writes'])} register writes, reset released at cycle {release}")
+
+        # Find the cycle offset from the first driven output
+        writes = [write for write in trace["writes"] if write.addr in TX_REGISTERS]
+        probes = trace["probes"][1:]
+        end = trace["end"]
+
+        def shifted(offset):
+            return [Write(write_effect(write.cycle, offset), write.addr, write.data, write.error)
+                    for write in writes]
+
+        def holdoff_for(offset, delay):
+            return [(cycle - offset + delay, 1) for cycle, _ in probes]
+
+        delays = list(range(1, self.settings.get("probe_delay_max", 6) + 1)) if probes else [0]
+        offset = release
+        outcome = self.expected(firings, shifted(offset), holdoff_for(offset, delays[-1]), end - offset)
+        expected_first = self.first_drive(outcome.changes)
+        observed_first = self.first_drive(trace["changes"])
+        if expected_first is None or observed_first is None:
+            if expected_first != observed_first:
+                self.fail(f"the model drives first at {expected_first}, the trace at {observed_first}")
+                return self.finish()
+            say("no output is driven, in the model or in the trace")
+        else:
+            offset = observed_first - expected_first
+            say(f"block cycle 0 is testbench cycle {offset}, {offset - release} cycles after the "
+                f"release of reset")
+            if not 0 <= offset - release <= RESET_SETTLE:
+                self.fail(f"first driven output at cycle {observed_first} does not fit the firing "
+                          f"timing: cycle 0 would be {offset - release} cycles after the release")
+
+        # Model run and comparison, with the holdoff latency that explains the trace
+        best = None
+        samples = [cycle - offset for cycle, _ in trace["pending"]]
+        for delay in delays:
+            outcome = self.expected(firings, shifted(offset), holdoff_for(offset, delay), end - offset,
+                                    samples)
+            mismatches, total = self.compare(outcome.changes, trace["changes"], offset, 0,
+                                             end - offset)
+            if best is None or len(mismatches) < len(best[1]):
+                best = (delay, mismatches, total, outcome)
+            if not mismatches:
+                break
+        delay, mismatches, total, outcome = best
+        if probes:
+            say(f"holdoff taken {delay} cycles after the probe change (the synchronizer)")
+        for cycle, want, have in mismatches[:MAX_REPORTED]:
+            self.fail(self.describe(cycle, want, have))
+        say(f"{total - min(len(mismatches), total)} of {total} expected output changes match the model"
+            f", {len(mismatches)} cycles differ")
+
+        # Register write responses
+        moved = shifted(offset)
+        checked = 0
+        for write, error in zip(sorted(moved, key=lambda item: item.cycle), outcome.write_errors):
+            if error is None:
+                continue
+            checked += 1
+            if write.error != error:
+                self.fail(f"write of {write.data:#010x} to {write.addr:#05x} at cycle {write.cycle}: "
+                          f"PSLVERR {write.error}, expected {error}")
+        say(f"{checked} transmit register writes checked for PSLVERR")
+
+        # Faults and clamp latency
+        for fault in outcome.faults:
+            latency, driving = self.clamp_latency(trace["changes"], offset, fault.cycle)
+            say(f"{cause_text(fault.causes)} violation at cycle {fault.cycle}: every output at clamp "
+                f"{latency} cycles after it, {driving} outputs driving until then (limit {CLAMP_LIMIT})")
+            if latency is None or latency > CLAMP_LIMIT:
+                self.fail(f"outputs not at clamp within {CLAMP_LIMIT} cycles of the "
+                          f"{cause_text(fault.causes)} violation at cycle {fault.cycle}")
+        for clear in outcome.clears:
+            say(f"fault cleared by the write in cycle {clear}")
+        wanted = self.settings.get("faults")
+        if wanted is not None:
+            kinds = [cause_text(fault.causes) for fault in outcome.faults]
+            if kinds != wanted:
+                self.fail(f"the model gives faults {kinds}, the case expects {wanted}")
+        holdoff_cycle = None
+        for cycle, probe in probes:
+            holdoff_cycle = cycle - offset + delay
+            latency, driving = self.clamp_latency(trace["changes"], offset, cycle - offset)
+            say(f"probe change to {probe} at cycle {cycle - offset}: every output at clamp "
+                f"{latency} cycles later, {driving} outputs driving until then")
+            if driving == 0 and self.settings.get("burst_at_probe_change", False):
+                self.fail("no output was driving when the probe changed")
+        self.check_pass_window(trace["pending"], offset, firings)
+        say(f"largest H + on_c + 1 of a requested pulse in the model: {outcome.peak_estimate} "
+            f"(duty_max {self.limits.duty_max})")
+        for cycle, estimate in sorted(outcome.estimates.items()):
+            say(f"duty estimate of the model at cycle {cycle}: {estimate} (duty_max {self.limits.duty_max})")
+        fault_cycles = [fault.cycle for fault in outcome.faults]
+        self.check_flags(session, firings, records, fault_cycles, holdoff_cycle)
+        self.properties(trace["changes"], offset, firings)
+        driven = sum(1 for _, _, codes in trace["changes"] if any(codes))
+        minimum = self.settings.get("min_pulse_changes", 0)
+        if driven < minimum:
+            self.fail(f"{driven} output changes with a pulse, the case needs at least {minimum}")
+        return self.finish()
+
+    def finish(self):
+        if self.errors:
+            say(f"FAIL ({len(self.errors)} errors)")
+            return 1
+        say("PASS")
+        return 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Check the pulser trace of a run against the model")
+    parser.add_argument("case")
+    parser.add_argument("run_dir")
+    args = parser.parse_args(argv)
+    try:
+        return PulserChecker(args.case, args.run_dir).run()
+    except Exception as error:
+        # A crash of the checker fails the check
+        traceback.print_exc()
+        say(f"ERROR checker crashed: {type(error).__name__}: {error}")
+        say("FAIL")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
