@@ -4,7 +4,7 @@ PYTHON ?= python3
 JOBS ?= 4
 BUILD_JOBS ?= 3
 
-.PHONY: all lint test elab mutants clean tb-reduced tb-full
+.PHONY: all lint test elab mutants synth clean tb-reduced tb-full
 
 all: lint test elab
 
@@ -24,6 +24,12 @@ elab:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+
+# Synthesize the full build, or one unit, and time it at the slow corner
+SYNTH_TOP ?= szb_top
+
+synth:
+	SYNTH_TOP=$(SYNTH_TOP) SYNTH_WORK=$(CURDIR)/build/synth/$(SYNTH_TOP) bash syn/synth.sh
 
 clean:
 	rm -rf build
