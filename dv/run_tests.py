@@ -42,14 +42,30 @@ def run_one(name, command, log_dir, timeout):
     (ROOT / "build" / "test" / name.removesuffix("_unit")).mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     with log_path.open("w") as log:
-        try:
-            result = subprocess.run(command, shell=True, cwd=ROOT, stdout=log,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
+        process = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=log,
+                                   stderr=subprocess.STDOUT)
+        code, cpu = wait_with_usage(process, timeout)
+        if code is None:
             log.write(f"\nTIMEOUT after {timeout} s\n")
             code = -1
-    return name, code, time.monotonic() - start, log_path
+    return name, code, time.monotonic() - start, cpu, log_path
+
+
+def wait_with_usage(process, timeout):
+    """Exit code (None on timeout) and CPU seconds of the process and what it waited for."""
+    deadline = time.monotonic() + timeout
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if not timed_out and time.monotonic() > deadline:
+            process.kill()
+            timed_out = True
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    code = None if timed_out else process.returncode
+    return code, usage.ru_utime + usage.ru_stime
 
 
 def main():
@@ -74,11 +90,14 @@ def main():
 
     print(f"test: running {len(tests)} tests with {args.jobs} jobs", flush=True)
     passed, failed, xfailed, xpassed = [], [], [], []
+    cpu_total = 0.0
+    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, name, command, log_dir, args.timeout)
                    for name, command in tests]
         for future in concurrent.futures.as_completed(futures):
-            name, code, seconds, log_path = future.result()
+            name, code, seconds, cpu, log_path = future.result()
+            cpu_total += cpu
             if code == 0 and name in known:
                 xpassed.append(name)
                 verdict = "PASS (listed as a known failure)"
@@ -91,8 +110,8 @@ def main():
             else:
                 failed.append(name)
                 verdict = "FAIL"
-            print(f"test: {name}: {verdict} ({seconds:.0f} s, log {log_path.relative_to(ROOT)})",
-                  flush=True)
+            print(f"test: {name}: {verdict} ({seconds:.0f} s, {cpu:.0f} s CPU, "
+                  f"log {log_path.relative_to(ROOT)})", flush=True)
             if code != 0 and name not in known:
                 tail = log_path.read_text().splitlines()[-15:]
                 for line in tail:
@@ -104,6 +123,7 @@ def main():
         print(f"test: {name} passes but is listed as a known failure")
     if xfailed and not failed:
         print(f"test: every failure is a listed known issue ({len(xfailed)})")
+    print(f"test: {time.monotonic() - started:.0f} s, {cpu_total:.0f} s CPU in all")
     print(f"{len(passed) + len(xpassed)} passed, {len(failed) + len(xfailed)} failed")
     return 1 if failed else 0
 

@@ -11,6 +11,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -179,27 +180,44 @@ def run_row(row, timeout):
         lines = path.read_text().splitlines(keepends=True) if path.exists() else []
         number = locate(row, lines)
         if number is None:
-            return "line gone"
+            return "line gone", 0.0
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"
         path.write_text("".join(lines))
 
         # A mutant that does not build is no kill
-        lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                               "-f", "rtl/top/top.f", "--top-module", "szb_top_reduced"],
-                              cwd=work, capture_output=True, text=True)
-        if lint.returncode != 0:
-            return "does not build"
+        code, lint_cpu = run_measured(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
+                                       "-Wno-style", "-f", "rtl/top/top.f",
+                                       "--top-module", "szb_top_reduced"], work, None)
+        if code != 0:
+            return "does not build", lint_cpu
 
         # Same folder rule as the test runner, since Verilator makes only the last level
         (work / "build" / "mut" / row["test"].removesuffix("_unit")).mkdir(parents=True,
                                                                          exist_ok=True)
-        try:
-            result = subprocess.run(test_command(row["test"]), shell=True, cwd=work,
-                                    capture_output=True, text=True, timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return "timeout"
-        return "killed" if result.returncode != 0 else "survived"
+        code, test_cpu = run_measured(test_command(row["test"]), work, timeout)
+        if code is None:
+            return "timeout", lint_cpu + test_cpu
+        return ("killed" if code != 0 else "survived"), lint_cpu + test_cpu
+
+
+def run_measured(command, cwd, timeout):
+    """Exit code (None on timeout) and CPU seconds of a command and what it waited for."""
+    process = subprocess.Popen(command, shell=isinstance(command, str), cwd=cwd,
+                               stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    deadline = None if timeout is None else time.monotonic() + timeout
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if deadline is not None and not timed_out and time.monotonic() > deadline:
+            process.kill()
+            timed_out = True
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    code = None if timed_out else process.returncode
+    return code, usage.ru_utime + usage.ru_stime
 
 
 def run(args):
@@ -218,11 +236,15 @@ def run(args):
             print(f"mutants: {row['id']} not run, {row['status']}")
         else:
             active.append(row)
+    print(f"mutants: running {len(active)} with {args.jobs} jobs", flush=True)
+    started = time.monotonic()
+    cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = pool.map(lambda row: (row, run_row(row, args.timeout)), active)
-        for row, verdict in verdicts:
-            print(f"mutants: {row['id']} {row['file']}:{row['line']} ({row['test']}) -> {verdict}",
-                  flush=True)
+        verdicts = pool.map(lambda row: (row, *run_row(row, args.timeout)), active)
+        for row, verdict, cpu in verdicts:
+            cpu_total += cpu
+            print(f"mutants: {row['id']} {row['file']}:{row['line']} ({row['test']}) -> {verdict} "
+                  f"({cpu:.0f} s CPU)", flush=True)
             if verdict == "survived" and row["status"].startswith("known survivor"):
                 print(f"mutants: {row['id']} is a listed known survivor")
                 known += 1
@@ -230,6 +252,7 @@ def run(args):
                 survivors += 1
             elif verdict != "killed":
                 failures += 1
+    print(f"mutants: {time.monotonic() - started:.0f} s, {cpu_total:.0f} s CPU in all")
     print(f"mutants: {len(active)} run, {len(selected) - len(active)} proved or waived, "
           f"{survivors} survived, {known} known survivors, {failures} could not be judged")
     return 1 if survivors or failures else 0
