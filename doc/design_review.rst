@@ -41,8 +41,9 @@ First review
        tripped the safety unit's block estimate on every clear.
      - high
      - The validator walks the list with the safety unit's own block bound.
-     - not built yet: the transmit and safety units and the duty check are
-       open work (README, known issues)
+     - ``valid_unit`` (list at the duty limit, one entry over); top case
+       ``tx_duty_limit`` (list at the limit played for about five duty
+       windows with no fault, one entry more rejected with DUTY)
    * - DR-04
      - The window index was taken against the full aperture, so the edge
        element got the window's middle entry.
@@ -62,9 +63,9 @@ First review
      - The 4-tap, 1/16-phase interpolator reaches about -29.5 dB per channel at
        f_s/4, so 48 dB needs about 90 equally weighted channels.
      - high
-     - Kept, because the requirements specify this interpolator. The table is
-       a least-squares design and the figure is measured per profile with its
-       effective channel count.
+     - First kept, and measured at 38.9 dB. The interpolator is now 8 taps at
+       1/64 sample (see the fine-delay review below), and the figure is
+       measured per profile with its effective channel count.
      - top cases ``rf48_linear_full``, ``rf48_phased_fs4`` and
        ``rf48_phased_fs8`` (figure required), and the figure reported by every
        other case
@@ -82,7 +83,8 @@ First review
        reloaded mid-burst.
      - medium
      - The validator checks the transmit end against the next setup window.
-     - not built yet (transmit units)
+     - ``valid_unit`` (boundary value and one cycle over); top case
+       ``tx_end_limit``
    * - DR-09
      - The host rewrote the committing bank's list after its CRC was taken and
        an unvalidated entry went live.
@@ -106,6 +108,61 @@ First review
        an IDLE status precedes a planned reset.
      - ``dma_unit`` (reset in traffic, drain); top cases
        ``tb_reset_traffic`` and ``tb_drain_reset``
+
+Fine-delay review
+-----------------
+
+The 4-tap interpolator measured 38.9 dB against the 48 dB target, so the plan
+moved to 8-tap interpolators at 1/64 sample with an eight-sample window in the
+coarse delay. The change was reviewed in the same way before design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-12
+     - With the old lead bound, an unsteered line with the origin on an
+       element, ``t0 = 0`` and start 0 passed at ``L = 2``, but the window
+       ``[p - 3, p + 4]`` of depth 0 needs sample ``T_k + 4`` in the last
+       priming frame. The only active element was zeroed.
+     - high
+     - ``L >= (|F - k e| - r) + t0 + 5`` on the delay after rounding to 1/64,
+       with one definition of ring distance for the guard, the validator and
+       the ring property.
+     - ``valid_unit`` (smallest accepted ``L`` and one less); top case
+       ``one_element_min_latency`` (one-element aperture at depth zero at the
+       smallest accepted ``L``, bit-exact, no DELAY_RANGE)
+   * - DR-13
+     - With the old lag bound, a profile accepted at ``L = 1,022`` ran at ring
+       distance 1,025 and the guard zeroed every active tap.
+     - high
+     - ``L + k (e - o).u - t0 + 3 <= 1,023`` with the smallest margin the
+       arithmetic needs, so that ring distance 1,023 is reachable on an active
+       tap.
+     - ``valid_unit`` (distance 1,023 accepted, 1,024 rejected); ``cdly_unit``
+       (active taps at distance 1,023); top case ``ring_limit`` (active tap at
+       distance 1,023, bit-exact)
+   * - DR-14
+     - A commit that passed inside firing ``k + 1``'s setup window swapped one
+       boundary later, so the old bank's Doppler firing transmitted in a
+       window that the duty check had not counted.
+     - high
+     - The check names the boundary of the swap and counts every old-bank
+       firing up to it. If the swap slips past that boundary, the bank is
+       validated again.
+     - ``valid_unit`` (duty across a swap); ``cfg_unit`` commit test (a swap
+       that slips is validated again); top case ``tx_commit_before_doppler``
+   * - DR-15
+     - A mirrored coefficient table of 32 sets loses one phase, and a 6-bit
+       mirror of phase 0 puts the unit tap one sample off.
+     - medium
+     - Phases 0 to 32 (33 sets) are stored and only 33 to 63 are mirrored.
+     - ``fdly_unit`` (all 64 phases, mirrored and not, bit-exact)
 
 Second review
 -------------
@@ -134,9 +191,10 @@ Second review
      - high
      - Specified: before a pass, the validator adds the new list's opening
        window to the safety unit's live duty history and the rest of the
-       current firing, and RUN applies the same check. Not built yet, because
-       the duty check belongs to the transmit and safety work.
-     - test plan entry ``duty_across_swap`` (not built yet)
+       current firing, and RUN applies the same check. The check before a
+       swap is built. The check at RUN is not built yet (README, known issues).
+     - ``valid_unit`` (duty across a swap); top case
+       ``tx_commit_before_doppler``
    * - SR-3
      - Sixteen transmit and sixteen receive profiles cannot hold one sector or
        linear frame, so the host would have to commit every 16 firings.
@@ -158,3 +216,48 @@ Second review
      - One command carries an image fetch and a list fetch, and validation
        runs after both.
      - ``cfg_unit`` (image and list fetch in one command)
+
+Code review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CR-1
+     - A lane that loses one unmarked group while it holds a spare one
+       delivers each sample one index early, without the error bit, until its
+       next marker, up to 63 frames. A line published in that span carries
+       wrong data and no RX_ERROR.
+     - high
+     - A group that has not ended 15 cycles after the previous one is
+       replaced by a filler group, so the lane stays aligned and only the
+       lost sample is zero, with the error bit. A second loss in a row or a
+       lost marked group resynchronizes the lane.
+     - ``rxin_unit`` (single drops at marker phases 63, 1, 32 and 62, a
+       dropped marked group, two drops in a row)
+   * - CR-2
+     - A stray ``tuser`` on the first word of an unmarked group, while a lane
+       resynchronizes, becomes the lane's marker, and the lane rejoins one or
+       more samples off without the error bit.
+     - high
+     - While the receiver is locked, a resynchronizing lane rejoins only on a
+       marker that follows the previous one by exactly 64 groups. After a
+       start-up alignment, which trusts one marker, the vectors of the first
+       marker period carry the error bit.
+     - ``rxin_unit`` (stray ``tuser`` during a resynchronization, error bit
+       after every lock)
+   * - CR-3
+     - A reset in the middle of a line followed by a line with another tag
+       was not in the summation test, so a wrong reset value of the line's
+       saturation flag (mutant 17) went unseen.
+     - low
+     - The case is added. The mutant still survives, because the first
+       sample of every line after a reset ignores the stored flag.
+     - ``sum_unit`` (reset in an overload, then a quiet line); ``make
+       mutants`` row 17

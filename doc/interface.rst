@@ -164,8 +164,9 @@ The sample is the 14-bit two's complement value in ``tdata[13:0]``; bits 15 and
   multiple of 64 (a *marked* group) and low elsewhere. The AFEs mark the same
   sample on every lane.
 * A lane delivers one group per ADC sample, eight words in every ten cycles on
-  average. Words may be delayed by a few cycles (jitter) and lanes may be skewed
-  against each other by up to two groups.
+  average. The last words of a lane's groups follow a fixed schedule of one in
+  every ten cycles, each delayed by 0 to 4 cycles (jitter), and lanes may be
+  skewed against each other by up to two groups.
 
 ``tready`` is high whenever the lane FIFO has room. The FIFO holds eight
 groups. As everywhere in AXI4-Stream, a word moves only in a cycle with both
@@ -190,37 +191,49 @@ marked group has index ``RX_LOCK_INDEX``, sample ``a + 1`` has the next index,
 and so on.
 
 A lane is resynchronized when, at the frame that needs its group, it holds no
-complete group (underrun), when its FIFO overflows, or when ``tlast`` or
-``tuser`` is out of place. The lane error counter increments once per event.
-The lane's channels are zero from that frame on. The lane empties its FIFO,
-including a marked group at its head, discards words up to its next marked
-group and holds that group at its head until the frame in which the other lanes
-pop a marked group (a *marker frame*, whose index is ``RX_LOCK_INDEX`` plus a
-multiple of 64). From that frame on, its samples are used again.
+complete group (underrun), when its FIFO overflows, when ``tlast`` or ``tuser``
+is out of place, or when it loses a marked group or two groups in a row (see
+below). The lane error counter increments once per event. The lane's channels
+are zero from that frame on. The lane empties its FIFO, discards words up to
+its next marked group and holds that group at its head until the frame in
+which the other lanes pop a marked group (a *marker frame*, whose index is
+``RX_LOCK_INDEX`` plus a multiple of 64). From that frame on, its samples are
+used again.
 
-A marked group that arrives early on a lane whose samples are in use is the
-one exception. It shows that the lane has lost a group since its previous
-marked group. The
-lane error counter increments when its first word arrives, but the lane keeps
-the groups ahead of it and pops them as usual. In the first frame in which the
-early marked group is at the head and that is not a marker frame, the lane
-pops nothing and its channels are zero. The lane keeps that marked group at
-its head and pops it in the next marker frame. When a lane drops the unmarked
-group of AFE sample ``s`` and ``M`` is the next multiple of 64 above ``s``, its
-channels in the vector of sample ``a`` therefore carry sample ``a + 1`` for
-``s <= a <= M - 2``, without the error bit. They are zero with the error bit
-in the vector of sample ``M - 1`` and are used again from ``M``. When the lane holds no spare group, the dropped group gives
-an underrun instead, and the rule above applies. A dropped group on a lane
-with a spare group is detected only at the next marked group, so the lane
-delivers wrong samples without the error bit for up to 63 frames.
+While the receiver is locked, a resynchronizing lane trusts a marked group
+only when the next marked group arrives exactly 64 groups after it. It discards
+the groups up to that second marked group and rejoins with it, so a stray
+``tuser`` on an unmarked group cannot make it rejoin off by one or more
+samples. A resynchronization therefore zeroes a lane for up to two marker
+periods, and for one more for each stray ``tuser`` it meets.
+
+A lane loses a group when 15 cycles pass after the last word of one group
+without the last word of the next. The lane then queues a filler group in
+place of the lost one and counts one event. A marked group that arrives one
+group early is the same loss seen at the marker, and the lane queues a filler
+for the group ahead of it. The filler keeps the lane aligned. In the vector of
+the lost sample the lane's channels are zero and the error bit is set, and
+every other vector is unaffected. Within the jitter given above, the loss is
+found before the next group has ended, so a lane never delivers a sample at
+the wrong index. If the frame that needs the lost group comes before the
+filler is queued, the lane underruns and is resynchronized instead. A lane
+that loses a marked group, or loses the group after a filler, is
+resynchronized.
 
 When every lane is resynchronizing at once (the AFEs stopped, for example), no
 lane keeps the marker phase. The receiver then repeats the start-up alignment
 and stores the new index in ``RX_LOCK_INDEX``. ``RX_STATUS.LOCKED`` is low from
 the moment the last lane drops out until the new alignment.
 
+An alignment trusts the first marked group of every lane. A lane that aligned
+on a stray ``tuser`` shows it at its next marked group, within one marker
+period, and is then resynchronized or realigned by a filler. Every vector of
+the first marker period after an alignment (indices ``RX_LOCK_INDEX`` to
+``RX_LOCK_INDEX + 63``) therefore carries the error bit.
+
 Every element vector carries an error bit that is set when any of its channels
-was zeroed by a resynchronization or while the receiver is not locked. A line
+was zeroed by a resynchronization or a filler, while the receiver is not
+locked, and in the first marker period after an alignment. A line
 whose span (defined below) contains a vector with the error bit set carries
 the RX_ERROR flag.
 
@@ -359,12 +372,354 @@ samples::
 A saturation of ``S`` or of ``rf`` increments the summation saturation counter
 (``SUM_SAT_COUNT``) and sets the line's SUM_SAT flag.
 
-RF output
-~~~~~~~~~
+IQ demodulation
+~~~~~~~~~~~~~~~
 
-In RF format a line has ``count`` samples of 16 bits, depth ``start`` first. IQ
-format is reserved for the demodulator and is rejected by the validator until it
-is built.
+The demodulator takes the RF samples ``rf[m]`` of each beam line, with ``m``
+from ``start`` to ``start + count - 1``, and either passes them on (RF format)
+or mixes them to baseband and low-pass filters and decimates them (IQ format).
+The receive profile controls it with these fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - profile word
+     - meaning
+   * - format
+     - 2, bits 17:16
+     - 0 RF, 1 IQ. The values 2 and 3 are reserved, and the demodulator treats them as RF.
+   * - ``d``
+     - 2, bits 19:18
+     - decimation ``D = 2**d`` (1, 2, 4 or 8), IQ format only
+   * - ``f``
+     - 3
+     - NCO phase increment per depth sample, in turns x 2**32
+   * - ``h[0..15]``
+     - 20 to 27
+     - FIR half, signed 16-bit with 15 fraction bits
+
+In RF format every sample passes unchanged, with its tag and flags, and the
+other fields are ignored.
+
+In IQ format the NCO phase is a function of the depth index, not of time, so
+every firing of a Doppler ensemble sees the same phase at the same depth::
+
+    phase(m) = (f * m) mod 2**32
+    k(m)     = ((phase(m) + 2**19) >> 20) mod 4096
+    c(m)     = T[(k(m) + 1024) mod 4096]            (cosine)
+    s(m)     = T[(4096 - k(m)) mod 4096]            (minus sine)
+
+``T`` is a sine table of 4,096 entries with 15 fraction bits,
+``T[i] = round(32767 * sin(2 pi i / 4096))``. No entry lies at a rounding tie.
+The block stores the quarter wave ``T[0..1024]``, generated by
+``scripts/gen_iqd_sine.py``, and derives the other entries by symmetry, which
+gives exactly the formula above.
+
+For ``n = m - start`` the mixer gives the complex sample ``u[n] = ui[n] + j uq[n]``::
+
+    ui[n] = (rf[m] * c(m) + 2**14) >>> 15
+    uq[n] = (rf[m] * s(m) + 2**14) >>> 15
+
+Both lie between -32,767 and 32,767, so the mixer never saturates.
+
+The low-pass filter has 32 symmetric taps ``c32[j] = h[j]`` and
+``c32[31 - j] = h[j]`` for ``j`` from 0 to 15. The history before the line and
+the samples after it are zero, ``u[n] = 0`` for ``n < 0`` and for
+``n >= count``. IQ sample ``i`` of the line, for ``i`` from 0 to ``N - 1``, is::
+
+    acc_i = sum over j = 0..31 of c32[j] * u[D*i + 15 - j]     (exact)
+    I_i   = sat16((re(acc_i) + 2**14) >>> 15)
+    Q_i   = sat16((im(acc_i) + 2**14) >>> 15)
+
+where ``sat16`` clips to -32,768 to 32,767 and ``re`` and ``im`` take the sums
+over ``ui`` and ``uq``. The window of sample ``i`` is centred half a sample
+before depth ``start + D i``. The line has ``N = ceil(count / D)`` IQ samples,
+so a count that is not a multiple of ``D`` gives a last sample whose window
+reaches further into the zeros after the line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``d``
+     - ``D``
+     - newest ``n`` in the window of sample ``i``
+     - ``N`` for ``count`` = 1,000
+     - ``N`` for ``count`` = 1,001
+   * - 0
+     - 1
+     - ``i + 15``
+     - 1,000
+     - 1,001
+   * - 1
+     - 2
+     - ``2i + 15``
+     - 500
+     - 501
+   * - 2
+     - 4
+     - ``4i + 15``
+     - 250
+     - 251
+   * - 3
+     - 8
+     - ``8i + 15``
+     - 125
+     - 126
+
+The gain of the filter at zero frequency is the sum of ``c32`` divided by
+``2**15``. The mixer halves the amplitude of a real tone, so a filter with
+``h[0] + ... + h[15] = 32,768`` (a passband gain of 2) keeps it.
+
+An IQ sample whose ``I`` or ``Q`` (or both) is clipped increments
+``SUM_SAT_COUNT`` once and sets the line's SUM_SAT flag, in addition to the
+saturations of the summation.
+
+The last IQ sample of a line leaves the demodulator at most 24 frames after the
+line's last RF sample, so the line is complete before the next firing boundary
+under the PRI rule of the validator.
+
+Accuracy is measured against a float64 reference of the same line, which uses
+the exact phase and no rounding::
+
+    uf[n]  = rf[start + n] * exp(-2 pi j f (start + n) / 2**32)   (0 outside the line)
+    yf_i   = sum over j = 0..31 of (c32[j] / 2**15) * uf[D*i + 15 - j]
+    E      = 10 log10( sum |(I_i + j Q_i) - yf_i|**2 / sum |yf_i|**2 )
+
+Line output
+~~~~~~~~~~~
+
+In RF format a line has ``count`` samples of 16 bits, depth ``start`` first,
+and the line header carries format 0 and decimation 0 whatever the profile's
+decimation field holds. In IQ format it has ``N`` samples of 32 bits (I in
+bits 15:0, Q in bits 31:16), sample 0 first, and the line header carries
+format 1, the decimation ``d`` and the sample count ``N``.
+
+Transmit and safety
+-------------------
+
+The transmit path plays one waveform on every enabled pulser channel, each
+channel shifted by its own delay. Its codes pass through a safety gate before
+they reach ``pulser_o``. The gate enforces the limits of ``safe_limits_i`` by
+itself. It reads no register value and no bank data to decide what is safe,
+so a wrong profile or a wrong register write can stop transmission but can
+never exceed a limit.
+
+Pulser codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - meaning
+   * - 00
+     - clamp (the zero level)
+   * - 01
+     - +HV
+   * - 10
+     - -HV
+   * - 11
+     - never driven at ``pulser_o``
+
+A *pulse cycle* of a channel is a cycle in which its output is 01 or 10.
+
+Transmit profile load
+~~~~~~~~~~~~~~~~~~~~~
+
+Each firing loads the transmit profile named by its list entry (the layout is
+in the image section, Transmit profile) and the element map of the same bank.
+Element ``e`` drives pulser channel ``map[e]``. Its delay ``d[e]`` and its
+enable bit move with it, so channel ``c = map[e]`` plays with delay ``d[e]``
+when bit ``e`` of the transmit enable is set. Elements at or above the build's
+channel count are ignored, and so is a map entry at or above it. A channel
+that no element maps to stays at clamp. The validator only accepts a map that
+is a permutation, so these cases do not arise in a validated bank.
+
+The waveform is the list of segments ``S[0]``, ``S[1]`` and on, up to but not
+including the first segment with duration 0, and at most all 64. Its length
+``len`` is the sum of the played durations. A duration from 1 to 7 is played as
+8 cycles. The validator rejects such durations, and the rule only makes the
+playback predictable. A segment's level gives the code of its cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - code
+   * - 0
+     - 00
+   * - 1
+     - 01
+   * - 2
+     - 10
+   * - 3
+     - 11, which the safety gate turns into clamp and a CODE fault
+
+A channel is *active* in firing ``k`` when it is enabled and ``len`` is not 0.
+
+Transmit timing
+~~~~~~~~~~~~~~~
+
+Cycles are counted from the release of reset, so cycle ``10 n + s`` is slot
+``s`` of frame ``n``. The *request* ``r_c(u)`` of channel ``c`` is the code that
+the transmit path presents for cycle ``u`` of ``pulser_o``. For an active
+channel with delay ``d`` in firing ``k``::
+
+    start_c = 10 T_k + TxLatency + d          (TxLatency = 8)
+    r_c(u)  = code of the segment that holds offset j = u - start_c,
+              for 0 <= j < len
+    r_c(u)  = 00 otherwise
+
+Segment ``i`` holds the offsets from the sum of the played durations of
+``S[0..i-1]`` up to that sum plus its own played duration, minus 1. A
+channel that is not active requests 00 for the whole firing.
+
+The transmit of firing ``k`` is cut when the sequencer announces the next
+firing, in the first frame of its setup window. From then on every request is
+00 until the next firing plays. The validator makes sure that every transmit
+ends before the next setup window (the transmit end rule of the PRI check), so
+a validated list is never cut.
+
+HV level select
+~~~~~~~~~~~~~~~
+
+The HV request ``h(u)`` is the profile's high-voltage level (word 100, bits 1:0)
+from cycle ``10 T_k + 2`` up to and including cycle
+``10 T_k + TxLatency + E_k - 1``, and 0 outside, where ``E_k`` is the largest
+``d + len`` over the active channels of firing ``k``, or 0 when no channel is
+active. A firing with no active channel therefore requests the level in cycles
+``10 T_k + 2`` to ``10 T_k + 7`` and drives no pulse. ``hv_sel_o`` shows the
+request when the safety gate is open and 0 otherwise.
+
+Safety gate
+~~~~~~~~~~~
+
+``pulser_o`` and ``hv_sel_o`` are registers inside the safety unit. They reset
+asynchronously to 00 and 0. The gate is *open* for cycle ``u`` when ``u`` is
+at least 2 and, in cycle ``u - 1``, transmit is enabled (``TX_CTRL.ENABLE``),
+the transmit holdoff is clear (``STATUS.HOLDOFF``) and no fault is latched
+(``TX_STATUS.FAULT``). While the gate is closed every output is 00,
+``hv_sel_o`` is 0, nothing is counted and only the watchdog is checked.
+
+While the gate is open, the checks below run on the requests of cycle ``u``.
+When every check passes, each channel drives its request if it is 01 or 10
+and 00 otherwise, and ``hv_sel_o`` drives ``h(u)``. When any check fails,
+every output is 00 and ``hv_sel_o`` is 0 in cycle ``u`` itself, and the fault
+latches, so the gate stays closed from cycle ``u + 1`` on. No output of a
+violating cycle is ever driven, so the time from a violation to clamp is 0
+cycles against the limit of 4, as the ``safe_unit`` test of ``make test``
+measures for each kind of violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - cause bit
+     - fails in cycle ``u`` when
+   * - burst length
+     - BURST
+     - a channel requests 01 or 10 and has already driven ``burst_max`` pulse cycles since its burst count restarted
+   * - duty cycle
+     - DUTY
+     - a channel requests 01 or 10 and ``H(u) + on_c(u) + 1 > duty_max`` (see Duty bound)
+   * - pulser code
+     - CODE
+     - a channel requests 11
+   * - HV level
+     - HV
+     - ``h(u) > hv_max``
+   * - host watchdog
+     - WATCHDOG
+     - the watchdog count of cycle ``u - 1`` has reached ``watchdog_timeout`` (see Watchdog)
+
+The burst count of every channel restarts when the sequencer announces a
+firing, in the first frame of the setup window, before any transmit of that
+firing. The request for the cycle after the announcement is checked against
+the old count and counted in the new one. A burst is therefore never longer
+than ``burst_max`` pulse cycles between two announcements. A limit of 0
+(``burst_max`` or ``duty_max``) allows no pulse at all.
+
+Duty bound
+~~~~~~~~~~
+
+The duty limit is kept with blocks of ``B = 2**L`` cycles, where ``L`` is
+``duty_block_log2`` clipped to the range 4 to 24. Block ``j`` holds the cycles
+``u`` with ``floor(u / B) = j``. For each channel, ``on_c(u)`` is the number of
+pulse cycles of channel ``c`` in the block of ``u`` before ``u``. When block
+``j`` ends, its value ``M_j``, the largest pulse-cycle count of any channel in
+the block, enters a history of the last ``N = duty_blocks`` values. ``H(u)`` is
+the sum of the values of the ``N`` blocks before the block of ``u``::
+
+    H(u) = M_{j-1} + M_{j-2} + ... + M_{j-N},   j = floor(u / B)
+
+with ``M_i = 0`` for blocks before reset, and ``H(u) = 0`` when ``N`` is 0. A
+block's value takes part from the first cycle of the next block, with no
+delay. For every channel, ``H(u) + on_c(u)`` is at least the number of its
+pulse cycles in the ``N B`` cycles before ``u``, so the check trips early and
+never late against a sliding window of that length.
+
+The live estimate ``H(u) + max_c on_c(u)``, saturated to 24 bits, is shown
+in cycle ``u`` to the validator and in ``TX_DUTY_USED``.
+
+Fault latch and clear
+~~~~~~~~~~~~~~~~~~~~~
+
+A failing check latches ``TX_STATUS.FAULT`` and sets its cause bit from the
+next cycle on. Cause bits accumulate until a clear. While the fault is latched
+only WATCHDOG can add a cause, because the gate is closed. The rising edge of
+the fault sets ``IRQ_STATUS.TX_FAULT``, and ``STATUS.TX_FAULT`` follows the
+latch.
+
+A violation *persists* while any check would fail if the gate were open: the
+watchdog count is at ``watchdog_timeout`` with ENABLE set, ``h > hv_max``, a
+channel requests 11, or a channel requests 01 or 10 with its burst count at
+``burst_max`` or its duty estimate at ``duty_max``. ``TX_STATUS.VIOLATION``
+shows it. A write of the clear key to ``TX_CLEAR`` while a violation persists
+gets PSLVERR and changes nothing. Otherwise it clears the fault and every cause
+bit. A failing check in the cycle of the clear wins, and the fault stays
+latched with the new cause. A clear while no fault is latched does nothing. A
+write of any other value to ``TX_CLEAR`` gets PSLVERR.
+
+After a BURST fault in mid-burst the violation persists until the transmit
+path has played the rest of its waveform, so you can clear the fault after the
+line ends.
+
+Watchdog
+~~~~~~~~
+
+While ``TX_CTRL.ENABLE`` is set, the watchdog counts cycles. A write of the
+kick key to ``TX_KICK`` sets the count to 0, and so does every cycle in which
+ENABLE is clear. When the count reaches ``watchdog_timeout``, WATCHDOG fails
+and keeps failing until the next kick or until ENABLE is cleared. With
+``watchdog_timeout`` equal to 0 the watchdog fails in every cycle in which
+ENABLE is set. A write of any other value to ``TX_KICK`` gets PSLVERR and
+does not kick.
+
+The transmit registers act before the access phase of their write ends. For a
+write whose access phase ends in cycle ``E`` (the cycle with PREADY high), a
+kick or a clear acts in cycle ``E - 2``, so the watchdog count is 0 in cycle
+``E - 1``, and a new ENABLE value holds from cycle ``E - 1``. A clear is
+judged on ``TX_STATUS.VIOLATION`` as it stands in cycle ``E - 2``.
+
+Sequencer and line flags
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the fault latches while the sequencer runs, the current firing (the
+latest one announced) completes and is flagged TX_FAULT in its line headers.
+The sequencer then stops at the next boundary, as after STOP. A firing
+announced while the fault is latched is flagged as well. RUN while the fault
+is latched gets PSLVERR. After a clear, write RUN to start the list again at
+entry 0.
+
+Reset
+~~~~~
+
+Reset sets every output to clamp, ``hv_sel_o`` to 0, clears the fault, the
+cause bits, ENABLE, the burst and duty counts, the duty history and the
+watchdog count. The duty blocks start again at cycle 0. A burst cut by reset
+is not resumed, and its channel starts the next firing with a burst count of
+0.
 
 Bank image
 ----------
