@@ -7,112 +7,146 @@ analog front ends and the host image processor, runs from one 425 MHz clock
 SystemVerilog.
 
 ```
- 16 AXI4-Stream lanes                                                  AXI4 manager
- (8 channels each)                                                     128 bits
-  ───────► szb_rxin ──► szb_cdly ──► szb_fdly ──► szb_sum ──────────► szb_dma ───► host memory
-           lanes, DC,   128 rings    16 slices    beam sums, gain      line writer,
-           mask, map    4 taps each  x 4 interp.                       descriptor ring,
-                           ▲            ▲                              table fetch
-                           │ delay      │ phase, weight                   ▲
-                        szb_dgen ───────┘                                  │ fetch
-                        exact delays, 4 square-root lanes,                 │
-                        interpolation, dynamic aperture                    │
-                           ▲ load bus                                      │
-  APB4 ───────────────► szb_cfg ◄──► szb_valid                             │
-                        registers, two banks, commit queue, loader ◄──────┘
-                           ▲ list, swap
-                        szb_seq: time base, firing list, boundaries
-  pulser_o, hv_sel_o ◄── register held at clamp
+ 16 AXI4-Stream lanes                                                               AXI4 manager
+ (8 channels each)                                                                  128 bits
+  ───────► szb_rxin ──► szb_cdly ──► szb_fdly ──► szb_sum ──► szb_iqd ──────────► szb_dma ───► host memory
+           lanes, DC,   128 rings    16 slices    beam sums,  NCO, FIR,            line writer,
+           mask, map    4 taps,      x 4 interp.  gain        decimation,          descriptor ring,
+                        8-sample     8 taps,                  RF bypass            table fetch
+                        windows      1/64 sample                                      ▲
+                           ▲ delay      ▲ phase, weight                               │ fetch
+                        szb_dgen ───────┘                                             │
+                        exact delays, 4 square-root lanes,                            │
+                        interpolation, dynamic aperture                               │
+                           ▲ load bus                                                 │
+  APB4 ───────────────► szb_cfg ◄──► szb_valid                                        │
+                        registers, two banks, commit queue, loader ◄─────────────────┘
+                           ▲ list, swap               │ load bus
+                        szb_seq: time base,        szb_txbf ──► szb_safe ──► pulser_o, hv_sel_o
+                        firing list, boundaries    delays,      burst, duty, HV,
+                                                   waveforms    code, watchdog, clamp
 ```
 
 ## Features
 
-- 16 AXI4-Stream lanes with lane framing, marker alignment, resynchronization
-  of a failed lane and realignment after a loss of every lane; DC removal,
+- 16 AXI4-Stream lanes with lane framing, marker alignment, a filler for a
+  single lost group, resynchronization of a failed lane on the 64-sample
+  marker spacing and realignment after a loss of every lane; DC removal,
   saturation counts, channel mask and element map per firing.
-- One 1,024-sample ring per element with four taps and a run-time guard that
-  keeps every read inside the written part of the ring.
+- One 1,024-sample ring per element with four taps, eight-sample windows
+  primed over four frames and a run-time guard that keeps every read inside
+  the written part of the ring, with ring distance 1,023 legal.
 - Exact delays every 16 samples from element positions, beam origin, steering
   angle and sound speed, with linear interpolation between and a dynamic
   aperture from the F-number.
-- 4-tap, 16-phase fine-delay interpolation with apodization, exact slice sums,
-  a saturating beam sum and a 64-point depth gain curve.
+- 8-tap, 64-phase fine-delay interpolation from a mirrored 33-set table, with
+  apodization, exact slice sums, a saturating beam sum and a 64-point depth
+  gain curve.
+- IQ demodulation per beam: an NCO whose phase follows the depth index, so a
+  Doppler ensemble is coherent, and a 32-tap symmetric FIR with decimation by
+  1, 2, 4 or 8, or RF bypass.
+- Transmit delays at 2.35 ns resolution, three-level waveforms of up to 64
+  segments and 2-bit pulser codes scattered through the element map.
+- A safety limiter on a static limits port: burst length, duty cycle with a
+  block bound, HV level, code 11 and a host watchdog. A violating cycle is
+  never driven, and the fault stays latched until a clear key is written.
 - Two banks of 64 transmit and 64 receive profiles, each with its own firing
-  list of 4,096 entries, a validator, a two-command commit queue with image and
-  list fetch in one command, and a swap only at a firing boundary.
-- A 128-bit AXI4 DMA that publishes whole lines through a descriptor ring and
-  drops and counts a line that it cannot write whole.
+  list of 4,096 entries, a validator (CRC, format, map, mask, ring range, PRI,
+  transmit limits, transmit end and list duty, also across a swap), a
+  two-command commit queue with image and list fetch in one command, and a swap
+  only at a firing boundary.
+- A 128-bit AXI4 DMA that publishes whole RF or IQ lines through a descriptor
+  ring and drops and counts a line that it cannot write whole.
 
 The specification starts at `doc/index.rst`. `doc/interface.rst` gives the
-ports, the lane format, the arithmetic of the receive path, the bank images,
-the descriptor ring and the registers. `sw/szb_regs.h` is the register header
-for software. `doc/design_review.rst` lists the review findings with the tests
-that cover them.
+ports, the lane format, the arithmetic of the receive and transmit paths, the
+bank images, the descriptor ring and the registers. `sw/szb_regs.h` is the
+register header for software. `doc/design_review.rst` lists the review
+findings with the tests that cover them.
 
 ## Build and test
 
 The test command is
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full (`szb_top`) and reduced (`szb_top_reduced`) builds |
-| `make test` | builds both top-level testbenches, then every test of `dv/tests/tests.list`: the model self-test, eight unit testbenches and the top-level cases, each checked bit-exact against the Python model |
+| `make test` | builds both top-level testbenches, then every test of `dv/tests/tests.list`: the model self-tests, eleven unit testbenches and the top-level cases, each checked against the Python model (lines bit-exact, pulser outputs cycle by cycle) |
 | `make elab` | Yosys `read_slang` on both builds; fails on a latch, a combinational loop or an undriven or multiply driven net |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests named beside them |
+| `make synth SYNTH_TOP=unit` | the OpenROAD flow's synthesis step with `syn/config.mk`, then OpenSTA at the slow corner, summarized by `syn/report.py`; outside CI |
 
-`.ci/run` installs the Python packages (NumPy, SciPy, pytest) and runs
-`make lint test elab mutants`. Verilator 5, slang and Yosys must be on the path.
-On an 8-core machine the whole run takes about 20 minutes, and `make test`
-ends with 33 passed and 3 failed, the three being the listed RF target cases.
-Tests listed in `dv/tests/known_failures.txt` run and are reported, but do
-not fail `make test`.
+`.ci/run` installs ccache (Debian) and the Python packages (NumPy, SciPy,
+pytest), shares one compiler cache between all Verilator builds of the run and
+runs `make lint test elab mutants`. Verilator 5, slang and Yosys must be on the
+path. Tests listed in `dv/tests/known_failures.txt` run and are reported, but
+do not fail `make test`.
 
 ## Measured results
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| delay error of active taps against float64 geometry | 1/16 sample (0.0625) | 0.0236 samples worst (full build), 0.0234 (reduced) | `make test` (`dgen_unit`, reduced); `make -C dv/unit/dgen test-full` |
+| delay error of active taps against float64 geometry | 1/16 sample (0.0625) | 0.0236 samples worst (full build), 0.0234 (reduced) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
 | fixed-point error of the exact points | below 1/256 sample | 0.0022 samples worst | `dgen_unit` |
-| published RF lines against the fixed-point model | bit-exact | every published line of every passing top-level case | `make test` (`top_*`) |
-| RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 38.9 dB at f_s/4 (101 effective channels, linear; 111, phased), 39.3 dB at f_s/8 | `make test` (`top_rf48_*`), missed |
-| full bank and list validation | 65,536 cycles | 49,892 cycles worst case (full build) | `valid_unit` |
-| mutants (30 one-line faults) | each killed, proved equivalent or waived (at most two) | 20 killed, 4 proved equivalent, 2 waived, 3 open | `make mutants`, `dv/mutants/mutants.rst` |
+| RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 50.9 dB linear at f_s/4 (101 effective channels), 50.9 dB phased at f_s/4 and 53.1 dB at f_s/8 (111) | `make test` (`top_rf48_*`) |
+| published lines against the fixed-point model | bit-exact | every published line of every passing top-level case | `make test` (`top_*`) |
+| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 56.4 to 66.7 dB at the top | `iqd_unit`, `top_iq_*` |
+| violation to pulser clamp | 4 cycles | 0 cycles for every kind (the violating cycle is not driven) | `safe_unit`; `top_tx_*` |
+| full bank and list validation | 65,536 cycles | 56,100 cycles worst case (full build) | `valid_unit` |
+| mutants (one-line faults) | each killed, proved equivalent or waived (at most two) | 40 rows: 30 killed, 4 proved equivalent, 2 waived, 4 known survivors | `make mutants`, `dv/mutants/mutants.rst` |
+| last IQ output after last RF input | 24 frames | 16.5 frames | `iqd_unit` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | see the table below; the full top and four units not timed | `make synth SYNTH_TOP=unit` |
+
+Synthesis at the full configuration, unit by unit, timed on data pins only
+because resets are unbuffered before placement:
+
+| unit | cells | flops | macros | worst setup slack |
+|---|---|---|---|---|
+| `szb_seq` | 1,276 | 189 | 0 | +833 ps |
+| `szb_sum` | 31,246 | 3,066 | 0 | +873 ps |
+| `szb_rxin` | 272,569 | 38,466 | 0 | +509 ps |
+| `szb_dma` | 51,350 | 8,716 | 16 | +670 ps |
+| `szb_cfg` with `szb_valid` | 107,612 | 10,384 | 24 | +455 ps |
+| `szb_txbf` | 109,240 | 11,269 | 0 | +596 ps |
+| `szb_iqd` | 92,781 | 8,129 | 0 | +539 ps |
+
+The coarse delay holds 111,215 flops in the full build (Yosys `stat` after
+`proc` and `opt_dff`), against 117,329 before its per-tap state was cut to ring
+distances, because the eight-sample windows alone take 57,344.
 
 ## Known issues
 
-- The 48 dB RF target is missed (best 38.9 dB at f_s/4, 39.3 dB at f_s/8 with
-  four beams over on-axis targets). The 4-tap, 16-phase interpolator, the
-  rounding of each delay to 1/16 sample and the off-axis targets of the other
-  beams each cost several dB. Two coefficient designs were measured (per-phase
-  least squares: 33.1 dB; joint least squares with a weight on the mean
-  response: 38.9 dB). Meeting the target needs more phases or taps.
-- The transmit units (`szb_txbf`, `szb_safe`) are not built. `pulser_o` and
-  `hv_sel_o` come from a register held at clamp. The validator's TX_LIMIT and
-  DUTY checks, the transmit-end check and the duty check across a swap are
-  specified but not built.
-- The IQ demodulator (`szb_iqd`) is not built. Only the RF format is produced,
-  and the validator rejects IQ profiles.
-- A dropped group on a lane that still holds a spare group causes no underrun.
-  That lane delivers its samples one index early, without the error bit, until
-  its next marker reveals the slip (up to 63 frames).
-- The validator's ring-range margin keeps active taps of a validated profile
-  below a ring distance of 1,023. Correct output at 1,023 on an active tap is
-  tested in `cdly_unit` only. At the top level (`ring_limit`) only inactive taps
-  reach 1,023.
-- No synthesis or timing run exists yet (`make synth`, `make pnr`), so the
-  425 MHz pipelining rests on one operation per stage by design. `make
-  coverage` and `make formal` do not exist yet; properties 1, 2, 5 and 6 are
-  concurrent SVA run in simulation only.
-- The coarse delay keeps absolute positions per tap, about 116,000 flops in
-  the full build.
+- `make synth` of the whole full-size top does not fit the machine: it ran out
+  of memory after 1 h 56 min in technology mapping. The units above were
+  synthesized and timed one by one. `szb_safe`, `szb_cdly`, `szb_dgen`,
+  `szb_fdly` and the reduced top were not timed (their runs were stopped in
+  mapping). `make pnr` does not exist yet.
+- RUN does not yet apply the duty check to the active list, so a RUN soon
+  after a STOP can trip the DUTY limit. The check before a swap is built.
+- The rounding of the delay to 1/64 sample costs -53.2 dB on
+  `rf48_linear_full` and -53.7 dB on `rf48_phased_fs4`, just above the
+  -54 dB share that the error budget gives one source
+  (`python3 dv/tests/run_rf_case.py --budget`). The totals meet the 48 dB
+  target.
+- BURST, HV and CODE faults cannot be reached from the ports, because the
+  validator rejects such profiles and the limits port is static. They are
+  tested in `safe_unit` only.
+- A fault or holdoff that arrives after a line's last sample cannot reach
+  that line's header, so the line carries no TX_FAULT or TX_ABORTED flag.
+- `make coverage` and `make formal` do not exist yet. Properties 1, 2, 5 and 6
+  are concurrent SVA run in simulation. Properties 3 and 4 are also proved
+  with SymbiYosys on a 4-channel harness of `szb_safe`
+  (`make -C dv/unit/safe formal`, bounded to depth 12 and by k-induction at
+  depth 4), outside CI.
+- Mutants 6 (validator), 14 (fine delay), 17 (summation) and 40 (safety
+  limiter) survive their tests. Each is argued equivalent in
+  `dv/mutants/mutants.rst`, but its proof did not finish, so they are listed
+  as known survivors.
 - An APB access to a unit register block that never answers waits for ever.
-- Mutants 6 (validator), 14 (fine delay) and 17 (summation) survive their
-  tests and their equivalence proofs did not finish. They are listed as known
-  survivors in `dv/mutants/mutants.tsv`.
-- A stray `tuser` on the first word of an unmarked group is taken as a marker,
-  and the lane can rejoin misaligned until a later marker or overflow
-  resynchronizes it. No test injects this.
+- `coef_check` in `fdly_unit` compares the regenerated coefficient table with
+  the committed one byte for byte, so a machine whose floating-point library
+  rounds one coefficient differently fails it.
