@@ -84,7 +84,9 @@ make lint test elab mutants
 pytest), shares one compiler cache between all Verilator builds of the run and
 runs `make lint test elab mutants`. Verilator 5, slang and Yosys must be on the
 path. Tests listed in `dv/tests/known_failures.txt` run and are reported, but
-do not fail `make test`.
+do not fail `make test`; the list is empty at present. On a clean clone,
+`.ci/run` took 28 minutes on eight cores and 38 minutes restricted to two
+cores with `taskset`, with 56 tests passing, about 75 CPU minutes in all.
 
 ## Measured results
 
