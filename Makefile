@@ -4,7 +4,7 @@ PYTHON ?= python3
 JOBS ?= 4
 BUILD_JOBS ?= 3
 
-.PHONY: all lint test elab mutants synth clean tb-reduced tb-full
+.PHONY: all lint test elab formal mutants synth clean tb-reduced tb-full
 
 all: lint test elab
 
@@ -21,6 +21,10 @@ test:
 
 elab:
 	bash scripts/elab.sh
+
+# Prove the properties in dv/formal with SymbiYosys
+formal:
+	$(PYTHON) scripts/formal.py --jobs $(JOBS)
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)

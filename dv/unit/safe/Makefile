@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 VFLAGS = --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
          --top-module tb_szb_safe -f rtl/pkg/pkg.f -f rtl/safe/safe.f
 
-.PHONY: test test_full test_reduced formal formal_bmc formal_prove clean
+.PHONY: test test_full test_reduced formal clean
 
 test: test_reduced test_full
 
@@ -18,13 +18,9 @@ test_full test_reduced: test_%:
 	  || (tail -20 $(BUILD)/$*/build.log; exit 1)
 	$(BUILD)/$*/Vtb_szb_safe +verilator+rand+reset+2 +verilator+seed+7
 
-# Bounded check and unbounded proof of the clamp and burst properties
-formal: formal_bmc formal_prove
-
-formal_bmc formal_prove: formal_%:
-	@echo "running safe formal task $*"
-	@mkdir -p $(BUILD)
-	sby -f -d $(BUILD)/formal_$* safe.sby $*
+# Prove the clamp and burst properties in the shared formal flow
+formal:
+	cd $(REPO_ROOT) && python3 scripts/formal.py pulser_clamp burst_limit --build-root $(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)

@@ -1,6 +1,6 @@
-// Safety limiter formal harness
+// Burst limit proof harness
 
-module szb_safe_formal
+module szb_burst_limit_formal
   import szb_pkg::*;
 (
     input logic                        clk_i,
@@ -38,9 +38,9 @@ module szb_safe_formal
   szb_safe_cause_t cause;
   logic violation;
   logic [23:0] duty_used;
-  szb_safe_limits_t limits_q;
-  logic started_q = 1'b0;
 
+  // The burst check and its output count, a_burst_limit_formal and
+  // a_burst_count_formal, are in szb_safe
   szb_safe #(
       .Cfg(Cfg)
   ) u_safe (
@@ -62,10 +62,15 @@ module szb_safe_formal
       .duty_used_o   (duty_used)
   );
 
-  // Start in reset and hold the limits, as the straps do
+  // Start in reset. The limits are a static strap port (architecture, szb_safe),
+  // so they are free but hold from the first cycle. A limit lowered below a
+  // burst in progress would break the property without any fault in the unit.
+  logic started_q = 1'b0;
+  szb_safe_limits_t limits_q;
+
   always_ff @(posedge clk_i) begin
-    limits_q  <= limits_i;
     started_q <= 1'b1;
+    limits_q  <= limits_i;
   end
 
   always_comb begin

@@ -1,0 +1,18 @@
+# Property 4: burst length never exceeds its limit. Unbounded proof by
+# k-induction at k = 4: szb_safe ties its output count to the burst counter
+# (a_burst_count_formal), which makes the limit inductive.
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_safe.sv szb_burst_limit_formal.sv --top szb_burst_limit_formal
+prep -top szb_burst_limit_formal
+
+[files]
+../../rtl/pkg/szb_pkg.sv
+../../rtl/safe/szb_safe.sv
+szb_burst_limit_formal.sv

@@ -1,0 +1,22 @@
+# Property 3: no pulser output is nonzero while a fault is latched or
+# transmit is held off. Unbounded proof by k-induction: the clamp depends
+# only on the limiter's registered gate, so the induction closes at a small k.
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_txbf_group.sv szb_txbf.sv szb_formal_hide_end.svh szb_safe.sv szb_pulser_clamp_formal.sv --top szb_pulser_clamp_formal
+prep -top szb_pulser_clamp_formal
+
+[files]
+../../rtl/pkg/szb_pkg.sv
+szb_formal_hide_begin.svh
+../../rtl/txbf/szb_txbf_group.sv
+../../rtl/txbf/szb_txbf.sv
+szb_formal_hide_end.svh
+../../rtl/safe/szb_safe.sv
+szb_pulser_clamp_formal.sv

@@ -1,0 +1,2 @@
+// Show simulation checks again
+`undef SYNTHESIS

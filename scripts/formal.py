@@ -1,0 +1,159 @@
+#!/usr/bin/env python3
+"""Run the SymbiYosys proofs in dv/formal and report each task's result."""
+
+import argparse
+import concurrent.futures
+import configparser
+import os
+import pathlib
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+FORMAL = ROOT / "dv" / "formal"
+SOLVERS = ("bitwuzla", "boolector", "yices", "z3", "cvc4", "cvc5", "mathsat")
+SOLVER_BINARIES = {"yices": "yices-smt2"}
+
+
+def read_sby(path):
+    """Return the options and engine lines of one .sby file."""
+    options = {}
+    engines = []
+    section = None
+    for raw in path.read_text().splitlines():
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        match = re.fullmatch(r"\[(\w+)\]", line)
+        if match:
+            section = match.group(1)
+            continue
+        if section == "options":
+            key, _, value = line.partition(" ")
+            options[key] = value.strip()
+        elif section == "engines":
+            engines.append(line)
+    return options, engines
+
+
+def describe(options, engines):
+    """Name the method and depth that the task states."""
+    mode = options.get("mode", "bmc")
+    depth = options.get("depth", "20")
+    engine = engines[0] if engines else ""
+    if mode == "prove" and engine.startswith("abc pdr"):
+        return "abc pdr", "unbounded"
+    if mode == "prove":
+        return f"k-induction ({engine})", f"unbounded, k={depth}"
+    return f"{mode} ({engine})", f"bounded, {depth} cycles"
+
+
+def needed_tools(engines):
+    """List the executables that the engines call."""
+    tools = {"sby", "yosys", "yosys-smtbmc", "yosys-abc"}
+    for engine in engines:
+        for word in engine.split():
+            if word in SOLVERS:
+                tools.add(SOLVER_BINARIES.get(word, word))
+    return tools
+
+
+def run_task(name, build_root, timeout):
+    """Run one task and return its result row."""
+    sby = FORMAL / f"{name}.sby"
+    options, engines = read_sby(sby)
+    method, depth = describe(options, engines)
+    workdir = build_root / name
+    workdir.parent.mkdir(parents=True, exist_ok=True)
+    print(f"formal: {name} started ({method}, {depth})", flush=True)
+
+    start = time.monotonic()
+    command = ["sby", "-f", "-d", str(workdir), sby.name]
+    log = build_root / f"{name}.log"
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=FORMAL, stdout=out, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    seconds = time.monotonic() - start
+
+    status_file = workdir / "status"
+    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+    if code is None:
+        status = "TIMEOUT"
+    elif code != 0 and status == "PASS":
+        status = "ERROR"
+    return {"name": name, "status": status, "method": method, "depth": depth,
+            "seconds": seconds, "log": log}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("names", nargs="*", help="tasks to run (default: every dv/formal/*.sby)")
+    parser.add_argument("--build-root", default="build/formal",
+                        help="folder that gets one work folder per task")
+    parser.add_argument("--jobs", type=int, default=1, help="tasks run at once")
+    parser.add_argument("--timeout", type=float, default=900, help="seconds allowed per task")
+    args = parser.parse_args()
+
+    available = sorted(path.stem for path in FORMAL.glob("*.sby"))
+    names = args.names or available
+    unknown = [name for name in names if name not in available]
+    if unknown:
+        print(f"formal: no task named {', '.join(unknown)} in {FORMAL}")
+        print(f"formal: FAIL")
+        return 1
+    if not names:
+        print("formal: no task found")
+        print("formal: FAIL")
+        return 1
+
+    # Check every tool before the first run
+    tools = set()
+    for name in names:
+        tools |= needed_tools(read_sby(FORMAL / f"{name}.sby")[1])
+    missing = sorted(tool for tool in tools if shutil.which(tool) is None)
+    if missing:
+        print(f"formal: required tool {', '.join(missing)} is missing")
+        print("formal: FAIL")
+        return 1
+
+    build_root = pathlib.Path(args.build_root).resolve()
+    build_root.mkdir(parents=True, exist_ok=True)
+    print(f"formal: {len(names)} task(s), {args.jobs} at a time, work in {build_root}", flush=True)
+
+    rows = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_task, name, build_root, args.timeout) for name in names]
+        for future in concurrent.futures.as_completed(futures):
+            row = future.result()
+            rows.append(row)
+            print(f"formal: {row['name']} {row['status']} in {row['seconds']:.1f} s", flush=True)
+            if row["status"] != "PASS":
+                print(f"formal: last lines of {row['log']}")
+                lines = row["log"].read_text(errors="replace").splitlines()
+                for line in lines[-15:]:
+                    print(f"  {line}")
+
+    # Report in task order
+    rows.sort(key=lambda row: names.index(row["name"]))
+    print(f"{'task':<14} {'result':<8} {'method':<32} {'depth':<22} {'time':>8}")
+    for row in rows:
+        print(f"{row['name']:<14} {row['status']:<8} {row['method']:<32} {row['depth']:<22} "
+              f"{row['seconds']:>6.1f} s")
+    passed = sum(row["status"] == "PASS" for row in rows)
+    failed = len(rows) - passed
+    print(f"formal: {passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
