@@ -19,8 +19,30 @@ SOLVERS = ("bitwuzla", "boolector", "yices", "z3", "cvc4", "cvc5", "mathsat")
 SOLVER_BINARIES = {"yices": "yices-smt2"}
 
 
-def read_sby(path):
-    """Return the options and engine lines of one .sby file."""
+def read_tasks(path):
+    """Return the tasks that a .sby file lists, or [None] for a file without tasks."""
+    tasks = []
+    section = None
+    for raw in path.read_text().splitlines():
+        line = raw.split("#", 1)[0].strip()
+        match = re.fullmatch(r"\[(\w+)\]", line)
+        if match:
+            section = match.group(1)
+        elif section == "tasks" and line:
+            tasks += line.split(":", 1)[0].split()
+    return tasks or [None]
+
+
+def applies(prefix, task):
+    """Tell whether a line's task prefix selects the task."""
+    names = prefix.split()
+    if any(name.startswith("~") for name in names):
+        return task is None or f"~{task}" not in names
+    return task in names
+
+
+def read_sby(path, task=None):
+    """Return the options and engine lines of one .sby file, as one task sees them."""
     options = {}
     engines = []
     section = None
@@ -32,6 +54,11 @@ def read_sby(path):
         if match:
             section = match.group(1)
             continue
+        prefix = re.match(r"([~\w ]+):\s*(.*)", line)
+        if prefix and section in ("options", "engines"):
+            if not applies(prefix.group(1), task):
+                continue
+            line = prefix.group(2)
         if section == "options":
             key, _, value = line.partition(" ")
             options[key] = value.strip()
@@ -49,6 +76,8 @@ def describe(options, engines):
         return "abc pdr", "unbounded"
     if mode == "prove":
         return f"k-induction ({engine})", f"unbounded, k={depth}"
+    if mode == "cover":
+        return f"cover ({engine})", f"reached within {depth} cycles"
     return f"{mode} ({engine})", f"bounded, {depth} cycles"
 
 
@@ -62,18 +91,19 @@ def needed_tools(engines):
     return tools
 
 
-def run_task(name, build_root, timeout):
+def run_task(name, task, build_root, timeout):
     """Run one task and return its result row."""
     sby = FORMAL / f"{name}.sby"
-    options, engines = read_sby(sby)
+    options, engines = read_sby(sby, task)
     method, depth = describe(options, engines)
-    workdir = build_root / name
+    label = name if task is None else f"{name}/{task}"
+    workdir = build_root / (name if task is None else f"{name}_{task}")
     workdir.parent.mkdir(parents=True, exist_ok=True)
-    print(f"formal: {name} started ({method}, {depth})", flush=True)
+    print(f"formal: {label} started ({method}, {depth})", flush=True)
 
     start = time.monotonic()
-    command = ["sby", "-f", "-d", str(workdir), sby.name]
-    log = build_root / f"{name}.log"
+    command = ["sby", "-f", "-d", str(workdir), sby.name] + ([task] if task else [])
+    log = build_root / f"{workdir.name}.log"
     with open(log, "w") as out:
         process = subprocess.Popen(command, cwd=FORMAL, stdout=out, stderr=subprocess.STDOUT,
                                    start_new_session=True)
@@ -91,7 +121,7 @@ def run_task(name, build_root, timeout):
         status = "TIMEOUT"
     elif code != 0 and status == "PASS":
         status = "ERROR"
-    return {"name": name, "status": status, "method": method, "depth": depth,
+    return {"name": label, "status": status, "method": method, "depth": depth,
             "seconds": seconds, "log": log}
 
 
@@ -109,7 +139,7 @@ def main():
     unknown = [name for name in names if name not in available]
     if unknown:
         print(f"formal: no task named {', '.join(unknown)} in {FORMAL}")
-        print(f"formal: FAIL")
+        print("formal: FAIL")
         return 1
     if not names:
         print("formal: no task found")
@@ -117,9 +147,10 @@ def main():
         return 1
 
     # Check every tool before the first run
+    jobs = [(name, task) for name in names for task in read_tasks(FORMAL / f"{name}.sby")]
     tools = set()
-    for name in names:
-        tools |= needed_tools(read_sby(FORMAL / f"{name}.sby")[1])
+    for name, task in jobs:
+        tools |= needed_tools(read_sby(FORMAL / f"{name}.sby", task)[1])
     missing = sorted(tool for tool in tools if shutil.which(tool) is None)
     if missing:
         print(f"formal: required tool {', '.join(missing)} is missing")
@@ -128,11 +159,12 @@ def main():
 
     build_root = pathlib.Path(args.build_root).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
-    print(f"formal: {len(names)} task(s), {args.jobs} at a time, work in {build_root}", flush=True)
+    print(f"formal: {len(jobs)} task(s), {args.jobs} at a time, work in {build_root}", flush=True)
 
     rows = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_task, name, build_root, args.timeout) for name in names]
+        futures = [pool.submit(run_task, name, task, build_root, args.timeout)
+                   for name, task in jobs]
         for future in concurrent.futures.as_completed(futures):
             row = future.result()
             rows.append(row)
@@ -144,10 +176,11 @@ def main():
                     print(f"  {line}")
 
     # Report in task order
-    rows.sort(key=lambda row: names.index(row["name"]))
-    print(f"{'task':<14} {'result':<8} {'method':<32} {'depth':<22} {'time':>8}")
+    order = [name if task is None else f"{name}/{task}" for name, task in jobs]
+    rows.sort(key=lambda row: order.index(row["name"]))
+    print(f"{'task':<20} {'result':<8} {'method':<32} {'depth':<28} {'time':>8}")
     for row in rows:
-        print(f"{row['name']:<14} {row['status']:<8} {row['method']:<32} {row['depth']:<22} "
+        print(f"{row['name']:<20} {row['status']:<8} {row['method']:<32} {row['depth']:<28} "
               f"{row['seconds']:>6.1f} s")
     passed = sum(row["status"] == "PASS" for row in rows)
     failed = len(rows) - passed

@@ -1,9 +1,15 @@
 # Property 3: no pulser output is nonzero while a fault is latched or
 # transmit is held off. Unbounded proof by k-induction: the clamp depends
 # only on the limiter's registered gate, so the induction closes at a small k.
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 14
 
 [engines]
 smtbmc bitwuzla

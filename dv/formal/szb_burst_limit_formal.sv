@@ -62,20 +62,23 @@ module szb_burst_limit_formal
       .duty_used_o   (duty_used)
   );
 
-  // Start in reset. The limits are a static strap port (architecture, szb_safe),
-  // so they are free but hold from the first cycle. A limit lowered below a
-  // burst in progress would break the property without any fault in the unit.
+  // Start in reset. The limits are free but, as the interface specification
+  // (Top-level ports) states for safe_limits_i, held constant while out of reset.
+  // A limit lowered below a burst in progress would break the property
+  // without any fault in the unit, so the limits may change only in reset.
   logic started_q = 1'b0;
+  logic out_of_reset_q = 1'b0;
   szb_safe_limits_t limits_q;
 
   always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-    limits_q  <= limits_i;
+    started_q      <= 1'b1;
+    out_of_reset_q <= rst_ni;
+    limits_q       <= limits_i;
   end
 
   always_comb begin
     if (!started_q) assume (!rst_ni);
-    if (started_q) assume (limits_i == limits_q);
+    if (rst_ni && out_of_reset_q) assume (limits_i == limits_q);
   end
 
 endmodule

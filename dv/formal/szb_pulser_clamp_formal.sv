@@ -76,19 +76,21 @@ module szb_pulser_clamp_formal
       .duty_used_o   (duty_used)
   );
 
-  // Start in reset. The limits are a static strap port (architecture, szb_safe),
-  // so they hold from the first cycle.
+  // Start in reset. The limits are free but, as the interface specification
+  // (Top-level ports) states for safe_limits_i, held constant while out of reset.
   logic started_q = 1'b0;
+  logic out_of_reset_q = 1'b0;
   szb_safe_limits_t limits_q;
 
   always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-    limits_q  <= limits_i;
+    started_q      <= 1'b1;
+    out_of_reset_q <= rst_ni;
+    limits_q       <= limits_i;
   end
 
   always_comb begin
     if (!started_q) assume (!rst_ni);
-    if (started_q) assume (limits_i == limits_q);
+    if (rst_ni && out_of_reset_q) assume (limits_i == limits_q);
   end
 
   // Remember the holdoff of the cycle that decided the registered outputs
@@ -108,5 +110,12 @@ module szb_pulser_clamp_formal
 
   a_clamp_under_holdoff :
   assert property (@(posedge clk_i) !rst_ni || !holdoff_q || (pulser == '0 && hv_sel == '0));
+
+  // Reach a holdoff and a fault while the transmit path is in mid-burst
+  c_holdoff_in_burst :
+  cover property (@(posedge clk_i) rst_ni && holdoff_i && pulser != '0);
+
+  c_fault_in_burst :
+  cover property (@(posedge clk_i) rst_ni && fault && tx_code != '0);
 
 endmodule
