@@ -298,11 +298,12 @@ as ``2 * burst_max``, a burst that may fall into two blocks. This is
 conservative by up to ``4 * burst_max`` minus the old firings' real bursts.
 
 The check names the second boundary after its sample as the latest swap. The
-commit logic counts the boundaries from the pass on, by the loads that follow
-them. A load starts at least three cycles after its boundary, so every
-boundary after the sample is counted. When a second one passes without the
-swap, the commit logic does not swap on the old result but runs the
-validation again, which takes a fresh ``duty_used_i``.
+commit logic takes the boundaries from the sequencer's ``boundary`` pulse and
+counts them from the cycle of the safety unit state that the sampled estimate
+reflects, four cycles before ``done_o`` (the safety unit's output register and
+three validator registers). When a second one passes without the swap, the
+commit logic does not swap on the old result but runs the validation again,
+which takes a fresh ``duty_used_i``.
 
 RUN does not apply this check to the active list. A RUN soon after a STOP
 starts the list at entry 0 again while the safety unit still holds the

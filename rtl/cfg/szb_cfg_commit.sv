@@ -26,6 +26,7 @@ module szb_cfg_commit
     input  logic                                run_req_i,
     input  logic                                seq_idle_i,
     input  logic                                swap_ack_i,
+    input  logic                                boundary_i,
     input  logic                                loader_busy_i,
     output logic                                swap_req_o,
     output logic                                active_bank_o,
@@ -68,6 +69,9 @@ module szb_cfg_commit
   localparam int unsigned WordsPerBeat = AxiDataW / 32;
   localparam int unsigned EntriesPerBeat = AxiDataW / 64;
   localparam int unsigned LengthWord = 3;
+  // The duty estimate behind a validator result is the safety unit's state this many cycles
+  // before the result (its output register, the swap total, the swap flag and the result).
+  localparam int unsigned DutySampleAge = 4;
 
   typedef struct packed {
     logic                fetch_image;
@@ -129,8 +133,9 @@ module szb_cfg_commit
   logic probe_stale_q;
   logic run_pending_q;
   logic swap;
-  logic loader_busy_q;
-  logic boundary_seen;
+  logic [DutySampleAge-1:0] boundary_history_q;
+  logic [1:0] sample_boundaries;
+  logic [1:0] boundaries_next;
   logic [1:0] boundaries_q;
 
   logic [7:0] result_tag_q;
@@ -262,14 +267,14 @@ module szb_cfg_commit
 
       StLength: state_d = StLengthWait;
 
-      StLengthWait: state_d = StSwap;
+      StLengthWait: state_d = (boundaries_next == 2'd2) ? StValidate : StSwap;
 
       // Check the duty again when a second boundary passes without the swap
       StSwap: begin
         if (swap) begin
           finish  = 1'b1;
           state_d = StIdle;
-        end else if (boundary_seen && boundaries_q == 2'd1) begin
+        end else if (boundaries_next == 2'd2) begin
           state_d = StValidate;
         end
       end
@@ -407,22 +412,33 @@ module szb_cfg_commit
     end
   end
 
-  // Count the boundaries after the validator's duty sample, by the loads that follow them.
-  // The validator samples the duty estimate two cycles before its result, and a load starts
-  // at least three cycles after its boundary, so counting from StLength misses none. The
-  // duty check covers the firing in progress and one more as old-bank firings.
-  assign boundary_seen = loader_busy_i && !loader_busy_q;
+  // Count the sequencer boundaries from the cycle of the duty estimate that the validator
+  // checked. The check covers the firing in progress and one more as old-bank firings, so a
+  // second boundary without the swap sends the command back to the validator.
+  always_comb begin
+    sample_boundaries = 2'(boundary_i);
+    for (int age = 0; age < DutySampleAge; age++) begin
+      if (boundary_history_q[age] && sample_boundaries != 2'd2) begin
+        sample_boundaries = sample_boundaries + 1'b1;
+      end
+    end
+  end
+
+  assign boundaries_next = (boundary_i && boundaries_q != 2'd2) ? boundaries_q + 1'b1
+      : boundaries_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loader_busy_q <= 1'b0;
-      boundaries_q  <= '0;
+      boundary_history_q <= '0;
+      boundaries_q       <= '0;
     end else begin
-      loader_busy_q <= loader_busy_i;
-      if (!(state_q inside {StLength, StLengthWait, StSwap})) begin
+      boundary_history_q <= {boundary_history_q[DutySampleAge-2:0], boundary_i};
+      if (state_q == StValidWait && valid_done_i) begin
+        boundaries_q <= sample_boundaries;
+      end else if (state_q inside {StLength, StLengthWait, StSwap}) begin
+        boundaries_q <= boundaries_next;
+      end else begin
         boundaries_q <= '0;
-      end else if (boundary_seen && boundaries_q != 2'd2) begin
-        boundaries_q <= boundaries_q + 1'b1;
       end
     end
   end
@@ -523,7 +539,7 @@ module szb_cfg_commit
     @(posedge clk_i) disable iff (!rst_ni) $changed(
         active_bank_q
     ) |-> $past(
-        swap_req_o && (swap_ack_i || seq_idle_i)
+        swap_req_o && ((swap_ack_i && boundary_i) || seq_idle_i)
     );
   endproperty
   a_swap_after_pass :
@@ -551,7 +567,7 @@ module szb_cfg_commit
       pass_seen_q         <= 1'b0;
     end else begin
       past_bank_q         <= active_bank_q;
-      past_swap_allowed_q <= swap_req_o && (swap_ack_i || seq_idle_i);
+      past_swap_allowed_q <= swap_req_o && ((swap_ack_i && boundary_i) || seq_idle_i);
       if (state_q == StValidWait && valid_done_i && valid_code_i == ValPass) begin
         pass_seen_q <= 1'b1;
       end else if (swap || state_q == StValidate) begin
@@ -573,9 +589,9 @@ module szb_cfg_commit
   a_swap_within_two_boundaries :
   assert property (p_swap_within_two_boundaries);
 
-  // An acknowledge answers a pending swap
+  // An acknowledge answers a pending swap at a boundary
   property p_ack_with_request;
-    @(posedge clk_i) disable iff (!rst_ni) swap_ack_i |-> swap_req_o;
+    @(posedge clk_i) disable iff (!rst_ni) swap_ack_i |-> swap_req_o && boundary_i;
   endproperty
   a_ack_with_request :
   assert property (p_ack_with_request);

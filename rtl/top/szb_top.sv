@@ -180,6 +180,7 @@ module szb_top
       .list_rd_rsp_o     (list_rd_rsp),
       .swap_req_o        (swap_req),
       .swap_ack_i        (swap_ack),
+      .boundary_i        (boundary),
       .seq_idle_i        (seq_idle),
       .running_i         (running),
       .firing_count_i    (firing_count),

@@ -83,6 +83,7 @@ module tb_cfg;
   szb_list_rsp_t list_rd_rsp;
   logic swap_req;
   logic swap_ack = 1'b0;
+  logic seq_boundary = 1'b0;
   logic seq_idle = 1'b1;
   logic running = 1'b0;
   logic [31:0] firing_count = '0;
@@ -140,6 +141,7 @@ module tb_cfg;
       .list_rd_rsp_o     (list_rd_rsp),
       .swap_req_o        (swap_req),
       .swap_ack_i        (swap_ack),
+      .boundary_i        (seq_boundary),
       .seq_idle_i        (seq_idle),
       .running_i         (running),
       .firing_count_i    (firing_count),
@@ -517,8 +519,10 @@ module tb_cfg;
     swapped = swap_req;
     check(swapped == expect_swap, $sformatf("%s: swap request %0d at the boundary", what, swapped));
     swap_ack = swapped;
+    seq_boundary = 1'b1;
     step();
     swap_ack = 1'b0;
+    seq_boundary = 1'b0;
     if (swapped) begin
       model_active = 1 - model_active;
       seq_index = 0;

@@ -16,6 +16,7 @@ module tb_cfg_commit;
   logic waiting;
   logic seq_idle;
   logic swap_ack;
+  logic seq_boundary;
   logic loader_busy;
   logic swap_req;
   logic active_bank;
@@ -46,7 +47,7 @@ module tb_cfg_commit;
   logic probe_change;
 
   int starts;
-  bit load_at_pass;
+  int pass_boundary_lead;
   int failures;
   int cycle;
 
@@ -70,6 +71,7 @@ module tb_cfg_commit;
       .run_req_i         (1'b0),
       .seq_idle_i        (seq_idle),
       .swap_ack_i        (swap_ack),
+      .boundary_i        (seq_boundary),
       .loader_busy_i     (loader_busy),
       .swap_req_o        (swap_req),
       .active_bank_o     (active_bank),
@@ -110,7 +112,8 @@ module tb_cfg_commit;
     forever #1 clk = ~clk;
   end
 
-  // Answer every validation start after a fixed time with the planned code
+  // Answer every validation start after a fixed time with the planned code, and place a
+  // boundary the planned number of cycles before the answer
   always @(posedge clk) begin
     cycle <= cycle + 1;
     valid_done <= 1'b0;
@@ -121,13 +124,13 @@ module tb_cfg_commit;
           repeat (CheckCycles) @(posedge clk);
           valid_code <= next_code;
           valid_done <= 1'b1;
-          if (load_at_pass) begin
-            @(posedge clk);
-            @(negedge clk);
-            loader_busy = 1'b1;
-            repeat (20) @(negedge clk);
-            loader_busy = 1'b0;
-          end
+        end
+        if (pass_boundary_lead >= 0) begin
+          repeat (CheckCycles - pass_boundary_lead) @(posedge clk);
+          @(negedge clk);
+          seq_boundary = 1'b1;
+          @(negedge clk);
+          seq_boundary = 1'b0;
         end
       join_none
     end
@@ -145,8 +148,10 @@ module tb_cfg_commit;
   task automatic boundary(input bit acknowledge);
     @(negedge clk);
     swap_ack = acknowledge && swap_req;
+    seq_boundary = 1'b1;
     @(negedge clk);
     swap_ack = 1'b0;
+    seq_boundary = 1'b0;
     repeat (3) @(negedge clk);
     loader_busy = 1'b1;
     repeat (20) @(negedge clk);
@@ -180,12 +185,13 @@ module tb_cfg_commit;
     push = 1'b0;
     seq_idle = 1'b0;
     swap_ack = 1'b0;
+    seq_boundary = 1'b0;
     loader_busy = 1'b0;
     valid_done = 1'b0;
     valid_code = ValPass;
     next_code = ValPass;
     starts = 0;
-    load_at_pass = 1'b0;
+    pass_boundary_lead = -1;
     failures = 0;
     cycle = 0;
     repeat (4) @(negedge clk);
@@ -237,20 +243,35 @@ module tb_cfg_commit;
                 "DUTY posted and bank kept after a failed second check");
     next_code = ValPass;
 
-    // A boundary right after the pass counts, so one more unacknowledged boundary forces a check
-    $display("commit: a boundary in the cycles after the pass");
-    load_at_pass = 1'b1;
+    // A boundary four cycles before the pass follows the checked duty estimate, so one more
+    // unacknowledged boundary forces a check
+    $display("commit: a boundary four cycles before the pass");
+    pass_boundary_lead = 4;
     commit();
     wait_swap_request();
-    load_at_pass = 1'b0;
-    bank_before  = active_bank;
+    pass_boundary_lead = -1;
+    bank_before = active_bank;
     repeat (40) @(negedge clk);
-    expect_true(swap_req && starts == 7, "swap requested after the pass with a load starting");
+    expect_true(swap_req && starts == 7, "swap requested after a boundary in the check");
     boundary(1'b0);
-    expect_true(starts == 8, "validation started again at the second boundary after the pass");
+    expect_true(starts == 8, "validation started again at the second boundary after the estimate");
     wait_swap_request();
     boundary(1'b1);
     expect_true(active_bank != bank_before && starts == 8, "swap after the second check");
+
+    // A boundary five cycles before the pass comes before the checked estimate and does not count
+    $display("commit: a boundary five cycles before the pass");
+    pass_boundary_lead = 5;
+    commit();
+    wait_swap_request();
+    pass_boundary_lead = -1;
+    bank_before = active_bank;
+    repeat (40) @(negedge clk);
+    boundary(1'b0);
+    expect_true(swap_req && starts == 9,
+                "swap still requested after one boundary past the estimate");
+    boundary(1'b1);
+    expect_true(active_bank != bank_before && starts == 9, "swap at the second boundary, no check");
 
     // An idle sequencer swaps at once
     $display("commit: idle swap");
@@ -258,7 +279,7 @@ module tb_cfg_commit;
     bank_before = active_bank;
     commit();
     repeat (3 * CheckCycles) @(negedge clk);
-    expect_true(active_bank != bank_before && starts == 9 && !busy, "idle swap after one check");
+    expect_true(active_bank != bank_before && starts == 10 && !busy, "idle swap after one check");
 
     $display("commit: %0d failures", failures);
     if (failures != 0) begin
