@@ -118,15 +118,21 @@ def read_paths(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--top", required=True)
-    parser.add_argument("--stat", required=True, type=Path)
+    parser.add_argument("--stat", required=True, type=Path, action="append",
+                        help="statistics of the top, or of each stitched netlist")
     parser.add_argument("--sta", required=True, type=Path, help="folder of the timing reports")
     args = parser.parse_args()
 
     try:
-        modules = read_stat(args.stat)
+        modules = {}
+        for stat in args.stat:
+            for name, cells in read_stat(stat).items():
+                if name in modules:
+                    raise ReportError(f"module {name} in two netlists")
+                modules[name] = cells
         tops = [name for name in modules if module_name(name) == args.top]
         if len(tops) != 1:
-            raise ReportError(f"top {args.top} found {len(tops)} times in {args.stat}")
+            raise ReportError(f"top {args.top} found {len(tops)} times in the statistics")
         top = tops[0]
         worst, tns = read_summary(args.sta / "sta_summary.txt")
         paths = read_paths(args.sta / "sta_paths.txt")

@@ -8,8 +8,21 @@ top=${SYNTH_TOP:-szb_top}
 work=$(realpath -m "${SYNTH_WORK:-$root/build/synth/$top}")
 memory_gb=${SYNTH_MEMORY_GB:-12}
 cores=${SYNTH_CORES:-2}
+jobs=${SYNTH_JOBS:-2}
 config=${SYNTH_CONFIG:-$root/syn/config.mk}
 timeout_s=${SYNTH_TIMEOUT:-0}
+
+# The full top does not fit in memory as one run, so its units are
+# synthesized one by one, in this order, each with the units before it
+# left as black boxes, and the netlists are stitched under the top. The
+# coarse delay element is mapped once and shared by all 128 elements.
+default_units="szb_cdly_elem szb_cdly szb_rxin szb_cfg szb_txbf szb_iqd szb_dgen szb_fdly \
+szb_dma szb_sum szb_safe szb_seq"
+if [ "$top" = szb_top ]; then
+  units=${SYNTH_UNITS-$default_units}
+else
+  units=${SYNTH_UNITS-}
+fi
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "[synth] FAIL: FLOW_HOME does not point at the OpenROAD flow"
@@ -19,19 +32,97 @@ fi
 # Keep the run inside its memory share
 ulimit -v $((memory_gb * 1024 * 1024))
 mkdir -p "$work"
+start=$(date +%s)
 
 flow() {
-  timeout "$timeout_s" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" DESIGN_NAME="$top" \
-    WORK_HOME="$work" NUM_CORES="$cores" "$@"
+  local name=$1 home=$2
+  shift 2
+  timeout "$timeout_s" make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" \
+    DESIGN_NAME="$name" WORK_HOME="$home" NUM_CORES="$cores" "$@"
 }
 
-# Synthesize
-echo "[synth] synthesizing $top in $work (log synth.log)"
-start=$(date +%s)
-if ! flow synth > "$work/synth.log" 2>&1; then
-  tail -20 "$work/synth.log"
-  echo "[synth] FAIL: synthesis of $top"
-  exit 1
+stat_of() {
+  echo "$1/reports/asap7/szolnok_bf/base/synth_stat.txt"
+}
+
+netlist_of() {
+  echo "$1/results/asap7/szolnok_bf/base/1_2_yosys.v"
+}
+
+# Synthesize one unit, leaving the given units as black boxes. A black box
+# has no area estimate, so a unit that holds one keeps its whole hierarchy.
+synth_unit() {
+  local name=$1 home=$2 boxes=$3
+  local begin keep=()
+  begin=$(date +%s)
+  mkdir -p "$home"
+  if [ "$name" = "$top" ] || [ "$name" = szb_cdly ]; then
+    keep=(SYNTH_MINIMUM_KEEP_SIZE=)
+  fi
+  if ! (ulimit -v $((memory_gb * 1024 * 1024 / jobs)) &&
+    flow "$name" "$home" SYNTH_BLACKBOXES="$boxes" "${keep[@]}" "$(netlist_of "$home")" \
+      > "$home/synth.log" 2>&1); then
+    tail -20 "$home/synth.log"
+    echo "[synth] FAIL: synthesis of $name"
+    return 1
+  fi
+  echo "[synth] $name done in $(($(date +%s) - begin)) s"
+}
+
+stats=()
+if [ -n "$units" ]; then
+  # Synthesize the units, a few at a time
+  echo "[synth] synthesizing $top unit by unit in $work/units ($jobs at a time)"
+  boxes=""
+  running=0
+  failed=0
+  for unit in $units; do
+    echo "[synth] synthesizing $unit (log units/$unit/synth.log)"
+    synth_unit "$unit" "$work/units/$unit" "$boxes" &
+    boxes="$boxes $unit"
+    running=$((running + 1))
+    # Wait for a unit before starting one that may box it
+    if [ "$unit" = szb_cdly_elem ] || [ "$running" -ge "$jobs" ]; then
+      wait -n || failed=1
+      running=$((running - 1))
+    fi
+  done
+  while [ "$running" -gt 0 ]; do
+    wait -n || failed=1
+    running=$((running - 1))
+  done
+  if [ "$failed" -ne 0 ]; then
+    echo "[synth] FAIL: a unit of $top did not synthesize"
+    exit 1
+  fi
+
+  # Synthesize the top level logic around the units
+  synth_unit "$top" "$work/glue" "$units"
+
+  # Stitch the netlists
+  netlists=()
+  for unit in $units; do
+    netlists+=("$(netlist_of "$work/units/$unit")")
+    stats+=(--stat "$(stat_of "$work/units/$unit")")
+  done
+  netlists+=("$(netlist_of "$work/glue")")
+  stats+=(--stat "$(stat_of "$work/glue")")
+  echo "[synth] stitching ${#netlists[@]} netlists under $top"
+  python3 "$root/syn/stitch.py" --out "$work/stitched.v" "${netlists[@]}"
+  if ! flow "$top" "$work" SYNTH_NETLIST_FILES="$work/stitched.v" synth > "$work/synth.log" 2>&1; then
+    tail -20 "$work/synth.log"
+    echo "[synth] FAIL: stitching of $top"
+    exit 1
+  fi
+else
+  # Synthesize
+  echo "[synth] synthesizing $top in $work (log synth.log)"
+  if ! flow "$top" "$work" synth > "$work/synth.log" 2>&1; then
+    tail -20 "$work/synth.log"
+    echo "[synth] FAIL: synthesis of $top"
+    exit 1
+  fi
+  stats+=(--stat "$(stat_of "$work")")
 fi
 echo "[synth] synthesis done in $(($(date +%s) - start)) s"
 
@@ -40,12 +131,12 @@ echo "[synth] timing $top at the slow corner (log sta.log)"
 export SZB_STA_DIR="$work/sta"
 rm -rf "$SZB_STA_DIR"
 mkdir -p "$SZB_STA_DIR"
-if ! flow run RUN_SCRIPT="$root/syn/sta.tcl" > "$work/sta.log" 2>&1; then
+if ! flow "$top" "$work" run RUN_SCRIPT="$root/syn/sta.tcl" > "$work/sta.log" 2>&1; then
   tail -20 "$work/sta.log"
   echo "[synth] FAIL: timing of $top"
   exit 1
 fi
+echo "[synth] synthesis and timing done in $(($(date +%s) - start)) s"
 
 # Summarize
-python3 "$root/syn/report.py" --top "$top" \
-  --stat "$work/reports/asap7/szolnok_bf/base/synth_stat.txt" --sta "$SZB_STA_DIR"
+python3 "$root/syn/report.py" --top "$top" "${stats[@]}" --sta "$SZB_STA_DIR"

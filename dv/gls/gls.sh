@@ -1,0 +1,113 @@
+#!/bin/bash
+# Szolnok-BF gate-level run of one top-level case on the reduced netlist
+
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+case_file=$(realpath "${GLS_CASE:-$root/dv/tests/cases/linear16.json}")
+work=$(realpath -m "${GLS_WORK:-$root/build/gls}")
+netlist=$(realpath -m "${GLS_NETLIST:-$root/build/pnr/results/asap7/szolnok_bf/base/1_2_yosys.v}")
+max_cycles=${GLS_MAX_CYCLES:-0}
+timeout_s=${GLS_TIMEOUT:-0}
+build_jobs=${BUILD_JOBS:-2}
+
+cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
+if [ -z "${FLOW_HOME:-}" ] || [ ! -d "$cells" ]; then
+  echo "[gls] FAIL: FLOW_HOME does not point at the OpenROAD flow"
+  exit 1
+fi
+if [ ! -f "$netlist" ]; then
+  echo "[gls] FAIL: no reduced netlist at $netlist (run make pnr, or set GLS_NETLIST)"
+  exit 1
+fi
+name=$(python3 -c "import json, sys; print(json.load(open(sys.argv[1]))['name'])" "$case_file")
+build=$(python3 -c "import json, sys; print(json.load(open(sys.argv[1]))['build'])" "$case_file")
+if [ "$build" != reduced ]; then
+  echo "[gls] FAIL: $name is a $build case, and the netlist is the reduced build"
+  exit 1
+fi
+run_dir=$work/runs/$name
+mkdir -p "$work" "$run_dir"
+cd "$root"
+
+# Build the case inputs
+echo "[gls] building the inputs of $name in $run_dir"
+python3 -m dv.model.build_case "$case_file" "$run_dir" > "$run_dir/build_case.log" 2>&1 || {
+  tail -20 "$run_dir/build_case.log"
+  echo "[gls] FAIL: inputs of $name"
+  exit 1
+}
+
+# Build the RTL testbench with the port recorder
+tb=$work/tb_reduced
+sources=$(find rtl dv/tb dv/gls -name '*.sv' -o -name '*.f' | sort)
+if [ ! -x "$tb/szb_tb" ] || [ -n "$(find $sources -newer "$tb/szb_tb" | head -1)" ]; then
+  echo "[gls] building the recording RTL testbench (log $tb/build.log)"
+  mkdir -p "$tb"
+  verilator --binary --timing --assert -j "$build_jobs" --top-module szb_tb_top \
+    --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+    --timescale 1ps/1ps -O2 --Mdir "$tb/obj" -o ../szb_tb +define+SZB_REDUCED \
+    -f rtl/top/top.f -f dv/tb/tb.f dv/gls/szb_gls_record.sv dv/gls/szb_gls_bind.sv \
+    > "$tb/build.log" 2>&1 || {
+    tail -20 "$tb/build.log"
+    echo "[gls] FAIL: RTL testbench build"
+    exit 1
+  }
+fi
+
+# Run the case on the RTL and record the ports
+echo "[gls] running $name on the RTL (log $run_dir/sim.log)"
+trace=$run_dir/trace.txt
+start=$(date +%s)
+mapfile -t plusargs < <(grep -v '^\s*$' "$run_dir/plusargs.txt")
+rm -f "$run_dir/lines.txt" "$trace"
+"$tb/szb_tb" "${plusargs[@]}" "+run_dir=$run_dir" +seed=1 "+gls_trace=$trace" \
+  > "$run_dir/sim.log" 2>&1 || true
+if ! grep -qx PASS "$run_dir/sim.log"; then
+  tail -20 "$run_dir/sim.log"
+  echo "[gls] FAIL: the RTL run of $name did not pass"
+  exit 1
+fi
+python3 -m dv.model.check_lines "$case_file" "$run_dir" > "$run_dir/check_lines.log" 2>&1 || {
+  tail -20 "$run_dir/check_lines.log"
+  echo "[gls] FAIL: the RTL lines of $name differ from the model"
+  exit 1
+}
+echo "[gls] RTL run passed in $(($(date +%s) - start)) s, $(($(wc -l < "$trace") - 1)) cycles," \
+  "$(grep -c '^LINE' "$run_dir/lines.txt") lines"
+
+# Compile the netlist with the cell and RAM models. The sequential cell
+# models carry edge-sensitive specify paths that Icarus rejects, and the
+# run is zero-delay, so their specify blocks are dropped from a copy.
+echo "[gls] compiling the netlist $netlist"
+sed '/^\s*specify/,/^\s*endspecify/d' "$cells"/asap7sc7p5t_SEQ_RVT_*.v > "$work/seq_cells.v"
+start=$(date +%s)
+iverilog -g2012 -o "$work/replay.vvp" -s szb_gls_replay dv/gls/szb_gls_replay.sv \
+  dv/gls/fakeram_512x8.v dv/gls/fakeram7_2048x39.v dv/gls/fakeregfile_128x64.v \
+  $(ls "$cells"/*RVT*.v | grep -v _SEQ_) "$work/seq_cells.v" "$cells/empty.v" "$netlist" \
+  > "$work/compile.log" 2>&1 || {
+  tail -20 "$work/compile.log"
+  echo "[gls] FAIL: netlist compile"
+  exit 1
+}
+echo "[gls] compiled in $(($(date +%s) - start)) s"
+
+# Replay the recorded inputs on the netlist, started from X
+echo "[gls] replaying $name on the netlist (log $run_dir/replay.log)"
+start=$(date +%s)
+status=0
+timeout "$timeout_s" vvp -n "$work/replay.vvp" "+trace=$trace" "+max_cycles=$max_cycles" \
+  > "$run_dir/replay.log" 2>&1 || status=$?
+grep '^replay:\|^  output' "$run_dir/replay.log" | tail -30
+echo "[gls] replay ran $(($(date +%s) - start)) s"
+if [ "$status" -eq 124 ]; then
+  echo "[gls] FAIL: replay stopped by the ${timeout_s} s time limit"
+  exit 1
+fi
+if grep -qx PASS "$run_dir/replay.log"; then
+  echo "[gls] PASS: $name on the netlist matches the RTL run"
+  exit 0
+fi
+grep -x 'FAIL.*\|STOPPED.*' "$run_dir/replay.log" || echo "[gls] no verdict in the replay log"
+echo "[gls] FAIL: $name on the netlist"
+exit 1

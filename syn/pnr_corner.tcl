@@ -1,0 +1,39 @@
+# Szolnok-BF timing, area and power of the routed design at one corner
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+# Use the extracted parasitics and the built clock tree
+read_spef $::env(RESULTS_DIR)/6_final.spef
+set_propagated_clock [all_clocks]
+
+set corner $::env(CORNERS)
+set out $::env(SZB_PNR_DIR)/corner_$corner.txt
+
+# Report slack and total negative slack
+puts "corner $corner"
+set file [open $out w]
+puts $file "corner $corner"
+close $file
+report_worst_slack -max -digits 1 >> $out
+report_tns -max -digits 1 >> $out
+set file [open $out a]
+puts $file "hold"
+close $file
+report_worst_slack -min -digits 1 >> $out
+report_tns -min -digits 1 >> $out
+
+# Report the core and the cell area
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_um2 [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+set file [open $out a]
+puts $file [format "core area %.1f um^2" $core_um2]
+close $file
+report_design_area >> $out
+
+# Report power
+report_power >> $out
+report_checks -path_delay max -group_path_count 5 -digits 1 > $::env(SZB_PNR_DIR)/paths_max_$corner.txt
+report_checks -path_delay min -group_path_count 5 -digits 1 > $::env(SZB_PNR_DIR)/paths_min_$corner.txt

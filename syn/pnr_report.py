@@ -1,0 +1,102 @@
+#!/usr/bin/env python3
+"""Szolnok-BF layout summary"""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+NUMBER = r"(-?[\d.]+(?:[eE][-+]?\d+)?)"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"no report at {path}")
+    return path.read_text()
+
+
+def find(pattern, text, what, path, last=False):
+    matches = re.findall(pattern, text, re.M)
+    if not matches:
+        raise ReportError(f"{what} missing in {path}")
+    return matches[-1] if last else matches[0]
+
+
+def read_corner(path):
+    """Slack, total negative slack, area and power of one corner."""
+    text = read_text(path)
+    setup, hold = text.split("\nhold\n", 1) if "\nhold\n" in text else (text, "")
+    if not hold:
+        raise ReportError(f"hold section missing in {path}")
+    power = find(rf"^Total\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}", text, "power", path)
+    area = find(rf"^Design area {NUMBER} um\^2 {NUMBER}% utilization", text, "design area",
+                path)
+    return {
+        "setup_ws": float(find(rf"worst slack max\s+{NUMBER}", setup, "setup slack", path)),
+        "setup_tns": float(find(rf"tns max\s+{NUMBER}", setup, "setup TNS", path)),
+        "hold_ws": float(find(rf"worst slack min\s+{NUMBER}", hold, "hold slack", path)),
+        "hold_tns": float(find(rf"tns min\s+{NUMBER}", hold, "hold TNS", path)),
+        "core_um2": float(find(rf"^core area {NUMBER} um\^2", text, "core area", path)),
+        "cell_um2": float(area[0]),
+        "utilization": float(area[1]),
+        "power_w": float(power[3]),
+    }
+
+
+def read_route(path):
+    """Routed wire length and the violations left after the last iteration."""
+    text = read_text(path)
+    wire = find(rf"Total wire length\s*=\s*{NUMBER}\s*um", text, "routed wire length", path,
+                last=True)
+    drc = find(r"Number of violations\s*=\s*(\d+)", text, "DRC count", path, last=True)
+    return float(wire), int(drc)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--work", required=True, type=Path, help="work folder of the flow")
+    parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--nickname", default="szolnok_bf")
+    args = parser.parse_args()
+
+    logs = args.work / "logs" / args.platform / args.nickname / "base"
+    try:
+        corners = {c: read_corner(args.work / "corners" / f"corner_{c}.txt") for c in CORNERS}
+        wire_um, drc = read_route(logs / "5_2_route.log")
+    except ReportError as error:
+        print(f"[pnr] FAIL: {error}")
+        return 1
+
+    print("[pnr] routed design, extracted parasitics, propagated clock")
+    print(f"  {'corner':<7} {'setup WS ps':>11} {'setup TNS ps':>12} {'hold WS ps':>10} "
+          f"{'hold TNS ps':>11} {'power mW':>9}")
+    for name, c in corners.items():
+        print(f"  {name:<7} {c['setup_ws']:>11.1f} {c['setup_tns']:>12.1f} {c['hold_ws']:>10.1f} "
+              f"{c['hold_tns']:>11.1f} {c['power_w'] * 1e3:>9.2f}")
+    wc = corners["WC"]
+    print(f"[pnr] core area {wc['core_um2']:.0f} um^2, cell area {wc['cell_um2']:.0f} um^2, "
+          f"utilization {wc['utilization']:.0f} %")
+    print(f"[pnr] routed wire length {wire_um:.0f} um, {drc} DRC violations")
+
+    failures = []
+    for name, c in corners.items():
+        if c["setup_ws"] < 0:
+            failures.append(f"setup misses by {-c['setup_ws']:.1f} ps at {name}")
+        if c["hold_ws"] < 0:
+            failures.append(f"hold misses by {-c['hold_ws']:.1f} ps at {name}")
+    if drc:
+        failures.append(f"{drc} DRC violations")
+    if failures:
+        print(f"[pnr] FAIL: {', '.join(failures)}")
+        return 2
+    print("[pnr] PASS: setup and hold met at both corners, no DRC violation")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
