@@ -1,0 +1,30 @@
+# Property 5: a coarse-delay read never overtakes the write. The ring array
+# is cut: the wrapper szb_ram_1p is read as a black box and its read value
+# is free, because the property is about read addresses and the guard, not
+# about the samples. Unbounded proof by k-induction: the helper invariants
+# at the end of the harness close it within one frame of ten cycles.
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 64
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --single-unit --no-synthesis-define -D FORMAL --blackboxed-module szb_ram_1p szb_pkg.sv szb_ram_1p.sv szb_cdly_tap.sv szb_cdly_elem.sv szb_cdly.sv szb_ring_read_formal.sv --top szb_ring_read_formal
+cutpoint -blackbox
+prep -top szb_ring_read_formal
+
+[files]
+../../rtl/pkg/szb_pkg.sv
+../../rtl/prim/szb_ram_1p.sv
+../../rtl/cdly/szb_cdly_tap.sv
+../../rtl/cdly/szb_cdly_elem.sv
+../../rtl/cdly/szb_cdly.sv
+szb_ring_read_formal.sv
