@@ -67,7 +67,12 @@ module szb_safe
   logic [NumChannels-1:0] at_max;
   logic inc_any;
   logic [DutyWidth-1:0] max_q;
+  logic [DutyWidth-1:0] max_plus_one;
   logic [DutyWidth-1:0] max_next;
+  logic [SumWidth-1:0] sum_keep;
+  logic [SumWidth-1:0] sum_grow;
+  logic signed [ThresholdWidth-1:0] end_keep;
+  logic signed [ThresholdWidth-1:0] end_grow;
   logic [DutyWidth-1:0] cycle_q;
   logic block_end;
   logic [DutyWidth-1:0] hist_q[HistDepth];
@@ -158,25 +163,43 @@ module szb_safe
     end
   end
 
-  // Count pulse cycles per burst and per block
+  // Count pulse cycles per burst and per block. The increments are formed
+  // from the registers and only selected by the drive, which arrives late.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_q <= '0;
       on_q    <= '0;
     end else begin
       for (int c = 0; c < NumChannels; c++) begin
-        burst_q[c] <= (firing_start_i ? '0 : burst_q[c]) + BurstWidth'(drive[c]);
-        on_q[c]    <= block_end ? '0 : on_q[c] + DutyWidth'(drive[c]);
+        if (drive[c]) begin
+          burst_q[c] <= firing_start_i ? BurstWidth'(1) : burst_q[c] + 1'b1;
+        end else begin
+          burst_q[c] <= firing_start_i ? '0 : burst_q[c];
+        end
+        if (block_end) begin
+          on_q[c] <= '0;
+        end else if (drive[c]) begin
+          on_q[c] <= on_q[c] + 1'b1;
+        end
       end
     end
   end
 
-  // Track the block maximum: it grows only when a channel at the maximum pulses
+  // Track the block maximum: it grows only when a channel at the maximum
+  // pulses. Compare before the drive is known, so that the OR over the
+  // channels runs beside the OR of the checks rather than after it.
   for (genvar c = 0; c < NumChannels; c++) begin : g_at_max
-    assign at_max[c] = (on_q[c] == max_q) && drive[c];
+    assign at_max[c] = (on_q[c] == max_q) && pulse_req[c];
   end
-  assign inc_any  = |at_max;
-  assign max_next = max_q + DutyWidth'(inc_any);
+  assign inc_any = open && !any_fail && (|at_max);
+  assign max_plus_one = max_q + 1'b1;
+  assign max_next = inc_any ? max_plus_one : max_q;
+
+  // Form both block-end sums ahead of the growth decision
+  assign sum_keep = keep_sum_q + SumWidth'(max_q);
+  assign sum_grow = keep_sum_q + SumWidth'(max_plus_one);
+  assign end_keep = end_threshold_q - ThresholdWidth'(max_q);
+  assign end_grow = end_threshold_q - ThresholdWidth'(max_plus_one);
 
   // Count the output cycle being decided, one ahead of the clock count
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -209,16 +232,13 @@ module szb_safe
 
   // Prepare the sums of the next block one cycle ahead. The history changes
   // only at a block end and a block lasts at least 16 cycles, so both are
-  // settled by the time the block ends.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      keep_sum_q      <= '0;
-      end_threshold_q <= '0;
-    end else begin
-      keep_sum_q <= hist_sum_q - SumWidth'(hist_oldest);
-      end_threshold_q <= ThresholdWidth'(limits_i.duty_max) - ThresholdWidth'(hist_sum_q)
-          + ThresholdWidth'(hist_oldest);
-    end
+  // settled by the time the block ends. Both registers load in every cycle
+  // and are first read at a block end, at least 14 cycles after reset, so
+  // they have no reset.
+  always_ff @(posedge clk_i) begin
+    keep_sum_q <= hist_sum_q - SumWidth'(hist_oldest);
+    end_threshold_q <= ThresholdWidth'(limits_i.duty_max) - ThresholdWidth'(hist_sum_q)
+        + ThresholdWidth'(hist_oldest);
   end
 
   // Update the history sum and the headroom threshold
@@ -230,8 +250,8 @@ module szb_safe
       hist_sum_q  <= '0;
       threshold_q <= ThresholdWidth'(limits_i.duty_max);
     end else if (block_end) begin
-      hist_sum_q  <= keep_sum_q + SumWidth'(max_next);
-      threshold_q <= end_threshold_q - ThresholdWidth'(max_next);
+      hist_sum_q  <= inc_any ? sum_grow : sum_keep;
+      threshold_q <= inc_any ? end_grow : end_keep;
     end else begin
       threshold_q <= ThresholdWidth'(limits_i.duty_max) - ThresholdWidth'(hist_sum_q);
     end
