@@ -4,7 +4,7 @@ PYTHON ?= python3
 JOBS ?= 4
 BUILD_JOBS ?= 3
 
-.PHONY: all lint test elab formal mutants synth clean tb-reduced tb-full
+.PHONY: all lint test elab formal mutants synth pnr gls clean tb-reduced tb-full
 
 all: lint test elab
 
@@ -34,6 +34,14 @@ SYNTH_TOP ?= szb_top
 
 synth:
 	SYNTH_TOP=$(SYNTH_TOP) SYNTH_WORK=$(CURDIR)/build/synth/$(SYNTH_TOP) bash syn/synth.sh
+
+# Lay out the reduced build and report both corners
+pnr:
+	PNR_WORK=$(CURDIR)/build/pnr bash syn/pnr.sh
+
+# Replay one reduced case on the synthesized netlist of make pnr
+gls:
+	GLS_WORK=$(CURDIR)/build/gls bash dv/gls/gls.sh
 
 clean:
 	rm -rf build
