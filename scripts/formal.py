@@ -127,7 +127,8 @@ def run_task(name, task, build_root, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("names", nargs="*", help="tasks to run (default: every dv/formal/*.sby)")
+    parser.add_argument("names", nargs="*",
+                        help="files to run, or file/task for one task (default: every dv/formal/*.sby)")
     parser.add_argument("--build-root", default="build/formal",
                         help="folder that gets one work folder per task")
     parser.add_argument("--jobs", type=int, default=1, help="tasks run at once")
@@ -135,7 +136,8 @@ def main():
     args = parser.parse_args()
 
     available = sorted(path.stem for path in FORMAL.glob("*.sby"))
-    names = args.names or available
+    requested = args.names or available
+    names = [name.split("/", 1)[0] for name in requested]
     unknown = [name for name in names if name not in available]
     if unknown:
         print(f"formal: no task named {', '.join(unknown)} in {FORMAL}")
@@ -147,7 +149,16 @@ def main():
         return 1
 
     # Check every tool before the first run
-    jobs = [(name, task) for name in names for task in read_tasks(FORMAL / f"{name}.sby")]
+    # Take every task of a file, or the one named as file/task
+    jobs = []
+    for entry in requested:
+        name, _, task = entry.partition("/")
+        tasks = read_tasks(FORMAL / f"{name}.sby") if name in available else []
+        if task and task not in tasks:
+            print(f"formal: {name}.sby has no task {task}")
+            print("formal: FAIL")
+            return 1
+        jobs += [(name, each) for each in tasks if not task or each == task]
     tools = set()
     for name, task in jobs:
         tools |= needed_tools(read_sby(FORMAL / f"{name}.sby", task)[1])
