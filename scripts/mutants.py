@@ -4,10 +4,12 @@
 import argparse
 import concurrent.futures
 import csv
+import json
 import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -17,6 +19,11 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 TESTS = ROOT / "dv" / "mutants" / "tests.list"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "status"]
+KINDS = ("control", "data", "proof")
+
+# A proof task reports one of these per task, see scripts/formal.py
+FORMAL_RESULT = re.compile(r"^formal: (\S+) ([A-Z]+) in [0-9.]+ s$")
+PROOF_SETUP = re.compile(r"dv/mutants/eqy/(mutant|seq)_(\d+)\.(eqy|json)")
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -134,6 +141,17 @@ def test_command(name):
     raise SystemExit(f"mutants: test {name} is not in {TESTS.relative_to(ROOT)}")
 
 
+def check_rows(rows):
+    """Refuse a table whose kinds or proof rows the runner cannot judge."""
+    for row in rows:
+        if row["kind"] not in KINDS:
+            raise SystemExit(f"mutants: {row['id']} has kind {row['kind']}, not one of "
+                             f"{', '.join(KINDS)}")
+        if row["kind"] == "proof" and not row["test"].startswith("formal_"):
+            raise SystemExit(f"mutants: {row['id']} is a proof row, but {row['test']} is no "
+                             "formal task")
+
+
 def copy_tree(destination):
     files = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"],
                            cwd=ROOT, capture_output=True, text=True, check=True).stdout.split()
@@ -172,6 +190,51 @@ def relocate(args):
     return 1 if gone else 0
 
 
+def formal_verdict(log):
+    """Judge a formal task from its per-task results: a failed proof is a kill.
+
+    FAIL is a trace from reset or an unreached cover. UNKNOWN is an induction
+    step that fails on the mutant, while it passes on the design. An error or a
+    time-out judges nothing.
+    """
+    results = [match.group(2) for match in map(FORMAL_RESULT.match, log.splitlines()) if match]
+    if "FAIL" in results or "UNKNOWN" in results:
+        return "killed"
+    if results and all(result == "PASS" for result in results):
+        return "survived"
+    return "not judged"
+
+
+def run_proof(row, timeout):
+    """Repeat the equivalence proof that the row's status names, on a copy."""
+    match = PROOF_SETUP.search(row["status"])
+    if not match or match.group(2) != row["id"]:
+        return "no proof named", 0.0, ""
+    script = "prove.py" if match.group(1) == "mutant" else "seq_prove.py"
+    setup = ROOT / match.group(0)
+    with tempfile.TemporaryDirectory(prefix=f"szb_proof_{row['id']}_") as tmp:
+        work = pathlib.Path(tmp)
+        copy_tree(work)
+        command = ["python3", f"dv/mutants/eqy/{script}", "--id", row["id"],
+                   "--build", str(work / "build" / "mut" / "eqy")]
+        code, cpu, log = run_measured(command, work, timeout)
+        if code is None:
+            return "timeout", cpu, log
+        if code != 0:
+            return "not proved", cpu, log
+
+        # A miter from reset must also catch its control change, or it proves nothing
+        if script == "seq_prove.py" and "control" in json.loads(setup.read_text()):
+            code, control_cpu, control_log = run_measured(command + ["--control"], work, timeout)
+            cpu += control_cpu
+            log += control_log
+            if code is None:
+                return "timeout", cpu, log
+            if code != 0:
+                return "vacuous proof", cpu, log
+    return "proved", cpu, log
+
+
 def run_row(row, timeout):
     with tempfile.TemporaryDirectory(prefix=f"szb_mutant_{row['id']}_") as tmp:
         work = pathlib.Path(tmp)
@@ -180,82 +243,100 @@ def run_row(row, timeout):
         lines = path.read_text().splitlines(keepends=True) if path.exists() else []
         number = locate(row, lines)
         if number is None:
-            return "line gone", 0.0
+            return "line gone", 0.0, ""
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"
         path.write_text("".join(lines))
 
         # A mutant that does not build is no kill
-        code, lint_cpu = run_measured(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
-                                       "-Wno-style", "-f", "rtl/top/top.f",
-                                       "--top-module", "szb_top_reduced"], work, None)
+        code, lint_cpu, log = run_measured(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
+                                            "-Wno-style", "-f", "rtl/top/top.f",
+                                            "--top-module", "szb_top_reduced"], work, None)
         if code != 0:
-            return "does not build", lint_cpu
+            return "does not build", lint_cpu, log
 
         # Same folder rule as the test runner, since Verilator makes only the last level
         (work / "build" / "mut" / row["test"].removesuffix("_unit")).mkdir(parents=True,
                                                                          exist_ok=True)
-        code, test_cpu = run_measured(test_command(row["test"]), work, timeout)
+        code, test_cpu, log = run_measured(test_command(row["test"]), work, timeout)
+        cpu = lint_cpu + test_cpu
         if code is None:
-            return "timeout", lint_cpu + test_cpu
-        return ("killed" if code != 0 else "survived"), lint_cpu + test_cpu
+            return "timeout", cpu, log
+        if row["test"].startswith("formal_"):
+            return formal_verdict(log), cpu, log
+        return ("killed" if code != 0 else "survived"), cpu, log
 
 
 def run_measured(command, cwd, timeout):
-    """Exit code (None on timeout) and CPU seconds of a command and what it waited for."""
-    process = subprocess.Popen(command, shell=isinstance(command, str), cwd=cwd,
-                               stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
-    deadline = None if timeout is None else time.monotonic() + timeout
-    timed_out = False
-    while True:
-        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-        if pid:
-            break
-        if deadline is not None and not timed_out and time.monotonic() > deadline:
-            process.kill()
-            timed_out = True
-        time.sleep(0.2)
-    process.returncode = os.waitstatus_to_exitcode(status)
+    """Exit code (None on timeout), CPU seconds and output of a command and its children."""
+    with tempfile.TemporaryFile("w+", errors="replace") as output:
+        process = subprocess.Popen(command, shell=isinstance(command, str), cwd=cwd,
+                                   stdout=output, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        deadline = None if timeout is None else time.monotonic() + timeout
+        timed_out = False
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if deadline is not None and not timed_out and time.monotonic() > deadline:
+                # Stop the whole group, since a proof leaves solvers running
+                os.killpg(process.pid, signal.SIGKILL)
+                timed_out = True
+            time.sleep(0.2)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        output.seek(0)
+        log = output.read()
     code = None if timed_out else process.returncode
-    return code, usage.ru_utime + usage.ru_stime
+    return code, usage.ru_utime + usage.ru_stime, log
+
+
+def judge(row, timeout):
+    """Run a row's test, or repeat its proof if the row is proved equivalent."""
+    if row["status"].startswith("equivalent"):
+        return run_proof(row, timeout)
+    return run_row(row, timeout)
 
 
 def run(args):
     rows = read_table_rows()
+    check_rows(rows)
     selected = [r for r in rows if (not args.unit or r["unit"] in args.unit)
                 and (not args.id or r["id"] in args.id)]
     if not selected:
         print("mutants: no mutant selected")
         return 1
-    survivors = 0
-    known = 0
-    failures = 0
+    counts = {"killed": 0, "proved": 0, "survived": 0, "not proved": 0, "not judged": 0}
     active = []
     for row in selected:
-        if row["status"].startswith(("waived", "equivalent")):
+        if row["status"].startswith("waived"):
             print(f"mutants: {row['id']} not run, {row['status']}")
         else:
             active.append(row)
-    print(f"mutants: running {len(active)} with {args.jobs} jobs", flush=True)
+    print(f"mutants: running {len(active)} with {args.jobs} jobs, proofs repeated", flush=True)
     started = time.monotonic()
     cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = pool.map(lambda row: (row, *run_row(row, args.timeout)), active)
-        for row, verdict, cpu in verdicts:
+        verdicts = pool.map(lambda row: (row, *judge(row, args.timeout)), active)
+        for row, verdict, cpu, log in verdicts:
             cpu_total += cpu
-            print(f"mutants: {row['id']} {row['file']}:{row['line']} ({row['test']}) -> {verdict} "
-                  f"({cpu:.0f} s CPU)", flush=True)
-            if verdict == "survived" and row["status"].startswith("known survivor"):
-                print(f"mutants: {row['id']} is a listed known survivor")
-                known += 1
-            elif verdict == "survived":
-                survivors += 1
-            elif verdict != "killed":
-                failures += 1
+            print(f"mutants: {row['id']} {row['kind']} {row['file']}:{row['line']} ({row['test']}) "
+                  f"-> {verdict} ({cpu:.0f} s CPU)", flush=True)
+            if verdict in counts and verdict != "not judged":
+                counts[verdict] += 1
+            else:
+                # A tool error, a time-out or a missing proof is neither a kill nor a survivor
+                counts["not judged"] += 1
+            if verdict not in ("killed", "proved"):
+                for line in log.splitlines()[-12:]:
+                    print(f"mutants:   {line}")
+    waived = len(selected) - len(active)
     print(f"mutants: {time.monotonic() - started:.0f} s, {cpu_total:.0f} s CPU in all")
-    print(f"mutants: {len(active)} run, {len(selected) - len(active)} proved or waived, "
-          f"{survivors} survived, {known} known survivors, {failures} could not be judged")
-    return 1 if survivors or failures else 0
+    print(f"mutants: {len(selected)} rows, {counts['killed']} killed, {counts['proved']} proved "
+          f"equivalent, {waived} waived, {counts['survived']} survived, {counts['not proved']} "
+          f"not proved, {counts['not judged']} could not be judged")
+    failed = counts["survived"] + counts["not proved"] + counts["not judged"]
+    return 1 if failed else 0
 
 
 def main():

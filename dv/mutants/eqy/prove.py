@@ -29,8 +29,12 @@ def make_gate(row, gate):
     path = gate / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
-    if lines[number - 1].strip() != row["old"]:
-        raise SystemExit(f"eqy: line {number} of {row['file']} no longer matches the table")
+    if number < 1 or number > len(lines) or lines[number - 1].strip() != row["old"]:
+        # Follow a line that moved, as the mutant runner does
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            raise SystemExit(f"eqy: line {number} of {row['file']} no longer matches the table")
+        number = matches[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -79,10 +83,10 @@ def main():
         summary += [f"  {line}" for line in status[-8:]]
         passed = passed and proved
 
-    # Keep a short record next to the proof
+    # Keep a short record in the build folder
     summary.append("PASS: equivalent" if passed else "FAIL: not proved equivalent")
     name = f"mutant_{args.id}" + (f"_control_{args.spec}" if args.spec else "")
-    (HERE / f"{name}.result").write_text("\n".join(summary) + "\n")
+    (work / f"{name}.result").write_text("\n".join(summary) + "\n")
     print("\n".join(summary[1:]))
     return 0 if passed else 1
 

@@ -10,7 +10,29 @@ import sys
 from prove import ROOT, HERE, make_gate, read_row
 
 
-def build_miter(spec, gate, work):
+def cone_check(spec, row):
+    """Commands that keep only the outputs that the changed net can reach.
+
+    The net is the one that the mutated line drives. Every output outside its
+    forward cone has the same logic in both designs, so it is compared only
+    after a check that the cone reaches no other output.
+    """
+    net = spec.get("changed")
+    outputs = spec.get("outputs")
+    if not net and not outputs:
+        return []
+    if not net or not outputs:
+        raise SystemExit("seq: changed and outputs go together in a proof set-up")
+    if net.rsplit(".", 1)[-1] not in row["new"]:
+        raise SystemExit(f"seq: the mutated line does not drive {net}")
+    kept = " ".join(f"o:{name}" for name in outputs)
+    return [f"select -assert-min 1 w:{net}",
+            f"select -assert-none w:{net} %co* o:* %i {kept} %d",
+            f"select -assert-count {len(outputs)} {kept}",
+            f"delete -port o:* {kept} %d", "opt_clean"]
+
+
+def build_miter(spec, row, gate, work):
     """Elaborate both designs and join their outputs in one miter."""
     top = spec["top"]
     params = " ".join(spec.get("params", []))
@@ -19,17 +41,24 @@ def build_miter(spec, gate, work):
         files = " ".join(str(tree / name) for name in spec["files"])
         script += [f"read_slang -D SYNTHESIS --top {top} {params} {files}",
                    f"hierarchy -top {top}", "proc", "flatten", "opt_clean"]
+        script += cone_check(spec, row)
+        # Turn small arrays into flops, so that both copies of them merge
+        if spec.get("map_memories"):
+            script += ["memory -nomap", "memory_map", "opt_clean"]
         # Give undefined constants one value, the same in both designs
         if spec.get("undef_zero"):
             script += ["setundef -zero"]
         script += [f"rename {top} {side}", f"design -stash {side}"]
+    # Compare the outputs without an x mask, because the gate mapping below
+    # folds a compare with x to a constant and would hide every difference
     script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
-               "miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter",
+               "miter -equiv -flatten -make_outputs gold gate miter",
                "hierarchy -top miter", "opt_clean"]
 
     # Merge the logic that both designs share, which leaves only the cone of the mutant
-    # Split the flops into bits first, so that shift registers merge bit by bit
-    script += ["opt_dff", "simplemap t:*dff*"] + ["opt_merge -share_all"] * 4
+    # Map to single-bit gates first, so that shift registers merge bit by bit
+    # and the hold paths of array writes become enables
+    script += ["opt_dff", "techmap", "opt -fast", "opt_dff"] + ["opt_merge -share_all"] * 4
     script += ["opt_clean", "tee -o " + str(work / "miter_stat.txt") + " stat"]
     script += [
                f"write_rtlil {work / 'miter.il'}", f"write_json {work / 'miter.json'}"]
@@ -70,19 +99,25 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--id", required=True)
     parser.add_argument("--spec", help="take the proof set-up of another mutant, as a control")
+    parser.add_argument("--control", action="store_true",
+                        help="apply the set-up's control change instead, which must fail")
     parser.add_argument("--build", default=str(ROOT / "build" / "eqy"))
     args = parser.parse_args()
 
     row = read_row(args.id)
     spec = json.loads((HERE / f"seq_{args.spec or args.id}.json").read_text())
-    work = pathlib.Path(args.build) / f"seq_{args.id}"
+    if args.control:
+        if "control" not in spec:
+            raise SystemExit(f"seq: the set-up of mutant {args.id} has no control")
+        row = dict(row, line="0", **spec["control"])
+    work = pathlib.Path(args.build) / (f"seq_{args.id}" + ("_control" if args.control else ""))
     work.mkdir(parents=True, exist_ok=True)
     gate = work / "gate"
     print(f"seq: mutant {args.id}, {row['file']}:{row['line']}", flush=True)
     make_gate(row, gate)
 
     print("seq: building the miter", flush=True)
-    build_miter(spec, gate, work)
+    build_miter(spec, row, gate, work)
     write_wrapper(spec, work)
 
     # Prove from reset with property directed reachability
@@ -108,19 +143,32 @@ def main():
              if "DONE" in line or "summary" in line or "ERROR" in line or "timeout" in line]
     passed = code == 0 and any("DONE (PASS" in line for line in log.splitlines())
 
-    # Keep a short record next to the proof
-    command = f"--id {args.id}" + (f" --spec {args.spec}" if args.spec else "")
+    # Keep a short record in the build folder
+    command = f"--id {args.id}" + (f" --spec {args.spec}" if args.spec else "") + \
+        (" --control" if args.control else "")
     summary = [f"Result of dv/mutants/eqy/seq_prove.py {command}, written by that script",
                f"mutant {args.id}: {row['file']}:{row['line']}",
                f"old: {row['old']}", f"new: {row['new']}",
                f"top {spec['top']} {' '.join(spec.get('params', []))}, reset held low in the first cycle"
                + (", undefined constants set to zero" if spec.get("undef_zero") else ""),
                f"sby exit code {code}"]
+    if spec.get("outputs"):
+        summary.insert(5, f"outputs compared: {', '.join(spec['outputs'])}, the only ones that "
+                          f"{spec['changed']} reaches")
     summary += [f"  {line}" for line in lines[-8:]]
-    summary.append("PASS: equivalent from reset" if passed else "FAIL: not proved equivalent")
-    name = f"seq_{args.id}" + (f"_control_{args.spec}" if args.spec else "")
-    (HERE / f"{name}.result").write_text("\n".join(summary) + "\n")
+    if args.control:
+        # The control passes only on a trace, never on a time-out or a tool error
+        caught = code != -1 and any("DONE (FAIL" in line for line in log.splitlines())
+        summary.append("PASS: the control change is caught" if caught
+                       else "FAIL: the control change is not caught")
+    else:
+        summary.append("PASS: equivalent from reset" if passed else "FAIL: not proved equivalent")
+    name = f"seq_{args.id}" + (f"_control_{args.spec}" if args.spec else "") + \
+        ("_control" if args.control else "")
+    (work / f"{name}.result").write_text("\n".join(summary) + "\n")
     print("\n".join(summary[1:]))
+    if args.control:
+        return 0 if caught else 1
     return 0 if passed else 1
 
 
