@@ -377,6 +377,24 @@ module szb_iqd #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_total < (PendingWidth + 1)'(1 << PendingWidth));
 
+  // Every sample of a line carries the bank of its first sample
+  logic [NumBeams-1:0] line_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_bank_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBeams; b++) begin
+        if (beam_q[b].valid && beam_q[b].first) line_bank_q[b] <= beam_q[b].tag.bank;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NumBeams; b++) begin : g_bank_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        beam_q[b].valid && !beam_q[b].first |-> beam_q[b].tag.bank == line_bank_q[b]);
+  end
+
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

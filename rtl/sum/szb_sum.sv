@@ -334,6 +334,19 @@ module szb_sum #(
   // Stages line up
   assert property (@(posedge clk_i) disable iff (!rst_ni) tree_valid[0] == stage[TreeLevels]);
 
+  // Every sample carries the bank of the last firing announcement
+  logic firing_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) firing_bank_q <= 1'b0;
+    else if (firing_i.valid) firing_bank_q <= firing_i.bank;
+  end
+
+  for (genvar b = 0; b < NumBeams; b++) begin : g_bank_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        beam_q[b].valid |-> beam_q[b].tag.bank == firing_bank_q);
+  end
+
   // The interpolated gain stays between its breakpoints
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage[GainStage] |->

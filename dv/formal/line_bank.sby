@@ -1,0 +1,63 @@
+# Property 2: no line carries two bank tags. The path is proved in two parts joined by
+# one interface invariant: at the demodulator output, the first sample of a line carries
+# the bank of the last firing announcement and every later sample the same bank.
+#
+# chain: summation and demodulator state the invariant. Bounded proof, 40 cycles from
+# reset: a firing, its profile load and an RF line of up to three samples through both
+# units, then the next firing (the cover task reaches a whole RF line of two samples).
+# An IQ line gives its first output 16 frames after its first sample, beyond the bound.
+# The multipliers and RAM reads are cut to free values (cutpoint), which only adds
+# behaviour, because no tag or control bit depends on them.
+#
+# dma: szb_dma assumes the invariant at its input and writes the bank of the line's
+# first sample into its descriptor. Bounded proof, 20 cycles from reset, on the harness
+# and configuration of line_whole, whose shortest publication takes 19 cycles.
+[tasks]
+chain
+chain_cover
+dma
+
+[options]
+chain: mode bmc
+chain: depth 40
+chain_cover: mode cover
+chain_cover: depth 40
+chain_cover: vcd off
+dma: mode bmc
+dma: depth 20
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+chain: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_sum_tree.sv szb_sum.sv szb_iqd_sine_pkg.sv szb_iqd_nco.sv szb_iqd_fir.sv szb_iqd.sv szb_formal_hide_end.svh szb_line_bank_formal.sv --top szb_line_bank_formal
+chain_cover: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_sum_tree.sv szb_sum.sv szb_iqd_sine_pkg.sv szb_iqd_nco.sv szb_iqd_fir.sv szb_iqd.sv szb_formal_hide_end.svh szb_line_bank_formal.sv --top szb_line_bank_formal
+chain: prep -top szb_line_bank_formal
+chain: cutpoint t:$mul t:$mem_v2
+chain_cover: prep -top szb_line_bank_formal
+chain_cover: cutpoint t:$mul t:$mem_v2
+dma: read_slang --single-unit --no-synthesis-define -D FORMAL -D LINE_BANK szb_pkg.sv szb_formal_hide_begin.svh szb_fifo.sv szb_ram_1r1w.sv szb_dma_pkg.sv szb_dma_pool.sv szb_dma_regs.sv szb_dma_fetch.sv szb_dma_linebuf.sv szb_dma_writer.sv szb_dma.sv szb_formal_hide_end.svh szb_line_whole_formal.sv --top szb_line_whole_formal
+dma: prep -top szb_line_whole_formal
+async2sync
+
+[files]
+../../rtl/pkg/szb_pkg.sv
+szb_formal_hide_begin.svh
+../../rtl/sum/szb_sum_tree.sv
+../../rtl/sum/szb_sum.sv
+../../rtl/iqd/szb_iqd_sine_pkg.sv
+../../rtl/iqd/szb_iqd_nco.sv
+../../rtl/iqd/szb_iqd_fir.sv
+../../rtl/iqd/szb_iqd.sv
+../../rtl/prim/szb_fifo.sv
+../../rtl/prim/szb_ram_1r1w.sv
+../../rtl/dma/szb_dma_pkg.sv
+../../rtl/dma/szb_dma_pool.sv
+../../rtl/dma/szb_dma_regs.sv
+../../rtl/dma/szb_dma_fetch.sv
+../../rtl/dma/szb_dma_linebuf.sv
+../../rtl/dma/szb_dma_writer.sv
+../../rtl/dma/szb_dma.sv
+szb_formal_hide_end.svh
+szb_line_whole_formal.sv
+szb_line_bank_formal.sv

@@ -1,0 +1,202 @@
+// Line bank tag proof harness, summation and demodulator
+
+module szb_line_bank_formal
+  import szb_pkg::*;
+#(
+    localparam int unsigned NumBeams  = 2,
+    localparam int unsigned NumSlices = 2
+) (
+    input logic                                                        clk_i,
+    input logic                                                        rst_ni,
+    input szb_time_t                                                   time_i,
+    input szb_firing_t                                                 firing_i,
+    input szb_load_t                                                   load_i,
+    input logic                                                        load_done_i,
+    input logic                                                        part_valid_i,
+    input szb_line_t                                                   part_line_i,
+    input logic signed [NumSlices-1:0][NumBeams-1:0][PartialWidth-1:0] part_sum_i,
+    input logic        [ NumBeams-1:0]                                 part_delay_range_i,
+    input logic                                                        part_rx_error_i,
+    input logic        [          1:0]                                 tx_flags_i,
+    input logic                                                        pick_i
+);
+
+  localparam szb_cfg_t Cfg = '{
+      NumChannels: 8 * NumSlices,
+      NumLanes: 2,
+      NumBeams: NumBeams,
+      RingDepth: 1024,
+      NumTxProfiles: 16,
+      NumRxProfiles: 16,
+      ImageWords: 4096,
+      ListDepth: 16,
+      AxiAddrWidth: 40,
+      AxiDataWidth: 128,
+      AxiIdWidth: 4,
+      OutBufBeats: 16,
+      ApbAddrWidth: 18
+  };
+  localparam int unsigned BeamWidth = (NumBeams > 1) ? $clog2(NumBeams) : 1;
+  localparam int unsigned GapWidth = $clog2(SlotsPerFrame);
+
+  szb_beam_t [NumBeams-1:0] sum_beam;
+  logic sum_sat;
+  szb_beam_t [NumBeams-1:0] iqd_beam;
+  logic iqd_sat;
+
+  // Summation and demodulator, connected as in szb_top
+  szb_sum #(
+      .Cfg(Cfg)
+  ) u_sum (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .time_i            (time_i),
+      .firing_i          (firing_i),
+      .load_i            (load_i),
+      .load_done_i       (load_done_i),
+      .part_valid_i      (part_valid_i),
+      .part_line_i       (part_line_i),
+      .part_sum_i        (part_sum_i),
+      .part_delay_range_i(part_delay_range_i),
+      .part_rx_error_i   (part_rx_error_i),
+      .tx_flags_i        (tx_flags_i),
+      .beam_o            (sum_beam),
+      .sat_o             (sum_sat)
+  );
+
+  szb_iqd #(
+      .Cfg(Cfg)
+  ) u_iqd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .firing_i   (firing_i),
+      .load_i     (load_i),
+      .load_done_i(load_done_i),
+      .beam_i     (sum_beam),
+      .sat_i      (sum_sat),
+      .beam_o     (iqd_beam),
+      .sat_o      (iqd_sat)
+  );
+
+  // Start in reset, for the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb assume (rst_ni == started_q);
+
+  // Frame the partials and the load
+  // A partial comes at most once per frame and never while the firing's profile loads, and
+  // a line starts after the last one ended (Internal interfaces). The load bus streams only
+  // between the firing and load_done (Firing and load bus).
+  logic loading_q;
+  logic part_open_q;
+  logic [GapWidth-1:0] gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loading_q   <= 1'b0;
+      part_open_q <= 1'b0;
+      gap_q       <= '0;
+    end else begin
+      if (firing_i.valid) begin
+        loading_q <= 1'b1;
+      end else if (load_done_i) begin
+        loading_q <= 1'b0;
+      end
+      if (part_valid_i) begin
+        part_open_q <= !part_line_i.last;
+        gap_q <= GapWidth'(SlotsPerFrame - 1);
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      if (part_valid_i) begin
+        assume (gap_q == '0 && !loading_q && !firing_i.valid);
+        assume (part_line_i.first == !part_open_q);
+      end
+      if (load_i.valid || load_done_i) assume (loading_q && !firing_i.valid);
+    end
+  end
+
+  // Announce a firing only with no line in flight
+  // A line leaves the demodulator before the next firing boundary (Line output).
+  logic [NumBeams-1:0] out_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_open_q <= '0;
+    end else begin
+      for (int beam = 0; beam < NumBeams; beam++) begin
+        if (iqd_beam[beam].valid) out_open_q[beam] <= !iqd_beam[beam].last;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && firing_i.valid) begin
+      assume (!part_open_q && out_open_q == '0 && u_sum.stage_q == '0);
+      assume (!u_iqd.flush_q && u_iqd.out_pipe_q == '0);
+      for (int beam = 0; beam < NumBeams; beam++) begin
+        assume (!sum_beam[beam].valid && !u_iqd.in_q[beam].valid && !iqd_beam[beam].valid);
+      end
+    end
+  end
+
+  // Follow one freely chosen line at the demodulator output
+  logic [BeamWidth-1:0] beam_sel;
+  always_ff @(posedge clk_i) beam_sel <= beam_sel;
+  always_comb assume (32'(beam_sel) < NumBeams);
+
+  logic firing_bank_q;
+  logic tr_open_q;
+  logic tr_done_q;
+  logic tr_bank_q;
+  szb_beam_t sel_beam;
+  logic sel_start;
+  logic sel_next;
+
+  assign sel_beam  = iqd_beam[beam_sel];
+  assign sel_start = sel_beam.valid && sel_beam.first && pick_i && !tr_open_q && !tr_done_q;
+  assign sel_next  = sel_beam.valid && tr_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      firing_bank_q <= 1'b0;
+      tr_open_q <= 1'b0;
+      tr_done_q <= 1'b0;
+      tr_bank_q <= 1'b0;
+    end else begin
+      if (firing_i.valid) firing_bank_q <= firing_i.bank;
+      if (sel_start) begin
+        tr_open_q <= !sel_beam.last;
+        tr_done_q <= sel_beam.last;
+        tr_bank_q <= sel_beam.tag.bank;
+      end
+      if (sel_next && sel_beam.last) begin
+        tr_open_q <= 1'b0;
+        tr_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // Interface invariant: the first sample of a line carries the bank of the last firing
+  // announcement, and every later sample of the line carries the same bank
+  a_first_bank :
+  assert property (@(posedge clk_i) !rst_ni || !sel_start || sel_beam.tag.bank == firing_bank_q);
+
+  a_line_bank :
+  assert property (@(posedge clk_i) !rst_ni || !sel_next || sel_beam.tag.bank == tr_bank_q);
+
+  a_line_framed :
+  assert property (@(posedge clk_i) !rst_ni || !sel_next || !sel_beam.first);
+
+  // Reach an RF line of two samples or more
+  c_rf_line :
+  cover property (@(posedge clk_i) rst_ni && sel_next && sel_beam.last);
+
+endmodule
