@@ -78,7 +78,9 @@ make lint test elab mutants
 | `make test` | builds both top-level testbenches, then every test of `dv/tests/tests.list`: the model self-tests, eleven unit testbenches and the top-level cases, each checked against the Python model (lines bit-exact, pulser outputs cycle by cycle) |
 | `make elab` | Yosys `read_slang` on both builds; fails on a latch, a combinational loop or an undriven or multiply driven net |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests named beside them |
-| `make synth SYNTH_TOP=unit` | the OpenROAD flow's synthesis step with `syn/config.mk`, then OpenSTA at the slow corner, summarized by `syn/report.py`; outside CI |
+| `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (the coarse delay element once, shared by all 128), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; outside CI |
+| `make pnr` | the reduced top (`szb_top_reduced`) through the whole OpenROAD flow into `build/pnr`, then setup and hold at both corners on the extracted parasitics, area, wire length, DRC count and power, summarized by `syn/pnr_report.py`; outside CI |
+| `make gls` | the reduced case `linear16` on the RTL with its ports recorded, then replayed on the synthesized netlist of `make pnr` in Icarus with the ASAP7 cell models, started from X; outside CI |
 
 `.ci/run` installs ccache (Debian) and the Python packages (NumPy, SciPy,
 pytest), shares one compiler cache between all Verilator builds of the run and
@@ -120,13 +122,34 @@ The coarse delay holds 111,215 flops in the full build (Yosys `stat` after
 `proc` and `opt_dff`), against 117,329 before its per-tap state was cut to ring
 distances, because the eight-sample windows alone take 57,344.
 
+The reduced top, synthesized whole as the first step of the layout, has
+470,901 cells, 52,377 flops and 84 macros (51 min of synthesis). Its worst
+setup slack before placement is -42.9 ps (total -1,545 ps), on the ring write
+strobe of the coarse delay. It is decoded from the time base slot and drives
+the ring address multiplexers and enables of all 16 elements, and synthesis
+leaves one buffer driving 89 of them. Most of the
+cells are arithmetic per beam and per slice that `szb_cfg_t` does not scale
+with 16 channels, 2 lanes and 2 beams kept: the delay generator (93,219), the
+coarse delay (78,184), the configuration unit with the validator (73,577), the
+fine delay (72,292) and the demodulator (48,930). The fields that do scale
+(profiles, image and list depth, ring depth, output buffer) are held in macros.
+
+| layout of the reduced top | figure |
+|---|---|
+| `make pnr` stages reached | floorplan started, running |
+
 ## Known issues
 
-- `make synth` of the whole full-size top does not fit the machine: it ran out
-  of memory after 1 h 56 min in technology mapping. The units above were
-  synthesized and timed one by one. `szb_safe`, `szb_cdly`, `szb_dgen`,
-  `szb_fdly` and the reduced top were not timed (their runs were stopped in
-  mapping). `make pnr` does not exist yet.
+- `make synth` of the whole full-size top in one run did not fit the machine:
+  it ran out of memory after 1 h 56 min in technology mapping. It now
+  synthesizes the units one by one and stitches them, and that run has not
+  finished yet, so `szb_safe`, `szb_cdly`, `szb_dgen`, `szb_fdly` and the paths
+  between units are not timed.
+- The reduced top misses 425 MHz before placement by 42.9 ps on the ring write
+  strobe of the coarse delay (see above).
+- `make pnr` cannot finish on this machine. At 470,901 cells the reduced top is
+  about eight times what routes in the 24 GB here (about 60,000 cells take
+  18 GB), and routing would take about 16 hours at 30,000 cells an hour.
 - RUN does not yet apply the duty check to the active list, so a RUN soon
   after a STOP can trip the DUTY limit. The check before a swap is built.
 - The rounding of the delay to 1/64 sample costs -53.2 dB on
