@@ -277,10 +277,24 @@ Firing ``k`` starts at frame ``T_k``. The next firing starts at
 swap is applied at the boundary, and the units then load the parameters of the
 next firing from the active bank.
 
-When the sequencer is idle and RUN is written, the next frame start is a
-boundary and the first firing starts 128 frames later. STOP takes effect at
-the next boundary: no further firing starts, and the current firing's lines
-complete.
+When the sequencer is idle and RUN is written, the first boundary is the next
+frame start ``F`` with ``10 (F - S) >= W``, and the first firing starts 128
+frames later. ``S`` is the frame of the boundary at which the sequencer last
+stopped, and ``W = (duty_blocks + 1) B`` is the duty window of the safety unit
+in cycles (see Duty bound). The first firing after RUN therefore starts no
+later than frame ``128 + max(R, S + ceil(W / 10))``, where frame ``R`` is the
+first to start at or after the last cycle of the RUN write's access phase.
+Every transmit ends before the next boundary, so from the first pulse after
+RUN on the duty estimate holds nothing of the stopped run, and a list that
+passed its DUTY check cannot trip DUTY after a RUN. The wait is at most
+``W`` plus one frame (``W`` is ``2**28`` cycles at the largest limits). It
+does not apply to the first RUN after reset, and a RUN
+that comes a whole window after the stop starts at the next frame start.
+During the wait ``STATUS.RUNNING`` is set, a pending swap is applied at the
+first boundary, and a STOP cancels the RUN.
+
+STOP takes effect at the next boundary: no further firing starts, and the
+current firing's lines complete.
 
 Receive line
 ~~~~~~~~~~~~

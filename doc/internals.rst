@@ -148,7 +148,11 @@ active list through ``list_rd_req`` (valid, index) and ``list_rd_rsp`` (valid,
 64-bit entry) with a fixed latency of two cycles, and takes the active list
 length from ``list_length``. ``szb_cfg`` drives ``run_req`` and ``stop_req``
 pulses and ``holdoff``. ``szb_seq`` reports ``seq_idle``, ``boundary`` (one
-cycle) and ``firing_count``.
+cycle) and ``firing_count``. The commit logic in ``szb_cfg`` counts the
+boundaries for its check across a swap from ``boundary``. ``szb_seq`` also
+reads ``duty_block_log2`` and ``duty_blocks`` from ``safe_limits_i`` and
+counts the cycles since it last stopped, a frame at a time, to hold the first
+boundary after a RUN for the duty window.
 
 Configuration and DMA
 ---------------------

@@ -305,9 +305,14 @@ three validator registers). When a second one passes without the swap, the
 commit logic does not swap on the old result but runs the validation again,
 which takes a fresh ``duty_used_i``.
 
-RUN does not apply this check to the active list. A RUN soon after a STOP
-starts the list at entry 0 again while the safety unit still holds the
-history of the stopped run, so it can trip DUTY although the list passed.
+A RUN starts the active list at entry 0 again, so the sequencer holds its
+first boundary until ``10 (F - S) >= W`` (Firing timeline in the
+specification). The last pulse of the stopped run comes before its stop
+boundary ``S``, so every block that the safety unit counts from the first new
+pulse on lies after it, and the estimate holds only the new run. A window of
+the new run that starts in the silence before entry 0 holds no more than the
+window of the walk that starts in the PRI of the last entry, so the walk
+bounds it and no check is repeated at RUN.
 
 Order and time
 --------------

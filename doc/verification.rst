@@ -704,14 +704,19 @@ after the last sample of the current firing's line cannot reach that line's
 header, so the checker does not require the flag in that case. A case that
 sets ``restarts`` in its ``transmit`` section has a line index for every
 entry, and the checker takes each firing's entry from its line header instead
-of following the list's PRIs, which lets it follow a STOP and RUN.
+of following the list's PRIs, which lets it follow a STOP and RUN. For every
+accepted RUN that comes after the sequencer stopped, the checker takes the
+stop boundary ``S`` from the last firing's PRI and requires the first boundary
+after the RUN to lie between frame ``S + ceil(W / 10)`` and the latest frame
+that the RUN rule allows (Firing timeline in the specification), and a case
+that sets ``runs_after_stop`` fails unless that many RUNs were checked.
 
 The validator rejects any profile over the burst and HV limits, and
 ``safe_limits_i`` may not change out of reset, so the BURST, HV and CODE
 causes cannot be reached from the ports and are exercised only by the
-testbench of ``szb_safe``. At the top level the watchdog trips the gate, and
-so does DUTY after a RUN that follows a STOP closely, because RUN does not
-repeat the duty check.
+testbench of ``szb_safe``. At the top level the watchdog trips the gate. A RUN
+that follows a STOP closely waits for the duty window, so it no longer trips
+DUTY.
 
 Test plan
 ---------
@@ -770,6 +775,8 @@ to the line check.
      - a probe change 100 cycles into a burst, every output at clamp, TX_ABORTED on the firing's line, holdoff and the sequencer stopped, RUN refused
    * - ``tx_duty_restart``
      - STOP after a dense run of bursts and RUN at once, so that the list's dense opening trips DUTY on top of the live history, with the clear in the burst judged by the model and the clear after it accepted
+   * - ``tx_duty_run_wait``
+     - the list of ``tx_duty_restart``, whose check across a swap equals ``duty_max``, stopped after a dense run of bursts and run again at once, with no fault and the first boundary at the first frame start one duty window (131,072 cycles) after the stop boundary
    * - ``tx_duty_limit``
      - a list whose duty walk equals ``duty_max`` exactly, played for more than four duty windows with no fault, and the same list with one more dense entry rejected with DUTY (DR-03)
    * - ``tx_end_limit``

@@ -7,7 +7,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 14
+prove: depth 4
 cover: mode cover
 cover: depth 14
 

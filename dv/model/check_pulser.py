@@ -11,8 +11,9 @@ if __package__ in (None, ""):
 
 from .build_case import load_case
 from .szb_check import Checker, RunFormatError, parse_run
-from .szb_tx_model import (REG_CTRL, REG_TX_CLEAR, REG_TX_CTRL, REG_TX_KICK, SLOTS,
-                           Firing, Limits, SafetyModel, Write, build_requests, cause_text)
+from .szb_tx_model import (CTRL_RUN, REG_CTRL, REG_TX_CLEAR, REG_TX_CTRL, REG_TX_KICK,
+                           SETUP_FRAMES, SLOTS, Firing, Limits, SafetyModel, Write,
+                           build_requests, cause_text, duty_window, restart_frames)
 
 FLAG_TX_FAULT = 1 << 3
 FLAG_TX_ABORTED = 1 << 4
@@ -278,6 +279,39 @@ class PulserChecker:
         say(f"the commit passed at cycle {cycle}, {SLOTS * firing.start_frame - cycle} cycles before "
             f"firing {firing.number} with HV level {level}")
 
+    def check_restarts(self, records, writes, offset):
+        """The first boundary after each accepted RUN that follows a stop keeps the RUN rule."""
+        boundaries = {number: record["start"] - SETUP_FRAMES for number, record in records.items()
+                      if "entry" in record}
+        checked = 0
+        for write in writes:
+            if write.addr != REG_CTRL or not write.data & CTRL_RUN or write.error:
+                continue
+            run_end = write.cycle - 1 - offset
+            before = [number for number, frame in boundaries.items() if SLOTS * frame < run_end]
+            if not before:
+                continue
+            last = max(before)
+            stop = boundaries[last] + records[last]["entry"].pri
+            if SLOTS * stop > run_end:
+                say(f"RUN ending at cycle {run_end} came while firing {last} was running")
+                continue
+            if last + 1 not in boundaries:
+                self.fail(f"no firing after the RUN ending at cycle {run_end}")
+                continue
+            earliest, latest = restart_frames(stop, run_end, self.limits)
+            frame = boundaries[last + 1]
+            checked += 1
+            say(f"RUN ending at cycle {run_end} after the stop boundary at frame {stop}: first "
+                f"boundary at frame {frame}, allowed {earliest} to {latest} "
+                f"(duty window {duty_window(self.limits)} cycles)")
+            if not earliest <= frame <= latest:
+                self.fail(f"firing {last + 1}: first boundary after RUN at frame {frame}, "
+                          f"expected frame {earliest} to {latest}")
+        wanted = self.settings.get("runs_after_stop")
+        if wanted is not None and checked != wanted:
+            self.fail(f"{checked} RUNs after a stop checked, the case expects {wanted}")
+
     # Properties that need no model
     def properties(self, observed, offset, firings):
         bad_codes = [cycle for cycle, _, codes in observed if 3 in codes]
@@ -424,6 +458,7 @@ class PulserChecker:
             say(f"duty estimate of the model at cycle {cycle}: {estimate} (duty_max {self.limits.duty_max})")
         fault_cycles = [fault.cycle for fault in outcome.faults]
         self.check_flags(session, firings, records, fault_cycles, holdoff_cycle)
+        self.check_restarts(records, writes, offset)
         self.properties(trace["changes"], offset, firings)
         driven = sum(1 for _, _, codes in trace["changes"] if any(codes))
         minimum = self.settings.get("min_pulse_changes", 0)

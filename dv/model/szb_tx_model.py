@@ -390,6 +390,24 @@ class SafetyModel:
         return target
 
 
+# First boundary after a RUN
+def duty_window(limits):
+    """W, the duty window of the safety unit in cycles."""
+    return (limits.duty_blocks + 1) * limits.block
+
+
+def restart_frames(stop_frame, run_end, limits):
+    """Earliest and latest frame of the first boundary after a RUN.
+
+    The boundary is the next frame start F with 10 (F - S) >= W, S being the
+    frame of the stop boundary. It comes no later than the first frame start
+    at or after run_end, the last cycle of the RUN write's access phase, or the
+    first F that meets the window, whichever is later.
+    """
+    quiet = stop_frame + -(-duty_window(limits) // SLOTS)
+    return quiet, max(-(-run_end // SLOTS), quiet)
+
+
 # Validator checks on transmit profiles and the list
 def segment_fault(profile):
     """A played segment shorter than 8 cycles or with level 3."""

@@ -12,7 +12,7 @@ from .szb_image import REDUCED, Image, TxProfile
 from .szb_tx_model import (CAUSE_BURST, CAUSE_CODE, CAUSE_DUTY, CAUSE_HV, CAUSE_WATCHDOG,
                            CLEAR_KEY, KICK_KEY, REG_TX_CLEAR, REG_TX_CTRL, REG_TX_KICK, Firing,
                            Limits, SafetyModel, Write, build_requests, played_segments,
-                           pulse_cycles, transmit_end, waveform_length)
+                           pulse_cycles, restart_frames, transmit_end, waveform_length)
 
 CHANNELS = 16
 START = 300
@@ -210,6 +210,58 @@ def test_checker_compare():
     latency, driving = checker.clamp_latency(observed, offset, BASE + 86)
     assert latency == -1 and driving == 1
     print("checker: an exact trace passes, a moved edge fails, clamp latency is measured")
+
+
+def test_restart_frames():
+    # Blocks of 2**16 cycles and one history block: W = 131,072 cycles, 13,108 frames rounded up
+    limits = Limits(duty_block_log2=0x10, duty_blocks=1)
+    assert restart_frames(1000, 10_000, limits) == (14108, 14108)
+    assert restart_frames(1000, 200_000, limits) == (14108, 20000)
+    assert restart_frames(1000, 200_001, limits) == (14108, 20001)
+
+    # The block length is clipped to 16 cycles, and no history block leaves W = 16
+    limits = Limits(duty_block_log2=2, duty_blocks=0)
+    assert restart_frames(50, 495, limits) == (52, 52)
+    assert restart_frames(50, 521, limits) == (52, 53)
+    print("RUN rule: the first boundary waits for the duty window after the stop, or the RUN")
+
+
+class _Entry:
+    def __init__(self, pri):
+        self.pri = pri
+
+
+def test_checker_restart():
+    from .check_pulser import PulserChecker as Checker
+    checker = Checker.__new__(Checker)
+    checker.errors = []
+    checker.settings = {"runs_after_stop": 1}
+    checker.limits = Limits(duty_block_log2=0x10, duty_blocks=1)
+    offset = 7
+    # Firing 2 ends the run, and its next boundary at frame 1256 - 128 + 256 stops the sequencer
+    records = {1: {"start": 1000, "entry": _Entry(256)}, 2: {"start": 1256, "entry": _Entry(256)}}
+    run = Write(20_000 + offset + 1, 0x008, 1)
+    for frame, errors in ((1384 + 13108, 0), (1384 + 13107, 1), (1384 + 13109, 1)):
+        checker.errors = []
+        records[3] = {"start": frame + 128, "entry": _Entry(256)}
+        checker.check_restarts(records, [run], offset)
+        assert len(checker.errors) == errors, (frame, checker.errors)
+
+    # A RUN long after the stop starts at the first frame start after the write
+    checker.errors = []
+    late = Write(500_001 + offset + 1, 0x008, 1)
+    records[3] = {"start": 50_001 + 128, "entry": _Entry(256)}
+    checker.check_restarts(records, [late], offset)
+    assert not checker.errors
+    records[3] = {"start": 50_002 + 128, "entry": _Entry(256)}
+    checker.check_restarts(records, [late], offset)
+    assert len(checker.errors) == 1
+
+    # A case that expects a RUN after a stop fails when none is checked
+    checker.errors = []
+    checker.check_restarts(records, [], offset)
+    assert len(checker.errors) == 1
+    print("checker: an early or late first boundary after RUN fails, and so does a missing RUN")
 
 
 # Whole checker on a run written from the model

@@ -5,26 +5,27 @@ module szb_seq
 #(
     parameter szb_cfg_t Cfg = SzbCfgFull
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    output szb_time_t           time_o,
-    input  logic                run_req_i,
-    input  logic                stop_req_i,
-    input  logic                holdoff_i,
-    input  logic                tx_fault_i,
-    input  logic                bank_valid_i,
-    input  logic                active_bank_i,
-    input  logic         [12:0] list_length_i,
-    output szb_list_req_t       list_rd_req_o,
-    input  szb_list_rsp_t       list_rd_rsp_i,
-    input  logic                swap_req_i,
-    output logic                swap_ack_o,
-    output szb_firing_t         firing_o,
-    output logic                boundary_o,
-    output logic                seq_idle_o,
-    output logic                running_o,
-    output logic         [31:0] firing_count_o,
-    output logic         [ 1:0] tx_flags_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    output szb_time_t               time_o,
+    input  logic                    run_req_i,
+    input  logic                    stop_req_i,
+    input  logic                    holdoff_i,
+    input  logic                    tx_fault_i,
+    input  szb_safe_limits_t        safe_limits_i,
+    input  logic                    bank_valid_i,
+    input  logic                    active_bank_i,
+    input  logic             [12:0] list_length_i,
+    output szb_list_req_t           list_rd_req_o,
+    input  szb_list_rsp_t           list_rd_rsp_i,
+    input  logic                    swap_req_i,
+    output logic                    swap_ack_o,
+    output szb_firing_t             firing_o,
+    output logic                    boundary_o,
+    output logic                    seq_idle_o,
+    output logic                    running_o,
+    output logic             [31:0] firing_count_o,
+    output logic             [ 1:0] tx_flags_o
 );
 
   typedef enum logic [2:0] {
@@ -38,6 +39,11 @@ module szb_seq
 
   localparam int unsigned IndexWidth = $clog2(Cfg.ListDepth);
   localparam int unsigned ListReadLatency = 2;
+  localparam int unsigned BlockLog2Min = 4;
+  localparam int unsigned BlockLog2Max = 24;
+  localparam int unsigned QuietWidth = 29;
+  // The longest duty window, 16 blocks of 2**24 cycles, where the quiet count stops
+  localparam logic [QuietWidth-1:0] QuietFull = QuietWidth'(1) << (QuietWidth - 1);
 
   state_e state_q;
   logic [SlotWidth-1:0] slot_q;
@@ -53,6 +59,10 @@ module szb_seq
   logic aborted_q;
   logic fault_q;
   logic faulted_q;
+  logic [4:0] block_log2;
+  logic [QuietWidth-1:0] window_q;
+  logic [QuietWidth-1:0] quiet_q;
+  logic quiet;
 
   logic [ProfileIndexWidth-1:0] entry_tx;
   logic [ProfileIndexWidth-1:0] entry_rx;
@@ -73,10 +83,44 @@ module szb_seq
     end
   end
 
-  assign time_o.slot = slot_q;
+  assign time_o.slot  = slot_q;
   assign time_o.frame = frame_q;
-  assign frame_start = (slot_q == '0);
-  assign at_boundary = frame_start && (frame_q == boundary_frame_q);
+  assign frame_start  = (slot_q == '0);
+  assign at_boundary  = frame_start && (frame_q == boundary_frame_q);
+
+  // Duty window of the safety unit, with the block length clipped as it does
+  always_comb begin
+    if (safe_limits_i.duty_block_log2 < 8'(BlockLog2Min)) begin
+      block_log2 = 5'(BlockLog2Min);
+    end else if (safe_limits_i.duty_block_log2 > 8'(BlockLog2Max)) begin
+      block_log2 = 5'(BlockLog2Max);
+    end else begin
+      block_log2 = safe_limits_i.duty_block_log2[4:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q <= QuietFull;
+    end else begin
+      window_q <= (QuietWidth'(safe_limits_i.duty_blocks) + 1'b1) << block_log2;
+    end
+  end
+
+  // Count the cycles since the boundary at which the sequencer stopped, one frame at a time.
+  // A RUN takes its first boundary only once a whole duty window has passed, so the safety
+  // unit holds nothing of the stopped run and the validator's walk bounds the new one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= QuietFull;
+    end else if (!(state_q inside {StIdle, StArmed})) begin
+      quiet_q <= '0;
+    end else if (slot_q == SlotWidth'(SlotsPerFrame - 1) && !quiet_q[QuietWidth-1]) begin
+      quiet_q <= quiet_q + QuietWidth'(SlotsPerFrame);
+    end
+  end
+
+  assign quiet = (quiet_q >= window_q);
 
   // Decode the list entry
   assign entry_tx = list_rd_rsp_i.entry[7:0];
@@ -109,9 +153,11 @@ module szb_seq
           end
         end
 
-        // Make the next frame start a boundary
+        // Make the next frame start a boundary once the duty window has passed
         StArmed: begin
-          if (frame_start) begin
+          if (stop_pending_q || holdoff_i || tx_fault_i || !bank_valid_i) begin
+            state_q <= StIdle;
+          end else if (frame_start && quiet) begin
             boundary_frame_q <= frame_q;
             index_q          <= '0;
             state_q          <= StSwap;
@@ -143,16 +189,16 @@ module szb_seq
 
         StFetch: begin
           if (list_rd_rsp_i.valid) begin
-            firing_count_q         <= firing_count_q + 1'b1;
-            firing_q.valid         <= 1'b1;
-            firing_q.firing        <= firing_count_q + 1'b1;
-            firing_q.start_frame   <= boundary_frame_q + FrameWidth'(SetupFrames);
-            firing_q.line          <= entry_line;
-            firing_q.beam_count    <= entry_beams;
-            firing_q.tx_profile    <= entry_tx;
-            firing_q.rx_profile    <= entry_rx;
-            firing_q.bank          <= active_bank_i;
-            boundary_frame_q       <= boundary_frame_q + FrameWidth'(entry_pri);
+            firing_count_q       <= firing_count_q + 1'b1;
+            firing_q.valid       <= 1'b1;
+            firing_q.firing      <= firing_count_q + 1'b1;
+            firing_q.start_frame <= boundary_frame_q + FrameWidth'(SetupFrames);
+            firing_q.line        <= entry_line;
+            firing_q.beam_count  <= entry_beams;
+            firing_q.tx_profile  <= entry_tx;
+            firing_q.rx_profile  <= entry_rx;
+            firing_q.bank        <= active_bank_i;
+            boundary_frame_q     <= boundary_frame_q + FrameWidth'(entry_pri);
             if ({1'b0, index_q} + 1'b1 >= list_length_i) begin
               index_q <= '0;
             end else begin
@@ -210,6 +256,11 @@ module szb_seq
 
   assign tx_flags_o = {aborted_q, faulted_q};
 
+  // The other limits belong to the safety unit and the validator
+  logic unused_limits;
+  assign unused_limits = ^{safe_limits_i.burst_max, safe_limits_i.duty_max, safe_limits_i.hv_max,
+      safe_limits_i.watchdog_timeout, safe_limits_i.duty_block_log2[7:5]};
+
 `ifndef SYNTHESIS
   // The list read answers within its latency
   property p_list_answer;
@@ -232,6 +283,17 @@ module szb_seq
   endproperty
   a_firing_in_future :
   assert property (p_firing_in_future);
+
+  // The first boundary after RUN keeps a whole duty window after the last run
+  property p_boundary_after_window;
+    @(posedge clk_i) disable iff (!rst_ni) state_q == StSwap && $past(
+        state_q
+    ) == StArmed |-> $past(
+        quiet && frame_start
+    );
+  endproperty
+  a_boundary_after_window :
+  assert property (p_boundary_after_window);
 
   // Slots wrap at ten
   property p_slot_range;

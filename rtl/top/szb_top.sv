@@ -143,6 +143,7 @@ module szb_top
       .stop_req_i    (stop_req),
       .holdoff_i     (holdoff),
       .tx_fault_i    (tx_fault),
+      .safe_limits_i (safe_limits_i),
       .bank_valid_i  (bank_valid),
       .active_bank_i (active_bank),
       .list_length_i (list_length),
