@@ -3,7 +3,7 @@
 # (a_burst_count_formal), which makes the limit inductive.
 [options]
 mode prove
-depth 4
+depth 8
 
 [engines]
 smtbmc bitwuzla

@@ -7,7 +7,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 14
 cover: mode cover
 cover: depth 14
 
