@@ -11,13 +11,14 @@ cores=${SYNTH_CORES:-2}
 jobs=${SYNTH_JOBS:-2}
 config=${SYNTH_CONFIG:-$root/syn/config.mk}
 timeout_s=${SYNTH_TIMEOUT:-0}
+reuse=${SYNTH_REUSE:-0}
 
 # The full top does not fit in memory as one run, so its units are
 # synthesized one by one, in this order, each with the units before it
 # left as black boxes, and the netlists are stitched under the top. The
 # coarse delay element is mapped once and shared by all 128 elements.
-default_units="szb_cdly_elem szb_cdly szb_rxin szb_cfg szb_txbf szb_iqd szb_dgen szb_fdly \
-szb_dma szb_sum szb_safe szb_seq"
+default_units="szb_cdly_elem szb_cdly szb_dgen szb_fdly szb_dma szb_sum szb_safe szb_seq \
+szb_rxin szb_cfg szb_txbf szb_iqd"
 if [ "$top" = szb_top ]; then
   units=${SYNTH_UNITS-$default_units}
 else
@@ -56,6 +57,17 @@ synth_unit() {
   local begin keep=()
   begin=$(date +%s)
   mkdir -p "$home"
+
+  # Take the netlist of an earlier run when asked to, once that run ends
+  if [ "$reuse" = 1 ]; then
+    while pgrep -f "WORK_HOME=$(realpath "$home") " > /dev/null; do
+      sleep 30
+    done
+  fi
+  if [ "$reuse" = 1 ] && [ -f "$(netlist_of "$home")" ] && [ -f "$(stat_of "$home")" ]; then
+    echo "[synth] $name taken from the earlier run in $home"
+    return 0
+  fi
   if [ "$name" = "$top" ] || [ "$name" = szb_cdly ]; then
     keep=(SYNTH_MINIMUM_KEEP_SIZE=)
   fi
