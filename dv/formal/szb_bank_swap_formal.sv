@@ -1,0 +1,300 @@
+// Bank swap proof harness
+
+module szb_bank_swap_formal
+  import szb_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     push_i,
+    input logic                     fetch_image_i,
+    input logic                     fetch_list_i,
+    input logic             [  7:0] tag_i,
+    input logic             [ 39:0] image_addr_i,
+    input logic             [ 15:0] image_words_i,
+    input logic             [ 39:0] list_addr_i,
+    input logic             [ 12:0] list_entries_i,
+    input logic             [  7:0] probe_id_i,
+    input logic                     run_req_i,
+    input logic                     stop_req_i,
+    input logic                     tx_fault_i,
+    input logic                     loader_busy_i,
+    input szb_safe_limits_t         limits_i,
+    input logic             [ 63:0] list_entry_i,
+    input logic                     fetch_ack_i,
+    input logic                     fetch_beat_valid_i,
+    input logic             [127:0] fetch_beat_data_i,
+    input logic                     fetch_done_i,
+    input logic                     fetch_error_i,
+    input logic             [ 12:0] length_i,
+    input logic                     valid_done_i,
+    input szb_val_code_e            valid_code_i
+);
+
+  localparam szb_cfg_t Cfg = '{
+      NumChannels: 16,
+      NumLanes: 2,
+      NumBeams: 2,
+      RingDepth: 1024,
+      NumTxProfiles: 16,
+      NumRxProfiles: 16,
+      ImageWords: 4096,
+      ListDepth: 16,
+      AxiAddrWidth: 40,
+      AxiDataWidth: 128,
+      AxiIdWidth: 4,
+      OutBufBeats: 512,
+      ApbAddrWidth: 18
+  };
+  localparam int unsigned ImageAddrWidth = $clog2(Cfg.ImageWords);
+  localparam int unsigned ListAddrWidth = $clog2(Cfg.ListDepth);
+
+  // Commit logic outputs
+  logic full;
+  logic busy;
+  logic waiting;
+  logic swap_req;
+  logic active_bank;
+  logic bank_valid;
+  logic holdoff;
+  logic [12:0] list_length;
+  szb_fetch_req_t fetch_req;
+  logic fetch_beat_ready;
+  logic image_req;
+  logic image_we;
+  logic [ImageAddrWidth-1:0] image_addr;
+  logic [31:0] image_wdata;
+  logic list_req;
+  logic list_we;
+  logic [ListAddrWidth-1:0] list_index;
+  logic [63:0] list_wdata;
+  logic valid_start;
+  logic validating;
+  logic [7:0] result_tag;
+  logic [3:0] result_code;
+  logic result_valid;
+  logic [7:0] result_count;
+  logic done;
+  logic fail;
+  logic probe_change;
+
+  // Sequencer outputs
+  szb_time_t time_base;
+  szb_list_req_t list_rd_req;
+  szb_list_rsp_t list_rd_rsp;
+  logic swap_ack;
+  szb_firing_t firing;
+  logic boundary;
+  logic seq_idle;
+  logic running;
+  logic [31:0] firing_count;
+  logic [1:0] tx_flags;
+
+  szb_cfg_commit #(
+      .Cfg(Cfg)
+  ) u_commit (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .push_i            (push_i),
+      .fetch_image_i     (fetch_image_i),
+      .fetch_list_i      (fetch_list_i),
+      .tag_i             (tag_i),
+      .image_addr_i      (image_addr_i),
+      .image_words_i     (image_words_i),
+      .list_addr_i       (list_addr_i),
+      .list_entries_i    (list_entries_i),
+      .full_o            (full),
+      .busy_o            (busy),
+      .waiting_o         (waiting),
+      .probe_id_i        (probe_id_i),
+      .run_req_i         (run_req_i),
+      .seq_idle_i        (seq_idle),
+      .swap_ack_i        (swap_ack),
+      .boundary_i        (boundary),
+      .loader_busy_i     (loader_busy_i),
+      .swap_req_o        (swap_req),
+      .active_bank_o     (active_bank),
+      .bank_valid_o      (bank_valid),
+      .holdoff_o         (holdoff),
+      .list_length_o     (list_length),
+      .fetch_req_o       (fetch_req),
+      .fetch_ack_i       (fetch_ack_i),
+      .fetch_beat_valid_i(fetch_beat_valid_i),
+      .fetch_beat_data_i (fetch_beat_data_i),
+      .fetch_beat_ready_o(fetch_beat_ready),
+      .fetch_done_i      (fetch_done_i),
+      .fetch_error_i     (fetch_error_i),
+      .image_req_o       (image_req),
+      .image_we_o        (image_we),
+      .image_addr_o      (image_addr),
+      .image_wdata_o     (image_wdata),
+      .length_i          (length_i),
+      .list_req_o        (list_req),
+      .list_we_o         (list_we),
+      .list_index_o      (list_index),
+      .list_wdata_o      (list_wdata),
+      .valid_start_o     (valid_start),
+      .validating_o      (validating),
+      .valid_done_i      (valid_done_i),
+      .valid_code_i      (valid_code_i),
+      .result_tag_o      (result_tag),
+      .result_code_o     (result_code),
+      .result_valid_o    (result_valid),
+      .result_count_o    (result_count),
+      .done_o            (done),
+      .fail_o            (fail),
+      .probe_change_o    (probe_change)
+  );
+
+  szb_seq #(
+      .Cfg(Cfg)
+  ) u_seq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .time_o        (time_base),
+      .run_req_i     (run_req_i),
+      .stop_req_i    (stop_req_i),
+      .holdoff_i     (holdoff),
+      .tx_fault_i    (tx_fault_i),
+      .safe_limits_i (limits_i),
+      .bank_valid_i  (bank_valid),
+      .active_bank_i (active_bank),
+      .list_length_i (list_length),
+      .list_rd_req_o (list_rd_req),
+      .list_rd_rsp_i (list_rd_rsp),
+      .swap_req_i    (swap_req),
+      .swap_ack_o    (swap_ack),
+      .firing_o      (firing),
+      .boundary_o    (boundary),
+      .seq_idle_o    (seq_idle),
+      .running_o     (running),
+      .firing_count_o(firing_count),
+      .tx_flags_o    (tx_flags)
+  );
+
+  // Start in reset, and hold the limits out of reset (Top-level ports)
+  logic started_q = 1'b0;
+  szb_safe_limits_t limits_q;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+    limits_q  <= limits_i;
+  end
+
+  always_comb begin
+    assume (rst_ni == started_q);
+    if (rst_ni) assume (limits_i == limits_q);
+  end
+
+  // Answer the list read after two cycles (Configuration and sequencer)
+  logic [1:0] list_read_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_read_q <= '0;
+    end else begin
+      list_read_q <= {list_read_q[0], list_rd_req.valid};
+    end
+  end
+
+  assign list_rd_rsp.valid = list_read_q[1];
+  assign list_rd_rsp.entry = list_entry_i;
+
+  // Push a commit only while the queue has room
+  always_comb begin
+    if (rst_ni && push_i) assume (!full);
+  end
+
+  // Answer the table fetch
+  // A request is acknowledged, beats and done come only inside the fetch, the error only
+  // with done, and a beat holds until taken (Configuration and DMA).
+  logic fetch_open_q;
+  logic beat_hold_q;
+  logic [127:0] beat_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_open_q <= 1'b0;
+      beat_hold_q  <= 1'b0;
+      beat_data_q  <= '0;
+    end else begin
+      if (fetch_ack_i) fetch_open_q <= 1'b1;
+      if (fetch_done_i) fetch_open_q <= 1'b0;
+      beat_hold_q <= fetch_beat_valid_i && !fetch_beat_ready;
+      beat_data_q <= fetch_beat_data_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      if (fetch_ack_i) assume (fetch_req.valid && !fetch_open_q);
+      if (fetch_beat_valid_i || fetch_done_i) assume (fetch_open_q);
+      if (fetch_error_i) assume (fetch_done_i);
+      if (beat_hold_q) assume (fetch_beat_valid_i && fetch_beat_data_i == beat_data_q);
+    end
+  end
+
+  // Answer each validator start once, a cycle or more later
+  logic valid_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_open_q <= 1'b0;
+    end else if (valid_start) begin
+      valid_open_q <= 1'b1;
+    end else if (valid_done_i) begin
+      valid_open_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && valid_done_i) assume (valid_open_q && !valid_start);
+  end
+
+  // Observe the swap
+  // Keep the bank of the last cycle, whether that cycle was a boundary that acknowledged
+  // the swap or an idle one, and whether a pass came since the last validator start.
+  logic bank_q;
+  logic at_boundary_q;
+  logic idle_q;
+  logic pass_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q        <= 1'b0;
+      at_boundary_q <= 1'b0;
+      idle_q        <= 1'b0;
+      pass_q        <= 1'b0;
+    end else begin
+      bank_q        <= active_bank;
+      at_boundary_q <= boundary && swap_ack;
+      idle_q        <= seq_idle;
+      if (valid_start || active_bank != bank_q) begin
+        pass_q <= 1'b0;
+      end
+      if (valid_open_q && valid_done_i && valid_code_i == ValPass) begin
+        pass_q <= 1'b1;
+      end
+    end
+  end
+
+  // Property 1: the bank swaps only at a firing boundary that acknowledged it, or while
+  // the sequencer is idle and stays idle, and only after a validator pass
+  a_swap_at_boundary :
+  assert property (@(posedge clk_i) !rst_ni || active_bank == bank_q || at_boundary_q ||
+      (idle_q && seq_idle));
+
+  a_swap_after_pass :
+  assert property (@(posedge clk_i) !rst_ni || active_bank == bank_q || pass_q);
+
+  // Reach an idle swap, a swap at the first boundary and one at a later boundary
+  c_swap_at_boundary :
+  cover property (@(posedge clk_i) rst_ni && active_bank != bank_q && at_boundary_q);
+
+  c_swap_idle :
+  cover property (@(posedge clk_i) rst_ni && active_bank != bank_q && idle_q);
+
+  c_swap_after_firing :
+  cover property (@(posedge clk_i) rst_ni && active_bank != bank_q && at_boundary_q &&
+      firing_count != '0);
+
+endmodule
