@@ -192,6 +192,32 @@ module szb_cdly_tap #(
   // The step never exceeds two samples
   assert property (@(posedge clk_i) !rst_ni || step_q <= 2'd2);
 
+  // A depth whose requested window lies outside the ring is never good, so the
+  // guard zeroes it. The requested ring distance is N + 3 - p.
+  pos_t request_distance;
+  logic request_outside;
+  logic request_outside_q;
+
+  assign request_distance = ahead_i - pos_t'(delay_q);
+  assign request_outside = request_distance < pos_t'(MinDistance)
+      || request_distance > pos_t'(MaxDistance);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_outside_q <= 1'b0;
+    end else if (eval_i && kind_i == RecSample) begin
+      request_outside_q <= request_outside;
+    end
+  end
+
+  a_guard_outside_expr :
+  assert property (@(posedge clk_i) !rst_ni || !request_outside_q || !good_q);
+`ifndef FORMAL
+  a_guard_outside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eval_i && kind_i == RecSample && request_outside |=> !good_q);
+`endif
+
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
