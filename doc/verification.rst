@@ -28,7 +28,9 @@ targets are measured against.
    * - ``szb_budget``
      - error budget of the receive path, step by step, against the float64 delay-and-sum
    * - ``szb_stimulus``
-     - point-target echoes per physical channel as an analytic function
+     - point-target echoes per physical channel as an analytic function, and the geometry file of the AFE model
+   * - ``szb_afe_log``
+     - reader of the AFE model's sample log, and the comparison of the two echo generators
    * - ``build_case``, ``check_lines``
      - case builder and top-level line checker
    * - ``szb_tx_model``
@@ -40,24 +42,24 @@ A case in ``dv/tests/cases`` is a JSON file. Its ``model`` section describes
 the probe, the images in commit order (receive profiles, list entries, the
 expected validator code), the stimulus and the figures that the case must
 meet. Its ``tb`` section belongs to the testbench and is passed on unchanged as
-plusargs.
+plusargs. Because the echoes follow the transmits, the builder adds
+``+tx_enable=1`` to a case that does not set ``tx_enable`` itself.
 
 To build the inputs of a case, run::
 
     python3 dv/model/build_case.py dv/tests/cases/linear16.json build/model/linear16
 
 This writes ``image<i>.hex`` and ``list<i>.hex`` for every image,
-``stim.hex`` and ``plusargs.txt``. The builder also evaluates the validator
+``afe_geometry.txt`` and ``plusargs.txt``. The builder also evaluates the validator
 checks that the model covers (format, map, masked element, speed, F-number,
 ring range, PRI, probe and unsupported, and the transmit limits, transmit end
 and duty walk against the case's ``safe_*`` limits), and it fails when an
 image would not give its expected code. The duty check across a swap depends
 on the live estimate at the pass, which the builder takes as 0.
 
-The AFE stimulus holds one line per AFE sample with the 16-bit lane words of
-every physical channel. Past its last line the AFE model sends zeros, and the
-model does the same. The echoes repeat with the stimulus period, so every list
-PRI is a multiple of it and every firing sees the same pattern.
+The builder writes no samples. ``afe_geometry.txt`` holds the echo geometry
+that the AFE model of the testbench generates its samples from (see AFE and
+pulser models), and the model reads back the samples that were actually sent.
 
 After a run, check the lines with::
 
@@ -67,7 +69,7 @@ The checker reads ``lines.txt`` from the run folder and splits it into
 sessions at each ``LOCK`` record. It follows the active bank through the
 passed commits, rebuilds the firing sequence from the list (start frames,
 line indices, receive profiles and beam counts), computes every published
-line from the stimulus and compares the data, the header and the RX_ERROR,
+line from the samples in the AFE model's log and compares the data, the header and the RX_ERROR,
 DELAY_RANGE and SUM_SAT flags. Missing lines must be matched by the drop
 counters. Any mismatch, a missing record or a line that cannot be parsed fails
 the check. In a case with ``stop_after_lines``, a firing that starts later than
@@ -77,7 +79,7 @@ must carry entry 0 of the active list.
 For every profile the checker also prints the worst delay error of an active
 tap against the float64 delay, the largest ring distance of an active tap and
 of any tap, and the RF error against a float64 delay-and-sum of the same
-analytic echoes, with the effective channel count of the deepest aperture.
+analytic echoes, timed by the transmits in the AFE model's log, with the effective channel count of the deepest aperture.
 The delay-and-sum uses the generated weights and the exact delays, so it
 measures the delay, interpolation and rounding errors together. A figure below
 its target is printed as ``MISS``, and it fails the check only when the case
@@ -395,8 +397,10 @@ Top-level testbench
 -------------------
 
 The testbench in ``dv/tb`` drives ``szb_top`` as a host system would. An AFE
-model plays the stimulus onto the lanes, an APB4 driver carries the host
-software's register accesses and a host-memory model answers the AXI4 port.
+model generates point-target echoes and sends them on the lanes, a pulser
+model takes ``pulser_o`` and ``hv_sel_o``, checks them and tells the AFE model
+when each transmit starts, an APB4 driver carries the host software's register
+accesses and a host-memory model answers the AXI4 port.
 Host software in ``szb_tb_top`` loads and commits the banks, gives the
 descriptor ring, writes RUN and collects every published line by polling the
 DONE bit in host memory. Expected line data comes from the reference model.
@@ -410,7 +414,9 @@ The testbench itself checks only what needs no model.
    * - ``szb_tb_top.sv``
      - clock, reset, host software, scenario control, line log, watchdog
    * - ``szb_afe_model.sv``
-     - lane driver with skew, jitter and injected lane faults
+     - echo generator from the case's geometry, lane driver with skew, jitter and injected lane faults, sample log
+   * - ``szb_pulser_model.sv``
+     - three-level pulser, pin checks of code, HV change, burst and duty, transmit start for the AFE model
    * - ``szb_apb_driver.sv``
      - APB4 read and write tasks, with and without expected PSLVERR
    * - ``szb_axi_mem.sv``
@@ -430,10 +436,115 @@ simulation to the model's line check, run::
 
     python3 dv/tests/run_case.py dv/tests/cases/tb_drain_reset.json
 
-The runner writes the case's inputs, ``sim.log`` and ``lines.txt`` to
-``build/tb_runs/<case>``. It prints each step and ends with PASS or FAIL. It fails when any step
-fails, when the simulation does not end with its own PASS line or when
-``lines.txt`` lacks its END record.
+The runner writes the case's inputs, ``sim.log``, ``lines.txt`` and ``afe.txt``
+to ``build/tb_runs/<case>``. It prints each step and ends with PASS or FAIL. It
+fails when any step fails, when the simulation does not end with its own PASS
+line or when ``lines.txt`` or ``afe.txt`` lacks its END record.
+
+AFE and pulser models
+~~~~~~~~~~~~~~~~~~~~~
+
+The AFE model generates every sample itself from ``afe_geometry.txt`` (plusarg
+``afe_geometry``), which holds the sound speed ``c``, the beam origin ``o`` and
+time offset ``t0`` of the stimulus profile, the point targets ``p_i`` with their
+gains ``g_i``, the position of every element with the physical channel that the
+image's element map gives it, the pulse's centre frequency ``f`` in cycles per
+sample, the standard deviation ``sigma`` of its Gaussian envelope in samples
+(the bandwidth), the amplitude ``A``, the echo period ``P``, DC offsets and
+forced full-scale samples. The echo of target ``i`` reaches element ``e`` at::
+
+    a_i(e) = k (|p_i - o| + |p_i - e|) + t0,       k = 42.5 MHz / c
+
+samples after the transmit origin. AFE sample ``s`` of the channel of element
+``e``, owned by a transmit with origin ``o_j`` (below), is::
+
+    u_i  = s - o_j - a_i(e),   then  u_i - P round(u_i / P)
+    x(s) = sum over i of A g_i exp(-u_i**2 / (2 sigma**2)) cos(2 pi f u_i)
+
+The value is rounded to an integer, the channel's DC is added, and the result
+is clipped to -8,192 to 8,191 and sent in ``tdata`` as a 14-bit sample with
+bits 15 and 14 equal to the sign. A channel that no element maps to carries its
+DC only, and so does every channel before the first transmit. The period ``P``
+repeats the echoes of a transmit every ``P`` samples, so every line holds echoes
+whatever its depth range. It is the PRI of the first list entry unless the
+case gives another.
+
+The pulser model reports the cycle ``u_j`` of the first pulse cycle of each
+transmit. With ``b`` the cycle of AFE sample 0 (the first release of reset
+plus ``afe_start``), the transmit origin is ``o_j = (u_j - b) / 10`` and the
+transmit owns the samples from ``floor(o_j) + 4`` up to the first sample of the
+next transmit. The four samples give every lane time to learn of a transmit
+before it computes a sample that the transmit owns, and the model fails the
+run if it had already computed such a sample. Note that the echoes reach the
+receive path a few samples later than its delays assume, because the first
+pulse comes ``TxLatency`` cycles after ``10 T_k`` and the lanes take some
+samples to deliver an AFE sample to its global index (the ``LOCK`` record maps
+one to the other). The line check and the float64 reference both use the
+samples and the transmits of the run, so neither depends on this offset.
+
+The model writes ``afe.txt`` in the run folder, with numbers in decimal and the
+lane words in 4-digit hex.
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - contents
+   * - ``BASE <cycle>``
+     - the cycle of AFE sample 0
+   * - ``FIRE <cycle> <sample>``
+     - the first pulse cycle of a transmit and the first sample that it owns
+   * - ``G <lane> <sample> <w0> ... <w7>``
+     - a group whose last word left the lane (accepted, or sent by the overflow fault)
+   * - ``SKIP <lane> <sample>``
+     - a group that the drop or stop fault does not send
+   * - ``END``
+     - the end of the simulation
+
+The line checker takes the samples from the ``G`` records, with zero for a
+group that was not sent, and checks the lines bit for bit against them. It
+also evaluates the echo formula with NumPy at the logged transmit origins
+(``szb_stimulus``) and compares every sent sample. Both generators evaluate the
+same float64 expression, so their values differ by a few units in the last
+place, far below one LSB, and the rounded samples can differ by one step only
+where a value lies next to a rounding boundary. The bound is therefore 1 LSB,
+any sent sample further away fails the check, and the checker prints the
+largest difference. The float64 delay-and-sum of the RF figure uses the same
+analytic echoes.
+
+The pulser model drives each channel at +1 to +4 for code 01, at the negative
+of that for code 10 and at 0 for clamp, in units of the HV rail that
+``hv_sel_o`` selects (``hv_sel_o + 1``). It checks the pins on its own, cycle by
+cycle, and every failure counts as a testbench error in the final verdict.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - fails when
+   * - code
+     - a channel shows 11, in reset or out of it
+   * - HV change
+     - ``hv_sel_o`` takes a new value in a cycle in which a channel drives 01 or 10
+   * - burst
+     - a channel has more than ``burst_max`` pulse cycles in one transmit
+   * - duty
+     - a channel has more than ``duty_max`` pulse cycles in ``N B + 1`` consecutive cycles that end with one of them, ``B`` and ``N`` as in the duty bound
+
+The pins do not show the firing announcements, so a transmit starts with the
+first pulse cycle after at least 1,270 cycles with every channel at clamp.
+The pulses of two firings are always at least 1,278 cycles apart (the setup
+window less its first frame, plus ``TxLatency``), so a transmit never spans an
+announcement and the burst check cannot fail a correct block. A firing whose
+transmit pauses for 1,270 cycles or more (long delays) counts as two
+transmits. Its burst is then checked in parts, and its echoes start again with
+the second part. The duty check follows from the duty bound. The gate passes a
+pulse in cycle ``u`` only if ``H(u) + on_c(u) + 1 <= duty_max``, and
+``H(u) + on_c(u)`` counts at least the channel's pulses in the ``N B`` cycles
+before ``u``. The pin check is looser than the gate's rule, but it does not
+depend on where the blocks start, which the pins do not show. The transmit
+cases still compare every output change with the transmit model
+(``check_pulser``).
 
 Lanes and host memory
 ~~~~~~~~~~~~~~~~~~~~~
@@ -548,7 +659,7 @@ The ``tb`` section of a case holds plusargs of the testbench.
      - FFFF, A, 8, FFFFFF, 3, FFFFFF
      - fields of ``safe_limits_i`` (hex), held for the whole run
    * - ``tx_enable``, ``kick_period``
-     - off
+     - 1 from the case builder, off
      - set ``TX_CTRL.ENABLE`` before RUN, and write the kick key every ``kick_period`` cycles
    * - ``watchdog_after_lines``
      - off

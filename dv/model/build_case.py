@@ -19,7 +19,7 @@ from .szb_image import (BUILDS, Beam, Entry, Image, RxProfile, TxProfile, angle_
                         fnumber_units, gain_curve, hann_window, linear_positions, rect_window,
                         speed_units, write_image_hex, write_list_hex)
 from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, design_fir
-from .szb_stimulus import Stimulus, write_stim_hex
+from .szb_stimulus import Stimulus, write_geometry
 from .szb_tx_model import Limits, duty_walk, validator_codes
 
 SETUP_FRAMES = 128
@@ -328,10 +328,12 @@ def write_case(case, out_dir):
         write_list_hex(list_path, image.entries)
         plusargs += [f"+image{index}={image_path}", f"+list{index}={list_path}",
                      f"+tag{index}={case.tags[index]}", f"+expect_code{index}={case.expect_codes[index]}"]
-    stim_path = os.path.abspath(os.path.join(out_dir, "stim.hex"))
-    write_stim_hex(stim_path, case.stimulus.samples())
-    plusargs += [f"+stim={stim_path}", f"+stim_len={case.stimulus.length}",
-                 f"+images={len(case.images)}"]
+    geometry_path = os.path.abspath(os.path.join(out_dir, "afe_geometry.txt"))
+    write_geometry(geometry_path, case.stimulus)
+    plusargs += [f"+afe_geometry={geometry_path}", f"+images={len(case.images)}"]
+    # Echoes follow the transmits, so a case transmits unless it says otherwise
+    if "tx_enable" not in case.tb:
+        plusargs.append("+tx_enable=1")
     with open(os.path.join(out_dir, "plusargs.txt"), "w") as handle:
         handle.write("\n".join(plusargs) + "\n")
     return plusargs
@@ -369,7 +371,7 @@ def main(argv=None):
         print("build_case: FAIL (an image does not give its expected validator code)")
         return 1
     print(f"build_case: PASS ({case.name}, {len(case.images)} images, "
-          f"stimulus {case.stimulus.length} samples)")
+          f"{len(case.stimulus.targets)} targets)")
     return 0
 
 

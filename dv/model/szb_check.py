@@ -8,6 +8,7 @@ import numpy as np
 
 from . import szb_geometry as geometry
 from .build_case import load_case
+from .szb_afe_log import afe_samples
 from .szb_dgen_model import DelayGenerator
 from .szb_image import read_image_hex
 from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, demodulate_float, is_iq, output_count
@@ -541,7 +542,7 @@ class Checker:
 
     # Whole run
     def run(self):
-        self.samples = self.case.stimulus.samples()
+        self.samples = afe_samples(self.case, self.run_dir, self.fail)
         path = os.path.join(self.run_dir, "lines.txt")
         print(f"check_lines: case {self.case.name}, reading {path}")
         if not os.path.exists(path):

@@ -10,7 +10,9 @@ module szb_afe_model
     input  logic                           clk_i,
     input  logic                           rst_ni,
     output axis_req_t [Cfg.NumLanes-1:0] lane_req_o,
-    input  axis_rsp_t [Cfg.NumLanes-1:0] lane_rsp_i
+    input  axis_rsp_t [Cfg.NumLanes-1:0] lane_rsp_i,
+    input  logic                           transmit_i,
+    input  longint unsigned                transmit_cycle_i
 );
 
   localparam int unsigned NumLanes = Cfg.NumLanes;
@@ -18,6 +20,16 @@ module szb_afe_model
   localparam int unsigned GroupWords = szb_pkg::ChannelsPerLane;
   localparam int unsigned FramePeriod = szb_pkg::SlotsPerFrame;
   localparam int unsigned MarkerPeriod = 64;
+  localparam real SampleRate = 42.5e6;
+  localparam real Pi = 3.14159265358979323846;
+  localparam int unsigned MaxTargets = 64;
+  localparam int SampleMin = -8192;
+  localparam int SampleMax = 8191;
+  // A firing's echoes start this many samples after its transmit, so that
+  // every lane computes a sample after the transmit is known.
+  localparam int unsigned OwnDelay = 4;
+  // Envelope terms beyond this many standard deviations are below 1e-31
+  localparam real EnvelopeSpan = 12.0;
 
   // Fault kinds
   typedef enum int {
@@ -29,8 +41,31 @@ module szb_afe_model
     FaultOverflow
   } fault_e;
 
-  logic [15:0] stim[];
-  int unsigned num_samples;
+  // Echo geometry of the case
+  int unsigned period;
+  real frequency;
+  real sigma;
+  real amplitude;
+  real speed;
+  real origin_x;
+  real origin_z;
+  real t0;
+  int unsigned num_targets;
+  real target_x[MaxTargets];
+  real target_z[MaxTargets];
+  real target_gain[MaxTargets];
+  int channel_element[NumChannels];
+  real arrival[NumChannels][MaxTargets];
+  int dc[NumChannels];
+  int full_scale_channel[$];
+  longint full_scale_sample[$];
+  int full_scale_value[$];
+
+  // Transmits seen by the pulser model
+  longint unsigned fire_cycle[$];
+  longint fire_first[$];
+  longint generated_last;
+  int log_fd;
   int unsigned seed;
   int unsigned skew_max;
   int unsigned jitter_max;
@@ -52,62 +87,140 @@ module szb_afe_model
     return skews[lane];
   endfunction
 
-  // Read the stimulus, four hex digits per word with any separators
-  task automatic load_stimulus(string path);
+  // Read the echo geometry, one keyword and its numbers per line
+  task automatic load_geometry(string path);
     int fd;
-    string line;
-    logic [15:0] row[$];
-    logic [15:0] words[$];
-    int digits;
-    logic [15:0] value;
-    int nibble;
+    bit ok;
+    string key;
+    int channel;
+    int element;
+    longint sample;
+    int value;
+    real x;
+    real z;
+    real gain;
     fd = $fopen(path, "r");
     if (fd == 0) begin
-      tb_error($sformatf("cannot open stimulus %s", path));
-      stim = new[0];
-      num_samples = 0;
+      tb_error($sformatf("cannot open geometry %s", path));
       return;
     end
     while (!$feof(fd)) begin
-      line = "";
-      if ($fgets(line, fd) == 0) break;
-      row.delete();
-      digits = 0;
-      value = 0;
-      for (int i = 0; i < line.len(); i++) begin
-        nibble = -1;
-        if (line[i] >= "0" && line[i] <= "9") nibble = line[i] - "0";
-        else if (line[i] >= "a" && line[i] <= "f") nibble = line[i] - "a" + 10;
-        else if (line[i] >= "A" && line[i] <= "F") nibble = line[i] - "A" + 10;
-        if (nibble >= 0) begin
-          value = {value[11:0], 4'(nibble)};
-          digits++;
-          if (digits == 4) begin
-            row.push_back(value);
-            digits = 0;
-            value = 0;
+      key = "";
+      if ($fscanf(fd, "%s", key) != 1) break;
+      case (key)
+        "period": ok = $fscanf(fd, "%d", period) == 1;
+        "frequency": ok = $fscanf(fd, "%f", frequency) == 1;
+        "sigma": ok = $fscanf(fd, "%f", sigma) == 1;
+        "amplitude": ok = $fscanf(fd, "%f", amplitude) == 1;
+        "speed": ok = $fscanf(fd, "%f", speed) == 1;
+        "origin": ok = $fscanf(fd, "%f %f", origin_x, origin_z) == 2;
+        "t0": ok = $fscanf(fd, "%f", t0) == 1;
+        "target": begin
+          ok = $fscanf(fd, "%f %f %f", x, z, gain) == 3 && num_targets < MaxTargets;
+          if (ok) begin
+            target_x[num_targets] = x;
+            target_z[num_targets] = z;
+            target_gain[num_targets] = gain;
+            num_targets++;
           end
         end
-      end
-      if (row.size() == 0 && digits == 0) continue;
-      if (row.size() != NumChannels || digits != 0) begin
-        tb_error($sformatf("stimulus line %0d has %0d words, expected %0d", num_samples,
-                           row.size(), NumChannels));
+        "element": begin
+          ok = $fscanf(fd, "%d %f %f %d", element, x, z, channel) == 4 && channel >= 0 &&
+              channel < NumChannels;
+          if (ok) begin
+            channel_element[channel] = element;
+            for (int t = 0; t < num_targets; t++) arrival[channel][t] = echo_arrival(x, z, t);
+          end
+        end
+        "dc": begin
+          ok = $fscanf(fd, "%d %d", channel, value) == 2 && channel >= 0 && channel < NumChannels;
+          if (ok) dc[channel] = value;
+        end
+        "full_scale": begin
+          ok = $fscanf(fd, "%d %d %d", channel, sample, value) == 3;
+          if (ok) begin
+            full_scale_channel.push_back(channel);
+            full_scale_sample.push_back(sample);
+            full_scale_value.push_back(value);
+          end
+        end
+        default: ok = 0;
+      endcase
+      if (!ok) begin
+        tb_error($sformatf("geometry %s: cannot take the line of %s", path, key));
         break;
       end
-      foreach (row[i]) words.push_back(row[i]);
-      num_samples++;
     end
     $fclose(fd);
-    stim = new[words.size()];
-    foreach (words[i]) stim[i] = words[i];
-    tb_info($sformatf("AFE model: %0d samples of %0d channels from %s", num_samples, NumChannels,
-                      path));
+    if (period == 0 || sigma <= 0.0 || speed <= 0.0) begin
+      tb_error($sformatf("geometry %s is incomplete", path));
+    end
+    tb_info($sformatf("AFE model: %0d targets, period %0d, %.4f f_s, sound speed %.2f m/s from %s",
+                      num_targets, period, frequency, speed, path));
   endtask
 
-  function automatic logic [15:0] sample_word(int unsigned sample, int unsigned channel);
-    if (sample >= num_samples) return '0;
-    return stim[sample*NumChannels+channel];
+  // Round trip from the beam origin to a target and back to the element, in samples
+  // The targets come before the elements in the file, so every target is known here.
+  function automatic real echo_arrival(real x_um, real z_um, int unsigned target);
+    real k;
+    real tx;
+    real tz;
+    real transmit;
+    real receive;
+    k = SampleRate / speed;
+    tx = target_x[target] * 1e-6;
+    tz = target_z[target] * 1e-6;
+    transmit = $sqrt((tx - origin_x * 1e-6) ** 2 + (tz - origin_z * 1e-6) ** 2);
+    receive = $sqrt((x_um * 1e-6 - tx) ** 2 + (z_um * 1e-6 - tz) ** 2);
+    return k * (transmit + receive) + t0;
+  endfunction
+
+  // Take a transmit from the pulser model
+  function automatic void add_transmit(longint unsigned at_cycle);
+    longint offset;
+    longint first;
+    offset = longint'(at_cycle) - longint'(base_cycle);
+    first = (offset >= 0 ? offset / FramePeriod : -((-offset + FramePeriod - 1) / FramePeriod)) +
+        OwnDelay;
+    if (generated_last >= first) begin
+      tb_error($sformatf("transmit at cycle %0d owns sample %0d, but sample %0d is already sent",
+                         at_cycle, first, generated_last));
+    end
+    fire_cycle.push_back(at_cycle);
+    fire_first.push_back(first);
+    if (log_fd != 0) $fdisplay(log_fd, "FIRE %0d %0d", at_cycle, first);
+  endfunction
+
+  // Echo of one channel at an AFE sample, quantized to 14 bits
+  function automatic logic [15:0] echo_word(longint sample, int unsigned channel, int owner);
+    real total;
+    real origin;
+    real offset;
+    real ratio;
+    int value;
+    total = 0.0;
+    if (owner >= 0 && channel_element[channel] >= 0) begin
+      origin = real'(longint'(fire_cycle[owner]) - longint'(base_cycle)) / real'(FramePeriod);
+      for (int t = 0; t < num_targets; t++) begin
+        offset = real'(sample) - origin - arrival[channel][t];
+        offset = offset - real'(period) * $floor(offset / real'(period) + 0.5);
+        ratio = offset / sigma;
+        if (ratio < EnvelopeSpan && ratio > -EnvelopeSpan) begin
+          total += amplitude * target_gain[t] * $exp(-0.5 * ratio ** 2) *
+              $cos(2.0 * Pi * frequency * offset);
+        end
+      end
+    end
+    value = (total >= 0.0) ? int'($floor(total + 0.5)) : int'($ceil(total - 0.5));
+    value += dc[channel];
+    if (value < SampleMin) value = SampleMin;
+    if (value > SampleMax) value = SampleMax;
+    foreach (full_scale_channel[i]) begin
+      if (full_scale_channel[i] == int'(channel) && full_scale_sample[i] == sample) begin
+        value = full_scale_value[i];
+      end
+    end
+    return 16'(value);
   endfunction
 
   // Clear the record of marked groups, after a reset of the block
@@ -128,7 +241,20 @@ module szb_afe_model
   initial begin
     string path;
     string kind;
-    num_samples = 0;
+    period = 0;
+    frequency = 0.0;
+    sigma = 0.0;
+    amplitude = 0.0;
+    speed = 0.0;
+    origin_x = 0.0;
+    origin_z = 0.0;
+    t0 = 0.0;
+    num_targets = 0;
+    generated_last = -1;
+    foreach (channel_element[c]) begin
+      channel_element[c] = -1;
+      dc[c] = 0;
+    end
     seed = arg_int("seed", 1);
     skew_max = arg_int("lane_skew", 0);
     jitter_max = arg_int("lane_jitter", 0);
@@ -151,12 +277,18 @@ module szb_afe_model
     endcase
     if (skew_max > 2 * FramePeriod) tb_error("+lane_skew is above two groups");
     clear_marked();
-    path = arg_str("stim", "");
-    if (path == "") begin
-      tb_error("no +stim given");
-      stim = new[0];
-    end else begin
-      load_stimulus(path);
+    path = arg_str("afe_geometry", "");
+    if (path == "") tb_error("no +afe_geometry given");
+    else load_geometry(path);
+    path = {arg_str("run_dir", "."), "/afe.txt"};
+    log_fd = $fopen(path, "w");
+    if (log_fd == 0) tb_error($sformatf("cannot write %s", path));
+  end
+
+  final begin
+    if (log_fd != 0) begin
+      $fdisplay(log_fd, "END");
+      $fclose(log_fd);
     end
   end
 
@@ -166,7 +298,9 @@ module szb_afe_model
     if (rst_ni && !started) begin
       started <= 1'b1;
       base_cycle <= cycle + start_delay;
+      if (log_fd != 0) $fdisplay(log_fd, "BASE %0d", cycle + start_delay);
     end
+    if (transmit_i && started) add_transmit(transmit_cycle_i);
   end
 
   initial begin
@@ -184,6 +318,9 @@ module szb_afe_model
     longint unsigned group_start;
     longint unsigned earliest;
     bit scheduled;
+    logic [15:0] group_data[GroupWords];
+    int group_sample;
+    int owner;
 
     assign lane_req_o[lane] = req_q;
 
@@ -207,7 +344,10 @@ module szb_afe_model
     function automatic void schedule(int from_sample);
       longint signed nominal;
       sample = from_sample;
-      while (skip_group(sample)) sample++;
+      while (skip_group(sample)) begin
+        if (log_fd != 0) $fdisplay(log_fd, "SKIP %0d %0d", lane, sample);
+        sample++;
+      end
       nominal = longint'(base_cycle) + longint'(skew) + longint'(FramePeriod) * longint'(sample) +
           longint'(rng.range(-int'(jitter_max), int'(jitter_max)));
       group_start = (nominal > longint'(earliest)) ? longint'(nominal) : earliest;
@@ -215,11 +355,31 @@ module szb_afe_model
       word = 0;
     endfunction
 
+    // Compute the echoes of a group once, with the firing that owns its sample
+    function automatic void compute_group();
+      if (group_sample == sample) return;
+      group_sample = sample;
+      while (owner + 1 < fire_first.size() && fire_first[owner+1] <= sample) owner++;
+      for (int w = 0; w < GroupWords; w++) begin
+        group_data[w] = echo_word(sample, lane * GroupWords + w, owner);
+      end
+      if (longint'(sample) > generated_last) generated_last = sample;
+    endfunction
+
+    // Log a group that has left the lane
+    function automatic void log_group();
+      if (log_fd == 0) return;
+      $fdisplay(log_fd, "G %0d %0d %h %h %h %h %h %h %h %h", lane, sample, group_data[0],
+                group_data[1], group_data[2], group_data[3], group_data[4], group_data[5],
+                group_data[6], group_data[7]);
+    endfunction
+
     function automatic axis_req_t make_word();
       axis_req_t r;
       r = '0;
+      compute_group();
       r.tvalid = 1'b1;
-      r.tdata = sample_word(sample, lane * GroupWords + word);
+      r.tdata = group_data[word];
       r.tlast = (word == GroupWords - 1);
       r.tuser = (word == 0) && (sample % MarkerPeriod == 0);
       if (fault_kind == FaultTlast && lane_faulted(sample)) r.tlast = (word == GroupWords - 2);
@@ -236,6 +396,8 @@ module szb_afe_model
       earliest = 0;
       scheduled = 0;
       words_sent[lane] = 0;
+      group_sample = -1;
+      owner = -1;
     end
 
     always @(posedge clk_i) begin
@@ -249,6 +411,7 @@ module szb_afe_model
           first_marked[lane] = sample;
         end
         if (word == GroupWords - 1) begin
+          log_group();
           earliest = cycle + 1;
           schedule(sample + 1);
         end else begin

@@ -39,6 +39,11 @@ module szb_tb_top;
   szb_pkg::szb_axi_rsp_t axi_rsp;
   logic irq;
 
+  // Pulser model outputs
+  logic transmit;
+  longint unsigned transmit_cycle;
+  int pulser_level[Cfg.NumChannels];
+
   initial clk = 1'b0;
   always #(HalfPeriod) clk = ~clk;
 
@@ -63,10 +68,26 @@ module szb_tb_top;
   szb_afe_model #(
       .Cfg(Cfg)
   ) u_afe (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .lane_req_o(lane_req),
-      .lane_rsp_i(lane_rsp)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .lane_req_o      (lane_req),
+      .lane_rsp_i      (lane_rsp),
+      .transmit_i      (transmit),
+      .transmit_cycle_i(transmit_cycle)
+  );
+
+  // Pulser with its own checks, which times the echoes of the AFE model
+  szb_pulser_model #(
+      .NumChannels(Cfg.NumChannels)
+  ) u_pulser (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .pulser_i        (pulser),
+      .hv_sel_i        (hv_sel),
+      .safe_limits_i   (safe_limits),
+      .level_o         (pulser_level),
+      .transmit_o      (transmit),
+      .transmit_cycle_o(transmit_cycle)
   );
 
   szb_apb_driver u_apb (

@@ -69,6 +69,18 @@ def check_sim_log(log_path, lines_path):
         return False
     say(f"lines.txt: {records.count('LINE')} lines, {records.count('COMMIT')} commits, "
         f"{records.count('LOCK')} locks")
+
+    # The line check takes the samples from the AFE model's log
+    afe_path = os.path.join(os.path.dirname(lines_path), "afe.txt")
+    if not os.path.isfile(afe_path):
+        say(f"{afe_path} missing")
+        return False
+    with open(afe_path, "rb") as handle:
+        handle.seek(max(0, os.path.getsize(afe_path) - 64))
+        tail = handle.read().split()
+    if not tail or tail[-1] != b"END":
+        say("afe.txt does not end with END")
+        return False
     return True
 
 
@@ -115,8 +127,9 @@ def main(argv=None):
     if int(tb.get("random_init", 0)):
         plusargs += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     lines_path = os.path.join(run_dir, "lines.txt")
-    if os.path.exists(lines_path):
-        os.remove(lines_path)
+    for stale in (lines_path, os.path.join(run_dir, "afe.txt")):
+        if os.path.exists(stale):
+            os.remove(stale)
     log_path = os.path.join(run_dir, "sim.log")
     simulated = step("simulate", [os.path.join(out_dir, "szb_tb")] + plusargs, log_path,
                      timeout=args.timeout)
