@@ -910,3 +910,215 @@ The following entry of the plan is not built yet:
      - case
    * - ``duty_across_swap``
      - two lists that pass alone, with the second committed at the end of the first one's Doppler ensemble, rejected when their combined window exceeds the limit (second review, case 2)
+
+Proofs of the bank and line properties
+--------------------------------------
+
+Three files of ``dv/formal`` prove that a bank swaps only at a firing boundary
+after a validator pass (``bank_swap``), that no line carries two bank tags
+(``line_bank``) and that every line is written whole or counted as dropped
+(``line_whole``). ``make formal`` runs them with the other proofs, and you run
+one file with ``python3 scripts/formal.py line_whole``. Each harness
+instantiates the units unchanged in a small configuration built from
+``szb_cfg_t``, drives their other ports from free inputs, and states each
+property as a clocked assertion of one expression. The concurrent form of each
+property sits at the end of the unit and runs under Verilator in the unit and
+top-level tests.
+
+.. list-table:: Results of ``python3 scripts/formal.py bank_swap line_bank line_whole --jobs 2``
+   :header-rows: 1
+
+   * - task
+     - method and depth
+     - result
+     - wall time
+     - CPU time
+   * - ``bank_swap/prove``
+     - abc pdr, unbounded
+     - PASS
+     - 8.5 s
+     - 2 s
+   * - ``bank_swap/cover``
+     - cover, 30 cycles
+     - PASS
+     - 16.1 s
+     - 6 s
+   * - ``line_bank/chain``
+     - bounded, 40 cycles
+     - PASS
+     - 63.2 s
+     - 23 s
+   * - ``line_bank/chain_cover``
+     - cover, 40 cycles
+     - PASS
+     - 26.8 s
+     - 9 s
+   * - ``line_bank/dma``
+     - bounded, 20 cycles
+     - PASS
+     - 46.1 s
+     - 17 s
+   * - ``line_whole/bmc``
+     - bounded, 20 cycles
+     - PASS
+     - 107.9 s
+     - 39 s
+   * - ``line_whole/cover``
+     - cover, 20 cycles
+     - PASS
+     - 93.4 s
+     - 34 s
+
+The wall times were measured on a machine whose eight cores were shared with
+about 40 other processes. The CPU times are those that SymbiYosys reports for
+the task.
+
+Bank swap
+~~~~~~~~~
+
+``szb_bank_swap_formal`` connects ``szb_cfg_commit`` to ``szb_seq`` as
+``szb_cfg`` and ``szb_top`` do, with a 16-entry list. The commit requests and
+their fields, the probe identifier, RUN and STOP, the transmit fault, the
+loader's busy flag, the list entries, the table fetch handshake and data, the
+list length read from the image and the validator's done and result code are
+free. The safety limits are free but held out of reset. The assumptions follow
+the interfaces:
+
+* a commit is pushed only while the queue has room;
+* the list read answers two cycles after its request;
+* a table fetch gives beats and done only after its acknowledge, its error only
+  with done, and a beat holds until taken;
+* the validator answers once per start, a cycle or more after it.
+
+The assertions say that ``active_bank`` changes only in the cycle after a
+boundary of the sequencer that acknowledged the swap, or while the sequencer
+is idle in both cycles, and only after a validator pass that came after the
+last validator start. abc pdr proves them without a bound. The concurrent forms
+are ``a_swap_after_pass`` and ``a_swap_request_after_pass`` in
+``szb_cfg_commit`` and ``a_swap_at_boundary`` in ``szb_seq``. The harness does
+not check that a swap comes within two boundaries of the validator's duty
+sample, nor the contents that the swap makes active. The ``dv/unit/cfg`` tests
+and the top-level commit cases cover them.
+
+Line bank
+~~~~~~~~~
+
+The path from the firing announcement to the descriptor is proved in two parts
+joined by one interface invariant: at the output of ``szb_iqd`` the first
+sample of a line carries the bank of the last firing announcement, and every
+later sample of the line carries the same bank.
+
+The ``chain`` task states the invariant on ``szb_sum`` and ``szb_iqd`` with two
+beams and two slices. The firing announcement, the load bus, the partial sums
+with their line records and flags, and the time base are free, and a line
+chosen freely on a beam chosen freely is followed at the demodulator output.
+The assumptions follow the receive chain:
+
+* a partial comes at most once per frame and never while the profile loads;
+* a line starts after the previous one ended;
+* a firing is announced only when no line is in the summation or the
+  demodulator, because a line is complete before the next boundary (Line
+  output in the specification).
+
+The multipliers and RAM reads are cut to free values, which only adds
+behaviour, because no tag or control bit depends on them. The bound of 40
+cycles covers a firing, its profile load and an RF line of up to three samples
+through both units (the cover task reaches a whole RF line of two samples in
+22 cycles). An IQ line gives its first output 16 frames after its first
+sample, so IQ lines lie beyond the bound. They are checked by the concurrent
+forms, which are the bank checks at the end of ``szb_sum`` (every sample
+carries the bank of the last firing) and of ``szb_iqd`` (every sample of a line
+carries the bank of its first sample), in ``make -C dv/unit/iqd test`` and the
+top-level IQ cases.
+
+The ``dma`` task uses the line output harness with ``LINE_BANK`` defined. It
+assumes the invariant at the port of ``szb_dma`` and asserts that the
+descriptor written back for the chosen line carries the bank of its first
+sample, within the bound of the line output proof. Its concurrent form is
+``a_bank_kept`` in ``szb_dma_linebuf``.
+
+Line output
+~~~~~~~~~~~
+
+``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 4-beat
+output buffer and no table fetch. It enables the writer and gives two
+descriptors through the register bus. The samples with every header field,
+AWREADY, WREADY, ARREADY, the B and R responses and the descriptor contents are
+free. The assumptions follow AXI4 and the DMA's ports:
+
+* a B response follows the address and the last beat of its burst, and an R
+  beat follows its read;
+* a valid response holds until taken, and every ID is 0;
+* reads are descriptor reads of two beats, which an assertion checks;
+* a line of a beam starts after the previous one ended.
+
+The input rate is left free, which includes the one sample in ten cycles that
+the specification allows. A monitor follows a freely chosen line from its first
+sample at the port. It takes the line's record index and the burst tags from
+the DMA's own signals, counts the samples at the port and the bursts and
+responses at the AXI port, and asserts that:
+
+* the line is queued for write-back only when it has ended, with every beat
+  issued and every burst answered OKAY, and its descriptor address follows
+  the last response;
+* a drop comes only after every issued burst has its response, and no burst
+  follows the decision;
+* the descriptor gives the bytes and samples written and sets DONE;
+* the line is resolved by exactly one event, and it is resolved whenever the
+  unit is idle;
+* a drop names exactly one cause, and each drop counter and
+  ``LINES_PUBLISHED`` hold exactly their events;
+* lines resolved never pass lines started, and equal them when the unit is
+  idle.
+
+The shortest path from reset to a published line takes 19 cycles: ENABLE and
+RING_PROD are written, one descriptor is fetched, a one-beat line is written
+and answered, and its descriptor is written back and answered. The cover task
+reaches it, and a drop at the first sample, a drop for an error response and a
+failed write-back, within the bound of 20 cycles. The proof therefore covers
+every interleaving of the first lines up to their publication or drop. Longer
+lines, several beams, queue overflow, drain, halt and restart, and long write
+stalls lie beyond the bound. A run with two beams did not reach 20 cycles in
+the time budget. They are left to ``make -C dv/unit/dma test``, whose
+accounting assertions (``a_never_twice``, ``a_all_resolved``,
+``a_publish_whole`` and ``a_event_exclusive``) are the concurrent forms.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+Each proof was shown to fail on deliberate test bugs, each a one-line change
+applied to a copy of the repository and never to the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file and line
+     - old text
+     - new text
+     - task
+     - result
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 259
+     - ``if (valid_code_i == ValPass) begin``
+     - ``if (valid_code_i != ValFetchError) begin``
+     - ``bank_swap/prove``
+     - fails, ``a_swap_after_pass`` in step 9
+   * - ``rtl/seq/szb_seq.sv`` 218
+     - ``assign swap_ack_o = (state_q == StSwap) && swap_req_i ...``
+     - ``assign swap_ack_o = (state_q == StRead) && swap_req_i ...``
+     - ``bank_swap/prove``
+     - fails, ``a_swap_at_boundary`` in step 15
+   * - ``rtl/sum/szb_sum.sv`` 139
+     - ``bank_q <= firing_i.bank;``
+     - ``bank_q <= !firing_i.bank;``
+     - ``line_bank/chain``
+     - fails, ``a_first_bank`` in step 12
+   * - ``rtl/dma/szb_dma_linebuf.sv`` 646
+     - ``rec_tag_q[desc_beam_i][head].bank,``
+     - ``rec_tag_q[desc_beam_i][rec_index(tail_q[desc_beam_i] - 1'b1)].bank,``
+     - ``line_bank/dma``
+     - fails, ``a_desc_bank`` in step 16
+   * - ``rtl/dma/szb_dma_linebuf.sv`` 260
+     - ``end else if (rec_error_q[comp_beam][comp_rec]) begin``
+     - ``end else if (1'b0) begin``
+     - ``line_whole/bmc``
+     - fails, ``a_queue_whole`` in step 18
