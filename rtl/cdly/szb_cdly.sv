@@ -199,7 +199,9 @@ module szb_cdly #(
     end
   end
 
-  // Elements
+  // Elements. An element sample arrives only in slot 0 (asserted below), so
+  // the ring write strobe is the registered sample valid alone, which reaches
+  // the ring address multiplexer and enables of every element early.
   for (genvar e = 0; e < NumChannels; e++) begin : g_elem
     szb_cdly_elem #(
         .Cfg     (Cfg),
@@ -207,7 +209,7 @@ module szb_cdly #(
     ) u_elem (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .write_i       (elem_valid_i && frame_start),
+        .write_i       (elem_valid_i),
         .write_addr_i  (elem_index_i[AddrWidth-1:0]),
         .write_data_i  (elem_sample_i[e]),
         .capture_i     (frame_start),
