@@ -14,11 +14,15 @@ timeout_s=${SYNTH_TIMEOUT:-0}
 reuse=${SYNTH_REUSE:-0}
 
 # The full top does not fit in memory as one run, so its units are
-# synthesized one by one, in this order, each with the units before it
-# left as black boxes, and the netlists are stitched under the top. The
-# coarse delay element is mapped once and shared by all 128 elements.
-default_units="szb_cdly_elem szb_cdly szb_dgen szb_fdly szb_dma szb_sum szb_safe szb_seq \
-szb_rxin szb_cfg szb_txbf szb_iqd"
+# synthesized one by one, in stages split by "/", each unit with the units of
+# the earlier stages left as black boxes, and the netlists are stitched under
+# the top. The coarse delay element, the fine delay interpolator and slice
+# have no per-instance parameters, so each is mapped once and shared.
+default_units="szb_cdly_elem szb_fdly_interp szb_dgen szb_dma szb_sum szb_safe szb_seq \
+szb_rxin szb_cfg szb_txbf szb_iqd / szb_cdly szb_fdly_slice / szb_fdly"
+# These hold black boxes, which have no area estimate, so they keep their
+# whole hierarchy
+boxing_units="szb_cdly szb_fdly_slice szb_fdly"
 if [ "$top" = szb_top ]; then
   units=${SYNTH_UNITS-$default_units}
 else
@@ -50,8 +54,7 @@ netlist_of() {
   echo "$1/results/asap7/szolnok_bf/base/1_2_yosys.v"
 }
 
-# Synthesize one unit, leaving the given units as black boxes. A black box
-# has no area estimate, so a unit that holds one keeps its whole hierarchy.
+# Synthesize one unit, leaving the given units as black boxes
 synth_unit() {
   local name=$1 home=$2 boxes=$3
   local begin keep=()
@@ -68,7 +71,7 @@ synth_unit() {
     echo "[synth] $name taken from the earlier run in $home"
     return 0
   fi
-  if [ "$name" = "$top" ] || [ "$name" = szb_cdly ]; then
+  if [ "$name" = "$top" ] || [[ " $boxing_units " == *" $name "* ]]; then
     keep=(SYNTH_MINIMUM_KEEP_SIZE=)
   fi
   if ! (ulimit -v $((memory_gb * 1024 * 1024 / jobs)) &&
@@ -86,22 +89,27 @@ if [ -n "$units" ]; then
   # Synthesize the units, a few at a time
   echo "[synth] synthesizing $top unit by unit in $work/units ($jobs at a time)"
   boxes=""
+  stage=""
   running=0
   failed=0
-  for unit in $units; do
-    echo "[synth] synthesizing $unit (log units/$unit/synth.log)"
-    synth_unit "$unit" "$work/units/$unit" "$boxes" &
-    boxes="$boxes $unit"
-    running=$((running + 1))
-    # Wait for a unit before starting one that may box it
-    if [ "$unit" = szb_cdly_elem ] || [ "$running" -ge "$jobs" ]; then
-      wait -n || failed=1
-      running=$((running - 1))
+  for unit in $units /; do
+    if [ "$unit" != / ]; then
+      echo "[synth] synthesizing $unit (log units/$unit/synth.log)"
+      synth_unit "$unit" "$work/units/$unit" "$boxes" &
+      stage="$stage $unit"
+      running=$((running + 1))
     fi
-  done
-  while [ "$running" -gt 0 ]; do
-    wait -n || failed=1
-    running=$((running - 1))
+    # Finish a stage before the next one boxes its units
+    if [ "$unit" = / ] || [ "$running" -ge "$jobs" ]; then
+      while [ "$running" -gt 0 ] && { [ "$unit" = / ] || [ "$running" -ge "$jobs" ]; }; do
+        wait -n || failed=1
+        running=$((running - 1))
+      done
+    fi
+    if [ "$unit" = / ]; then
+      boxes="$boxes$stage"
+      stage=""
+    fi
   done
   if [ "$failed" -ne 0 ]; then
     echo "[synth] FAIL: a unit of $top did not synthesize"
@@ -109,11 +117,11 @@ if [ -n "$units" ]; then
   fi
 
   # Synthesize the top level logic around the units
-  synth_unit "$top" "$work/glue" "$units"
+  synth_unit "$top" "$work/glue" "$boxes"
 
   # Stitch the netlists
   netlists=()
-  for unit in $units; do
+  for unit in $boxes; do
     netlists+=("$(netlist_of "$work/units/$unit")")
     stats+=(--stat "$(stat_of "$work/units/$unit")")
   done

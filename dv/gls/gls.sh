@@ -78,9 +78,16 @@ echo "[gls] RTL run passed in $(($(date +%s) - start)) s, $(($(wc -l < "$trace")
 
 # Compile the netlist with the cell and RAM models. The sequential cell
 # models carry edge-sensitive specify paths that Icarus rejects, and the
-# run is zero-delay, so their specify blocks are dropped from a copy.
+# run is zero-delay, so their specify blocks are dropped from a copy. Those
+# blocks also drive the delayed copies of the pins that the flop primitives
+# read, so the copy ties each delayed pin to its pin.
 echo "[gls] compiling the netlist $netlist"
-sed '/^\s*specify/,/^\s*endspecify/d' "$cells"/asap7sc7p5t_SEQ_RVT_*.v > "$work/seq_cells.v"
+sed '/^\s*specify/,/^\s*endspecify/d' "$cells"/asap7sc7p5t_SEQ_RVT_*.v |
+  perl -pe 'if (/^(\s*)wire\s+(delayed_\w+(?:\s*,\s*delayed_\w+)*)\s*;/) {
+    my $indent = $1;
+    $_ .= join("", map { (my $pin = $_) =~ s/^delayed_//; "${indent}assign $_ = $pin;\n" }
+      split(/\s*,\s*/, $2));
+  }' > "$work/seq_cells.v"
 start=$(date +%s)
 iverilog -g2012 -o "$work/replay.vvp" -s szb_gls_replay dv/gls/szb_gls_replay.sv \
   dv/gls/fakeram_512x8.v dv/gls/fakeram7_2048x39.v dv/gls/fakeregfile_128x64.v \
