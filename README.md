@@ -79,7 +79,7 @@ make lint test elab mutants
 | `make elab` | Yosys `read_slang` on both builds; fails on a latch, a combinational loop or an undriven or multiply driven net |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests named beside them |
 | `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (the coarse delay element once, shared by all 128), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; outside CI |
-| `make pnr` | the reduced top (`szb_top_reduced`) through the whole OpenROAD flow into `build/pnr`, then setup and hold at both corners on the extracted parasitics, area, wire length, DRC count and power, summarized by `syn/pnr_report.py`; outside CI |
+| `make pnr` | the reduced top (`szb_top_reduced`) synthesized with its units kept, then each unit cut from that netlist and laid out alone through the OpenROAD flow with the shared `syn/config.mk` and `syn/constraint.sdc` into `build/pnr/units`, smallest first, a few at a time, then setup and hold at both corners on the extracted parasitics, area, wire length, DRC count and power per unit, summarized by `syn/pnr_report.py`; outside CI |
 | `make gls` | the reduced case `linear16` on the RTL with its ports recorded, then replayed on the synthesized netlist of `make pnr` in Icarus with the ASAP7 cell models, started from X; outside CI |
 
 `.ci/run` installs ccache (Debian) and the Python packages (NumPy, SciPy,
@@ -125,18 +125,31 @@ distances, because the eight-sample windows alone take 57,344.
 The reduced top, synthesized whole as the first step of the layout, has
 470,901 cells, 52,377 flops and 84 macros (51 min of synthesis). Its worst
 setup slack before placement is -42.9 ps (total -1,545 ps), on the ring write
-strobe of the coarse delay. It is decoded from the time base slot and drives
+strobe of the coarse delay. It was decoded from the time base slot and drove
 the ring address multiplexers and enables of all 16 elements, and synthesis
-leaves one buffer driving 89 of them. Most of the
+left one buffer driving 89 of them. The strobe is now the registered element
+valid of the receive unit alone, which arrives only in slot 0; the reduced top
+has not been synthesized again since (51 min). Most of the
 cells are arithmetic per beam and per slice that `szb_cfg_t` does not scale
 with 16 channels, 2 lanes and 2 beams kept: the delay generator (93,219), the
 coarse delay (78,184), the configuration unit with the validator (73,577), the
 fine delay (72,292) and the demodulator (48,930). The fields that do scale
 (profiles, image and list depth, ring depth, output buffer) are held in macros.
 
-| layout of the reduced top | figure |
-|---|---|
-| `make pnr` stages reached | floorplan started, running |
+The reduced top is laid out unit by unit, because as one block it is about
+eight times what routes in the 24 GB here (about 60,000 cells take 18 GB),
+and routing would take about 16 hours at 30,000 cells an hour. The whole top
+was stopped in floorplan. The units are cut from the netlist above.
+
+| unit (reduced) | cells | stage reached | setup WS / TNS at WC | hold WS at BC | core area | utilization | wire length | DRC | power |
+|---|---|---|---|---|---|---|---|---|---|
+| `szb_seq` | 1,334 | place, running | | | | | | | |
+| `szb_safe` | 8,863 | place, running | | | | | | | |
+| `szb_sum` | 15,302 | floorplan, running | | | | | | | |
+| `szb_txbf` | 17,123 | floorplan, running | | | | | | | |
+| `szb_rxin` | 27,778 | waiting | | | | | | | |
+| `szb_iqd`, `szb_cfg`, `szb_cdly`, `szb_dgen` | 48,930 to 93,219 | waiting | | | | | | | |
+| `szb_fdly`, `szb_dma`, top level logic | | not laid out, because the reduced synthesis does not keep them as modules | | | | | | | |
 
 ## Known issues
 
@@ -145,11 +158,11 @@ fine delay (72,292) and the demodulator (48,930). The fields that do scale
   synthesizes the units one by one and stitches them, and that run has not
   finished yet, so `szb_safe`, `szb_cdly`, `szb_dgen`, `szb_fdly` and the paths
   between units are not timed.
-- The reduced top misses 425 MHz before placement by 42.9 ps on the ring write
-  strobe of the coarse delay (see above).
-- `make pnr` cannot finish on this machine. At 470,901 cells the reduced top is
-  about eight times what routes in the 24 GB here (about 60,000 cells take
-  18 GB), and routing would take about 16 hours at 30,000 cells an hour.
+- The reduced top missed 425 MHz before placement by 42.9 ps on the ring write
+  strobe of the coarse delay. The strobe has been restructured, but the
+  reduced top has not been synthesized and timed again.
+- `make pnr` lays out the reduced top unit by unit, not as one block, and
+  leaves out the fine delay, the DMA and the top level logic (see above).
 - RUN does not yet apply the duty check to the active list, so a RUN soon
   after a STOP can trip the DUTY limit. The check before a swap is built.
 - The rounding of the delay to 1/64 sample costs -53.2 dB on
