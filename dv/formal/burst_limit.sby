@@ -1,6 +1,7 @@
 # Property 4: burst length never exceeds its limit. Unbounded proof by
-# k-induction at k = 4: szb_safe ties its output count to the burst counter
-# (a_burst_count_formal), which makes the limit inductive.
+# k-induction at depth 8: szb_safe ties its output count to the burst counter
+# (a_burst_count_formal), which makes the limit inductive, and depth 8 lets the
+# base case drive past a limit of a few cycles.
 [options]
 mode prove
 depth 8

@@ -1,15 +1,21 @@
 # Property 3: no pulser output is nonzero while a fault is latched or
-# transmit is held off. Unbounded proof by k-induction: the clamp depends
-# only on the limiter's registered gate, so the induction closes at a small k.
+# transmit is held off. Unbounded proof by k-induction at depth 14. The clamp
+# depends only on the limiter's registered gate, so the induction closes at
+# depth 1. Depth 14 lets the base case reach a transmit start, so a broken
+# gate fails with a trace from reset.
 [tasks]
 prove
 cover
+
+# The cover task keeps its witness files (.yw) and leaves out the VCD traces,
+# which take most of its time. Set vcd on to see a trace.
 
 [options]
 prove: mode prove
 prove: depth 14
 cover: mode cover
 cover: depth 14
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
