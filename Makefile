@@ -29,6 +29,14 @@ formal:
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
+# Coverage of the test list, or of the tests named in COVERAGE_TESTS, outside CI
+COVERAGE_TESTS ?=
+COVERAGE_JOBS ?= 3
+
+.PHONY: coverage
+coverage:
+	$(PYTHON) scripts/coverage.py --jobs $(COVERAGE_JOBS) $(COVERAGE_TESTS)
+
 # Synthesize the full build, or one unit, and time it at the slow corner
 SYNTH_TOP ?= szb_top
 
