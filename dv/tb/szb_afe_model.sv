@@ -183,7 +183,7 @@ module szb_afe_model
     first = (offset >= 0 ? offset / FramePeriod : -((-offset + FramePeriod - 1) / FramePeriod)) +
         OwnDelay;
     if (generated_last >= first) begin
-      tb_error($sformatf("transmit at cycle %0d owns sample %0d, but sample %0d is already sent",
+      tb_error($sformatf("transmit at cycle %0d owns sample %0d, but sample %0d is computed",
                          at_cycle, first, generated_last));
     end
     fire_cycle.push_back(at_cycle);

@@ -1,0 +1,116 @@
+# AFE log and echo generator self-tests
+
+import os
+import sys
+import tempfile
+
+import numpy as np
+
+if __package__ in (None, ""):
+    sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+    __package__ = "dv.model"
+
+from .szb_afe_log import AGREEMENT_LSB, afe_samples, read_afe_log, sample_value
+from .szb_stimulus import Stimulus, write_geometry
+
+BASE = 9
+FIRES = [(1009, 104), (6009, 604)]
+
+
+def stimulus():
+    return Stimulus(channels=16, length=1024, period=256, frequency=0.25, amplitude=1500.0,
+                    targets=[(0, 3000), (600, 5000, 0.5)], element_map=list(range(16)),
+                    positions_um=[(300 * e - 2250, 0) for e in range(16)], dc={3: 400},
+                    full_scale=[(5, 700, 8191)])
+
+
+def write_log(path, source, last=1000, change=None, end=True):
+    """A log as the AFE model writes it, from the Python generator itself."""
+    lines = [f"BASE {BASE}"] + [f"FIRE {cycle} {first}" for cycle, first in FIRES]
+    columns = [source.quantized(channel, np.arange(last)) for channel in range(16)]
+    for sample in range(last):
+        for lane in range(2):
+            words = [int(columns[8 * lane + word][sample]) & 0xFFFF for word in range(8)]
+            if change is not None and change[:2] == (lane, sample):
+                words[change[2]] = (words[change[2]] + change[3]) & 0xFFFF
+            lines.append(f"G {lane} {sample} " + " ".join(f"{word:04x}" for word in words))
+    if end:
+        lines.append("END")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+class Case:
+    class Build:
+        channels = 16
+
+    def __init__(self):
+        self.build = Case.Build()
+        self.stimulus = stimulus()
+
+
+def test_words_are_14_bit_samples():
+    words = np.array([0x0001, 0xFFFE, 0x3FFF, 0x2000, 0x8001, 0x1FFF])
+    assert list(sample_value(words)) == [1, -2, -1, -8192, 1, 8191]
+
+
+def test_transmits_own_their_samples():
+    source = stimulus()
+    source.origins = [((cycle - BASE) / 10, first) for cycle, first in FIRES]
+    times = np.arange(1000)
+    values = source.quantized(0, times)
+    assert (values[:104] == 0).all()
+    assert (source.quantized(3, times[:104]) == 400).all()
+    assert source.quantized(5, [700])[0] == 8191
+    assert np.abs(values[104:604]).max() > 1000
+    origin = source.firing_origin(np.array([103.0, 104.0, 603.9, 604.0]))
+    assert np.isnan(origin[0]) and origin[1] == 100.0 and origin[2] == 100.0 and origin[3] == 600.0
+
+
+def test_generators_agree_and_a_change_fails():
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "afe.txt")
+        source = stimulus()
+        source.origins = [((cycle - BASE) / 10, first) for cycle, first in FIRES]
+        write_log(path, source)
+        log = read_afe_log(path)
+        assert log.base == BASE and log.fires == FIRES and log.ended
+        errors = []
+        samples = afe_samples(Case(), folder, errors.append)
+        assert errors == [] and samples.shape == (1000, 16)
+        assert (samples[:, 0] == source.quantized(0, np.arange(1000))).all()
+
+        # A step of one LSB is within the bound, two are not
+        write_log(path, source, change=(1, 500, 2, AGREEMENT_LSB))
+        errors = []
+        afe_samples(Case(), folder, errors.append)
+        assert errors == []
+        write_log(path, source, change=(1, 500, 2, AGREEMENT_LSB + 1))
+        errors = []
+        afe_samples(Case(), folder, errors.append)
+        assert len(errors) == 1 and "channel 10 sample 500" in errors[0]
+
+        # A log cut short fails
+        write_log(path, source, end=False)
+        errors = []
+        afe_samples(Case(), folder, errors.append)
+        assert any("END" in error for error in errors)
+
+
+def test_geometry_file_lists_parameters_before_elements():
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "afe_geometry.txt")
+        write_geometry(path, stimulus())
+        with open(path) as handle:
+            keys = [line.split()[0] for line in handle]
+    assert keys.index("target") < keys.index("element")
+    assert keys.count("target") == 2 and keys.count("element") == 16
+    assert keys[:7] == ["period", "frequency", "sigma", "amplitude", "speed", "origin", "t0"]
+
+
+if __name__ == "__main__":
+    for name, test in list(globals().items()):
+        if name.startswith("test_"):
+            print(f"test_afe_log: {name}")
+            test()
+    print("test_afe_log: PASS")
