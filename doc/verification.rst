@@ -1122,3 +1122,177 @@ applied to a copy of the repository and never to the product.
      - ``end else if (1'b0) begin``
      - ``line_whole/bmc``
      - fails, ``a_queue_whole`` in step 18
+
+Proofs of the safety and ring properties
+----------------------------------------
+
+Three more files of ``dv/formal`` prove that no pulser output is nonzero while
+a fault is latched or transmit is held off (``pulser_clamp``), that a burst
+never exceeds its limit (``burst_limit``) and that a coarse-delay read never
+overtakes the write (``ring_read``). They follow the rules of the bank and line
+proofs above. Each assumption in a harness names the rule of the specification
+that it rests on.
+
+``make formal`` runs ``scripts/formal.py`` on every file of ``dv/formal``, two
+tasks at a time on CI. Each task runs in its own folder under
+``build/formal`` (``--build-root`` moves them), and the script prints the
+result, method, depth and wall time of each. A failed, undecided or timed-out
+proof, a cover statement that is not reached, or a missing tool fails the run.
+A cover task shows that the harness reaches the case that its property is
+about, so that no assumption can pass the proof by ruling that case out. It
+keeps its witness files and leaves out the VCD traces, which take most of its
+time. Some units carry simulation checks written as implications, which Yosys
+cannot read. A harness reads such files between ``szb_formal_hide_begin.svh``
+and ``szb_formal_hide_end.svh``, which elaborate them as for synthesis. Their
+checks belong to the unit tests, not to the property.
+
+.. list-table:: Results of ``make formal JOBS=2``
+   :header-rows: 1
+
+   * - task
+     - method and depth
+     - result
+     - wall time
+     - CPU time
+   * - ``pulser_clamp/prove``
+     - k-induction, unbounded, depth 14
+     - PASS
+     - 38.6 s
+     - 15 s
+   * - ``pulser_clamp/cover``
+     - cover, 14 cycles
+     - PASS
+     - 22.8 s
+     - 9 s
+   * - ``burst_limit``
+     - k-induction, unbounded, depth 8
+     - PASS
+     - 5.0 s
+     - 1 s
+   * - ``ring_read/prove``
+     - k-induction, unbounded, depth 2
+     - PASS
+     - 34.9 s
+     - 16 s
+   * - ``ring_read/cover``
+     - cover, 64 cycles
+     - PASS
+     - 45.4 s
+     - 22 s
+
+The wall times were measured on the shared machine described above, with all
+twelve tasks of ``make formal`` (4 min 17 s in all).
+
+Pulser clamp
+~~~~~~~~~~~~
+
+``szb_pulser_clamp_formal`` connects ``szb_txbf`` to ``szb_safe`` as
+``szb_top`` does, at eight channels (one transmit group). The codes and the HV
+request of txbf feed the safety gate, and the firing announcement restarts the
+burst counts. The load bus, the firing announcement, the time base, the
+limits, the holdoff, ENABLE, kick, clear and the reset after the first cycle
+are free, so a holdoff or a fault can arrive in the middle of a burst. The
+limits are held while out of reset (Top-level ports).
+
+The assertions say that every pulser output is 00 and ``hv_sel_o`` is 0 in
+each cycle in which the fault is latched, and in each cycle after one with the
+holdoff set, which is the registered gate of the Safety gate section. The
+proof is by k-induction at a depth of 14. The gate alone makes it inductive at
+depth 1, and the depth of 14 lets the base case reach a transmit start, so a
+broken gate fails with a trace from reset. The cover task reaches a holdoff
+while a pulse is driven (step 11) and a latched fault while txbf still
+requests a pulse (step 10). The concurrent forms are ``a_clamp_under_fault``
+and ``a_clamp_under_holdoff`` in ``szb_safe`` and ``a_clamp_under_holdoff`` in
+``szb_top``. The time from a violation to clamp, the fault causes and the
+clear are left to ``safe_unit``, and the transmit timing to ``txbf_unit`` and
+the top-level transmit cases.
+
+Burst limit
+~~~~~~~~~~~
+
+``szb_burst_limit_formal`` holds ``szb_safe`` alone at four channels, because
+every check is per channel or global. Every code (11 included), the HV
+request, the firing start, the holdoff, ENABLE, kick, clear and the limits are
+free. The limits port is static in the product (Top-level ports), so the
+harness holds it while out of reset and lets it change only in reset. A limit
+lowered below a burst in progress would break the property without any fault
+in the unit.
+
+``szb_safe`` counts the pulse cycles at ``pulser_o`` of each channel from the
+first output decided after a firing start and asserts that the count never
+exceeds ``burst_max`` (``a_burst_limit_formal``). A second assertion ties that
+count to the burst counter of the gate (``a_burst_count_formal``), which makes
+the limit inductive. The proof is by k-induction at a depth of 8, enough for
+the base case to drive past a limit of a few cycles. The same task proves the
+clamp assertions of ``szb_safe`` with free codes. The concurrent form is
+``a_burst_limit`` in ``szb_safe``. The duty bound and the watchdog are left to
+``safe_unit``.
+
+Ring read
+~~~~~~~~~
+
+``szb_ring_read_formal`` holds ``szb_cdly`` with one element, the full
+1,024-sample ring and four beams, which is one ``szb_cdly_elem`` with its four
+taps and the read schedule of the unit. The array behind ``szb_ram_1p`` is cut:
+the wrapper is read as a black box and its read data is free, because the
+property is about read indices and the guard, not about the samples. The
+sample values, the error bits, the delay, phase and weight of every tap, the
+last flag, the announced ``T_k`` and the time at the release of reset are free.
+The assumptions are these:
+
+* the time base counts slots 0 to 9 and frames without a gap (Internal
+  interfaces, Time base);
+* the ring is written in slot 0 of every frame at the frame's index (Internal
+  interfaces, Receiver to coarse delay);
+* records come after an announcement, priming in order, depths in consecutive
+  frames, with the newest index at the record's depth and ``N - T_k = L + m``
+  at most 2 x 65,535 (Internal interfaces, Delay generator to coarse delay);
+* a firing is announced only in a frame without a record, because a line ends
+  before the setup window of the next firing (Firing timeline).
+
+Every read of the ring is checked, the speculative ones included. The
+element's assertion ``a_read_behind_write_expr`` says that each read is of a
+sample already written and at most 1,023 samples older than the newest written
+one, and a second assertion ties the RAM address to that index. The harness
+asserts that every window presented with a nonzero weight has a ring distance
+(the newest written index minus ``T_k + p - 3``) from 8 to 1,023, and that
+every window outside that range gets weight 0 and its DELAY_RANGE flag exactly
+when its record's weight is not 0. The tap states the guard as
+``a_guard_outside_expr``. The proof is by k-induction at a depth of 2. Helper
+assertions at the end of the harness, proved with the rest, relate the
+registers of the unit to the records and the time base, and make that depth
+enough. The cover task reaches an active window at ring distance exactly 1,023
+and a weighted window outside the ring with its flag, both in step 53 (four
+priming frames and the first depth). The concurrent forms are
+``a_read_behind_write`` in ``szb_cdly_elem`` and ``a_guard_outside`` in
+``szb_cdly_tap``. The samples in the windows and the position rule are left to
+``cdly_unit`` and the top-level cases. The assertion bounds a read against
+the newest written sample only, so a line within the first 1,024 frames after
+reset can still read a ring entry not written since reset.
+
+The deliberate test bugs of these proofs, each applied to a copy of the
+repository and never to the product:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file and line
+     - old text
+     - new text
+     - task
+     - result
+   * - ``rtl/safe/szb_safe.sv`` 122
+     - ``assign open = ready_q && enable_i && !holdoff_i && !fault_q;``
+     - ``assign open = ready_q && enable_i && !fault_q;``
+     - ``pulser_clamp/prove``
+     - fails in the base case, ``a_clamp_under_holdoff``
+   * - ``rtl/safe/szb_safe.sv`` 114
+     - ``assign burst_full = (burst_q[c] >= limits_i.burst_max);``
+     - ``assign burst_full = (burst_q[c] > limits_i.burst_max);``
+     - ``burst_limit``
+     - fails in the base case, ``a_burst_limit_formal``
+   * - ``rtl/cdly/szb_cdly.sv`` 165
+     - ``RecSample: first_offset = addr_t'(WindowTaps - 1);``
+     - ``RecSample: first_offset = addr_t'(WindowTaps);``
+     - ``ring_read/prove``
+     - undecided: the induction step fails on ``a_read_behind_write_expr``, which fails the run. A cover of the overtaking read, added to the copy, is reached in step 55 from reset.
