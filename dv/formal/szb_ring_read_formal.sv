@@ -225,10 +225,13 @@ module szb_ring_read_formal
       rst_ni && win_valid && !in_ring_q[0] && win_delay_range[0]);
 
   // Relate the unit's registers to the records, so that the induction closes
-  // within one frame. These restate how the record and the time base were
-  // captured, read from inside the unit.
-  typedef logic signed [19:0] pos_t;
-  typedef logic [9:0] addr_t;
+  // at a depth of 2. These restate how the record and the time base were
+  // captured, read from inside the unit, whose positions are 20 bits wide.
+  localparam int unsigned PosWidth = 20;
+  localparam int unsigned AddrWidth = $clog2(Cfg.RingDepth);
+
+  typedef logic signed [PosWidth-1:0] pos_t;
+  typedef logic [AddrWidth-1:0] addr_t;
 
   logic [FrameWidth-1:0] record_frame;
   logic [FrameWidth-1:0] lead;
