@@ -175,9 +175,10 @@ module szb_gls_replay;
         #(HalfPeriod - 10);
         check_cycle();
         cycle = cycle + 1;
-        if (cycle % 10000 == 0) begin
+        if (cycle % 500 == 0) begin
           $display("replay: cycle %0d, %0d write beats, %0d mismatching, %0d unknown", cycle,
                    beats, mismatch_cycles, unknown_cycles);
+          $fflush();
         end
       end
     end
@@ -223,6 +224,7 @@ module szb_gls_replay;
             if (reports < MaxReports) begin
               reports = reports + 1;
               $display("replay: cycle %0d differs from the RTL run", cycle);
+              $fflush();
               listed = 0;
               for (bit_index = 0; bit_index < OutWidth; bit_index = bit_index + 1) begin
                 if (bad[bit_index] !== 1'b0 && listed < 8) begin
