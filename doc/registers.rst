@@ -5,7 +5,18 @@ The APB4 subordinate has an 18-bit byte address. Registers are 32 bits wide
 at word addresses. Reads of reserved bits return zero. A byte strobe of zero
 leaves that byte of a read-write register unchanged. An access to an address
 that is not listed gets PSLVERR and increments ``REFUSED_COUNT``, and so does a
-refused write. Refused writes change nothing.
+refused write. A write to a read-only (RO) register is refused, and refused
+writes change nothing. Reads of a write-only (W) register return 0 without an
+error. A write of any value to a counter marked "write clears" sets it to 0
+and is never refused.
+
+Reset sets every read-write register and every counter to 0, except
+``RING_SIZE_LOG2``, which resets to 1. The status registers show the state of
+their units, which after reset is idle with the holdoff set. Counters are 32
+bits wide and stop at ``0xFFFFFFFF``, except ``LANE_ERROR_COUNT``, which wraps.
+When an event and a clearing write meet in one cycle, a W1C bit stays set,
+``LANE_ERROR_COUNT`` restarts from the events of that cycle, and every other
+counter is cleared and the event is lost.
 
 .. list-table::
    :header-rows: 1
@@ -48,11 +59,11 @@ Control, commit and status
    * - ``0x008``
      - ``CTRL``
      - W
-     - bit 0 RUN, bit 1 STOP (write 1 to request; reads 0). RUN while the holdoff is set or a transmit fault is latched gets PSLVERR
+     - bit 0 RUN, bit 1 STOP (write 1 to request; reads 0). RUN while the holdoff is set or a transmit fault is latched gets PSLVERR. (see Firing timeline for RUN while running and STOP while idle)
    * - ``0x00C``
      - ``STATUS``
      - RO
-     - bit 0 RUNNING, 1 ACTIVE_BANK, 2 BANK_VALID, 3 HOLDOFF, 4 RX_LOCKED, 5 DMA_IDLE, 6 DMA_HALTED, 7 COMMIT_BUSY, 8 COMMIT_WAITING, 9 SWAP_PENDING, 10 DELAY_RANGE, 11 TX_FAULT, bits 23:16 synchronized probe ID
+     - bit 0 RUNNING, 1 ACTIVE_BANK, 2 BANK_VALID, 3 HOLDOFF, 4 RX_LOCKED, 5 DMA_IDLE, 6 DMA_HALTED, 7 COMMIT_BUSY (a command is queued, executing or waiting for its swap), 8 COMMIT_WAITING (a second command waits behind it), 9 SWAP_PENDING, 10 DELAY_RANGE (a copy of ``STICKY.DELAY_RANGE``), 11 TX_FAULT, bits 23:16 synchronized probe ID
    * - ``0x010``
      - ``STICKY``
      - W1C
@@ -60,7 +71,7 @@ Control, commit and status
    * - ``0x014``
      - ``IRQ_STATUS``
      - W1C
-     - bit 0 COMMIT_DONE, 1 COMMIT_FAIL, 2 LINE_DONE, 3 DMA_HALT, 4 LINE_DROP, 5 RX_ERROR, 6 DELAY_RANGE, 7 TX_FAULT, 8 HOLDOFF
+     - bits 8:0, see Interrupts below
    * - ``0x018``
      - ``IRQ_ENABLE``
      - RW
@@ -96,7 +107,7 @@ Control, commit and status
    * - ``0x03C``
      - ``COMMIT_RESULT``
      - RO
-     - bits 7:0 tag, 15:8 error code, 16 VALID, 31:24 completed commands (wrapping)
+     - bits 7:0 tag, 15:8 result code (0 to 15, see Validation), 16 VALID (set by the first result after reset), 31:24 completed commands (wrapping)
    * - ``0x040``
      - ``REFUSED_COUNT``
      - RO, write clears
@@ -113,6 +124,49 @@ Control, commit and status
      - ``SUM_SAT_COUNT``
      - RO, write clears
      - summation and gain saturations
+
+Interrupts
+~~~~~~~~~~
+
+Each ``IRQ_STATUS`` bit is set by its event and cleared by writing 1 to it.
+``irq_o`` is a register that follows the OR of ``IRQ_STATUS`` and
+``IRQ_ENABLE`` one cycle later. The ``STICKY`` bits DELAY_RANGE and RX_ERROR
+are set by the same events as their interrupt bits, and SUM_SAT by every
+saturation that ``SUM_SAT_COUNT`` counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - COMMIT_DONE
+     - a command that passed swaps the banks
+   * - 1
+     - COMMIT_FAIL
+     - a command fails, with its code in ``COMMIT_RESULT``
+   * - 2
+     - LINE_DONE
+     - the DMA publishes a line
+   * - 3
+     - DMA_HALT
+     - an error response on a descriptor fetch or write-back halts the line writer
+   * - 4
+     - LINE_DROP
+     - a line is dropped, for any of the causes of the drop counters
+   * - 5
+     - RX_ERROR
+     - a lane counts an event in ``LANE_ERROR_COUNT``
+   * - 6
+     - DELAY_RANGE
+     - a tap that is not good has a nonzero weight (see Coarse delay)
+   * - 7
+     - TX_FAULT
+     - ``TX_STATUS.FAULT`` rises
+   * - 8
+     - HOLDOFF
+     - the synchronized ``probe_id_i`` changes and sets the holdoff (reset sets the holdoff without this bit)
 
 Transmit and safety
 ~~~~~~~~~~~~~~~~~~~
@@ -183,7 +237,7 @@ DMA
    * - ``0x100``
      - ``DMA_CTRL``
      - RW
-     - bit 0 ENABLE, bit 1 DRAIN, bit 2 RESTART (write 1; reads 0)
+     - bit 0 ENABLE, bit 1 DRAIN, bit 2 RESTART (write 1; reads 0). A restart also sets ``RING_PROD`` to 0
    * - ``0x104``
      - ``DMA_STATUS``
      - RO
@@ -191,7 +245,7 @@ DMA
    * - ``0x108``
      - ``RING_BASE_LO``
      - RW
-     - ring address bits 31:0 (32-byte aligned)
+     - ring address bits 31:5, bits 4:0 read 0
    * - ``0x10C``
      - ``RING_BASE_HI``
      - RW
@@ -199,7 +253,7 @@ DMA
    * - ``0x110``
      - ``RING_SIZE_LOG2``
      - RW
-     - bits 3:0, 1 to 12
+     - bits 3:0, 1 to 12. A write of another value gets PSLVERR
    * - ``0x114``
      - ``RING_PROD``
      - RW
@@ -221,7 +275,9 @@ DMA
      - RO, write clears
      - lines published
 
-The ring registers may be changed only while ``DMA_CTRL.ENABLE`` is clear.
+A write to ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE_LOG2`` while
+``DMA_CTRL.ENABLE`` is set gets PSLVERR. While ENABLE is clear the DMA takes no
+new line and fetches no descriptor, and lines count as ``DROP_HALTED``.
 
 Receiver
 ~~~~~~~~
@@ -248,7 +304,7 @@ Receiver
    * - ``0x80C``
      - ``LANE_ERROR_COUNT``
      - RO, write clears
-     - lane resynchronization events
+     - lane events (resynchronizations and lost groups) of every lane, 32 bits, wrapping
    * - ``0x810``
      - ``RX_SAT_CLEAR``
      - W
@@ -256,7 +312,7 @@ Receiver
    * - ``0xA00 + 4c``
      - ``RX_DC[c]``
      - RW
-     - bits 13:0 integer part of the DC estimate of channel ``c``, signed
+     - bits 13:0 integer part of the DC estimate of channel ``c``, signed. A read returns the current estimate and bits 31:14 read 0
    * - ``0xC00 + 4c``
      - ``RX_SAT[c]``
      - RO
