@@ -128,8 +128,62 @@ Top-level ports
      - 0
      - level interrupt, the OR of the enabled interrupt status bits
 
-The bus ports take their request and response structs as type parameters. The
-defaults are the structs of ``szb_pkg``.
+The full build is ``szb_top`` with its default ``Cfg`` of ``SzbCfgFull``. The
+reduced build is ``szb_top_reduced``, a wrapper with the same ports that sets
+``Cfg`` to ``SzbCfgReduced`` and uses the default structs. In ``szb_top`` the
+bus ports take their request and response structs as type parameters, and the
+defaults are the structs of ``szb_pkg``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - struct
+     - fields
+   * - ``szb_axis_req_t``
+     - ``tvalid``, ``tdata[15:0]``, ``tuser``, ``tlast``
+   * - ``szb_axis_rsp_t``
+     - ``tready``
+   * - ``szb_apb_req_t``
+     - ``psel``, ``penable``, ``pwrite``, ``paddr[17:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]`` (ignored)
+   * - ``szb_apb_rsp_t``
+     - ``pready``, ``prdata[31:0]``, ``pslverr``
+   * - ``szb_axi_req_t``
+     - ``aw_valid``, ``aw``, ``w_valid``, ``w`` (``data[127:0]``, ``strb[15:0]``, ``last``), ``b_ready``, ``ar_valid``, ``ar``, ``r_ready``
+   * - ``szb_axi_rsp_t``
+     - ``aw_ready``, ``w_ready``, ``b_valid``, ``b`` (``id[3:0]``, ``resp[1:0]``), ``ar_ready``, ``r_valid``, ``r`` (``id[3:0]``, ``data[127:0]``, ``resp[1:0]``, ``last``)
+   * - ``szb_axi_ax_t`` (``aw`` and ``ar``)
+     - ``id[3:0]``, ``addr[39:0]``, ``len[7:0]``, ``size[2:0]``, ``burst[1:0]``, ``cache[3:0]``, ``prot[2:0]``
+
+The AXI4 manager drives ID 0, ``size`` 4 (16 bytes), INCR bursts, ``cache``
+``0b0010`` and ``prot`` 0 on every request. It has no lock, QoS, region or
+user signals.
+
+``safe_limits_i`` is the struct ``szb_safe_limits_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``burst_max``
+     - 16
+     - pulse cycles per channel between two firing announcements (see Safety gate)
+   * - ``duty_block_log2``
+     - 8
+     - duty block length ``L``, clipped to 4 to 24 (see Duty bound)
+   * - ``duty_blocks``
+     - 4
+     - duty history length ``N`` in blocks
+   * - ``duty_max``
+     - 24
+     - duty limit in pulse cycles
+   * - ``hv_max``
+     - 2
+     - highest HV level
+   * - ``watchdog_timeout``
+     - 24
+     - watchdog limit in cycles
 
 Reset
 -----
@@ -294,7 +348,11 @@ During the wait ``STATUS.RUNNING`` is set, a pending swap is applied at the
 first boundary, and a STOP cancels the RUN.
 
 STOP takes effect at the next boundary: no further firing starts, and the
-current firing's lines complete.
+current firing's lines complete. A STOP while the sequencer is idle does
+nothing. A RUN while ``STATUS.RUNNING`` is set is ignored, also when a STOP is
+waiting for its boundary, so you must wait for RUNNING to clear before you
+write RUN again. A write with both bits set therefore starts an idle
+sequencer and stops a running one.
 
 Receive line
 ~~~~~~~~~~~~
