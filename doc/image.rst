@@ -167,10 +167,14 @@ order:
 The queue holds the executing command and one waiting command. The waiting
 command starts when the executing one has swapped or failed. A ``COMMIT`` write
 that finds both places taken gets PSLVERR and increments
-``COMMIT_FULL_COUNT``. While a command executes, every APB access to the image
-or list window gets PSLVERR (the bank being checked is locked, and the
-validator needs the RAM ports). The active bank
-is never reachable through the windows.
+``COMMIT_FULL_COUNT``. The write is judged two cycles before the end of its
+access phase, like the transmit registers, and a command that ends in that
+cycle still holds its place. While ``STATUS.COMMIT_BUSY`` is set, from the
+``COMMIT`` write until the last queued command has swapped or failed, every
+APB access to the image or list window gets PSLVERR, reads included (the bank
+being checked is locked, and the validator needs the RAM ports). APB carries
+one access at a time, so no window access is in progress when a command is
+queued. The active bank is never reachable through the windows.
 
 Host addresses of fetches are 16-byte aligned. A fetch reads with INCR bursts
 of up to 16 beats that never cross a 4 KB boundary. An RRESP error, or a fetch
@@ -289,8 +293,21 @@ At a boundary the sequencer applies a pending swap first, then reads the next
 entry from the (possibly new) active list: the next entry in order, or entry 0
 of the new list after a swap. The new list therefore starts at the firing time
 the old list would have used, and no firing is skipped. The first firing after
-reset has number 1, and the number increments by one at every firing. A commit whose pass is posted in the cycle
-of a boundary swaps at the following boundary.
+reset has number 1, and the number increments by one at every firing.
+
+The swap of a command is ready three cycles after the validator passes it. A
+boundary in the cycle of the pass or in the two cycles after it is missed,
+and the swap takes the following boundary. The length of a validation is not
+given here, so the order of a pass and a nearby boundary is free. A model
+cannot predict which boundary takes the swap, and it checks instead that the
+swap falls on a boundary (or while the sequencer is idle) and that every line
+carries the bank of its firing. When the sequencer stops at a boundary (STOP, holdoff or
+transmit fault) with a swap pending, the swap is applied a few cycles later,
+while the sequencer is idle. A swap is never applied in the cycle of a RUN
+pulse or the cycle after it, and while a RUN waits for its first boundary
+(Firing timeline) the swap waits for that boundary. When the probe changes
+between the start of a validation and its swap, the bank is still swapped in
+and the holdoff stays set.
 
 A RUN always starts the active list at entry 0, also after a STOP. Every line
 is tagged with the bank that its firing was loaded from.
