@@ -94,8 +94,13 @@ Drops
      - ``DROP_OVERFLOW``
    * - a data write of the line gets an error response
      - ``DROP_BRESP``
-   * - the line writer is halted or draining
+   * - the line writer is halted, draining, waiting for a restart or not enabled, or the line's descriptor write-back is lost to a halt or gets an error response
      - ``DROP_HALTED``
+
+Every dropped line is counted once and raises LINE_DROP. When a line starts,
+the causes are checked in the order halted, overflow, no buffer and size, and
+the first that applies is counted. When its last data write completes, the
+order is overflow, error response and halted.
 
 A dropped line that had taken a buffer returns it to the pool, and its
 descriptor is not written back. Buffers are therefore not published in the
