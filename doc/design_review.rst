@@ -6,7 +6,7 @@ the requirements and the plan. They worked concrete cases through the plan and
 reported the faults they could show. A second review of the plan raised five
 more cases. The table keeps each case, its severity, the fix taken (or the
 reason for none) and the test or run that covers it. A test named here that is
-listed as a known failure in the README does not yet cover its case.
+listed in ``dv/tests/known_failures.txt`` does not yet cover its case.
 
 First review
 ------------
@@ -189,12 +189,13 @@ Second review
        limit across a swap, because the new list's opening ensemble follows
        the old list's ensemble.
      - high
-     - Specified: before a pass, the validator adds the new list's opening
-       window to the safety unit's live duty history and the rest of the
-       current firing, and RUN applies the same check. The check before a
-       swap is built. The check at RUN is not built yet (README, known issues).
-     - ``valid_unit`` (duty across a swap); top case
-       ``tx_commit_before_doppler``
+     - Before a pass, the validator adds the new list's opening window to
+       the safety unit's live duty history and the rest of the current
+       firing. A RUN after a STOP holds its first boundary until a whole duty
+       window has passed since the stop, so the history of the stopped run
+       has left the estimate and the list's own walk bounds the new run.
+     - ``valid_unit`` (duty across a swap); top cases
+       ``tx_commit_before_doppler`` and ``tx_duty_run_wait``
    * - SR-3
      - Sixteen transmit and sixteen receive profiles cannot hold one sector or
        linear frame, so the host would have to commit every 16 firings.
