@@ -164,9 +164,47 @@
 #define SZB_DMA_STATUS_HALTED           0x00000002u
 #define SZB_DMA_STATUS_FETCH_ERROR      0x00000004u
 #define SZB_DMA_STATUS_WRITE_ERROR      0x00000008u
+#define SZB_RING_BASE_LO_MASK           0xFFFFFFE0u
 #define SZB_RING_BASE_HI_MASK           0x000000FFu
 #define SZB_RING_SIZE_LOG2_MASK         0x0000000Fu
+#define SZB_RING_SIZE_LOG2_MIN          1u
+#define SZB_RING_SIZE_LOG2_MAX          12u
 #define SZB_RING_INDEX_MASK             0x0000FFFFu
+
+/* Ring descriptor, eight 32-bit words */
+#define SZB_DESC_BYTES                  32u
+#define SZB_DESC_ADDR_LO                0u
+#define SZB_DESC_ADDR_HI                1u
+#define SZB_DESC_SIZE                   2u
+#define SZB_DESC_FIRING                 4u
+#define SZB_DESC_FRAME                  5u
+#define SZB_DESC_LINE                   6u
+#define SZB_DESC_STATUS                 7u
+
+#define SZB_DESC_ADDR_HI_MASK           0x000000FFu
+#define SZB_DESC_LINE_INDEX_SHIFT       0u
+#define SZB_DESC_LINE_INDEX_MASK        0x0000FFFFu
+#define SZB_DESC_BEAM_SHIFT             16u
+#define SZB_DESC_BEAM_MASK              0x00030000u
+#define SZB_DESC_BANK                   0x00040000u
+#define SZB_DESC_RX_PROFILE_SHIFT       20u
+#define SZB_DESC_RX_PROFILE_MASK        0x0FF00000u
+#define SZB_DESC_FORMAT_SHIFT           28u
+#define SZB_DESC_FORMAT_MASK            0x30000000u
+#define SZB_DESC_DECIM_SHIFT            30u
+#define SZB_DESC_DECIM_MASK             0xC0000000u
+#define SZB_DESC_SAMPLES_SHIFT          0u
+#define SZB_DESC_SAMPLES_MASK           0x0000FFFFu
+#define SZB_DESC_FLAGS_SHIFT            16u
+#define SZB_DESC_FLAGS_MASK             0x00FF0000u
+#define SZB_DESC_DONE                   0x80000000u
+
+/* Line flags in the descriptor status word */
+#define SZB_LINE_RX_ERROR               0x00010000u
+#define SZB_LINE_DELAY_RANGE            0x00020000u
+#define SZB_LINE_SUM_SAT                0x00040000u
+#define SZB_LINE_TX_FAULT               0x00080000u
+#define SZB_LINE_TX_ABORTED             0x00100000u
 
 /* Receiver */
 #define SZB_RX_CTRL                     0x800u
