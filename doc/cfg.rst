@@ -68,7 +68,9 @@ The list RAM is 64 bits wide, so every list window write is a
 read-modify-write of the whole entry. A write to the DMA or receiver region
 with a strobe clear is sent to the unit as a read followed by a full-word
 write of the merged value, because the register bus has no byte strobes. The
-two low address bits are ignored. ``PPROT`` is ignored.
+two low address bits are ignored in the control region and the windows, while
+the DMA and receiver units refuse an address with either bit set. ``PPROT`` is
+ignored.
 
 A ``COMMIT`` or ``CTRL`` write takes its fields with the byte strobes applied,
 so a field whose byte strobe is clear reads as zero. A write to a register

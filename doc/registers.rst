@@ -12,8 +12,9 @@ and is never refused.
 
 Reset sets every read-write register and every counter to 0, except
 ``RING_SIZE_LOG2``, which resets to 1. The status registers show the state of
-their units, which after reset is idle with the holdoff set. Counters are 32
-bits wide and stop at ``0xFFFFFFFF``, except ``LANE_ERROR_COUNT``, which wraps.
+their units, which after reset is idle with the holdoff set. The counters
+marked "write clears" are 32 bits wide and stop at ``0xFFFFFFFF``, except
+``LANE_ERROR_COUNT``, which wraps.
 When an event and a clearing write meet in one cycle, a W1C bit stays set,
 ``LANE_ERROR_COUNT`` restarts from the events of that cycle, and every other
 counter is cleared and the event is lost.
@@ -34,9 +35,11 @@ counter is cleared and the event is lost.
    * - ``0x20000`` to ``0x27FFF``
      - inactive list window, entry ``j`` word 0 at ``0x20000 + 8j`` and word 1 at ``+4``
 
-Window accesses beyond the build's image RAM get PSLVERR. Writes to a window
-with some byte strobes clear are read-modify-write. Window accesses insert wait
-states.
+The two low address bits are ignored in the control region and in the
+windows. An access to the DMA or receiver region with either of them set gets
+PSLVERR. Window accesses beyond the build's image RAM get PSLVERR. Writes to a
+window with some byte strobes clear are read-modify-write. Every access
+inserts wait states.
 
 Control, commit and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
