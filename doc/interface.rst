@@ -198,7 +198,12 @@ synchronizer after it rises:
 * every pulser output is 00 and ``hv_sel_o`` is 0;
 * no bank is valid, so the transmit holdoff is set and RUN is refused.
 
-The first APB access after reset completes normally. AXI4 has no way to cancel
+An APB access in progress when ``rst_ni`` falls gets no response before the
+reset. If the manager still holds it when the internal reset ends, it is
+carried out again from its start and completes then. A commit in
+progress is lost without a result, and the sequencer, the DMA and the lanes
+start again as after power-up. The first APB access after reset completes
+normally. AXI4 has no way to cancel
 a burst in flight, so ``rst_ni`` must also reset the interconnect port that the
 AXI4 manager drives. For a reset that software plans, write STOP, wait for the
 sequencer to be idle, set the DMA drain bit and wait for DMA IDLE (no AW, W, B,
@@ -305,7 +310,9 @@ where ``>>>`` is an arithmetic right shift (a floor), ``sat14`` clips to
 -8,192 to 8,191, and ``shift`` (0 to 15) and the tracking mode are common to
 all channels (register ``RX_CTRL``). In frozen mode the estimate is held.
 Writing ``RX_DC[c]`` sets the integer part of ``est[c]`` and clears its
-fraction. Reset clears every estimate.
+fraction. A tracking update of the channel that meets the write is discarded,
+and the first sample to use the written estimate is free within a few frames
+of the access. Reset clears every estimate.
 
 A sample equal to -8,192 or 8,191 at the input increments the channel's
 saturation counter (16 bits, saturating, cleared by a write of ``RX_SAT_CLEAR``).
