@@ -113,10 +113,12 @@ the descriptor prefetch, sets ``DMA_STATUS.HALTED`` and raises the DMA_HALT
 interrupt. Lines are dropped (``DROP_HALTED``) until you write the restart bit.
 A restart empties the pool and sets the fetch and done counts to zero, so you
 rebuild the ring from slot 0 and write ``RING_PROD`` again. The restart write
-sets ``RING_PROD`` to 0 at once, and the restart itself waits until the
-descriptor transfers and the lines started before it have finished. Until
-then lines are dropped (``DROP_HALTED``) and no descriptor is fetched, so you
-can write ``RING_PROD`` right after the restart write. Every ``DMA_CTRL``
+sets ``RING_PROD`` to 0 at once, and the restart itself waits until no
+descriptor fetch or write-back is in flight and no line from before the
+previous restart is still open. Until then lines are dropped
+(``DROP_HALTED``) and no descriptor is fetched, so you can write
+``RING_PROD`` right after the restart write. A line still in flight at the
+restart is dropped (``DROP_HALTED``) when it completes. Every ``DMA_CTRL``
 write also sets ENABLE and DRAIN from its bits 0 and 1, so write RESTART
 together with ENABLE. Table fetches are served while the writer is halted.
 
