@@ -546,6 +546,13 @@ depend on where the blocks start, which the pins do not show. The transmit
 cases still compare every output change with the transmit model
 (``check_pulser``).
 
+Both models have self-tests. ``make -C dv/unit/pulser test`` plays a legal
+firing and each kind of violation into the pulser model and checks the count
+of errors and the transmit cycle that it reports, and
+``python3 -m pytest dv/model/test_afe_log.py`` checks the log reader, the
+ownership of samples by transmits and that a sample 2 LSB away from the Python
+generator fails the comparison.
+
 Lanes and host memory
 ~~~~~~~~~~~~~~~~~~~~~
 
