@@ -210,7 +210,7 @@ checks that fail. A full bank and list validate in at most 65,536 cycles.
      - list CRC mismatch
    * - 5
      - BAD_FORMAT
-     - a profile count is 0 or above the build's capacity; list length is 0 or above 4,096; an entry names a profile at or above its count; a beam count is 0 or above the build's beam count; ``count`` is 0, or ``start + count`` is above 16,384
+     - a profile count is 0 or above the build's capacity; list length is 0 or above 4,096; an entry names a profile at or above its count; a beam count is 0 or above the build's beam count; a used receive profile has ``count`` 0, ``start + count`` above 16,384 or ``L + start`` below 2
    * - 6
      - BAD_MAP
      - the element map is not a permutation of the build's channels
