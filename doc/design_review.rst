@@ -258,7 +258,8 @@ Code review
        was not in the summation test, so a wrong reset value of the line's
        saturation flag (mutant 17) went unseen.
      - low
-     - The case is added. The mutant still survives, because the first
-       sample of every line after a reset ignores the stored flag.
+     - The case is added. The mutant is not killed by it, because the first
+       sample of every line after a reset ignores the stored flag, and it is
+       proved equivalent from reset on the summation's beam output.
      - ``sum_unit`` (reset in an overload, then a quiet line); ``make
-       mutants`` row 17
+       mutants`` row 17 (proof from reset)
