@@ -26,8 +26,8 @@ descriptor with one 2-beat burst.
      - as given by the host
      - as written back by the DMA
    * - 0
-     - buffer address bits 31:0 (16-byte aligned)
-     - buffer address bits 31:0
+     - buffer address bits 31:0 (16-byte aligned, bits 3:0 are ignored)
+     - buffer address bits 31:4, bits 3:0 zero
    * - 1
      - buffer address bits 39:32
      - buffer address bits 39:32

@@ -176,7 +176,8 @@ being checked is locked, and the validator needs the RAM ports). APB carries
 one access at a time, so no window access is in progress when a command is
 queued. The active bank is never reachable through the windows.
 
-Host addresses of fetches are 16-byte aligned. A fetch reads with INCR bursts
+Host addresses of fetches are 16-byte aligned, and bits 3:0 of the
+addresses in the ``COMMIT_*_ADDR_LO`` registers are ignored. A fetch reads with INCR bursts
 of up to 16 beats that never cross a 4 KB boundary. An RRESP error, or a fetch
 that is too long for the RAM (more image words than the RAM holds, more than
 4,096 list entries), fails the command with FETCH_ERROR.
