@@ -791,6 +791,11 @@ announced while the fault is latched is flagged as well. RUN while the fault
 is latched gets PSLVERR. After a clear, write RUN to start the list again at
 entry 0.
 
+When the holdoff rises while the sequencer runs (a probe change), the gate
+closes at once, so the rest of the current transmit is clamped. The current
+firing completes and is flagged TX_ABORTED in its line headers, and the
+sequencer stops at the next boundary.
+
 Reset
 ~~~~~
 
