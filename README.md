@@ -117,6 +117,15 @@ because resets are unbuffered before placement:
 | `szb_cfg` with `szb_valid` | 107,612 | 10,384 | 24 | +455 ps |
 | `szb_txbf` | 109,240 | 11,269 | 0 | +596 ps |
 | `szb_iqd` | 92,781 | 8,129 | 0 | +539 ps |
+| `szb_safe` | 44,118 | 5,952 | 0 | +43.0 ps |
+
+The safety limiter meets 425 MHz after its block maximum was restructured:
+the compare of each channel with the maximum and its OR over the 128 channels
+now run beside the checks instead of after the drive, and both block-end sums
+are formed from registers and only selected, so the violating cycle is still
+never driven (no added latency). Its worst path starts at the limits port,
+which carries the 700 ps input delay of the constraints. The limiter before
+the change was not timed, because its mapping had not finished after 40 min.
 
 The coarse delay holds 111,215 flops in the full build (Yosys `stat` after
 `proc` and `opt_dff`), against 117,329 before its per-tap state was cut to ring
