@@ -97,7 +97,7 @@ module szb_cdly #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_frame_q <= '0;
-      origin_addr_q <= '0;
+      origin_addr_q <= '0 - addr_t'(WindowLag);
       span_error_q  <= 1'b0;
     end else if (firing_i.valid) begin
       start_frame_q <= firing_i.start_frame;
