@@ -85,6 +85,7 @@ synth_unit() {
 }
 
 stats=()
+boxes=""
 if [ -n "$units" ]; then
   # Synthesize the units, a few at a time
   echo "[synth] synthesizing $top unit by unit in $work/units ($jobs at a time)"
@@ -159,4 +160,17 @@ fi
 echo "[synth] synthesis and timing done in $(($(date +%s) - start)) s"
 
 # Summarize
-python3 "$root/syn/report.py" --top "$top" "${stats[@]}" --sta "$SZB_STA_DIR"
+status=0
+python3 "$root/syn/report.py" --top "$top" "${stats[@]}" --sta "$SZB_STA_DIR" || status=$?
+
+# Time each unit alone as well, with the input and output delays of the
+# constraints on its own ports
+for unit in $boxes; do
+  case $unit in
+    szb_cdly_elem | szb_fdly_interp | szb_fdly_slice) continue ;;
+  esac
+  bash "$root/syn/time_unit.sh" "$unit" "$work/units" > "$work/units/$unit.timing.txt" 2>&1 ||
+    status=1
+  grep "worst setup slack\|FAIL\|PASS" "$work/units/$unit.timing.txt" | sed "s/^/[synth] $unit: /"
+done
+exit "$status"
