@@ -352,7 +352,7 @@ passed its DUTY check cannot trip DUTY after a RUN. The wait is at most
 does not apply to the first RUN after reset, and a RUN
 that comes a whole window after the stop starts at the next frame start.
 During the wait ``STATUS.RUNNING`` is set, a pending swap is applied at the
-first boundary, and a STOP cancels the RUN.
+first boundary, and a STOP, the holdoff or a transmit fault cancels the RUN.
 
 STOP takes effect at the next boundary: no further firing starts, and the
 current firing's lines complete. A STOP while the sequencer is idle does
