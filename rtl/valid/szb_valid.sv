@@ -192,7 +192,6 @@ module szb_valid #(
       .word_index_i (read_offset_q[4:0]),
       .word_i       (img_rdata_i),
       .launch_i     (launch),
-      .compute_i    (state_q == StRxCompute),
       .beam_count_i (beam_count),
       .pri_min_i    (pri_min),
       .elem_ok_i    (elem_ok_q),

@@ -11,7 +11,6 @@ module szb_valid_rx #(
     input  logic                           [             4:0] word_index_i,
     input  logic                           [            31:0] word_i,
     input  logic                                              launch_i,
-    input  logic                                              compute_i,
     input  logic                           [             2:0] beam_count_i,
     input  logic                           [            19:0] pri_min_i,
     input  logic                           [    MaskBits-1:0] elem_ok_i,
@@ -162,23 +161,26 @@ module szb_valid_rx #(
     return LimitWidth'(signed'(offset));
   endfunction
 
-  // Beam bounds in 1/256 sample, clamped offset first
+  // Clamp the offsets at the launch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offset_sat_q   <= '0;
-      oldest_limit_q <= '0;
-      newest_base_q  <= '0;
+      offset_sat_q <= '0;
     end else if (launch_i) begin
       for (int b = 0; b < Cfg.NumBeams; b++) begin
         offset_sat_q[b] <= offset_clamped(offset_q[b]);
       end
-    end else if (compute_i) begin
-      for (int b = 0; b < Cfg.NumBeams; b++) begin
-        oldest_limit_q[b] <= LimitWidth'(RingLow * 256) - LimitWidth'({latency_q, 8'b0}) +
-            offset_sat_q[b];
-        newest_base_q[b] <= LimitWidth'({latency_q, 8'b0}) - offset_sat_q[b] -
-            LimitWidth'(RingHigh * 256);
-      end
+    end
+  end
+
+  // Beam bounds in 1/256 sample, one cycle behind the clamped offsets. They
+  // load in every cycle and are first read in the stream, many cycles after
+  // the launch, so they have no reset.
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < Cfg.NumBeams; b++) begin
+      oldest_limit_q[b] <= LimitWidth'(RingLow * 256) - LimitWidth'({latency_q, 8'b0}) +
+          offset_sat_q[b];
+      newest_base_q[b] <= LimitWidth'({latency_q, 8'b0}) - offset_sat_q[b] -
+          LimitWidth'(RingHigh * 256);
     end
   end
 
