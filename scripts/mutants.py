@@ -291,11 +291,11 @@ def run_measured(command, cwd, timeout):
     return code, usage.ru_utime + usage.ru_stime, log
 
 
-def judge(row, timeout):
+def judge(row, args):
     """Run a row's test, or repeat its proof if the row is proved equivalent."""
     if row["status"].startswith("equivalent"):
-        return run_proof(row, timeout)
-    return run_row(row, timeout)
+        return run_proof(row, args.proof_timeout)
+    return run_row(row, args.timeout)
 
 
 def run(args):
@@ -313,11 +313,13 @@ def run(args):
             print(f"mutants: {row['id']} not run, {row['status']}")
         else:
             active.append(row)
+    # Start the proofs first, since they are the longest jobs
+    active.sort(key=lambda row: not row["status"].startswith("equivalent"))
     print(f"mutants: running {len(active)} with {args.jobs} jobs, proofs repeated", flush=True)
     started = time.monotonic()
     cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = pool.map(lambda row: (row, *judge(row, args.timeout)), active)
+        verdicts = pool.map(lambda row: (row, *judge(row, args)), active)
         for row, verdict, cpu, log in verdicts:
             cpu_total += cpu
             print(f"mutants: {row['id']} {row['kind']} {row['file']}:{row['line']} ({row['test']}) "
@@ -349,7 +351,10 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit", action="append")
     run_parser.add_argument("--id", action="append")
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--timeout", type=int, default=900,
+                            help="seconds allowed for a row's test")
+    run_parser.add_argument("--proof-timeout", type=int, default=1800,
+                            help="seconds allowed for a row's proof, and again for its control")
     run_parser.add_argument("--jobs", type=int, default=4)
     sub.add_parser("relocate", help="follow rows whose line moved within its file")
     args = parser.parse_args()
