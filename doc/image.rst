@@ -304,8 +304,8 @@ cannot predict which boundary takes the swap, and it checks instead that the
 swap falls on a boundary (or while the sequencer is idle) and that every line
 carries the bank of its firing. When the sequencer stops at a boundary (STOP, holdoff or
 transmit fault) with a swap pending, the swap is applied a few cycles later,
-while the sequencer is idle. A swap is never applied in the cycle of a RUN
-pulse or the cycle after it, and while a RUN waits for its first boundary
+while the sequencer is idle. A swap is never applied in the last two cycles
+of the access phase of a RUN write, and while a RUN waits for its first boundary
 (Firing timeline) the swap waits for that boundary. When the probe changes
 between the start of a validation and its swap, the bank is still swapped in
 and the holdoff stays set.
