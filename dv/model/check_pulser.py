@@ -34,7 +34,8 @@ def say(message):
 
 def parse_trace(path, channels):
     """Records of pulser.txt: resets, probe changes, output changes and register writes."""
-    trace = {"resets": [], "probes": [], "changes": [], "writes": [], "pending": [], "end": None}
+    trace = {"resets": [], "probes": [], "changes": [], "writes": [], "pending": [], "forces": [],
+             "end": None}
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             fields = raw.split()
@@ -57,6 +58,15 @@ def parse_trace(path, channels):
                                                  int(fields[4])))
                 elif kind == "PENDING":
                     trace["pending"].append((cycle, int(fields[2])))
+                elif kind == "FORCE":
+                    hv = None if fields[2] == "-" else int(fields[2], 16)
+                    codes = None
+                    if fields[3] != "-":
+                        vector = int(fields[3], 16)
+                        codes = tuple((vector >> (2 * channel)) & 3 for channel in range(channels))
+                    trace["forces"].append((cycle, hv, codes))
+                elif kind == "RELEASE":
+                    trace["forces"].append((cycle, None, None))
                 elif kind == "END":
                     trace["end"] = cycle
                 else:
@@ -73,6 +83,40 @@ def write_effect(logged, offset):
     acts in cycle E - 2, so it holds from cycle E - 1.
     """
     return logged - offset - WRITE_LEAD
+
+
+def cut_runs(runs, start, end):
+    """Runs with the cycles from start up to end (None for no end) taken out."""
+    kept = []
+    for first, stop, code in runs:
+        if first < start:
+            kept.append((first, min(stop, start), code))
+        if end is not None and stop > end:
+            kept.append((max(first, end), stop, code))
+    return [run for run in kept if run[0] < run[1]]
+
+
+def apply_forces(requests, forces, channels):
+    """Replace the requests with the codes and HV level that the testbench forced.
+
+    Each FORCE record holds from its cycle to the next record, and a RELEASE
+    record gives the requests back to the transmit path.
+    """
+    never = 1 << 62
+    for index, (start, hv, codes) in enumerate(forces):
+        end = forces[index + 1][0] if index + 1 < len(forces) else never
+        if codes is not None:
+            for channel in range(channels):
+                runs = cut_runs(requests.runs[channel], start, end)
+                if codes[channel]:
+                    runs.append((start, end, codes[channel]))
+                requests.runs[channel] = sorted(runs)
+        if hv is not None:
+            runs = cut_runs(requests.hv_runs, start, end)
+            if hv:
+                runs.append((start, end, hv))
+            requests.hv_runs = sorted(runs)
+    return requests
 
 
 def value_at(changes, cycle):
@@ -140,8 +184,8 @@ class PulserChecker:
             firings.append(Firing(number, record["start"], image, image.tx_profiles[entry.tx]))
         return firings, records
 
-    def expected(self, firings, writes, holdoff, end, probes=()):
-        requests = build_requests(firings, self.channels)
+    def expected(self, firings, writes, holdoff, end, probes=(), forces=()):
+        requests = apply_forces(build_requests(firings, self.channels), forces, self.channels)
         model = SafetyModel(self.channels, self.limits)
         return model.run(requests, writes, holdoff, [firing.announce for firing in firings], end,
                          probes)
@@ -379,8 +423,14 @@ class PulserChecker:
             return [(cycle - offset + delay, 1) for cycle, _ in probes]
 
         delays = list(range(1, self.settings.get("probe_delay_max", 6) + 1)) if probes else [0]
+        def forced(offset):
+            return [(cycle - offset, hv, codes) for cycle, hv, codes in trace["forces"]]
+
+        if trace["forces"]:
+            say(f"{len(trace['forces'])} forced request records from the testbench")
         offset = release
-        outcome = self.expected(firings, shifted(offset), holdoff_for(offset, delays[-1]), end - offset)
+        outcome = self.expected(firings, shifted(offset), holdoff_for(offset, delays[-1]), end - offset,
+                                forces=forced(offset))
         expected_first = self.first_drive(outcome.changes)
         observed_first = self.first_drive(trace["changes"])
         if expected_first is None or observed_first is None:
@@ -401,7 +451,7 @@ class PulserChecker:
         samples = [cycle - offset for cycle, _ in trace["pending"]]
         for delay in delays:
             outcome = self.expected(firings, shifted(offset), holdoff_for(offset, delay), end - offset,
-                                    samples)
+                                    samples, forced(offset))
             mismatches, total = self.compare(outcome.changes, trace["changes"], offset, 0,
                                              end - offset)
             if best is None or len(mismatches) < len(best[1]):

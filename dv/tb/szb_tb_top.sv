@@ -171,6 +171,83 @@ module szb_tb_top;
     pulser_any <= pulser != '0;
   end
 
+  // Ports while the testbench holds the block in reset, from the assertion on
+  bit reset_held;
+  bit release_watch;
+  bit tx_quiet;
+  longint unsigned release_cycle;
+  longint unsigned ready_cycle;
+
+  initial begin
+    reset_held = 0;
+    release_watch = 0;
+    tx_quiet = 0;
+  end
+
+  function automatic void check_held_ports(string edge_name);
+    for (int lane = 0; lane < Cfg.NumLanes; lane++) begin
+      if (lane_rsp[lane].tready !== 1'b0) tb_error($sformatf("lane %0d TREADY in reset (%s)", lane, edge_name));
+    end
+    if (apb_rsp.pready !== 1'b0) tb_error($sformatf("PREADY in reset (%s)", edge_name));
+    if (axi_req.aw_valid !== 1'b0 || axi_req.w_valid !== 1'b0 || axi_req.ar_valid !== 1'b0) begin
+      tb_error($sformatf("AXI valid in reset (%s): AW %b W %b AR %b", edge_name, axi_req.aw_valid,
+                         axi_req.w_valid, axi_req.ar_valid));
+    end
+    if (reset_mode == "ports" && (axi_req.b_ready !== 1'b0 || axi_req.r_ready !== 1'b0)) begin
+      tb_error($sformatf("AXI ready in reset (%s): B %b R %b", edge_name, axi_req.b_ready,
+                         axi_req.r_ready));
+    end
+    if (pulser !== '0 || hv_sel !== '0 || irq !== 1'b0) begin
+      tb_error($sformatf("pulser %h, hv_sel %h or irq %b in reset (%s)", pulser, hv_sel, irq, edge_name));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (reset_held && !rst_n) check_held_ports("rising edge");
+    if (release_watch && rst_n) begin
+      for (int lane = 0; lane < Cfg.NumLanes; lane++) begin
+        if (lane_rsp[lane].tready && release_watch) begin
+          release_watch = 0;
+          ready_cycle = cycle;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (reset_held && !rst_n) check_held_ports("falling edge");
+    if (tx_quiet && rst_n && (pulser != '0 || hv_sel != '0)) begin
+      tb_error($sformatf("pulser %h hv_sel %h after reset, before transmit was enabled again", pulser, hv_sel));
+    end
+  end
+
+  // Outputs while a fault is forced
+  logic [Cfg.NumChannels-1:0][1:0] forced_codes;
+  logic [1:0] forced_hv;
+  bit force_active;
+  longint unsigned force_start;
+  longint unsigned force_violation;
+  longint unsigned force_drive;
+  longint unsigned force_clamp;
+  longint unsigned force_irq;
+  int unsigned force_pulses;
+
+  initial force_active = 0;
+
+  always @(negedge clk) begin
+    if (force_active && cycle >= force_start) begin
+      if (pulser != '0 && force_drive == 0) force_drive = cycle;
+      if (pulser[1] == 2'b01 && force_clamp == 0) force_pulses++;
+      if (force_violation != 0 && cycle >= force_violation) begin
+        if (force_clamp == 0 && pulser == '0 && hv_sel == '0) force_clamp = cycle;
+        else if (force_clamp != 0 && (pulser != '0 || hv_sel != '0)) begin
+          tb_error($sformatf("pulser %h hv_sel %h at cycle %0d, after the clamp", pulser, hv_sel, cycle));
+        end
+        if (irq && force_irq == 0) force_irq = cycle;
+      end
+    end
+  end
+
   // Log every register write below the bank windows with its response
   always @(posedge clk) begin
     if (pulser_fd != 0 && apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite &&
@@ -230,6 +307,15 @@ module szb_tb_top;
   int unsigned probe_after_lines;
   int unsigned probe_delay;
   logic [7:0] probe_new;
+  string force_fault;
+  int unsigned force_after_lines;
+  int unsigned force_offset;
+  int unsigned force_lead;
+  bit force_clear_early;
+  bit queue_reject;
+  bit commit_watch;
+  string reset_mode;
+  int commits_fd;
 
   // Host state
   logic [15:0] next_desc;
@@ -260,11 +346,24 @@ module szb_tb_top;
   bit dumped;
   bit kicking;
   bit tx_event_done;
+  bit queued_open;
+  int unsigned queued_tag;
+  int unsigned queued_index;
+
+  // Commit monitor state
+  bit watch_on;
+  bit watch_bank_known;
+  bit watch_pending_seen;
+  bit watch_swap_seen;
+  logic watch_bank;
+  longint unsigned watch_prev_start;
+  longint unsigned watch_last_result;
 
   // Close the run with a verdict
   function automatic void finish_run();
     if (lines_fd != 0) $fflush(lines_fd);
     if (pulser_fd != 0) $fflush(pulser_fd);
+    if (commits_fd != 0) $fflush(commits_fd);
     if (error_count == 0) begin
       $display("[%0t] cycles %0d, lines published %0d", $time, cycle, published);
       $display("PASS");
@@ -526,6 +625,11 @@ module szb_tb_top;
     if (refused) tb_error($sformatf("COMMIT of tag %0d refused", commit_open_tag));
     commit_open = !refused;
     commits_issued++;
+    if (commit_open && running && commit_watch) begin
+      $fdisplay(commits_fd, "ISSUE %0d %0d", commit_open_tag, cycle);
+      watch_start();
+      watch_read(result);
+    end
     if (fetch) tb_info($sformatf("commit tag %0d of image %0d issued with fetch", commit_open_tag, index));
     else tb_info($sformatf("commit tag %0d of image %0d issued", commit_open_tag, index));
   endtask
@@ -539,7 +643,8 @@ module szb_tb_top;
     if (!commit_open) return;
     u_apb.read(RegCommitResult, result);
     if (!result[ResultValid] || result[31:24] == commit_count_before) return;
-    u_apb.read(RegStatus, status);
+    if (watch_on) watch_read(status);
+    else u_apb.read(RegStatus, status);
     if (result[7:0] != commit_open_tag[7:0]) begin
       tb_error($sformatf("commit result tag %0d, issued %0d", result[7:0], commit_open_tag));
     end
@@ -554,8 +659,83 @@ module szb_tb_top;
     if (result[15:8] == 0 && (!status[StatusBankValid] || status[StatusHoldoff])) begin
       tb_error($sformatf("passed commit left status %h", status));
     end
+    if (8'(result[31:24] - commit_count_before) != 8'd1) begin
+      tb_error($sformatf("%0d commands completed since tag %0d was issued, its result was not seen",
+                         8'(result[31:24] - commit_count_before), commit_open_tag));
+    end
+    if (watch_on) begin
+      $fdisplay(commits_fd, "RESULT %0d %0d %0d %0d", result[7:0], result[15:8], cycle,
+                status[StatusActiveBank]);
+    end
+
+    // Leave the active bank untouched on a fail
+    if (result[15:8] != 0) begin
+      logic [31:0] events;
+      u_apb.read(RegIrqStatus, events);
+      if (!events[IrqCommitFail]) tb_error($sformatf("IRQ_STATUS %h lacks COMMIT_FAIL", events));
+      if (watch_on && watch_bank_known &&
+          (status[StatusActiveBank] != watch_bank || !status[StatusBankValid])) begin
+        tb_error($sformatf("failed commit tag %0d left STATUS %h, active bank was %0d",
+                           result[7:0], status, watch_bank));
+      end
+    end
+    watch_on = 0;
     commit_open = 0;
     finished = 1;
+
+    // Follow the waiting command next
+    if (queued_open) begin
+      queued_open = 0;
+      commit_open = 1;
+      commit_open_tag = queued_tag;
+      commit_open_index = queued_index;
+      commit_count_before = result[31:24];
+      if (running && commit_watch) watch_start();
+    end
+  endtask
+
+  // Start following a commit written while running
+  task automatic watch_start();
+    watch_on = 1;
+    watch_bank_known = 0;
+    watch_pending_seen = 0;
+    watch_swap_seen = 0;
+    watch_last_result = cycle;
+  endtask
+
+  // Read STATUS once and log the pass and the swap as the host sees them
+  // A record gives the start of the last read that did not show the event and
+  // the end of the first read that did, so the event lies between the two.
+  task automatic watch_read(output logic [31:0] status);
+    longint unsigned start;
+    start = cycle;
+    u_apb.read(RegStatus, status);
+    if (!watch_bank_known) begin
+      watch_bank = status[StatusActiveBank];
+      watch_bank_known = 1;
+    end else begin
+      if (!watch_pending_seen && (status[StatusSwapPending] || status[StatusActiveBank] != watch_bank))
+      begin
+        $fdisplay(commits_fd, "PENDING %0d %0d %0d", commit_open_tag, watch_prev_start, cycle);
+        watch_pending_seen = 1;
+      end
+      if (!watch_swap_seen && status[StatusActiveBank] != watch_bank) begin
+        $fdisplay(commits_fd, "SWAP %0d %0d %0d %0d", commit_open_tag, watch_prev_start, cycle,
+                  status[StatusActiveBank]);
+        watch_swap_seen = 1;
+      end
+    end
+    watch_prev_start = start;
+  endtask
+
+  task automatic watch_commit(output bit finished);
+    logic [31:0] status;
+    finished = 0;
+    watch_read(status);
+    if (watch_swap_seen || cycle - watch_last_result >= 64) begin
+      watch_last_result = cycle;
+      poll_commit(finished);
+    end
   endtask
 
   task automatic wait_commit();
@@ -563,11 +743,18 @@ module szb_tb_top;
     longint unsigned start;
     start = cycle;
     do begin
-      wait_cycles(16);
-      poll_commit(finished);
+      if (watch_on) begin
+        @(posedge clk);
+        service();
+        watch_commit(finished);
+      end else begin
+        wait_cycles(16);
+        poll_commit(finished);
+      end
       if (cycle - start > ResultTimeout) begin
         tb_error("commit result not posted");
         commit_open = 0;
+        watch_on = 0;
         break;
       end
     end while (!finished);
@@ -664,25 +851,47 @@ module szb_tb_top;
   // Reset the block and the host memory together
   task automatic reset_block(bit planned);
     logic [31:0] value;
+    int unsigned waiting;
+    longint unsigned start;
     #(HalfPeriod / 2);
+    reset_held = 1;
     rst_n = 1'b0;
+    tx_quiet = 1;
     ring_valid = 0;
     if (planned) tb_info("planned reset asserted");
     else tb_info("reset asserted under traffic");
     repeat (reset_length) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    reset_held = 0;
+    release_cycle = cycle;
+    release_watch = 1;
+    $fdisplay(commits_fd, "RELEASE %0d", cycle);
     u_afe.clear_marked();
+    waiting = 0;
+    for (int lane = 0; lane < Cfg.NumLanes; lane++) waiting += lane_req[lane].tvalid;
 
-    // Access in the first cycle after reset
+    // Write and read back in the first cycle after reset
+    u_apb.write(RegIrqEnable, irq_enable);
+    u_apb.read(RegIrqEnable, value);
+    if (value != irq_enable) tb_error($sformatf("IRQ_ENABLE reads %h after writing %h", value, irq_enable));
     u_apb.read(RegId, value);
     if (value != IdValue) tb_error($sformatf("first access after reset reads ID %h", value));
+
+    // Lane words offered at the release wait for TREADY
+    start = cycle;
+    while (release_watch && cycle - start < 64) @(posedge clk);
+    if (release_watch) tb_error("no TREADY within 64 cycles of the release");
+    else tb_info($sformatf("reset released: %0d of %0d lanes offering a word, first TREADY %0d cycles later",
+                           waiting, Cfg.NumLanes, ready_cycle - release_cycle));
     epoch++;
     published_epoch = 0;
     firing_min = '1;
     running = 0;
     halt_seen = 0;
     commit_open = 0;
+    queued_open = 0;
+    watch_on = 0;
   endtask
 
   // Wait for lock and log it
@@ -1076,7 +1285,8 @@ module szb_tb_top;
     longint unsigned start;
     start = cycle;
     do begin
-      u_apb.read(RegStatus, value);
+      if (watch_on) watch_read(value);
+      else u_apb.read(RegStatus, value);
       u_apb.read(RegCommitResult, result);
       if (cycle - start > ResultTimeout) begin
         tb_error("swap never pending after the commit");
@@ -1090,6 +1300,221 @@ module szb_tb_top;
       tb_info($sformatf("commit finished at cycle %0d, %0d cycles after it was written", cycle,
                         cycle - start));
     end
+  endtask
+
+  // Queue a command behind a failing one while running
+  // Image 1 fails validation and image 2 waits behind it, so both fetches are
+  // taken from the fetch registers at their own COMMIT writes.
+  task automatic reject_and_queue();
+    logic [31:0] value;
+    logic [31:0] full_before;
+    bit refused;
+    if (num_images < 3 || load_mode != "fetch") begin
+      tb_error("queue_reject needs three images loaded by fetch");
+      return;
+    end
+    issue_commit(1, 1);
+    prepare_fetch(2);
+    u_apb.write_status(RegCommit, {16'h0, 8'(image_tag[2]), 6'h0, 2'b11}, refused);
+    if (refused) begin
+      tb_error($sformatf("COMMIT of tag %0d refused behind tag %0d", image_tag[2], commit_open_tag));
+      return;
+    end
+    queued_open = 1;
+    queued_tag = image_tag[2] & 8'hFF;
+    queued_index = 2;
+    commits_issued++;
+    $fdisplay(commits_fd, "ISSUE %0d %0d", queued_tag, cycle);
+    tb_info($sformatf("commit tag %0d of image 2 queued behind tag %0d", queued_tag, commit_open_tag));
+    u_apb.read(RegStatus, value);
+    if (!value[StatusCommitBusy] || !value[StatusCommitWaiting]) begin
+      tb_error($sformatf("STATUS %h with one command executing and one waiting", value));
+    end
+
+    // A third command finds both places taken
+    u_apb.read(RegCommitFullCount, full_before);
+    u_apb.write_refused(RegCommit, {16'h0, 8'hEE, 6'h0, 2'b11});
+    u_apb.read(RegCommitFullCount, value);
+    if (value != full_before + 1) begin
+      tb_error($sformatf("COMMIT_FULL_COUNT %0d after a refused COMMIT, was %0d", value, full_before));
+    end
+  endtask
+
+  // Reset with every port busy: lanes, an APB access, a table fetch, line writes and a burst
+  task automatic reset_in_traffic();
+    longint unsigned start;
+    longint unsigned seen;
+    bit cut_error;
+    bit cut_done;
+
+    // Start a table fetch at a firing start, so that it overlaps the burst and the line writes
+    seen = hv_rise_cycle;
+    start = cycle;
+    while (hv_rise_cycle == seen && cycle - start < IdleTimeout) begin
+      @(posedge clk);
+      service();
+    end
+    if (hv_rise_cycle == seen) tb_error("no firing seen before the reset");
+    prepare_fetch(0);
+    issue_commit(0, 1);
+    start = cycle;
+    while (!(pulser_any && u_mem.read_outstanding() != 0 && u_mem.write_outstanding() != 0)) begin
+      @(posedge clk);
+      service();
+      if (cycle - start > IdleTimeout) begin
+        tb_error("no moment with a burst, a table fetch and line writes in flight");
+        break;
+      end
+    end
+    tb_info($sformatf("in flight at cycle %0d: %0d pulser outputs driving, %0d reads and %0d writes open in host memory",
+                      cycle, $countones(pulser), u_mem.read_outstanding(), u_mem.write_outstanding()));
+
+    // Hold an APB read in its access phase and reset under it
+    cut_done = 0;
+    fork
+      begin
+        logic [31:0] data;
+        u_apb.transfer(RegStatus, 1'b0, '0, '0, data, cut_error);
+        cut_done = 1;
+      end
+    join_none
+    do @(posedge clk); while (!(apb_req.psel && apb_req.penable));
+    if (apb_rsp.pready) tb_error("APB read completed before the reset could cut it");
+    tb_info("APB read in its access phase, asserting reset");
+    reset_block(0);
+    if (!cut_done || !cut_error) tb_error("APB read in progress at the reset was not ended with an error");
+  endtask
+
+  // Force the transmit beamformer's outputs over a limit and check the clamp
+  // The force reaches the inputs of the safety unit only, from the testbench.
+  task automatic forced_fault();
+    logic [31:0] value;
+    longint unsigned seen;
+    longint unsigned start;
+    int unsigned cause;
+    bit latched;
+    cause = force_fault == "burst" ? 0 : force_fault == "hv" ? 2 : force_fault == "code" ? 3 : 5;
+    if (cause == 5) begin
+      tb_error($sformatf("force_fault %s unknown", force_fault));
+      return;
+    end
+    if (cause == 2 && safe_limits.hv_max == 2'd3) begin
+      tb_error("an HV level over the limit needs hv_max below 3");
+      return;
+    end
+
+    // Start in a firing, after its HV window
+    seen = hv_rise_cycle;
+    start = cycle;
+    while (hv_rise_cycle == seen) begin
+      @(posedge clk);
+      service();
+      if (cycle - start > IdleTimeout) begin
+        tb_error("no firing seen for the forced fault");
+        return;
+      end
+    end
+    wait_cycles(force_offset);
+
+    // Select the HV level ahead of the pulses, as a pulser needs
+    @(negedge clk);
+    if (cause == 2) begin
+      forced_hv = safe_limits.hv_max;
+      force u_dut.tx_hv = forced_hv;
+      $fdisplay(pulser_fd, "FORCE %0d %h -", cycle + 1, forced_hv);
+      repeat (4) @(negedge clk);
+    end
+
+    // Drive every channel at +HV, then cross the limit
+    for (int channel = 0; channel < Cfg.NumChannels; channel++) forced_codes[channel] = 2'b01;
+    force u_dut.tx_code = forced_codes;
+    force_start = cycle + 1;
+    force_violation = 0;
+    force_drive = 0;
+    force_clamp = 0;
+    force_irq = 0;
+    force_pulses = 0;
+    force_active = 1;
+    $fdisplay(pulser_fd, "FORCE %0d %s %h", cycle + 1, cause == 2 ? $sformatf("%h", forced_hv) : "-",
+              forced_codes);
+    tb_info($sformatf("forcing every transmit code to 01 from cycle %0d", force_start));
+    if (cause == 0) begin
+      force_violation = force_start + safe_limits.burst_max;
+    end else begin
+      repeat (force_lead) @(negedge clk);
+      if (cause == 2) begin
+        forced_hv = safe_limits.hv_max + 2'd1;
+        $fdisplay(pulser_fd, "FORCE %0d %h %h", cycle + 1, forced_hv, forced_codes);
+      end else begin
+        forced_codes[0] = 2'b11;
+        $fdisplay(pulser_fd, "FORCE %0d - %h", cycle + 1, forced_codes);
+      end
+      force_violation = cycle + 1;
+    end
+    tb_info($sformatf("%s violation due in cycle %0d", force_fault, force_violation));
+
+    // Clamp within the requirement's 4 cycles
+    while (cycle < force_violation + 64 && force_clamp == 0) @(posedge clk);
+    if (force_clamp == 0) begin
+      tb_error($sformatf("outputs not at clamp 64 cycles after the %s violation", force_fault));
+    end else begin
+      $display("clamp: cause=%s violation=%0d clamp=%0d latency=%0d limit=4 first_drive=%0d pulse_cycles=%0d",
+               force_fault, force_violation, force_clamp, force_clamp - force_violation,
+               force_drive == 0 ? -1 : longint'(force_drive - force_start), force_pulses);
+      if (force_clamp - force_violation > 4) begin
+        tb_error($sformatf("clamp %0d cycles after the %s violation, the limit is 4",
+                           force_clamp - force_violation, force_fault));
+      end
+      if (force_pulses != (cause == 0 ? safe_limits.burst_max : force_lead)) begin
+        tb_error($sformatf("%0d pulse cycles driven before the clamp, expected %0d", force_pulses,
+                           cause == 0 ? safe_limits.burst_max : force_lead));
+      end
+    end
+
+    // Latched cause, status and interrupt while the violation persists
+    wait_fault(cause, latched);
+    if (!latched) return;
+    if (!irq) tb_error("irq_o low with TX_FAULT set and enabled");
+    else tb_info($sformatf("irq_o high %0d cycles after the violation", force_irq - force_violation));
+    u_apb.read(RegTxStatus, value);
+    if (!value[TxViolation]) tb_error($sformatf("TX_STATUS %h lacks VIOLATION while forced", value));
+    u_apb.write_refused(RegTxClear, TxClearKey);
+    u_apb.write_refused(RegTxClear, ~TxClearKey);
+    u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
+    u_apb.read(RegTxStatus, value);
+    if (value[4:0] != 5'(1 << cause) || !value[TxFault]) begin
+      tb_error($sformatf("TX_STATUS %h after the refused clears", value));
+    end
+
+    // Release, refuse a wrong key, then clear
+    @(negedge clk);
+    release u_dut.tx_code;
+    if (cause == 2) release u_dut.tx_hv;
+    force_active = 0;
+    $fdisplay(pulser_fd, "RELEASE %0d", cycle + 1);
+    wait_cycles(16);
+    u_apb.read(RegTxStatus, value);
+    if (value[TxViolation] || !value[TxFault] || value[4:0] != 5'(1 << cause)) begin
+      tb_error($sformatf("TX_STATUS %h after the release", value));
+    end
+
+    // The latched fault stops the sequencer at the next boundary, whether it
+    // is cleared before that boundary or after it
+    if (!force_clear_early) wait_stopped();
+    u_apb.write_refused(RegTxClear, 32'h0);
+    u_apb.write(RegTxClear, TxClearKey);
+    u_apb.read(RegTxStatus, value);
+    if (value != 0) tb_error($sformatf("TX_STATUS %h after the clear", value));
+    u_apb.read(RegStatus, value);
+    if (value[StatusTxFault]) tb_error($sformatf("STATUS %h keeps TX_FAULT after the clear", value));
+    u_apb.write(RegIrqStatus, 32'h1 << IrqTxFault);
+    repeat (4) @(posedge clk);
+    if (irq_sampled !== 1'b0 && (irq_enable & ~(32'h1 << IrqTxFault)) == 0) begin
+      tb_error("irq_o high after TX_FAULT was cleared");
+    end
+    if (force_clear_early) wait_stopped();
+    u_apb.write(RegTxCtrl, 32'h0);
+    tb_info($sformatf("%s fault cleared and transmit disabled", force_fault));
   endtask
 
   // Bring the block up and run one session until the line target
@@ -1118,6 +1543,7 @@ module szb_tb_top;
     // Enable transmit before the first firing
     if (tx_enable) begin
       if (first_time) check_tx_registers();
+      tx_quiet = 0;
       u_apb.write(RegTxCtrl, 32'h1 << TxEnable);
       kicking = kick_period != 0;
       tb_info($sformatf("transmit enabled, kick every %0d cycles", kick_period));
@@ -1154,10 +1580,12 @@ module szb_tb_top;
           tb_info($sformatf("line end seen at cycle %0d", u_mem.watch_cycle));
         end
         if (sync_hv != 0) wait_sync();
-        issue_commit(1, fetch);
+        if (queue_reject) reject_and_queue();
+        else issue_commit(1, fetch);
         if (sync_hv != 0) log_pending();
       end
-      if (commit_open && cycle % 64 == 0) poll_commit(finished);
+      if (commit_open && watch_on) watch_commit(finished);
+      else if (commit_open && cycle % 64 == 0) poll_commit(finished);
 
       if (!stall_done && stall_after_lines != 0 && published >= stall_after_lines) begin
         stall_done = 1;
@@ -1179,10 +1607,19 @@ module szb_tb_top;
 
       if (!reset_done && reset_after_lines != 0 && published >= reset_after_lines) begin
         reset_done = 1;
-        while (!(axi_req.w_valid && axi_rsp.w_ready)) @(posedge clk);
-        repeat (reset_delay) @(posedge clk);
-        reset_block(0);
+        if (reset_mode == "ports") begin
+          reset_in_traffic();
+        end else begin
+          while (!(axi_req.w_valid && axi_rsp.w_ready)) @(posedge clk);
+          repeat (reset_delay) @(posedge clk);
+          reset_block(0);
+        end
         return;
+      end
+      if (!tx_event_done && force_after_lines != 0 && published >= force_after_lines) begin
+        tx_event_done = 1;
+        forced_fault();
+        break;
       end
 
       if (!tx_event_done && watchdog_after_lines != 0 && published >= watchdog_after_lines) begin
@@ -1261,6 +1698,14 @@ module szb_tb_top;
     watchdog_after_lines = arg_int("watchdog_after_lines", 0);
     probe_after_lines = arg_int("probe_after_lines", 0);
     probe_delay = arg_int("probe_delay", 0);
+    force_fault = arg_str("force_fault", "none");
+    force_after_lines = arg_int("force_after_lines", 0);
+    force_offset = arg_int("force_offset", 200);
+    force_lead = arg_int("force_lead", 20);
+    force_clear_early = arg_int("force_clear_early", 0) != 0;
+    queue_reject = arg_int("queue_reject", 0) != 0;
+    commit_watch = arg_int("commit_watch", 1) != 0;
+    reset_mode = arg_str("reset_mode", "write");
     tx_event_done = 0;
     last_line_cycle = 0;
     dumped = 0;
@@ -1288,6 +1733,8 @@ module szb_tb_top;
     running = 0;
     firing_min = '1;
     epoch = 0;
+    queued_open = 0;
+    watch_on = 0;
 
     // Static inputs
     safe_limits.burst_max = 16'(arg_hex("safe_burst_max", 16'hFFFF));
@@ -1328,6 +1775,11 @@ module szb_tb_top;
       finish_run();
     end
     $fdisplay(pulser_fd, "P %0d %h %h", cycle, hv_sel, pulser);
+    commits_fd = $fopen({run_dir, "/commits.txt"}, "w");
+    if (commits_fd == 0) begin
+      tb_error($sformatf("cannot write %s/commits.txt", run_dir));
+      finish_run();
+    end
     if (num_images == 0) tb_error("no +image0 given");
     tb_info($sformatf("testbench: %0d channels, %0d lanes, load %s, %0d lines, seed %0d",
                       Cfg.NumChannels, Cfg.NumLanes, load_mode, lines_target, seed));
@@ -1336,6 +1788,7 @@ module szb_tb_top;
     repeat (reset_length + 4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    $fdisplay(commits_fd, "RELEASE %0d", cycle);
     u_apb.read(RegId, first_id);
     if (first_id != IdValue) tb_error($sformatf("first access after reset reads ID %h", first_id));
 
@@ -1354,6 +1807,9 @@ module szb_tb_top;
     $fdisplay(pulser_fd, "END %0d", cycle);
     $fclose(pulser_fd);
     pulser_fd = 0;
+    $fdisplay(commits_fd, "END %0d", cycle);
+    $fclose(commits_fd);
+    commits_fd = 0;
     finish_run();
   end
 

@@ -127,7 +127,7 @@ def main(argv=None):
     if int(tb.get("random_init", 0)):
         plusargs += ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     lines_path = os.path.join(run_dir, "lines.txt")
-    for stale in (lines_path, os.path.join(run_dir, "afe.txt")):
+    for stale in (lines_path, os.path.join(run_dir, "afe.txt"), os.path.join(run_dir, "commits.txt")):
         if os.path.exists(stale):
             os.remove(stale)
     log_path = os.path.join(run_dir, "sim.log")
@@ -139,6 +139,11 @@ def main(argv=None):
 
     # Check the lines against the model
     if not step("check_lines", [sys.executable, "-m", "dv.model.check_lines", case_path, run_dir]):
+        say("FAIL")
+        return 1
+
+    # Time every commit written while running against the commit target
+    if not step("check_commit", [sys.executable, "-m", "dv.model.check_commit", case_path, run_dir]):
         say("FAIL")
         return 1
     say(f"PASS ({name})")

@@ -1,0 +1,265 @@
+# Commit timing check
+
+import argparse
+import os
+import sys
+import traceback
+
+if __package__ in (None, ""):
+    sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+    __package__ = "dv.model"
+
+from .build_case import load_case
+from .szb_check import Checker, RunFormatError, parse_run
+
+SLOTS = 10
+SETUP_FRAMES = 128
+RESET_SETTLE = 16
+FRAME_MASK = 0xFFFFFFFF
+
+
+class CommitFormatError(Exception):
+    pass
+
+
+def say(message):
+    print(f"check_commit: {message}", flush=True)
+
+
+def parse_commits(path):
+    """Records of commits.txt: releases of reset and the commits written while running."""
+    releases = []
+    commits = []
+    ended = False
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            fields = raw.split()
+            if not fields:
+                continue
+            try:
+                kind = fields[0]
+                values = [int(value) for value in fields[1:]]
+                if kind == "RELEASE":
+                    releases.append(values[0])
+                elif kind == "ISSUE":
+                    commits.append({"tag": values[0], "issued": values[1], "release": len(releases) - 1})
+                elif kind in ("PENDING", "SWAP", "RESULT"):
+                    open_commits = [commit for commit in commits
+                                    if commit["tag"] == values[0] and "result" not in commit]
+                    if not open_commits:
+                        raise CommitFormatError(f"line {number}: {kind} of tag {values[0]} with no ISSUE")
+                    commit = open_commits[0]
+                    if kind == "PENDING":
+                        commit["pending"] = (values[1], values[2])
+                    elif kind == "SWAP":
+                        commit["swap"] = (values[1], values[2])
+                        commit["bank"] = values[3]
+                    else:
+                        commit["result"] = values[1]
+                        commit["posted"] = values[2]
+                        commit["result_bank"] = values[3]
+                elif kind == "END":
+                    ended = True
+                else:
+                    raise CommitFormatError(f"line {number}: unknown record {kind}")
+            except (ValueError, IndexError) as error:
+                raise CommitFormatError(f"line {number}: {error}: {raw.strip()}") from error
+    return releases, commits, ended
+
+
+class CommitChecker:
+    def __init__(self, case_path, run_dir):
+        # Reuse the line checker's firing reconstruction, which needs no receive model
+        self.lines = Checker.__new__(Checker)
+        self.lines.case = load_case(case_path)
+        self.lines.errors = []
+        self.case = self.lines.case
+        self.run_dir = run_dir
+        self.errors = []
+        self.figures = []
+
+    def fail(self, message):
+        self.errors.append(message)
+        say(f"ERROR {message}")
+
+    def session_records(self, session):
+        bank_image = self.lines.banks(session)
+        before = len(self.lines.errors)
+        records = self.lines.firings(session, bank_image)
+        for message in self.lines.errors[before:]:
+            self.fail(f"firing reconstruction: {message}")
+        return records
+
+    @staticmethod
+    def mixed_lines(records):
+        """Lines whose bank differs from the other lines of their firing."""
+        mixed = 0
+        for record in records.values():
+            banks = [line.bank for line in record["lines"]]
+            if banks:
+                common = max(set(banks), key=banks.count)
+                mixed += sum(1 for bank in banks if bank != common)
+        return mixed
+
+    def measure(self, commit, release, records, after):
+        """Figure of one passed commit, and the first firing from its bank."""
+        tag = commit["tag"]
+        if "swap" not in commit or "pending" not in commit:
+            self.fail(f"tag {tag}: passed, but the pass or the swap was not seen at STATUS")
+            return None
+        new_bank = commit["bank"]
+        numbers = sorted(number for number, record in records.items()
+                         if number > after and record.get("bank") == new_bank and record["lines"])
+        if not numbers:
+            self.fail(f"tag {tag}: no published line from bank {new_bank} after the swap")
+            return None
+        first = numbers[0]
+        previous = records.get(first - 1)
+        if previous is None or "entry" not in previous:
+            self.fail(f"tag {tag}: firing {first - 1} before the swap is unknown")
+            return None
+
+        # Boundary of the first new firing, with the unknown reset synchronizer
+        swap_low, swap_high = commit["swap"]
+        base = release + SLOTS * (records[first]["start"] - SETUP_FRAMES)
+        settle_low = max(0, swap_low - base)
+        settle_high = min(RESET_SETTLE, swap_high - 1 - base)
+        if settle_low > settle_high:
+            self.fail(f"tag {tag}: bank seen swapped between cycles {swap_low} and {swap_high}, but "
+                      f"firing {first}, the first from bank {new_bank}, has its boundary at cycles "
+                      f"{base} to {base + RESET_SETTLE}")
+            return None
+        boundary_low, boundary_high = base + settle_low, base + settle_high
+
+        # PRI of the firing in progress and the boundary before the swap
+        pri_frames = (records[first]["start"] - previous["start"]) & FRAME_MASK
+        listed = previous["entry"].pri
+        pri = SLOTS * pri_frames
+        skipped = 0
+        if pri_frames != listed:
+            skipped = max(1, pri_frames // listed - 1)
+            self.fail(f"tag {tag}: firing {first} starts {pri_frames} frames after firing {first - 1}, "
+                      f"whose PRI is {listed}")
+        if (first - 1) not in records or previous.get("inferred"):
+            say(f"tag {tag}: firing {first - 1} published no line, its start frame is the list's")
+
+        # The pass lies after pass_low and at or before pass_high
+        pass_low, pass_high = commit["pending"]
+        if pass_low + 1 >= boundary_high - pri:
+            first_boundary = "yes"
+        elif pass_high < boundary_low - pri:
+            first_boundary = "no"
+        else:
+            first_boundary = "unknown"
+        pass_to_swap = swap_high - pass_high
+        return {"tag": tag, "pass_to_swap": pass_to_swap, "first_boundary": first_boundary,
+                "pri": pri, "skipped": skipped, "firing": first,
+                "resolution": (pass_high - pass_low) + (swap_high - swap_low)}
+
+    def run(self):
+        commits_path = os.path.join(self.run_dir, "commits.txt")
+        lines_path = os.path.join(self.run_dir, "lines.txt")
+        say(f"case {self.case.name}, reading {commits_path}")
+        for path in (commits_path, lines_path):
+            if not os.path.isfile(path):
+                self.fail(f"{path} is missing")
+                return self.finish()
+        try:
+            releases, commits, ended = parse_commits(commits_path)
+            run = parse_run(lines_path)
+        except (CommitFormatError, RunFormatError) as error:
+            self.fail(str(error))
+            return self.finish()
+        if not ended:
+            self.fail("commits.txt has no END record")
+            return self.finish()
+        if not commits:
+            say("no commit written while running")
+            return self.finish()
+
+        # Each session of lines.txt follows one release of reset, in order
+        by_release = {}
+        for commit in commits:
+            by_release.setdefault(commit["release"], []).append(commit)
+        for release_index, group in sorted(by_release.items()):
+            if release_index >= len(run.sessions) or release_index < 0:
+                self.fail(f"commits after release {release_index} have no session in lines.txt")
+                continue
+            session = run.sessions[release_index]
+            records = self.session_records(session)
+            release = releases[release_index]
+            after = 0
+            passed = []
+            for commit in group:
+                tag = commit["tag"]
+                if "result" not in commit:
+                    if release_index + 1 < len(releases):
+                        say(f"tag {tag}: cut by the reset at the next release, cycle {releases[release_index + 1]}")
+                    else:
+                        self.fail(f"tag {tag}: no result posted")
+                    continue
+                if commit["result"] != 0:
+                    print(f"commit: case={self.case.name} tag={tag} code={commit['result']} rejected "
+                          f"swapped={'yes' if 'swap' in commit else 'no'}", flush=True)
+                    if "swap" in commit:
+                        self.fail(f"tag {tag}: rejected with code {commit['result']}, but the bank swapped")
+                    continue
+                figure = self.measure(commit, release, records, after)
+                if figure is None:
+                    continue
+                after = figure["firing"]
+                passed.append(figure)
+
+            # Lines of one firing that disagree, and old-bank lines after each swap
+            mixed_in_firings = self.mixed_lines(records)
+            for index, figure in enumerate(passed):
+                until = passed[index + 1]["firing"] if index + 1 < len(passed) else None
+                new_bank = records[figure["firing"]]["bank"]
+                figure["mixed"] = sum(1 for number, record in records.items()
+                                      if number >= figure["firing"] and (until is None or number < until)
+                                      for line in record["lines"] if line.bank != new_bank)
+                figure["mixed"] += mixed_in_firings if index == 0 else 0
+                print(f"commit: case={self.case.name} tag={figure['tag']} "
+                      f"pass_to_swap={figure['pass_to_swap']} first_boundary={figure['first_boundary']} "
+                      f"pri={figure['pri']} mixed_lines={figure['mixed']} skipped={figure['skipped']} "
+                      f"swap_firing={figure['firing']} resolution={figure['resolution']}", flush=True)
+                if figure["first_boundary"] != "yes":
+                    self.fail(f"tag {figure['tag']}: the swap was not shown to come at the first boundary "
+                              f"after the pass ({figure['first_boundary']})")
+                if figure["mixed"]:
+                    self.fail(f"tag {figure['tag']}: {figure['mixed']} mixed-bank lines")
+                if figure["skipped"]:
+                    self.fail(f"tag {figure['tag']}: {figure['skipped']} skipped firings")
+                self.figures.append(figure)
+        if self.figures:
+            worst = max(self.figures, key=lambda figure: figure["pass_to_swap"] / figure["pri"])
+            print(f"commit: case={self.case.name} worst pass_to_swap={worst['pass_to_swap']} "
+                  f"pri={worst['pri']} ({100.0 * worst['pass_to_swap'] / worst['pri']:.1f}% of the PRI)",
+                  flush=True)
+        return self.finish()
+
+    def finish(self):
+        if self.errors:
+            say(f"FAIL ({len(self.errors)} errors)")
+            return 1
+        say("PASS")
+        return 0
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Check when each commit written while running takes effect")
+    parser.add_argument("case")
+    parser.add_argument("run_dir")
+    args = parser.parse_args(argv)
+    try:
+        return CommitChecker(args.case, args.run_dir).run()
+    except Exception as error:
+        # A crash of the checker fails the check
+        traceback.print_exc()
+        say(f"ERROR checker crashed: {type(error).__name__}: {error}")
+        say("FAIL")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
