@@ -160,6 +160,9 @@ the same format.
    * - ``commit_line_end``
      - reduced
      - the same commit requested in the cycle a line ends
+   * - ``commit_reject_queued``
+     - reduced
+     - a commit that fails with BAD_SPEED while running, a second commit queued behind it that passes and swaps at its boundary, and a third refused because the queue is full
    * - ``host_backpressure``
      - reduced
      - slow AW, W and B channels with no line lost
@@ -577,7 +580,11 @@ Checks without a model
   most 16 beats of 16 bytes, INCR, ID 0, full strobes, no 4 KB crossing, at
   most eight write bursts outstanding, no valid in reset.
 * Ports in reset: no ``tready``, ``pready``, ``irq_o`` or pulser drive, and
-  no pulser code 11 at any time.
+  no pulser code 11 at any time. For a reset that the testbench asserts in
+  mid-run, every ``tready``, ``pready``, AXI4 valid, ``BREADY``, ``RREADY``,
+  ``irq_o``, pulser output and ``hv_sel_o`` is checked at both clock edges
+  from the assertion on, and no pulser output or ``hv_sel_o`` may drive after
+  the release until transmit is enabled again.
 * Registers after reset: ID, BUILD, STATUS, RING_DONE, LINES_PUBLISHED and
   DMA_STATUS, the refusals of RUN in holdoff, of unlisted addresses and of a
   window access beyond the image RAM, REFUSED_COUNT, and a strobed write.
@@ -680,6 +687,18 @@ The ``tb`` section of a case holds plusargs of the testbench.
    * - ``probe_after_lines``, ``probe_delay``, ``probe_new``
      - off
      - after that many lines, change ``probe_id_i`` to ``probe_new`` (hex) ``probe_delay`` cycles into a burst, then check the holdoff and the refused RUN
+   * - ``force_after_lines``, ``force_fault``, ``force_offset``, ``force_lead``
+     - off, ``none``, 200, 20
+     - after that many lines, force a ``burst``, ``hv`` or ``code`` fault at the safety unit's inputs (see Forced transmit faults)
+   * - ``queue_reject``
+     - off
+     - at the second commit, commit image 1, queue image 2 behind it and check that a third ``COMMIT`` is refused
+   * - ``reset_mode``
+     - ``write``
+     - ``ports`` resets with a burst, a table fetch, line writes and an APB read in flight (see Reset under traffic)
+   * - ``commit_watch``
+     - 1
+     - follow every commit written while running at ``STATUS`` (see Commit timing)
 
 Testbench cases
 ~~~~~~~~~~~~~~~
@@ -705,6 +724,8 @@ Testbench cases
      - an error response on a descriptor write-back, then a fetch-and-commit while halted and a restart
    * - ``tb_drain_reset``
      - STOP, drain and DMA IDLE with nothing outstanding in host memory, then a planned reset
+   * - ``tb_reset_ports``
+     - reset with a transmit burst, a table fetch, line writes and an APB read in flight, every port checked in reset, an APB write and read in the first cycle after it, a second session
 
 Line log
 ~~~~~~~~
@@ -758,6 +779,10 @@ cycle.
      - a completed register write below the bank windows, in hex, and its response
    * - ``PENDING <cycle> <pending>``
      - the first poll after a timed commit that shows the swap pending (1) or the commit finished (0)
+   * - ``FORCE <cycle> <hv> <codes>``
+     - the requests that the testbench forces from this cycle on, in hex as in ``P``, ``-`` for a request left to the transmit path
+   * - ``RELEASE <cycle>``
+     - the end of every force
    * - ``END <cycle>``
      - the end of a complete run
 
@@ -831,10 +856,11 @@ that sets ``runs_after_stop`` fails unless that many RUNs were checked.
 
 The validator rejects any profile over the burst and HV limits, and
 ``safe_limits_i`` may not change out of reset, so the BURST, HV and CODE
-causes cannot be reached from the ports and are exercised only by the
-testbench of ``szb_safe``. At the top level the watchdog trips the gate. A RUN
-that follows a STOP closely waits for the duty window, so it no longer trips
-DUTY.
+causes cannot be reached from the ports. The testbench of ``szb_safe`` and
+the ``tx_force_*`` cases, which force the transmit path's outputs (Forced
+transmit faults), exercise them. From the ports, the watchdog trips the gate.
+A RUN that follows a STOP closely waits for the duty window, so it no longer
+trips DUTY.
 
 Test plan
 ---------
@@ -901,12 +927,177 @@ to the line check.
      - a transmit that ends in the last cycle before the next setup window accepted and played, and one cycle longer rejected with BAD_PRI (DR-08)
    * - ``tx_commit_before_doppler``
      - a commit timed to pass in the setup window of a Doppler firing near the duty limit, with no fault, no skipped firing and the swap one boundary later (DR-14)
+   * - ``tx_force_burst``
+     - every transmit code forced to 01 in the testbench for longer than ``burst_max``, clamp, BURST, interrupt, clear refused while forced and with a wrong key, clear accepted after the release
+   * - ``tx_force_hv``
+     - the HV level forced to ``hv_max`` and then one above it while every code is forced to 01, the same checks with HV
+   * - ``tx_force_code``
+     - every code forced to 01 and then channel 0 to 11, the same checks with CODE
+   * - ``tx_force_clear_early``
+     - the BURST fault of ``tx_force_burst`` cleared before the next boundary, with the sequencer still stopped at that boundary
 
 The testbench writes the commit of ``tx_commit_before_doppler`` early by the
 validation time of its first commit, which it measures, and logs a
 ``PENDING`` record when it sees the swap pending, at most one poll (about ten
 cycles) after the pass. The checker requires that cycle to fall in the setup
 window of a Doppler firing and prints the model's duty estimate there.
+
+Forced transmit faults
+~~~~~~~~~~~~~~~~~~~~~~
+
+The validator keeps every profile within the limits, so the ``tx_force_*``
+cases reach BURST, HV and CODE by forcing the nets ``tx_code`` and ``tx_hv``
+of ``szb_top`` (the transmit beamformer's outputs into the safety unit) from
+the testbench. The product has no switch for it. The case's profile enables no
+channel and requests HV level 1, so the firing's HV rise marks its start, and
+the force begins ``force_offset`` cycles later, far from the next announcement,
+so every burst count is 0. From cycle ``F`` every code is forced to 01. The
+violation comes in cycle ``F + burst_max`` for BURST, and ``force_lead`` cycles
+after ``F`` for HV (level ``hv_max + 1``, after four cycles at ``hv_max``
+before the pulses) and CODE (channel 0 at 11). The testbench prints::
+
+    clamp: cause=<cause> violation=<cycle> clamp=<cycle> latency=<cycles> limit=4 first_drive=<cycles> pulse_cycles=<count>
+
+where the latency counts from the cycle whose request violates to the first
+cycle with every output at clamp, and it fails above 4. It also requires
+``burst_max`` or ``force_lead`` pulse cycles before the clamp, no drive after
+it, the cause bit alone with FAULT and VIOLATION in ``TX_STATUS``,
+``STATUS.TX_FAULT``, ``IRQ_STATUS.TX_FAULT`` and ``irq_o``, the clear key and a
+wrong key refused while the force holds, RUN refused, then after the release
+VIOLATION clear, a wrong key refused, the clear accepted, ``TX_STATUS`` zero
+and ``irq_o`` low. ``pulser.txt`` carries the forces, so the pulser checker
+replaces the transmit path's requests with them and compares every output
+change, the fault cycle and every write response with the model. In all three
+cases every output is at clamp in the violating cycle itself (a latency of 0
+cycles) and ``irq_o`` rises 2 cycles later.
+
+The clear comes after the sequencer has stopped. ``tx_force_clear_early``
+(``force_clear_early``) clears the BURST fault as soon as the force is
+released, before the next boundary, and still expects the sequencer to stop
+at that boundary.
+
+Reset under traffic
+~~~~~~~~~~~~~~~~~~~
+
+With ``reset_mode`` set to ``ports``, the testbench waits for a firing, writes a
+commit with image and list fetch and waits until a pulser output drives while
+host memory holds both reads and writes in flight. It then starts an APB read
+of ``STATUS`` and asserts ``rst_ni`` in its access phase. The lanes keep
+offering words throughout. The read must end with an error and no
+completion. From the assertion on, the checks of Ports in reset run at both
+edges. In the first cycle after the release the testbench writes
+``IRQ_ENABLE`` and reads it back, then reads ``ID``, and it prints how many
+lanes offer a word at the release and after how many cycles ``tready`` rises.
+The second session loads its bank by fetch again, so its first AXI4 transfers
+follow the reset, and every line is checked against the model.
+
+Commit timing
+~~~~~~~~~~~~~
+
+The commit target is measured in every top-level case that writes a commit
+while the sequencer runs. From the ``COMMIT`` write on, the testbench reads
+``STATUS`` in a loop, one read every nine cycles or so, and writes
+``commits.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - record
+     - contents
+   * - ``ISSUE <tag> <cycle>``
+     - a ``COMMIT`` write while running
+   * - ``PENDING <tag> <low> <high>``
+     - the first read with SWAP_PENDING set or the bank swapped, so the pass came after the start of the read at ``low`` and at or before the end of the read at ``high``
+   * - ``SWAP <tag> <low> <high> <bank>``
+     - the first read with ACTIVE_BANK toggled, in the same form, and the new bank
+   * - ``RESULT <tag> <code> <cycle> <bank>``
+     - the posted result and the active bank
+   * - ``RELEASE <cycle>``
+     - a release of ``rst_ni``
+   * - ``END <cycle>``
+     - the end of a complete run
+
+After the line check, ``run_case.py`` runs ``check_commit``, which takes the
+firings from the line check's reconstruction. For each passed commit, with
+``f`` the first firing from the new bank:
+
+* the boundary of ``f``, ``10 (T_f - 128)`` cycles after the release of reset
+  plus 0 to 16 cycles for the reset synchronizer, must lie in the SWAP window;
+* ``T_f - T_(f-1)`` must equal the list PRI of firing ``f - 1``, and a larger gap
+  counts as skipped firings;
+* the pass must come at or after the boundary of firing ``f - 1``, ten times
+  that PRI before the swap, so that the swap comes at the first boundary after
+  the pass and within one PRI of it. When the windows cannot decide this, the
+  check fails;
+* lines of one firing with different bank tags, and lines from ``f`` on with
+  the old bank, count as mixed-bank lines. The line check compares every line
+  with the model of the bank in its header.
+
+It prints one line per commit::
+
+    commit: case=<case> tag=<tag> pass_to_swap=<cycles> first_boundary=<yes|no|unknown> pri=<cycles> mixed_lines=<count> skipped=<count> swap_firing=<firing> resolution=<cycles>
+
+and fails the case unless ``first_boundary`` is yes and both counts are 0.
+``pass_to_swap`` runs from the end of the read that showed the pass to the end
+of the read that showed the swap, and ``resolution`` is the width of the two
+windows together. A rejected commit prints its code and must not swap. The
+pass is seen as SWAP_PENDING, which follows the validator's own pass by a few
+cycles that the specification does not give, so a pass within those cycles
+before a boundary is not told apart from one at the boundary.
+
+The ``top_*`` cases of ``make test`` measured these figures on the reduced
+build. Every commit swapped at the first boundary after its pass, with no
+mixed-bank line and no skipped firing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - pass to swap (cycles)
+     - PRI (cycles)
+     - share of the PRI
+   * - ``commit_reject_queued``
+     - 10,201
+     - 10,240
+     - 99.6 %
+   * - ``tx_commit_before_doppler``
+     - 7,055
+     - 7,680
+     - 91.9 %
+   * - ``tb_min_pri_swap``
+     - 5,844
+     - 6,940
+     - 84.2 %
+   * - ``tx_playback``
+     - 16,564
+     - 20,480
+     - 80.9 %
+   * - ``commit_line_end``
+     - 6,872
+     - 10,240
+     - 67.1 %
+   * - ``speed_change``
+     - 6,815
+     - 10,240
+     - 66.6 %
+   * - ``iq_rf_swap``
+     - 6,803
+     - 10,240
+     - 66.4 %
+   * - ``tb_commit_line_end``
+     - 1,837
+     - 7,680
+     - 23.9 %
+   * - ``tb_descriptor_error``
+     - 751
+     - 7,680
+     - 9.8 %
+
+The worst case is ``commit_reject_queued``, whose queued command passes about
+40 cycles after a boundary and so waits almost a whole PRI. The rejected
+commits of ``commit_reject_queued`` (BAD_SPEED), ``ring_limit`` and
+``one_element_min_latency`` (RING_RANGE), ``tx_duty_limit`` (DUTY) and
+``tx_end_limit`` (BAD_PRI) left the active bank in place.
 
 The following entry of the plan is not built yet:
 
