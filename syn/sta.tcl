@@ -10,6 +10,13 @@ set sta_preset_clear_arcs_enabled 0
 
 set out $::env(SZB_STA_DIR)
 
+# Buffer the nets that enter repeated units when asked to. A unit synthesized
+# alone sees such a net as one output, so it leaves it unbuffered however many
+# loads it reaches in the stitched netlist.
+if { [info exists ::env(SZB_STA_BUFFER)] && $::env(SZB_STA_BUFFER) } {
+  repair_design
+}
+
 # Report the worst slack and the worst paths
 report_worst_slack -max -digits 1 > $out/sta_summary.txt
 report_tns -digits 1 >> $out/sta_summary.txt

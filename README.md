@@ -118,6 +118,7 @@ because resets are unbuffered before placement:
 | `szb_txbf` | 109,240 | 11,269 | 0 | +596 ps |
 | `szb_iqd` | 92,781 | 8,129 | 0 | +539 ps |
 | `szb_safe` | 44,118 | 5,952 | 0 | +43.0 ps |
+| `szb_cdly` | 1,177,667 | 111,337 | 512 | -18,057.5 ps |
 
 The safety limiter meets 425 MHz after its block maximum was restructured:
 the compare of each channel with the maximum and its OR over the 128 channels
@@ -126,6 +127,13 @@ are formed from registers and only selected, so the violating cycle is still
 never driven (no added latency). Its worst path starts at the limits port,
 which carries the 700 ps input delay of the constraints. The limiter before
 the change was not timed, because its mapping had not finished after 40 min.
+
+The coarse delay is synthesized with its element mapped once and instanced
+128 times. Its worst path is mostly two unbuffered nets of the unit's own
+control logic that enter every element, one inverter driving 2,818 loads
+(11.6 ns) and one AND gate driving 1,664 (3.4 ns). The unit synthesized alone
+sees each of them as one output, so nothing buffers them. The logic inside
+the element on that path takes about 1.1 ns.
 
 The coarse delay holds 111,215 flops in the full build (Yosys `stat` after
 `proc` and `opt_dff`), against 117,329 before its per-tap state was cut to ring
@@ -164,9 +172,13 @@ was stopped in floorplan. The units are cut from the netlist above.
 
 - `make synth` of the whole full-size top in one run did not fit the machine:
   it ran out of memory after 1 h 56 min in technology mapping. It now
-  synthesizes the units one by one and stitches them, and that run has not
-  finished yet, so `szb_safe`, `szb_cdly`, `szb_dgen`, `szb_fdly` and the paths
-  between units are not timed.
+  synthesizes the units one by one and stitches them. The stitched run has
+  not finished yet, so `szb_dgen`, `szb_fdly` and the paths between units are
+  not timed.
+- The coarse delay misses 425 MHz at full size by 18.1 ns before placement, on
+  control nets that fan out into all 128 elements unbuffered (see above). The
+  broadcast of the element controls has to be buffered or its registers
+  replicated per group of elements, and that is not done.
 - The reduced top missed 425 MHz before placement by 42.9 ps on the ring write
   strobe of the coarse delay. The strobe has been restructured, but the
   reduced top has not been synthesized and timed again.
