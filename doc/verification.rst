@@ -1494,3 +1494,227 @@ repository and never to the product:
      - ``RecSample: first_offset = addr_t'(WindowTaps);``
      - ``ring_read/prove``
      - undecided: the induction step fails on ``a_read_behind_write_expr``, which fails the run. A cover of the overtaking read, added to the copy, is reached in step 55 from reset.
+
+Coverage
+--------
+
+``make coverage`` builds every Verilator testbench of ``dv/tests/tests.list``
+again with line, toggle and covergroup coverage (``--coverage-line``,
+``--coverage-toggle``, ``--coverage-user``) in ``build/coverage``, runs the
+tests, merges their data files with ``verilator_coverage`` and prints a table
+per RTL unit and every covergroup bin. It runs ``scripts/coverage.py``. To run
+a subset, name tests by part of their name, for example::
+
+    make coverage COVERAGE_TESTS="safe_unit top_tx"
+
+The test list is used unchanged, with ``build/test`` replaced by
+``build/coverage``. The script puts a ``verilator`` of its own first on the
+path, which adds the coverage options to every build and replaces each
+executable by a launcher that gives every run its own data file, so the unit
+Makefiles need no coverage option. It also turns off line and toggle coverage
+of the testbench code under ``dv`` with a Verilator configuration file, which
+keeps the covergroups. Tests that build no RTL (the model self-tests) are skipped. A
+selected test that fails or leaves no data file fails the target, and so does a
+line of a data file that the script cannot parse. The data of tests that were
+not selected is kept, so that runs of subsets add up. Remove
+``build/coverage`` for a fresh start.
+
+Lines and branches count once per source position, summed over every
+instance, both builds and every test. A source line counts as covered when
+every line point that spans it was hit. Branches are the arms of ``if``,
+``case`` and ``?:`` that Verilator marks. The exclusions are in
+``dv/tests/coverage_exclusions.txt``, each with its reason, and the script
+applies them and reports a rule that matches nothing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - excluded
+     - reason
+   * - code between ```ifndef SYNTHESIS`` and its ```endif``
+     - assertions and their messages, which are not synthesized
+   * - ``default: state_q <= ...`` of a state machine
+     - recovery arm that only a corrupted state register reaches, because every state is named
+   * - the arctangent table of ``szb_dgen_cordic.sv``
+     - Verilator 5.052 counts no case item of a function that a continuous assignment calls, so the table reads 0 although every CORDIC step uses it
+   * - ``if`` arms that return from a function (pointer wrap of ``szb_fifo.sv`` and ``szb_dma_pool.sv``, short segments in ``szb_txbf_group.sv``, offset limits in ``szb_valid_rx.sv``)
+     - Verilator 5.052 never counts such an arm, so it is not measured
+
+The target is 90% of the lines and of the branches of each unit.
+
+Covergroups
+~~~~~~~~~~~
+
+``dv/tb/szb_tb_cover.sv`` is bound into ``szb_tb_top``. It watches only the
+ports of the block: the APB accesses that the host software makes, the AXI4
+writes and the lanes. A register value counts only when the testbench reads it.
+The firing timeline is rebuilt from the written-back descriptors (firing
+number, start frame ``T_k``, bank and line index), with cycles counted from the
+release of reset, so that the commits and ensembles are classified in its
+``final`` block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - covergroup
+     - bins
+     - sampled from
+   * - ``cg_commit``
+     - position of the COMMIT write: before any firing (``idle``), in a firing before the next setup window (``before_window``), within 16 cycles after the last data beat of a published line (``line_end``), in a setup window (``setup_window``), after the start of the last firing (``after_last_firing``), crossed with the boundary of its swap: the first boundary after the write (``first``), a later one (``later``, the pass came after that boundary) or none
+     - accepted ``COMMIT`` writes, descriptors
+   * - ``cg_result``
+     - the validator codes 0 to 15 of the Validation table
+     - ``COMMIT_RESULT`` reads whose completed count changed
+   * - ``cg_fault``
+     - cause bits BURST, DUTY, HV, CODE, WATCHDOG
+     - ``TX_STATUS`` reads with FAULT set, each cause once until a clear
+   * - ``cg_clear``
+     - ``TX_CLEAR`` accepted with a fault latched, refused while a violation persists, wrong key, key with no fault latched
+     - ``TX_CLEAR`` writes, with the fault state of the latest ``TX_STATUS`` or ``STATUS`` read
+   * - ``cg_format``
+     - RF and IQ at decimation 1, 2, 4 and 8, crossed with one to four beams
+     - every firing with a published line, its beam count taken from the highest beam published
+   * - ``cg_drop``
+     - ``DROP_NOBUF``, ``DROP_OVERFLOW``, ``DROP_BRESP``, ``DROP_HALTED``, ``DROP_SIZE``
+     - drop counter reads that rose
+   * - ``cg_ring``
+     - descriptor slot wrap, 16-bit count wrap, fetch error, write-back error
+     - descriptor write-backs, ``DMA_STATUS`` reads
+   * - ``cg_lane``
+     - a lost group (more than 15 cycles between group ends), ``tlast`` or ``tuser`` out of place, a stray marker, an overflow (a word offered with ``tready`` low), every lane stopped, and as status a rise of ``LANE_ERROR_COUNT``, a lane out of sync and a realignment in ``RX_STATUS``
+     - lane ports, ``LANE_ERROR_COUNT`` and ``RX_STATUS`` reads
+   * - ``cg_ensemble``
+     - run of consecutive firings with one line index: 1, 2, 3, 4, 5 to 8, 9 to 16, longer, crossed with RF and IQ
+     - descriptors, the last run of a reset epoch left out because it is cut
+
+Results
+~~~~~~~
+
+Per unit, with the exclusions applied, from the unit testbenches alone
+(``make coverage COVERAGE_TESTS=_unit``). The top-level cases have not been run
+with coverage yet, because the instrumented top-level testbench did not finish
+building, so ``szb_seq`` and ``szb_top`` are not measured and every other unit
+is measured by its own testbench only. Toggles are given for information and
+have no target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+     - toggles
+   * - ``rxin``
+     - 160 of 160 (100.0%)
+     - 105 of 106 (99.1%)
+     - 10,603 of 11,264 (94.1%)
+   * - ``cdly``
+     - 93 of 93 (100.0%)
+     - 52 of 52 (100.0%)
+     - 3,483 of 4,104 (84.9%)
+   * - ``dgen``
+     - 204 of 204 (100.0%)
+     - 126 of 126 (100.0%)
+     - 17,332 of 19,632 (88.3%)
+   * - ``fdly``
+     - 23 of 23 (100.0%)
+     - 44 of 44 (100.0%)
+     - 4,781 of 4,996 (95.7%)
+   * - ``sum``
+     - 38 of 38 (100.0%)
+     - 42 of 42 (100.0%)
+     - 4,538 of 4,840 (93.8%)
+   * - ``iqd``
+     - 78 of 78 (100.0%)
+     - 94 of 94 (100.0%)
+     - 5,142 of 5,536 (92.9%)
+   * - ``txbf``
+     - 96 of 96 (100.0%)
+     - 38 of 38 (100.0%)
+     - 4,392 of 4,926 (89.2%)
+   * - ``safe``
+     - 54 of 56 (96.4%)
+     - 32 of 32 (100.0%)
+     - 4,935 of 5,356 (92.1%)
+   * - ``seq``
+     - not measured
+     - not measured
+     - not measured
+   * - ``cfg``
+     - 266 of 276 (96.4%)
+     - 149 of 154 (96.8%)
+     - 8,817 of 10,802 (81.6%)
+   * - ``valid``
+     - 413 of 415 (99.5%)
+     - 272 of 282 (96.5%)
+     - 15,297 of 16,354 (93.5%)
+   * - ``dma``
+     - 306 of 309 (99.0%)
+     - 215 of 220 (97.7%)
+     - 10,715 of 16,440 (65.2%)
+   * - ``prim``
+     - 17 of 17 (100.0%)
+     - 14 of 14 (100.0%)
+     - 2,634 of 2,650 (99.4%)
+   * - ``top``
+     - not measured
+     - not measured
+     - not measured
+
+The lines and branches that were not hit, with their reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - not hit
+     - reason
+   * - ``cfg``
+     - ``szb_cfg_regs.sv`` 317 to 322, the reads of the six ``COMMIT_IMAGE_*`` and ``COMMIT_LIST_*`` registers
+     - no unit test reads these registers back
+   * - ``cfg``
+     - ``szb_cfg_commit.sv`` 171, 172, 213, 231, 247 and 270 (five branches and two lines)
+     - not reached by ``cfg_unit``. The file has changed since it was measured, so the lines are not named here
+   * - ``dma``
+     - ``szb_dma_regs.sv`` 255, the saturation of a drop counter
+     - needs 2\ :sup:`32` drops
+   * - ``dma``
+     - ``szb_dma_linebuf.sv`` 164, 234, 321, 462 and 581 (four branches and one line)
+     - not reached by ``dma_unit``, reason not established
+   * - ``rxin``
+     - ``szb_rxin_regs.sv`` 204, the read of a receiver address that is neither a DC nor a saturation register
+     - not reached by ``rxin_unit``, reason not established
+   * - ``safe``
+     - ``szb_safe.sv``, the saturation of the live duty estimate at 24 bits (two lines)
+     - ``safe_unit`` never brings the estimate to 2\ :sup:`24`
+   * - ``valid``
+     - ``szb_valid.sv`` 482 and 509, ``szb_valid_duty.sv`` 297 and 391, ``szb_valid_geom.sv`` 127, 264 and 280, ``szb_valid_list.sv`` 167, ``szb_valid_rx.sv`` 142, 157 and 159, ``szb_valid_tx.sv`` 186 (ten branches and two lines)
+     - not reached by ``valid_unit``. Two of the files have changed since they were measured, and the arms of ``szb_valid_rx.sv`` 157 and 159 return from a function, which Verilator does not count (their exclusion matches the current lines, one below)
+
+Every covergroup bin is unmeasured until the top-level cases run with
+coverage. A run of the covergroup module on a small hand-written bus sequence
+(not a project test) recorded the bins that the sequence drives, so the
+sampling and the ``final`` classification are known to record data. The
+following bins are expected to stay unhit, each for the reason given in the
+exclusion file:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bin
+     - reason
+   * - ``cg_fault.cp_cause.burst``, ``hv``, ``code``
+     - not reachable from the ports, because the validator rejects such a profile and the limits port is static (exercised in ``safe_unit``)
+   * - ``cg_ring.cp_event.count_wrap``
+     - the 16-bit descriptor count wraps after 65,536 lines, far more than any case publishes
+
+Run time
+~~~~~~~~
+
+``make coverage`` is not part of ``.ci/run``. On eight cores shared with
+synthesis runs and other builds, under a load average of 27 to 46, the eleven
+unit tests took 2,356 s of CPU time with coverage (5,005 s and 1,552 s of wall
+time in two runs), and the instrumented reduced top-level testbench had not
+finished compiling after 90 minutes. Even spread over two cores, the unit
+tests alone need about 20 minutes, and the top-level cases come on top, so
+coverage does not fit the 22 minutes that ``.ci/run`` leaves free on two cores.

@@ -72,8 +72,11 @@ def write_shim(out):
         raise SystemExit("coverage: verilator is not on the path")
     (out / "bin").mkdir(parents=True, exist_ok=True)
     (out / "data").mkdir(parents=True, exist_ok=True)
+    # Count no line or toggle of testbench code, which keeps its covergroups
+    config = out / "bin" / "testbench.vlt"
+    config.write_text('`verilator_config\ncoverage_off -file "*dv/*"\ncoverage_off -file "tb_*"\n')
     shim = out / "bin" / "verilator"
-    shim.write_text(SHIM.format(real=real, data=str(out / "data"), flags=FLAGS))
+    shim.write_text(SHIM.format(real=real, data=str(out / "data"), flags=FLAGS + [str(config)]))
     shim.chmod(0o755)
 
 
@@ -193,7 +196,9 @@ def read_rules(path):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        parts = [part.strip() for part in line.split("|", 3)]
+        # The pattern may hold a bar, the reason may not
+        parts = line.split("|", 2)
+        parts = [part.strip() for part in parts[:2] + parts[2:][0].rsplit("|", 1)] if len(parts) == 3 else parts
         if len(parts) != 4 or parts[0] not in ("region", "line", "bin", "unit"):
             raise SystemExit(f"coverage: {path}:{number}: not kind | where | match | reason")
         rules.append(dict(kind=parts[0], where=parts[1], match=parts[2], reason=parts[3],
