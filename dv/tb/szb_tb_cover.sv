@@ -467,7 +467,10 @@ module szb_tb_cover
       for (int lane = 0; lane < Cfg.NumLanes; lane++) begin
         if (lane_req_i[lane].tvalid && !lane_rsp_i[lane].tready) lane_cov.sample(LaneOverflow);
         if (lane_req_i[lane].tvalid && lane_rsp_i[lane].tready) begin
-          if (lane_req_i[lane].tuser && word_index[lane] != 0) lane_cov.sample(LaneTuser);
+          // Judge the framing only from the first group end, because reset may cut a group
+          if (lane_started[lane] && lane_req_i[lane].tuser && word_index[lane] != 0) begin
+            lane_cov.sample(LaneTuser);
+          end
           if (lane_req_i[lane].tuser && word_index[lane] == 0) begin
             if (marker_seen[lane] && groups_since_marker[lane] != MarkerSpacing) begin
               lane_cov.sample(LaneStrayMarker);
@@ -475,7 +478,9 @@ module szb_tb_cover
             marker_seen[lane] = 1;
             groups_since_marker[lane] = 0;
           end
-          if (lane_req_i[lane].tlast != (word_index[lane] == GroupWords - 1)) lane_cov.sample(LaneTlast);
+          if (lane_started[lane] && lane_req_i[lane].tlast != (word_index[lane] == GroupWords - 1)) begin
+            lane_cov.sample(LaneTlast);
+          end
           if (lane_req_i[lane].tlast) begin
             if (lane_started[lane] && now - last_end[lane] > LostGroupCycles) begin
               lane_cov.sample(LaneLostGroup);
