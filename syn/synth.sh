@@ -57,7 +57,7 @@ netlist_of() {
 # Synthesize one unit, leaving the given units as black boxes
 synth_unit() {
   local name=$1 home=$2 boxes=$3
-  local begin keep=()
+  local begin keep=() box_args=(SYNTH_BLACKBOXES="$boxes")
   begin=$(date +%s)
   mkdir -p "$home"
 
@@ -74,8 +74,13 @@ synth_unit() {
   if [ "$name" = "$top" ] || [[ " $boxing_units " == *" $name "* ]]; then
     keep=(SYNTH_MINIMUM_KEEP_SIZE=)
   fi
+  # Several units take type parameters, which the frontend cannot leave as
+  # black boxes, so the top level logic empties them after elaboration
+  if [ "$name" = "$top" ]; then
+    box_args=(SYNTH_CANONICALIZE_TCL="$root/syn/glue_boxes.tcl" SZB_GLUE_BOXES="$boxes")
+  fi
   if ! (ulimit -v $((memory_gb * 1024 * 1024 / jobs)) &&
-    flow "$name" "$home" SYNTH_BLACKBOXES="$boxes" "${keep[@]}" "$(netlist_of "$home")" \
+    flow "$name" "$home" "${box_args[@]}" "${keep[@]}" "$(netlist_of "$home")" \
       > "$home/synth.log" 2>&1); then
     tail -20 "$home/synth.log"
     echo "[synth] FAIL: synthesis of $name"

@@ -1,0 +1,15 @@
+# Szolnok-BF black boxes for the top level logic of the stitched synthesis
+
+# Empty every unit synthesized on its own and give it the unit's plain name,
+# so that the top level logic instances the unit netlists by name. The units
+# take type parameters, which the frontend cannot leave as black boxes.
+set listing [tee -q -s result.string ls]
+foreach line [split $listing "\n"] {
+  set module [string trim $line]
+  set base [lindex [split [string trimleft $module "\\"] "$"] 0]
+  if { [lsearch -exact $::env(SZB_GLUE_BOXES) $base] >= 0 && $module != $base } {
+    yosys blackbox $module
+    yosys rename $module $base
+    yosys chtype -map $module $base
+  }
+}
