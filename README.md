@@ -158,15 +158,20 @@ eight times what routes in the 24 GB here (about 60,000 cells take 18 GB),
 and routing would take about 16 hours at 30,000 cells an hour. The whole top
 was stopped in floorplan. The units are cut from the netlist above.
 
-| unit (reduced) | cells | stage reached | setup WS / TNS at WC | hold WS at BC | core area | utilization | wire length | DRC | power |
-|---|---|---|---|---|---|---|---|---|---|
-| `szb_seq` | 1,334 | place, running | | | | | | | |
-| `szb_safe` | 8,863 | place, running | | | | | | | |
-| `szb_sum` | 15,302 | floorplan, running | | | | | | | |
-| `szb_txbf` | 17,123 | floorplan, running | | | | | | | |
-| `szb_rxin` | 27,778 | waiting | | | | | | | |
-| `szb_iqd`, `szb_cfg`, `szb_cdly`, `szb_dgen` | 48,930 to 93,219 | waiting | | | | | | | |
-| `szb_fdly`, `szb_dma`, top level logic | | not laid out, because the reduced synthesis does not keep them as modules | | | | | | | |
+The units below were cut from the reduced netlist before the coarse delay
+and safety limiter changes above. The figures after clock tree synthesis come
+from the flow's own report at that stage (both corners, estimated
+parasitics), not from `syn/pnr_report.py`, which needs the routed design.
+
+| unit (reduced) | cells | stage reached | figures so far |
+|---|---|---|---|
+| `szb_seq` | 1,334 | detailed route, running | after CTS: setup +671.0 ps, TNS 0, no hold violation; 46 % utilization after placement |
+| `szb_safe` | 8,863 | clock tree done | after CTS: setup +136.4 ps, TNS 0 |
+| `szb_sum` | 15,302 | clock tree, running | placement took 41 min |
+| `szb_txbf` | 17,123 | clock tree, running | placement took 49 min |
+| `szb_rxin` | 27,778 | waiting for a slot | |
+| `szb_iqd`, `szb_cfg`, `szb_cdly`, `szb_dgen` | 48,930 to 93,219 | waiting for a slot | |
+| `szb_fdly`, `szb_dma`, top level logic | | not laid out, because the reduced synthesis does not keep them as modules | |
 
 ## Known issues
 
@@ -183,7 +188,15 @@ was stopped in floorplan. The units are cut from the netlist above.
   strobe of the coarse delay. The strobe has been restructured, but the
   reduced top has not been synthesized and timed again.
 - `make pnr` lays out the reduced top unit by unit, not as one block, and
-  leaves out the fine delay, the DMA and the top level logic (see above).
+  leaves out the fine delay, the DMA and the top level logic (see above). No
+  unit has finished routing yet, so no routed setup, hold, area, wire length,
+  DRC or power figure exists. The units took 10 to 16 min for the floorplan
+  and 18 to 49 min for placement on the shared machine.
+- `make gls` does not finish a whole case. The netlist replay of `linear16`
+  (53,407 cycles, reduced netlist of 470,901 cells in Icarus) runs at about
+  100 cycles a minute. By cycle 6,000 every compared output matched the RTL
+  run and no control output was unknown after reset, but no AXI write beat
+  had come yet, so no published line has been compared on the netlist.
 - RUN does not yet apply the duty check to the active list, so a RUN soon
   after a STOP can trip the DUTY limit. The check before a swap is built.
 - The rounding of the delay to 1/64 sample costs -53.2 dB on
