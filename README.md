@@ -177,9 +177,12 @@ parasitics), not from `syn/pnr_report.py`, which needs the routed design.
 
 - `make synth` of the whole full-size top in one run did not fit the machine:
   it ran out of memory after 1 h 56 min in technology mapping. It now
-  synthesizes the units one by one and stitches them. The stitched run has
-  not finished yet, so `szb_dgen`, `szb_fdly` and the paths between units are
-  not timed.
+  synthesizes the units one by one (from 18 s for the sequencer to 64 min for
+  the delay generator on the shared machine, at most 1.5 GB each) and
+  stitches them into one netlist of 15 parts. The timing of the stitched top
+  and of `szb_dgen` and `szb_fdly` alone had not finished when this was
+  written, so the paths between units are not timed yet, and no wall time or
+  peak memory of the whole run is given.
 - The coarse delay misses 425 MHz at full size by 18.1 ns before placement, on
   control nets that fan out into all 128 elements unbuffered (see above). The
   broadcast of the element controls has to be buffered or its registers
