@@ -103,7 +103,7 @@ cores with `taskset`, with 56 tests passing, about 75 CPU minutes in all.
 | full bank and list validation | 65,536 cycles | 56,100 cycles worst case (full build) | `valid_unit` |
 | mutants (one-line faults) | each killed, proved equivalent or waived (at most two) | 40 rows: 30 killed, 4 proved equivalent, 2 waived, 4 known survivors | `make mutants`, `dv/mutants/mutants.rst` |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `iqd_unit` |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | see the table below; the full top and four units not timed | `make synth SYNTH_TOP=unit` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | see the table below; `szb_cdly` misses, the stitched full top, `szb_dgen` and `szb_fdly` not timed yet | `make synth`, `make synth SYNTH_TOP=unit` |
 
 Synthesis at the full configuration, unit by unit, timed on data pins only
 because resets are unbuffered before placement:
