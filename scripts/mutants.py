@@ -193,12 +193,12 @@ def relocate(args):
 def formal_verdict(log):
     """Judge a formal task from its per-task results: a failed proof is a kill.
 
-    FAIL is a trace from reset or an unreached cover. UNKNOWN is an induction
-    step that fails on the mutant, while it passes on the design. An error or a
-    time-out judges nothing.
+    FAIL is a trace from reset or an unreached cover. UNKNOWN, an induction
+    step that fails with no trace from reset, shows no reachable fault, so
+    like an error or a time-out it judges nothing.
     """
     results = [match.group(2) for match in map(FORMAL_RESULT.match, log.splitlines()) if match]
-    if "FAIL" in results or "UNKNOWN" in results:
+    if "FAIL" in results:
         return "killed"
     if results and all(result == "PASS" for result in results):
         return "survived"
