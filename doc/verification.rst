@@ -1590,12 +1590,15 @@ release of reset, so that the commits and ensembles are classified in its
 Results
 ~~~~~~~
 
-Per unit, with the exclusions applied, from the unit testbenches alone
-(``make coverage COVERAGE_TESTS=_unit``). The top-level cases have not been run
-with coverage yet, because the instrumented top-level testbench did not finish
-building, so ``szb_seq`` and ``szb_top`` are not measured and every other unit
-is measured by its own testbench only. Toggles are given for information and
-have no target.
+Per unit, with the exclusions applied, from the eleven unit testbenches and
+the 22 reduced top-level cases that left a data file (``make coverage``, run in
+parts). The full-build cases were not run with coverage, because the
+instrumented full testbench was not built. The reduced top-level testbench was
+built once from the tree of that time and the cases then ran against later
+runners, so five cases failed on records that the older testbench does not
+write. Three of them simulated to the end and their data is counted, and
+``top_tb_drain_reset`` and ``top_tb_reset_traffic`` left no data. The other
+reduced cases were not run. Toggles are given for information and have no target.
 
 .. list-table::
    :header-rows: 1
@@ -1607,59 +1610,64 @@ have no target.
    * - ``rxin``
      - 160 of 160 (100.0%)
      - 105 of 106 (99.1%)
-     - 10,603 of 11,264 (94.1%)
+     - 10,889 of 11,264 (96.7%)
    * - ``cdly``
-     - 93 of 93 (100.0%)
-     - 52 of 52 (100.0%)
-     - 3,483 of 4,104 (84.9%)
+     - 96 of 96 (100.0%)
+     - 56 of 56 (100.0%)
+     - 3,826 of 4,104 (93.2%)
    * - ``dgen``
      - 204 of 204 (100.0%)
      - 126 of 126 (100.0%)
-     - 17,332 of 19,632 (88.3%)
+     - 17,964 of 19,632 (91.5%)
    * - ``fdly``
      - 23 of 23 (100.0%)
      - 44 of 44 (100.0%)
-     - 4,781 of 4,996 (95.7%)
+     - 4,893 of 4,996 (97.9%)
    * - ``sum``
      - 38 of 38 (100.0%)
      - 42 of 42 (100.0%)
-     - 4,538 of 4,840 (93.8%)
+     - 4,616 of 4,840 (95.4%)
    * - ``iqd``
      - 78 of 78 (100.0%)
      - 94 of 94 (100.0%)
-     - 5,142 of 5,536 (92.9%)
+     - 5,354 of 5,536 (96.7%)
    * - ``txbf``
      - 96 of 96 (100.0%)
      - 38 of 38 (100.0%)
-     - 4,392 of 4,926 (89.2%)
+     - 4,650 of 4,926 (94.4%)
    * - ``safe``
-     - 54 of 56 (96.4%)
-     - 32 of 32 (100.0%)
-     - 4,935 of 5,356 (92.1%)
+     - 82 of 89 (92.1%)
+     - 54 of 54 (100.0%)
+     - 5,584 of 5,962 (93.7%)
    * - ``seq``
-     - not measured
-     - not measured
-     - not measured
+     - 37 of 43 (86.0%)
+     - 27 of 28 (96.4%)
+     - 954 of 1,390 (68.6%)
    * - ``cfg``
-     - 266 of 276 (96.4%)
+     - 267 of 276 (96.7%)
      - 149 of 154 (96.8%)
-     - 8,817 of 10,802 (81.6%)
+     - 9,712 of 10,802 (89.9%)
    * - ``valid``
      - 413 of 415 (99.5%)
-     - 272 of 282 (96.5%)
-     - 15,297 of 16,354 (93.5%)
+     - 274 of 282 (97.2%)
+     - 15,637 of 16,354 (95.6%)
    * - ``dma``
-     - 306 of 309 (99.0%)
+     - 309 of 309 (100.0%)
      - 215 of 220 (97.7%)
-     - 10,715 of 16,440 (65.2%)
+     - 13,236 of 16,440 (80.5%)
    * - ``prim``
-     - 17 of 17 (100.0%)
-     - 14 of 14 (100.0%)
-     - 2,634 of 2,650 (99.4%)
+     - 19 of 19 (100.0%)
+     - 18 of 18 (100.0%)
+     - 2,695 of 2,728 (98.8%)
    * - ``top``
-     - not measured
-     - not measured
-     - not measured
+     - no line points
+     - no branch points
+     - 2,760 of 3,316 (83.2%)
+
+``szb_seq`` is below the target in lines (37 of 43). Its lines not hit are
+158, 288 and 299 and the branch at 235, which no measured case reaches. The
+full-build and the remaining reduced cases were not measured, so the reason
+is not established. ``szb_top`` holds no statements, only instances.
 
 The lines and branches that were not hit, with their reason:
 
@@ -1691,30 +1699,44 @@ The lines and branches that were not hit, with their reason:
      - ``szb_valid.sv`` 482 and 509, ``szb_valid_duty.sv`` 297 and 391, ``szb_valid_geom.sv`` 127, 264 and 280, ``szb_valid_list.sv`` 167, ``szb_valid_rx.sv`` 142, 157 and 159, ``szb_valid_tx.sv`` 186 (ten branches and two lines)
      - not reached by ``valid_unit``. Two of the files have changed since they were measured, and the arms of ``szb_valid_rx.sv`` 157 and 159 return from a function, which Verilator does not count (their exclusion matches the current lines, one below)
 
-Every covergroup bin is unmeasured until the top-level cases run with
-coverage. A run of the covergroup module on a small hand-written bus sequence
-(not a project test) recorded the bins that the sequence drives, so the
-sampling and the ``final`` classification are known to record data. The
-following bins are expected to stay unhit, each for the reason given in the
-exclusion file:
+The covergroups recorded 47 of 118 bins in those 22 cases. Hit: the commit
+positions ``idle``, ``before_window``, ``line_end`` and ``setup_window`` and
+the swaps ``first``, ``later`` and ``none``, the codes PASS and RING_RANGE,
+the WATCHDOG cause, the clears ``accepted``, ``refused_violation`` and
+``wrong_key``, RF with one and two beams and IQ at decimation 2 and 4 with two
+beams, the drops ``overflow`` and ``halted``, the slot wrap and the write-back
+error, a lost group, a stray marker and a counted lane error, and ensembles of
+one to four firings. The ``tlast_misplaced`` count of this run is false: the
+monitor judged the group cut by reset, which the committed module no longer
+does. The bins not hit and their reasons:
 
 .. list-table::
    :header-rows: 1
 
-   * - bin
+   * - bins
      - reason
    * - ``cg_fault.cp_cause.burst``, ``hv``, ``code``
      - not reachable from the ports, because the validator rejects such a profile and the limits port is static (exercised in ``safe_unit``)
    * - ``cg_ring.cp_event.count_wrap``
      - the 16-bit descriptor count wraps after 65,536 lines, far more than any case publishes
+   * - ``cg_result`` codes 1 to 9 and 11 to 15, ``cg_fault`` DUTY, ``cg_drop`` NOBUF, BRESP and SIZE, ``cg_ring`` fetch error, ``cg_clear.no_fault``, ``cg_commit.after_last_firing``
+     - the cases that drive them (``tx_end_limit``, ``tx_duty_limit``, ``tx_duty_restart``, the DMA error cases and the other transmit cases) were not among the cases measured
+   * - ``cg_format`` with three or four beams, IQ at decimation 1 and 8
+     - come only from full-build cases (``iq_decimation_full``), which were not measured
+   * - ``cg_lane`` overflow, ``tuser`` out of place, every lane stopped, out of sync, realigned
+     - no top-level case injects these lane faults (``lane_drop`` drops one group), and ``rxin_unit`` covers them inside the unit
+   * - ``cg_ensemble`` of five or more firings, and IQ ensembles other than one run
+     - no measured case plays a longer ensemble
 
 Run time
 ~~~~~~~~
 
 ``make coverage`` is not part of ``.ci/run``. On eight cores shared with
-synthesis runs and other builds, under a load average of 27 to 46, the eleven
+synthesis runs and other builds, under a load average of 21 to 46, the eleven
 unit tests took 2,356 s of CPU time with coverage (5,005 s and 1,552 s of wall
-time in two runs), and the instrumented reduced top-level testbench had not
-finished compiling after 90 minutes. Even spread over two cores, the unit
-tests alone need about 20 minutes, and the top-level cases come on top, so
-coverage does not fit the 22 minutes that ``.ci/run`` leaves free on two cores.
+time in two runs). The instrumented reduced top-level testbench took 1,617 s of
+CPU time to build (5,959 s of wall time), and a reduced case then takes 5 to
+13 s of CPU time. The full top-level testbench was not built. Even spread over
+two cores, the unit tests and the reduced testbench alone need more than
+30 minutes, more than the 22 minutes that ``.ci/run`` leaves free on two cores,
+so coverage stays outside CI.
