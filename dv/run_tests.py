@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import signal
 import subprocess
 import sys
 import time
@@ -42,8 +43,9 @@ def run_one(name, command, log_dir, timeout):
     (ROOT / "build" / "test" / name.removesuffix("_unit")).mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
     with log_path.open("w") as log:
+        # Start each test in its own process group, so a time-out stops the simulation too
         process = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=log,
-                                   stderr=subprocess.STDOUT)
+                                   stderr=subprocess.STDOUT, start_new_session=True)
         code, cpu = wait_with_usage(process, timeout)
         if code is None:
             log.write(f"\nTIMEOUT after {timeout} s\n")
@@ -60,7 +62,7 @@ def wait_with_usage(process, timeout):
         if pid:
             break
         if not timed_out and time.monotonic() > deadline:
-            process.kill()
+            os.killpg(process.pid, signal.SIGKILL)
             timed_out = True
         time.sleep(0.2)
     process.returncode = os.waitstatus_to_exitcode(status)
