@@ -681,9 +681,9 @@ The ``tb`` section of a case holds plusargs of the testbench.
    * - ``sync_hv``, ``sync_offset``
      - off
      - write the second commit so that it passes ``sync_offset`` cycles after the HV rise of the first firing at level ``sync_hv`` that follows one at another level
-   * - ``duty_restart``
-     - off
-     - with ``stop_after_lines``, expect a DUTY fault after the RUN, then check the refused RUN and the clear after the burst
+   * - ``duty_restart``, ``force_length``
+     - off, 0
+     - with ``stop_after_lines``, after the RUN force bursts of ``force_length`` pulse cycles until DUTY trips, check the refused clear and RUN, the clear after the release and RUN again (see Forced transmit faults)
    * - ``probe_after_lines``, ``probe_delay``, ``probe_new``
      - off
      - after that many lines, change ``probe_id_i`` to ``probe_new`` (hex) ``probe_delay`` cycles into a burst, then check the holdoff and the refused RUN
@@ -859,8 +859,9 @@ The validator rejects any profile over the burst and HV limits, and
 causes cannot be reached from the ports. The testbench of ``szb_safe`` and
 the ``tx_force_*`` cases, which force the transmit path's outputs (Forced
 transmit faults), exercise them. From the ports, the watchdog trips the gate.
-A RUN that follows a STOP closely waits for the duty window, so it no longer
-trips DUTY.
+A RUN that follows a STOP closely waits for the duty window, so a validated
+list no longer trips DUTY, and ``tx_duty_restart`` reaches it with forced
+bursts.
 
 Test plan
 ---------
@@ -918,9 +919,9 @@ to the line check.
    * - ``tx_probe_abort``
      - a probe change 100 cycles into a burst, every output at clamp, TX_ABORTED on the firing's line, holdoff and the sequencer stopped, RUN refused
    * - ``tx_duty_restart``
-     - STOP after a dense run of bursts and RUN at once, so that the list's dense opening trips DUTY on top of the live history, with the clear in the burst judged by the model and the clear after it accepted
+     - STOP and RUN, then every code forced to 01 for 960 pulse cycles in each firing, under ``burst_max``, until DUTY trips in the sixth burst, the clear refused while the force holds, the clear accepted after the release, and RUN again after the duty window
    * - ``tx_duty_run_wait``
-     - the list of ``tx_duty_restart``, whose check across a swap equals ``duty_max``, stopped after a dense run of bursts and run again at once, with no fault and the first boundary at the first frame start one duty window (131,072 cycles) after the stop boundary
+     - a list in which every seven bursts of 1,000 pulse cycles are followed by one long PRI, whose check across a swap equals ``duty_max``, stopped after a dense run of bursts and run again at once, with no fault and the first boundary at the first frame start one duty window (131,072 cycles) after the stop boundary
    * - ``tx_duty_limit``
      - a list whose duty walk equals ``duty_max`` exactly, played for more than four duty windows with no fault, and the same list with one more dense entry rejected with DUTY (DR-03)
    * - ``tx_end_limit``
@@ -970,6 +971,25 @@ replaces the transmit path's requests with them and compares every output
 change, the fault cycle and every write response with the model. In all three
 cases every output is at clamp in the violating cycle itself (a latency of 0
 cycles) and ``irq_o`` rises 2 cycles later.
+
+DUTY needs more pulse cycles in the duty window than one firing may drive, so
+``tx_duty_restart`` (``duty_restart``) forces every code to 01 for
+``force_length`` cycles from ``force_offset`` cycles after the HV rise of each
+firing, after the RUN that follows its STOP. Each burst ends before the next
+announcement and stays under ``burst_max``. The testbench repeats the burst in
+every firing until ``irq_o`` rises and then holds the force, so the duty
+estimate stays at the limit. With blocks of 2,048 cycles, 12 blocks of history
+and ``duty_max`` 5,120 (the list's check across a swap gives 4,920), DUTY
+trips 320 cycles into the sixth burst, with every output at clamp in that
+cycle, as ``top_tx_duty_restart`` of ``make test`` shows. The first forced
+block is then still in the history, so the violation persists for several
+blocks. While it persists, the testbench checks the cause bit alone with FAULT
+and VIOLATION, ``TX_DUTY_USED`` at or above ``duty_max`` (it reads 5,120), and
+a refused clear and RUN. After the release it requires VIOLATION clear, waits for the sequencer
+to stop, clears the fault and the interrupt, and writes RUN again. The pulser
+checker compares every output change, the fault cycle and every write response
+with the model, allows the firings after the accepted RUN, and checks the
+first boundary after both RUNs against the RUN rule.
 
 The clear comes after the sequencer has stopped. ``tx_force_clear_early``
 (``force_clear_early``) clears the BURST fault as soon as the force is

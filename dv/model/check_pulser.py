@@ -255,7 +255,7 @@ class PulserChecker:
             return None, driving_at(cycle - 1)
         return start - cycle, driving_at(start - 1)
 
-    def check_flags(self, session, firings, records, fault_cycles, holdoff_cycle):
+    def check_flags(self, session, firings, records, fault_cycles, holdoff_cycle, runs=()):
         by_number = {firing.number: firing for firing in firings}
         announces = sorted((firing.announce, firing.number) for firing in firings)
 
@@ -295,7 +295,14 @@ class PulserChecker:
             f"TX_FAULT and TX_ABORTED flags")
         stop_firing = max(fault_firings | ({abort_firing} - {None}), default=None)
         if stop_firing is not None:
-            later = sorted(number for number in by_number if number > stop_firing)
+            # Firings after a RUN accepted once the sequencer stopped are a new run
+            stop_announce = by_number[stop_firing].announce if stop_firing in by_number else None
+            resume = min((cycle for cycle in runs if stop_announce is not None and cycle > stop_announce),
+                         default=None)
+            later = sorted(number for number in by_number if number > stop_firing and
+                           (resume is None or by_number[number].announce < resume))
+            if resume is not None:
+                say(f"RUN accepted at cycle {resume} after firing {stop_firing}, later firings allowed")
             if later:
                 self.fail(f"firings {later[:MAX_REPORTED]} started after firing {stop_firing}, "
                           f"where the sequencer should have stopped")
@@ -507,7 +514,9 @@ class PulserChecker:
         for cycle, estimate in sorted(outcome.estimates.items()):
             say(f"duty estimate of the model at cycle {cycle}: {estimate} (duty_max {self.limits.duty_max})")
         fault_cycles = [fault.cycle for fault in outcome.faults]
-        self.check_flags(session, firings, records, fault_cycles, holdoff_cycle)
+        runs = [write.cycle for write in shifted(offset) if write.addr == REG_CTRL and
+                write.data & CTRL_RUN and not write.error]
+        self.check_flags(session, firings, records, fault_cycles, holdoff_cycle, runs)
         self.check_restarts(records, writes, offset)
         self.properties(trace["changes"], offset, firings)
         driven = sum(1 for _, _, codes in trace["changes"] if any(codes))

@@ -14,6 +14,7 @@ module szb_tb_top;
   localparam int unsigned LockTimeout = 20_000;
   localparam int unsigned IdleTimeout = 200_000;
   localparam int unsigned HaltPollPeriod = 1024;
+  localparam int unsigned MaxDutyBursts = 16;
   localparam logic [39:0] ImageHostBase = 40'h40_0000_0000;
   localparam logic [39:0] ListHostBase = 40'h40_0800_0000;
   localparam logic [39:0] TableStride = 40'h00_0010_0000;
@@ -311,6 +312,7 @@ module szb_tb_top;
   int unsigned force_after_lines;
   int unsigned force_offset;
   int unsigned force_lead;
+  int unsigned force_length;
   bit force_clear_early;
   bit queue_reject;
   bit commit_watch;
@@ -1190,36 +1192,103 @@ module szb_tb_top;
     tb_info("fault cleared and transmit disabled");
   endtask
 
-  // Trip DUTY after a quick restart, then clear once the burst has ended
+  // Force bursts in successive firings until DUTY trips, then clear and run again
+  // Each firing gets one forced burst of force_length pulse cycles, under
+  // burst_max and before the next announcement, so only the duty bound can
+  // stop the pattern. The force is held after the trip to keep the violation.
   task automatic duty_fault();
     logic [31:0] value;
+    longint unsigned seen;
     longint unsigned start;
+    int unsigned bursts;
     bit latched;
-    bit refused;
-    wait_fault(TxCauseDuty, latched);
-    if (!latched) return;
-    u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
-
-    // The violation lasts only while the burst requests pulses, so the
-    // checker's model judges the response to this clear
-    u_apb.write_status(RegTxClear, TxClearKey, refused);
-    if (refused) tb_info("clear in the burst refused");
-    else tb_info("clear in the burst accepted");
-    wait_stopped();
-    start = cycle;
-    do begin
-      wait_cycles(16);
-      u_apb.read(RegTxStatus, value);
-      if (cycle - start > IdleTimeout) begin
-        tb_error($sformatf("violation persists, TX_STATUS %h", value));
+    if (!irq_enable[IrqTxFault] || force_length == 0 || force_length >= safe_limits.burst_max) begin
+      tb_error($sformatf("duty_restart needs TX_FAULT in irq_enable and force_length from 1 to %0d",
+                         safe_limits.burst_max - 1));
+      return;
+    end
+    for (int channel = 0; channel < Cfg.NumChannels; channel++) forced_codes[channel] = 2'b01;
+    bursts = 0;
+    while (!irq) begin
+      if (bursts == MaxDutyBursts) begin
+        tb_error($sformatf("no DUTY fault after %0d forced bursts", bursts));
+        @(negedge clk);
+        release u_dut.tx_code;
+        $fdisplay(pulser_fd, "RELEASE %0d", cycle + 1);
         return;
       end
-    end while (value[TxViolation]);
+
+      // Wait for the HV rise of the next firing
+      seen = hv_rise_cycle;
+      start = cycle;
+      while (hv_rise_cycle == seen) begin
+        @(posedge clk);
+        service();
+        if (cycle - start > IdleTimeout) begin
+          tb_error("no firing seen for the forced duty pattern");
+          return;
+        end
+      end
+      wait_cycles(force_offset);
+
+      // Drive every channel at +HV for one burst
+      @(negedge clk);
+      force u_dut.tx_code = forced_codes;
+      $fdisplay(pulser_fd, "FORCE %0d - %h", cycle + 1, forced_codes);
+      bursts++;
+      repeat (force_length) @(posedge clk);
+      if (irq) break;
+      @(negedge clk);
+      release u_dut.tx_code;
+      $fdisplay(pulser_fd, "RELEASE %0d", cycle + 1);
+    end
+    tb_info($sformatf("irq_o high in forced burst %0d of %0d pulse cycles", bursts, force_length));
+
+    // Latched cause, duty estimate and refused writes while the force holds
+    wait_fault(TxCauseDuty, latched);
+    if (!latched) return;
+    u_apb.read(RegTxStatus, value);
+    if (!value[TxViolation]) tb_error($sformatf("TX_STATUS %h lacks VIOLATION while forced", value));
+    u_apb.read(RegTxDutyUsed, value);
+    tb_info($sformatf("TX_DUTY_USED %0d in the violation, duty_max %0d", value[23:0], safe_limits.duty_max));
+    if (value[23:0] < safe_limits.duty_max) tb_error("duty estimate below duty_max in a DUTY violation");
+    u_apb.write_refused(RegTxClear, TxClearKey);
+    u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
+    u_apb.read(RegTxStatus, value);
+    if (value[4:0] != 5'(1 << TxCauseDuty) || !value[TxFault] || !value[TxViolation]) begin
+      tb_error($sformatf("TX_STATUS %h after the refused clear", value));
+    end
+
+    // Release, then clear once the sequencer has stopped
+    @(negedge clk);
+    release u_dut.tx_code;
+    $fdisplay(pulser_fd, "RELEASE %0d", cycle + 1);
+    wait_cycles(16);
+    u_apb.read(RegTxStatus, value);
+    if (value[TxViolation] || !value[TxFault] || value[4:0] != 5'(1 << TxCauseDuty)) begin
+      tb_error($sformatf("TX_STATUS %h after the release", value));
+    end
+    wait_stopped();
+    running = 0;
     u_apb.write(RegTxClear, TxClearKey);
     u_apb.read(RegTxStatus, value);
     if (value != 0) tb_error($sformatf("TX_STATUS %h after the clear", value));
-    u_apb.write(RegTxCtrl, 32'h0);
-    tb_info("fault cleared and transmit disabled");
+    u_apb.read(RegStatus, value);
+    if (value[StatusTxFault]) tb_error($sformatf("STATUS %h keeps TX_FAULT after the clear", value));
+    u_apb.write(RegIrqStatus, 32'h1 << IrqTxFault);
+    repeat (4) @(posedge clk);
+    if (irq_sampled !== 1'b0 && (irq_enable & ~(32'h1 << IrqTxFault)) == 0) begin
+      tb_error("irq_o high after TX_FAULT was cleared");
+    end
+    tb_info("DUTY fault cleared");
+
+    // Run again, the first boundary waits for the duty window
+    u_apb.write(RegCtrl, 32'h1 << CtrlRun);
+    running = 1;
+    last_line_cycle = cycle;
+    u_apb.read(RegStatus, value);
+    if (!value[StatusRunning]) tb_error($sformatf("STATUS %h lacks RUNNING after RUN", value));
+    tb_info("RUN written after the clear");
   endtask
 
   // Change the probe in a burst and wait for the holdoff to stop the sequencer
@@ -1599,10 +1668,7 @@ module szb_tb_top;
         u_apb.write(RegCtrl, 32'h1 << CtrlRun);
         running = 1;
         tb_info("RUN written again");
-        if (duty_restart) begin
-          duty_fault();
-          break;
-        end
+        if (duty_restart) duty_fault();
       end
 
       if (!reset_done && reset_after_lines != 0 && published >= reset_after_lines) begin
@@ -1702,6 +1768,7 @@ module szb_tb_top;
     force_after_lines = arg_int("force_after_lines", 0);
     force_offset = arg_int("force_offset", 200);
     force_lead = arg_int("force_lead", 20);
+    force_length = arg_int("force_length", 0);
     force_clear_early = arg_int("force_clear_early", 0) != 0;
     queue_reject = arg_int("queue_reject", 0) != 0;
     commit_watch = arg_int("commit_watch", 1) != 0;
