@@ -38,6 +38,7 @@ module szb_dma
   // Control
   logic enable;
   logic drain;
+  logic port_open_q;
   logic [AddrWidth-1:0] ring_base;
   logic [11:0] ring_mask;
   logic [15:0] ring_prod;
@@ -263,7 +264,7 @@ module szb_dma
       .w_valid_o      (w_valid),
       .w_o            (w),
       .w_ready_i      (axi_rsp_i.w_ready),
-      .b_valid_i      (axi_rsp_i.b_valid),
+      .b_valid_i      (axi_rsp_i.b_valid && port_open_q),
       .b_i            (axi_rsp_i.b),
       .b_ready_o      (b_ready)
   );
@@ -297,10 +298,20 @@ module szb_dma
       .ar_valid_o        (ar_valid),
       .ar_o              (ar),
       .ar_ready_i        (axi_rsp_i.ar_ready),
-      .r_valid_i         (axi_rsp_i.r_valid),
+      .r_valid_i         (axi_rsp_i.r_valid && port_open_q),
       .r_i               (axi_rsp_i.r),
       .r_ready_o         (r_ready)
   );
+
+  // Open the response channels one cycle after reset, so that no B or R
+  // beat is taken while the logic behind them is in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_open_q <= 1'b0;
+    end else begin
+      port_open_q <= 1'b1;
+    end
+  end
 
   // Drive the manager port
   always_comb begin
@@ -309,10 +320,10 @@ module szb_dma
     axi_req_o.aw = aw;
     axi_req_o.w_valid = w_valid;
     axi_req_o.w = w;
-    axi_req_o.b_ready = b_ready;
+    axi_req_o.b_ready = b_ready && port_open_q;
     axi_req_o.ar_valid = ar_valid;
     axi_req_o.ar = ar;
-    axi_req_o.r_ready = r_ready;
+    axi_req_o.r_ready = r_ready && port_open_q;
   end
 
   // Status and events
