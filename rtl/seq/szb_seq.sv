@@ -55,10 +55,9 @@ module szb_seq
   logic [IndexWidth-1:0] index_q;
   logic [31:0] firing_count_q;
   szb_firing_t firing_q;
-  logic holdoff_q;
-  logic aborted_q;
-  logic fault_q;
-  logic faulted_q;
+  logic [1:0] cut;
+  logic [1:0] cut_q;
+  logic [1:0] tx_flags_q;
   logic [4:0] block_log2;
   logic [QuietWidth-1:0] window_q;
   logic [QuietWidth-1:0] quiet_q;
@@ -141,7 +140,8 @@ module szb_seq
     end else begin
       firing_q.valid <= 1'b0;
 
-      if (stop_req_i && state_q != StIdle) begin
+      // Stop at the next boundary after a STOP, a fault or a holdoff, even one cleared by then
+      if ((stop_req_i || tx_fault_i || holdoff_i) && state_q != StIdle) begin
         stop_pending_q <= 1'b1;
       end
 
@@ -223,38 +223,25 @@ module szb_seq
   assign running_o = (state_q != StIdle);
   assign firing_count_o = firing_count_q;
 
-  // Flag the current firing when the holdoff cuts it
+  // Flag the current firing when the holdoff cuts it or a transmit fault
+  // latches in it, and every firing announced while either is still set
+  assign cut = {holdoff_i, tx_fault_i};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      holdoff_q <= 1'b0;
-      aborted_q <= 1'b0;
+      cut_q      <= '0;
+      tx_flags_q <= '0;
     end else begin
-      holdoff_q <= holdoff_i;
+      cut_q <= cut;
       if (firing_q.valid) begin
-        aborted_q <= 1'b0;
-      end else if (holdoff_i && !holdoff_q && state_q != StIdle) begin
-        aborted_q <= 1'b1;
+        tx_flags_q <= cut;
+      end else if (state_q != StIdle) begin
+        tx_flags_q <= tx_flags_q | (cut & ~cut_q);
       end
     end
   end
 
-  // Flag the current firing when a transmit fault latches in it, and every
-  // firing announced while the fault stays latched
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fault_q   <= 1'b0;
-      faulted_q <= 1'b0;
-    end else begin
-      fault_q <= tx_fault_i;
-      if (firing_q.valid) begin
-        faulted_q <= tx_fault_i;
-      end else if (tx_fault_i && !fault_q && state_q != StIdle) begin
-        faulted_q <= 1'b1;
-      end
-    end
-  end
-
-  assign tx_flags_o = {aborted_q, faulted_q};
+  assign tx_flags_o = tx_flags_q;
 
   // The other limits belong to the safety unit and the validator
   logic unused_limits;
