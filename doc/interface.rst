@@ -193,8 +193,9 @@ rings, the DMA buffer) are not cleared and are never used before they are
 written. While ``rst_ni`` is low and for the cycles of the internal reset
 synchronizer after it rises:
 
-* every ``tready`` is low, every AXI4 valid is low and ``pready`` is low, so
-  no port accepts a transfer;
+* every ``tready`` is low, every AXI4 valid is low, ``bready`` and
+  ``rready`` are low and ``pready`` is low, so no port accepts a transfer
+  (``bready`` and ``rready`` rise one cycle after the internal reset ends);
 * every pulser output is 00 and ``hv_sel_o`` is 0;
 * no bank is valid, so the transmit holdoff is set and RUN is refused.
 
@@ -786,7 +787,8 @@ Sequencer and line flags
 
 When the fault latches while the sequencer runs, the current firing (the
 latest one announced) completes and is flagged TX_FAULT in its line headers.
-The sequencer then stops at the next boundary, as after STOP. A firing
+The sequencer then stops at the next boundary, as after STOP, even when the
+fault has been cleared before that boundary. A firing
 announced while the fault is latched is flagged as well. RUN while the fault
 is latched gets PSLVERR. After a clear, write RUN to start the list again at
 entry 0.
@@ -794,7 +796,9 @@ entry 0.
 When the holdoff rises while the sequencer runs (a probe change), the gate
 closes at once, so the rest of the current transmit is clamped. The current
 firing completes and is flagged TX_ABORTED in its line headers, and the
-sequencer stops at the next boundary.
+sequencer stops at the next boundary. A firing announced while the holdoff is
+set (the holdoff rose just after its boundary) is clamped whole and is flagged
+the same way.
 
 Reset
 ~~~~~
