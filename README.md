@@ -27,6 +27,19 @@ SystemVerilog.
                                                    waveforms    code, watchdog, clamp
 ```
 
+## Release 1.0
+
+Release 1.0 contains the whole receive path (lanes to published lines, four
+beams per firing, RF or IQ), the transmit path with the safety limiter, the
+double-banked profiles with the validator, the commit queue and the firing
+sequencer, the APB4 registers with the C header `sw/szb_regs.h`, the AXI4 DMA,
+the specification in `doc/`, the Python reference model and the testbenches,
+six SymbiYosys proofs and the mutant table. The known issues below are part of
+the release. Not in this release: coherent plane-wave and diverging-wave
+compounding, the 256-channel build that cascades partial sums between two
+chips, coded excitation with pulse compression, per-region sound-speed
+correction, and dead-element detection with aperture re-weighting.
+
 ## Features
 
 - 16 AXI4-Stream lanes with lane framing, marker alignment, a filler for a
@@ -57,6 +70,11 @@ SystemVerilog.
   only at a firing boundary.
 - A 128-bit AXI4 DMA that publishes whole RF or IQ lines through a descriptor
   ring and drops and counts a line that it cannot write whole.
+- A testbench with behavioral models of the AFEs (point-target echoes
+  generated from the programmed geometry and the pulser's transmit instants),
+  the pulser (its own checks of code 11, HV changes, burst and duty at the
+  pins) and host memory, checked against a Python model in fixed point and
+  float64.
 
 The specification starts at `doc/index.rst`. `doc/interface.rst` gives the
 ports, the lane format, the arithmetic of the receive and transmit paths, the
@@ -69,41 +87,61 @@ findings with the tests that cover them.
 The test command is
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full (`szb_top`) and reduced (`szb_top_reduced`) builds |
-| `make test` | builds both top-level testbenches, then every test of `dv/tests/tests.list`: the model self-tests, eleven unit testbenches and the top-level cases, each checked against the Python model (lines bit-exact, pulser outputs cycle by cycle) |
+| `make test` | builds both top-level testbenches, then every test of `dv/tests/tests.list`: the model self-tests, the unit testbenches and the top-level cases, each checked against the Python model (lines bit-exact against the samples that the AFE model sent, pulser outputs cycle by cycle, commit timing at the registers) |
 | `make elab` | Yosys `read_slang` on both builds; fails on a latch, a combinational loop or an undriven or multiply driven net |
-| `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests named beside them |
-| `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (the coarse delay element once, shared by all 128), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; outside CI |
-| `make pnr` | the reduced top (`szb_top_reduced`) synthesized with its units kept, then each unit cut from that netlist and laid out alone through the OpenROAD flow with the shared `syn/config.mk` and `syn/constraint.sdc` into `build/pnr/units`, smallest first, a few at a time, then setup and hold at both corners on the extracted parasitics, area, wire length, DRC count and power per unit, summarized by `syn/pnr_report.py`; outside CI |
-| `make gls` | the reduced case `linear16` on the RTL with its ports recorded, then replayed on the synthesized netlist of `make pnr` in Icarus with the ASAP7 cell models, started from X; outside CI |
+| `make formal` | the SymbiYosys tasks of `dv/formal`, one file per property; a failed, undecided or timed-out task fails it |
+| `make mutants` | the rows of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests named beside them, and the equivalence proofs of the rows proved equivalent, repeated with eqy and SymbiYosys |
+| `make coverage` | Verilator line, branch, toggle and covergroup coverage of the test list, merged with `verilator_coverage`, with a table per unit (`COVERAGE_TESTS` selects tests); outside CI |
+| `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (repeated blocks mapped once), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; outside CI |
+| `make pnr` | the reduced top synthesized with its units kept, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc`, then setup and hold at both corners, area, wire length, DRC count and power per unit, summarized by `syn/pnr_report.py`; outside CI |
+| `make gls` | the reduced case `linear16` on the RTL with its ports recorded, then replayed on the synthesized netlist in Icarus with the ASAP7 cell models, started from X; outside CI |
 
 `.ci/run` installs ccache (Debian) and the Python packages (NumPy, SciPy,
 pytest), shares one compiler cache between all Verilator builds of the run and
-runs `make lint test elab mutants`. Verilator 5, slang and Yosys must be on the
-path. Tests listed in `dv/tests/known_failures.txt` run and are reported, but
-do not fail `make test`; the list is empty at present. On a clean clone,
-`.ci/run` took 28 minutes on eight cores and 38 minutes restricted to two
-cores with `taskset`, with 56 tests passing, about 75 CPU minutes in all.
+runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
+eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
+are reported, but do not fail `make test`; the list is empty at present.
+The time of a clean-clone run of `.ci/run` is given in the section on the
+last run below.
 
 ## Measured results
 
 | figure | target | measured | measured by |
 |---|---|---|---|
 | delay error of active taps against float64 geometry | 1/16 sample (0.0625) | 0.0236 samples worst (full build), 0.0234 (reduced) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
-| fixed-point error of the exact points | below 1/256 sample | 0.0022 samples worst | `dgen_unit` |
+| fixed-point error of the exact points | below 1/256 sample | 0.0022 samples worst | `make test` (`dgen_unit`) |
 | RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 50.9 dB linear at f_s/4 (101 effective channels), 50.9 dB phased at f_s/4 and 53.1 dB at f_s/8 (111) | `make test` (`top_rf48_*`) |
-| published lines against the fixed-point model | bit-exact | every published line of every passing top-level case | `make test` (`top_*`) |
-| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 56.4 to 66.7 dB at the top | `iqd_unit`, `top_iq_*` |
-| violation to pulser clamp | 4 cycles | 0 cycles for every kind (the violating cycle is not driven) | `safe_unit`; `top_tx_*` |
-| full bank and list validation | 65,536 cycles | 56,100 cycles worst case (full build) | `valid_unit` |
-| mutants (one-line faults) | each killed, proved equivalent or waived (at most two) | 40 rows: 30 killed, 4 proved equivalent, 2 waived, 4 known survivors | `make mutants`, `dv/mutants/mutants.rst` |
-| last IQ output after last RF input | 24 frames | 16.5 frames | `iqd_unit` |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | see the table below; `szb_cdly` misses, the stitched full top, `szb_dgen` and `szb_fdly` not timed yet | `make synth`, `make synth SYNTH_TOP=unit` |
+| published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
+| 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
+| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 56.4 to 66.7 dB at the top | `make test` (`iqd_unit`, `top_iq_*`) |
+| commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 9 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
+| violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
+| full bank and list validation | 65,536 cycles | 56,100 cycles worst case (full build) | `make test` (`valid_unit`) |
+| last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
+| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 38 drawn rows: 30 killed, 6 proved equivalent (proofs repeated in every run), 2 waived; 5 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
+| line and branch coverage per unit | 90% | 92.1% or more of lines and 96.4% or more of branches in every unit but `szb_seq` (86.0% of lines); measured on the unit tests and 22 reduced cases only | `make coverage` (partial run, see known issues) |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | per unit in the table below; the stitched full top not timed | `make synth`, `make synth SYNTH_TOP=unit` |
+| reduced layout, setup and hold at WC and BC | 0 or more | see the layout table below; no unit routed yet | `make pnr` |
+
+The six properties are proved by `make formal` at small sizes, each also
+written as concurrent SVA that runs in every simulation. The times were taken
+from one run of `make formal JOBS=2` on a loaded eight-core machine (4 min 17 s
+for all tasks).
+
+| property | task | harness | method and depth | time |
+|---|---|---|---|---|
+| a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 9 s |
+| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_dma` from its input | bounded, 40 cycles (an RF line; IQ lines lie beyond the bound) and 20 cycles (to the descriptor) | 63 s and 46 s |
+| no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 39 s |
+| burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 5 s |
+| a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 35 s |
+| every line is written whole or counted as dropped | `line_whole` | `szb_dma`, one beam, 4-beat buffer, two descriptors | bounded, 20 cycles (first publication at 19) | 108 s |
 
 Synthesis at the full configuration, unit by unit, timed on data pins only
 because resets are unbuffered before placement:
@@ -175,52 +213,58 @@ parasitics), not from `syn/pnr_report.py`, which needs the routed design.
 
 ## Known issues
 
-- `make synth` of the whole full-size top in one run did not fit the machine:
-  it ran out of memory after 1 h 56 min in technology mapping. It now
-  synthesizes the units one by one (from 18 s for the sequencer to 64 min for
-  the delay generator on the shared machine, at most 1.5 GB each) and
-  stitches them into one netlist of 15 parts. The timing of the stitched top
-  and of `szb_dgen` and `szb_fdly` alone had not finished when this was
-  written, so the paths between units are not timed yet, and no wall time or
-  peak memory of the whole run is given.
-- The coarse delay misses 425 MHz at full size by 18.1 ns before placement, on
-  control nets that fan out into all 128 elements unbuffered (see above). The
-  broadcast of the element controls has to be buffered or its registers
-  replicated per group of elements, and that is not done.
-- The reduced top missed 425 MHz before placement by 42.9 ps on the ring write
-  strobe of the coarse delay. The strobe has been restructured, but the
-  reduced top has not been synthesized and timed again.
-- `make pnr` lays out the reduced top unit by unit, not as one block, and
-  leaves out the fine delay, the DMA and the top level logic (see above). No
-  unit has finished routing yet, so no routed setup, hold, area, wire length,
-  DRC or power figure exists. The units took 10 to 16 min for the floorplan
-  and 18 to 49 min for placement on the shared machine.
+- The stitched full-size top is synthesized (unit netlists stitched into one
+  netlist under `szb_top`), but its timing with OpenSTA ran out of memory at
+  12 GB, so the paths between units are not timed and no figure for the whole
+  top is given. `szb_dgen` and `szb_fdly` alone are not timed either.
+- The coarse delay misses 425 MHz at full size by 18.1 ns before placement,
+  on two control nets that fan out into all 128 elements unbuffered. The
+  broadcast of the element controls must be buffered or its registers copied
+  per group of elements, and that is not done. Its logic inside an element
+  takes about 1.1 ns.
+- The reduced top missed 425 MHz before placement by 42.9 ps on the ring
+  write strobe of the coarse delay. The strobe was restructured, but the
+  reduced top was not synthesized again.
+- `make pnr` lays out the reduced top unit by unit, because as one block
+  (470,901 cells) it is about eight times what routes in the memory here. The
+  fine delay, the DMA and the top-level logic are not laid out, because the
+  reduced netlist does not keep them as modules. No unit had finished routing
+  when this release was made, so no routed setup, hold, DRC, area or power
+  figure exists.
 - `make gls` does not finish a whole case. The netlist replay of `linear16`
-  (53,407 cycles, reduced netlist of 470,901 cells in Icarus) runs at about
-  100 cycles a minute. By cycle 6,000 every compared output matched the RTL
-  run and no control output was unknown after reset, but no AXI write beat
-  had come yet, so no published line has been compared on the netlist.
-- RUN does not yet apply the duty check to the active list, so a RUN soon
-  after a STOP can trip the DUTY limit. The check before a swap is built.
+  runs at about 100 cycles a minute in Icarus. By cycle 7,000 every compared
+  output matched the RTL run and no control output was unknown after reset,
+  but no published line has been compared on the netlist.
+- `make coverage` does not fit `.ci/run` and has not run in full. The unit
+  tests and 22 reduced cases were measured. `szb_seq` is at 86.0% of lines,
+  and 47 of the 118 covergroup bins were hit, most of the rest by cases that
+  were not measured. The full-build cases were not measured.
+- `line_bank` and `line_whole` are bounded proofs at small sizes. IQ lines,
+  several beams, long lines, overflow, drain, halt and restart are covered by
+  simulation only.
+- The ring property has no proof row in the mutant table. Its planted fault
+  fails the induction step only, and a bounded check from reset to the depth
+  of the fault (55 cycles) did not finish in CI time.
 - The rounding of the delay to 1/64 sample costs -53.2 dB on
   `rf48_linear_full` and -53.7 dB on `rf48_phased_fs4`, just above the
   -54 dB share that the error budget gives one source
   (`python3 dv/tests/run_rf_case.py --budget`). The totals meet the 48 dB
   target.
-- BURST, HV and CODE faults cannot be reached from the ports, because the
-  validator rejects such profiles and the limits port is static. They are
-  tested in `safe_unit` only.
+- BURST, HV, CODE and DUTY faults cannot be reached from the ports, because
+  the validator rejects such profiles, a validated list never trips DUTY and
+  the limits port is static. At the top level they are reached only by
+  forcing the transmit codes inside the block from the testbench.
 - A fault or holdoff that arrives after a line's last sample cannot reach
   that line's header, so the line carries no TX_FAULT or TX_ABORTED flag.
-- `make coverage` and `make formal` do not exist yet. Properties 1, 2, 5 and 6
-  are concurrent SVA run in simulation. Properties 3 and 4 are also proved
-  with SymbiYosys on a 4-channel harness of `szb_safe`
-  (`make -C dv/unit/safe formal`, bounded to depth 12 and by k-induction at
-  depth 4), outside CI.
-- Mutants 6 (validator), 14 (fine delay), 17 (summation) and 40 (safety
-  limiter) survive their tests. Each is argued equivalent in
-  `dv/mutants/mutants.rst`, but its proof did not finish, so they are listed
-  as known survivors.
+- The transmit starts a fixed latency after the firing start and the lanes
+  add their own latency, so the echoes of the AFE model reach the rings about
+  five samples later than a profile with no transmit offset assumes. The line
+  checks use the logged transmit instants, so they do not depend on it.
+- The pulser model counts a transmit that pauses for 1,270 cycles or more as
+  two transmits, so it checks such a burst in parts.
+- The commit figure is taken from `STATUS` polled over APB, so it resolves 28
+  to 40 cycles, and a pass one or two cycles before a boundary cannot be told
+  from a pass at the boundary.
 - An APB access to a unit register block that never answers waits for ever.
 - `coef_check` in `fdly_unit` compares the regenerated coefficient table with
   the committed one byte for byte, so a machine whose floating-point library
