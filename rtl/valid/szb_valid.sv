@@ -280,8 +280,8 @@ module szb_valid #(
   );
 
   // Add the live estimate and two old-bank firings of up to two bursts each to the opening.
-  // The estimate is sampled two cycles before the result, and a firing boundary is seen by
-  // the commit logic at least three cycles after it happens, so none falls between the two.
+  // The commit logic counts the sequencer's boundaries from the cycle of the estimate that
+  // this sum holds, so no boundary falls between the sample and the count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       swap_total_q <= '0;
