@@ -1,9 +1,7 @@
 # Commit timing check
 
-import argparse
 import os
 import sys
-import traceback
 
 if __package__ in (None, ""):
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
@@ -11,6 +9,7 @@ if __package__ in (None, ""):
 
 from .build_case import load_case
 from .szb_check import Checker, RunFormatError, parse_run
+from .szb_verdict import Verdict, run_checker
 
 SLOTS = 10
 SETUP_FRAMES = 128
@@ -67,7 +66,9 @@ def parse_commits(path):
     return releases, commits, ended
 
 
-class CommitChecker:
+class CommitChecker(Verdict):
+    tool = "check_commit"
+
     def __init__(self, case_path, run_dir):
         # Reuse the line checker's firing reconstruction, which needs no receive model
         self.lines = Checker.__new__(Checker)
@@ -77,10 +78,6 @@ class CommitChecker:
         self.run_dir = run_dir
         self.errors = []
         self.figures = []
-
-    def fail(self, message):
-        self.errors.append(message)
-        say(f"ERROR {message}")
 
     def session_records(self, session):
         bank_image = self.lines.banks(session)
@@ -238,27 +235,9 @@ class CommitChecker:
                   flush=True)
         return self.finish()
 
-    def finish(self):
-        if self.errors:
-            say(f"FAIL ({len(self.errors)} errors)")
-            return 1
-        say("PASS")
-        return 0
-
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Check when each commit written while running takes effect")
-    parser.add_argument("case")
-    parser.add_argument("run_dir")
-    args = parser.parse_args(argv)
-    try:
-        return CommitChecker(args.case, args.run_dir).run()
-    except Exception as error:
-        # A crash of the checker fails the check
-        traceback.print_exc()
-        say(f"ERROR checker crashed: {type(error).__name__}: {error}")
-        say("FAIL")
-        return 1
+    return run_checker(CommitChecker, "Check when each commit written while running takes effect", argv)
 
 
 if __name__ == "__main__":

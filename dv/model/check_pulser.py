@@ -1,9 +1,7 @@
 # Pulser trace check
 
-import argparse
 import os
 import sys
-import traceback
 
 if __package__ in (None, ""):
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
@@ -11,6 +9,7 @@ if __package__ in (None, ""):
 
 from .build_case import load_case
 from .szb_check import Checker, RunFormatError, parse_run
+from .szb_verdict import Verdict, run_checker
 from .szb_tx_model import (CTRL_RUN, REG_CTRL, REG_TX_CLEAR, REG_TX_CTRL, REG_TX_KICK,
                            SETUP_FRAMES, SLOTS, Firing, Limits, SafetyModel, Write,
                            build_requests, cause_text, duty_window, restart_frames)
@@ -129,7 +128,9 @@ def value_at(changes, cycle):
     return current
 
 
-class PulserChecker:
+class PulserChecker(Verdict):
+    tool = "check_pulser"
+
     def __init__(self, case_path, run_dir):
         # Reuse the line checker's firing reconstruction, which needs no receive model
         self.lines = Checker.__new__(Checker)
@@ -141,10 +142,6 @@ class PulserChecker:
         self.limits = Limits.from_tb(self.case.tb)
         self.settings = self.case.model.get("transmit", {})
         self.errors = []
-
-    def fail(self, message):
-        self.errors.append(message)
-        say(f"ERROR {message}")
 
     # Firings from the published lines
     def direct_records(self, session, bank_image):
@@ -525,27 +522,9 @@ class PulserChecker:
             self.fail(f"{driven} output changes with a pulse, the case needs at least {minimum}")
         return self.finish()
 
-    def finish(self):
-        if self.errors:
-            say(f"FAIL ({len(self.errors)} errors)")
-            return 1
-        say("PASS")
-        return 0
-
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Check the pulser trace of a run against the model")
-    parser.add_argument("case")
-    parser.add_argument("run_dir")
-    args = parser.parse_args(argv)
-    try:
-        return PulserChecker(args.case, args.run_dir).run()
-    except Exception as error:
-        # A crash of the checker fails the check
-        traceback.print_exc()
-        say(f"ERROR checker crashed: {type(error).__name__}: {error}")
-        say("FAIL")
-        return 1
+    return run_checker(PulserChecker, "Check the pulser trace of a run against the model", argv)
 
 
 if __name__ == "__main__":
