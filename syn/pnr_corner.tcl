@@ -31,7 +31,12 @@ set core_um2 [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 set file [open $out a]
 puts $file [format "core area %.1f um^2" $core_um2]
 close $file
-report_design_area >> $out
+# The flow's area report goes to its log, not to a channel, so form the line here
+set cell_um2 [expr {[rsz::design_area] * 1e12}]
+set file [open $out a]
+puts $file [format "Design area %.1f um^2 %.1f%% utilization" $cell_um2 \
+  [expr {100.0 * $cell_um2 / $core_um2}]]
+close $file
 
 # Report power
 report_power >> $out
