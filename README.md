@@ -126,7 +126,7 @@ last run below.
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 38 drawn rows: 30 killed, 6 proved equivalent (proofs repeated in every run), 2 waived; 5 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | 92.1% or more of lines and 96.4% or more of branches in every unit but `szb_seq` (86.0% of lines); measured on the unit tests and 22 reduced cases only | `make coverage` (partial run, see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | per unit in the table below; the stitched full top not timed | `make synth`, `make synth SYNTH_TOP=unit` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | -20,214 ps for the stitched full top, on the coarse-delay broadcast; every other unit alone +43 ps or more (table below) | `make synth`, `make synth SYNTH_TOP=unit` |
 | reduced layout, setup and hold at WC and BC | 0 or more | see the layout table below; no unit routed yet | `make pnr` |
 
 The six properties are proved by `make formal` at small sizes, each also
@@ -143,20 +143,32 @@ for all tasks).
 | a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 35 s |
 | every line is written whole or counted as dropped | `line_whole` | `szb_dma`, one beam, 4-beat buffer, two descriptors | bounded, 20 cycles (first publication at 19) | 108 s |
 
-Synthesis at the full configuration, unit by unit, timed on data pins only
-because resets are unbuffered before placement:
+Synthesis at the full configuration, timed on data pins only because resets
+are unbuffered before placement. The units were synthesized one by one and
+stitched into one netlist under `szb_top`, which OpenSTA timed whole within a
+16 GB memory limit (restitching and timing took 18 min; the unit runs took
+from 18 s for the sequencer to 64 min for the delay generator, at most 1.5 GB
+each). The unit rows give each unit timed alone, from the same netlists.
 
 | unit | cells | flops | macros | worst setup slack |
 |---|---|---|---|---|
-| `szb_seq` | 1,276 | 189 | 0 | +833 ps |
-| `szb_sum` | 31,246 | 3,066 | 0 | +873 ps |
+| `szb_top` (stitched) | 3,558,471 | 356,059 | 552 | -20,214.1 ps |
+| `szb_seq` | 1,714 | 247 | 0 | +826.2 ps |
+| `szb_sum` | 31,246 | 3,066 | 0 | +872.5 ps |
 | `szb_rxin` | 272,569 | 38,466 | 0 | +509 ps |
-| `szb_dma` | 51,350 | 8,716 | 16 | +670 ps |
-| `szb_cfg` with `szb_valid` | 107,612 | 10,384 | 24 | +455 ps |
+| `szb_dma` | 52,335 | 8,789 | 16 | +705.1 ps |
+| `szb_cfg` with `szb_valid` | 107,323 | 10,404 | 24 | +455 ps |
 | `szb_txbf` | 109,240 | 11,269 | 0 | +596 ps |
 | `szb_iqd` | 92,781 | 8,129 | 0 | +539 ps |
 | `szb_safe` | 44,118 | 5,952 | 0 | +43.0 ps |
+| `szb_dgen` | 525,030 | 94,980 | 0 | +637.5 ps |
+| `szb_fdly` | 1,144,410 | 63,402 | 0 | not timed alone |
 | `szb_cdly` | 1,177,667 | 111,337 | 512 | -18,057.5 ps |
+
+The worst paths of the stitched top run from the element valid register of
+the receiver into the ring macros of every coarse-delay element, the same
+unbuffered broadcast that fails the coarse delay alone (below). Every other
+unit timed alone meets 425 MHz.
 
 The safety limiter meets 425 MHz after its block maximum was restructured:
 the compare of each channel with the maximum and its OR over the 128 channels
@@ -213,15 +225,12 @@ parasitics), not from `syn/pnr_report.py`, which needs the routed design.
 
 ## Known issues
 
-- The stitched full-size top is synthesized (unit netlists stitched into one
-  netlist under `szb_top`), but its timing with OpenSTA ran out of memory at
-  12 GB, so the paths between units are not timed and no figure for the whole
-  top is given. `szb_dgen` and `szb_fdly` alone are not timed either.
-- The coarse delay misses 425 MHz at full size by 18.1 ns before placement,
-  on two control nets that fan out into all 128 elements unbuffered. The
-  broadcast of the element controls must be buffered or its registers copied
-  per group of elements, and that is not done. Its logic inside an element
-  takes about 1.1 ns.
+- The full top misses 425 MHz before placement by 20.2 ns, and the coarse
+  delay alone by 18.1 ns, on control nets that fan out into all 128 elements
+  unbuffered (2,818 and 1,664 loads). The broadcast of the element controls
+  must be buffered or its registers copied per group of elements, and that is
+  not done. The logic inside an element on that path takes about 1.1 ns.
+  `szb_fdly` was not timed alone.
 - The reduced top missed 425 MHz before placement by 42.9 ps on the ring
   write strobe of the coarse delay. The strobe was restructured, but the
   reduced top was not synthesized again.
