@@ -127,7 +127,7 @@ last run below.
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 38 drawn rows: 30 killed, 6 proved equivalent (proofs repeated in every run), 2 waived; 5 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | 92.1% or more of lines and 96.4% or more of branches in every unit but `szb_seq` (86.0% of lines); measured on the unit tests and 22 reduced cases only | `make coverage` (partial run, see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | -20,214 ps for the stitched full top, on the coarse-delay broadcast; every other unit alone +43 ps or more (table below) | `make synth`, `make synth SYNTH_TOP=unit` |
-| reduced layout, setup and hold at WC and BC | 0 or more | see the layout table below; no unit routed yet | `make pnr` |
+| reduced layout, setup and hold at WC and BC | 0 or more | `szb_seq` routed: setup +669.8 / +819.8 ps, hold +16.8 / +29.1 ps (WC / BC), 0 DRC; the other units not routed yet (layout table below) | `make pnr` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times were taken
@@ -215,7 +215,7 @@ parasitics), not from `syn/pnr_report.py`, which needs the routed design.
 
 | unit (reduced) | cells | stage reached | figures so far |
 |---|---|---|---|
-| `szb_seq` | 1,334 | detailed route, running | after CTS: setup +671.0 ps, TNS 0, no hold violation; 46 % utilization after placement |
+| `szb_seq` | 1,334 | routed, `syn/pnr_report.py` PASS | WC setup +669.8 ps, hold +16.8 ps; BC setup +819.8 ps, hold +29.1 ps; no TNS; 0 DRC violations; wire 4,438 um; core 445 um², cells 218 um² (49 %); 0.12 mW at WC |
 | `szb_safe` | 8,863 | clock tree done | after CTS: setup +136.4 ps, TNS 0 |
 | `szb_sum` | 15,302 | clock tree, running | placement took 41 min |
 | `szb_txbf` | 17,123 | clock tree, running | placement took 49 min |
@@ -237,9 +237,10 @@ parasitics), not from `syn/pnr_report.py`, which needs the routed design.
 - `make pnr` lays out the reduced top unit by unit, because as one block
   (470,901 cells) it is about eight times what routes in the memory here. The
   fine delay, the DMA and the top-level logic are not laid out, because the
-  reduced netlist does not keep them as modules. No unit had finished routing
-  when this release was made, so no routed setup, hold, DRC, area or power
-  figure exists.
+  reduced netlist does not keep them as modules. Of the units laid out, only
+  `szb_seq` had finished routing when this release was made (setup and hold
+  met at both corners, no DRC violation); the others are listed with the
+  stage they reached.
 - `make gls` does not finish a whole case. The netlist replay of `linear16`
   runs at about 100 cycles a minute in Icarus. By cycle 7,000 every compared
   output matched the RTL run and no control output was unknown after reset,
