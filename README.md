@@ -116,7 +116,7 @@ last run below.
 |---|---|---|---|
 | delay error of active taps against float64 geometry | 1/16 sample (0.0625) | 0.0236 samples worst (full build), 0.0234 (reduced) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
 | fixed-point error of the exact points | below 1/256 sample | 0.0022 samples worst | `make test` (`dgen_unit`) |
-| RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 50.9 dB linear at f_s/4 (101 effective channels), 50.9 dB phased at f_s/4 and 53.1 dB at f_s/8 (111) | `make test` (`top_rf48_*`) |
+| RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 50.8 dB linear at f_s/4 (101 effective channels), 51.4 dB phased at f_s/4 and 53.0 dB at f_s/8 (111), with the echoes generated in the testbench | `make test` (`top_rf48_*`) |
 | published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
 | 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
 | IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 56.4 to 66.7 dB at the top | `make test` (`iqd_unit`, `top_iq_*`) |
