@@ -107,8 +107,11 @@ pytest), shares one compiler cache between all Verilator builds of the run and
 runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list is empty at present.
-The time of a clean-clone run of `.ci/run` is given in the section on the
-last run below.
+On a clean clone with an empty HOME, `.ci/run` passed in 39 minutes on eight
+cores that were shared with a layout and a timing run, with 64 tests, 12
+formal tasks and 43 mutant rows, about 91 CPU minutes in all. It was not run
+on two cores this time. At the ratio of wall time to CPU time of the last
+two-core run it would take about 47 minutes.
 
 ## Measured results
 
@@ -216,11 +219,12 @@ parasitics), not from `syn/pnr_report.py`, which needs the routed design.
 | unit (reduced) | cells | stage reached | figures so far |
 |---|---|---|---|
 | `szb_seq` | 1,334 | routed, `syn/pnr_report.py` PASS | WC setup +669.8 ps, hold +16.8 ps; BC setup +819.8 ps, hold +29.1 ps; no TNS; 0 DRC violations; wire 4,438 um; core 445 um², cells 218 um² (49 %); 0.12 mW at WC |
-| `szb_safe` | 8,863 | clock tree done | after CTS: setup +136.4 ps, TNS 0 |
-| `szb_sum` | 15,302 | clock tree, running | placement took 41 min |
-| `szb_txbf` | 17,123 | clock tree, running | placement took 49 min |
-| `szb_rxin` | 27,778 | waiting for a slot | |
-| `szb_iqd`, `szb_cfg`, `szb_cdly`, `szb_dgen` | 48,930 to 93,219 | waiting for a slot | |
+| `szb_safe` | 8,863 | detailed route, running | after CTS: setup +136.4 ps, TNS 0 |
+| `szb_sum` | 15,302 | detailed route stopped | ran out of its 6 GB share (18 GB over three jobs) at 40 % of detailed routing |
+| `szb_txbf` | 17,123 | detailed route stopped | ran out of its 6 GB share at 50 % of detailed routing |
+| `szb_rxin` | 27,778 | clock tree, running | placement took 15 min |
+| `szb_iqd`, `szb_cfg` | 48,930 and 73,577 | placement, running | |
+| `szb_cdly`, `szb_dgen` | 78,184 and 93,219 | waiting for a slot | |
 | `szb_fdly`, `szb_dma`, top level logic | | not laid out, because the reduced synthesis does not keep them as modules | |
 
 ## Known issues
@@ -240,7 +244,9 @@ parasitics), not from `syn/pnr_report.py`, which needs the routed design.
   reduced netlist does not keep them as modules. Of the units laid out, only
   `szb_seq` had finished routing when this release was made (setup and hold
   met at both corners, no DRC violation); the others are listed with the
-  stage they reached.
+  stage they reached. The detailed routing of `szb_sum` and `szb_txbf` ran
+  out of the 6 GB that `syn/pnr.sh` gives each of its three parallel jobs,
+  so those units need a run with `PNR_JOBS=1`.
 - `make gls` does not finish a whole case. The netlist replay of `linear16`
   runs at about 100 cycles a minute in Icarus. By cycle 7,000 every compared
   output matched the RTL run and no control output was unknown after reset,
