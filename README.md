@@ -111,7 +111,7 @@ On a clean clone with an empty HOME, `.ci/run` passed in 39 minutes on eight
 cores that were shared with a layout and a timing run, with 64 tests, 12
 formal tasks and 43 mutant rows, about 91 CPU minutes in all. It was not run
 on two cores this time. At the ratio of wall time to CPU time of the last
-two-core run it would take about 47 minutes.
+two-core run it would take about 46 minutes.
 
 ## Measured results
 
@@ -122,14 +122,14 @@ two-core run it would take about 47 minutes.
 | RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 50.8 dB linear at f_s/4 (101 effective channels), 51.4 dB phased at f_s/4 and 53.0 dB at f_s/8 (111), with the echoes generated in the testbench | `make test` (`top_rf48_*`) |
 | published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
 | 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
-| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 56.4 to 66.7 dB at the top | `make test` (`iqd_unit`, `top_iq_*`) |
+| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.8 to 68.8 dB at the top, apart from `iq_saturation`, which clips on purpose (6.8 dB) | `make test` (`iqd_unit`, `top_iq_*`) |
 | commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 9 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
 | violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
 | full bank and list validation | 65,536 cycles | 56,100 cycles worst case (full build) | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 38 drawn rows: 30 killed, 6 proved equivalent (proofs repeated in every run), 2 waived; 5 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | 92.1% or more of lines and 96.4% or more of branches in every unit but `szb_seq` (86.0% of lines); measured on the unit tests and 22 reduced cases only | `make coverage` (partial run, see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | -20,214 ps for the stitched full top, on the coarse-delay broadcast; every other unit alone +43 ps or more (table below) | `make synth`, `make synth SYNTH_TOP=unit` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | -20,214 ps for the stitched full top, on the coarse-delay broadcast; every other unit timed alone +43 ps or more, `szb_fdly` not timed alone (table below) | `make synth`, `make synth SYNTH_TOP=unit` |
 | reduced layout, setup and hold at WC and BC | 0 or more | `szb_seq` routed: setup +669.8 / +819.8 ps, hold +16.8 / +29.1 ps (WC / BC), 0 DRC; the other units not routed yet (layout table below) | `make pnr` |
 
 The six properties are proved by `make formal` at small sizes, each also
