@@ -254,7 +254,9 @@ parasitics), not from `syn/pnr_report.py`, which needs the routed design.
 - `make coverage` does not fit `.ci/run` and has not run in full. The unit
   tests and 22 reduced cases were measured. `szb_seq` is at 86.0% of lines,
   and 47 of the 118 covergroup bins were hit, most of the rest by cases that
-  were not measured. The full-build cases were not measured.
+  were not measured. The full-build cases were not measured, and the
+  measured runs used RTL and a testbench from before the last changes of this
+  release.
 - `line_bank` and `line_whole` are bounded proofs at small sizes. IQ lines,
   several beams, long lines, overflow, drain, halt and restart are covered by
   simulation only.
