@@ -219,7 +219,7 @@ parasitics), not from `syn/pnr_report.py`, which needs the routed design.
 | unit (reduced) | cells | stage reached | figures so far |
 |---|---|---|---|
 | `szb_seq` | 1,334 | routed, `syn/pnr_report.py` PASS | WC setup +669.8 ps, hold +16.8 ps; BC setup +819.8 ps, hold +29.1 ps; no TNS; 0 DRC violations; wire 4,438 um; core 445 um², cells 218 um² (49 %); 0.12 mW at WC |
-| `szb_safe` | 8,863 | detailed route, running | after CTS: setup +136.4 ps, TNS 0 |
+| `szb_safe` | 8,863 | detailed route done (59 min), finishing stage running | after CTS: setup +136.4 ps, TNS 0 |
 | `szb_sum` | 15,302 | detailed route stopped | ran out of its 6 GB share (18 GB over three jobs) at 40 % of detailed routing |
 | `szb_txbf` | 17,123 | detailed route stopped | ran out of its 6 GB share at 50 % of detailed routing |
 | `szb_rxin` | 27,778 | clock tree, running | placement took 15 min |
