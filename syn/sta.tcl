@@ -17,8 +17,19 @@ if { [info exists ::env(SZB_STA_BUFFER)] && $::env(SZB_STA_BUFFER) } {
   repair_design
 }
 
-# Report the worst slack and the worst paths
-report_worst_slack -max -digits 1 > $out/sta_summary.txt
-report_tns -digits 1 >> $out/sta_summary.txt
+# Report the worst paths
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > $out/sta_paths.txt
+
+# Write the summary last and rename it into place, so that a run stopped
+# early leaves no summary. The flow pipes the tool through tee, which hides
+# its exit status, so the caller also looks for the closing line in the log.
+set worst [sta::format_time [sta::worst_slack_cmd max] 1]
+set tns [sta::format_time [sta::total_negative_slack_cmd max] 1]
+set summary [open $out/sta_summary.part w]
+puts $summary "worst slack max $worst"
+puts $summary "tns max $tns"
+close $summary
+file rename -force $out/sta_summary.part $out/sta_summary.txt
+puts "\[sta\] worst slack $worst ps, total negative slack $tns ps"
+puts "\[sta\] done"

@@ -12,6 +12,7 @@ memory_gb=${SYNTH_MEMORY_GB:-8}
 # Units mapped once and shared below another unit
 case $unit in
   szb_cdly) parts="szb_cdly_elem szb_cdly" ;;
+  szb_fdly_slice) parts="szb_fdly_interp szb_fdly_slice" ;;
   szb_fdly) parts="szb_fdly_interp szb_fdly_slice szb_fdly" ;;
   *) parts=$unit ;;
 esac
@@ -38,10 +39,20 @@ flow() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" DESIGN_NAME="$unit" WORK_HOME="$work" \
     SYNTH_NETLIST_FILES="$work/unit.v" NUM_CORES=1 "$@"
 }
+start=$(date +%s)
 if ! flow synth > "$work/synth.log" 2>&1 || ! flow run RUN_SCRIPT="$root/syn/sta.tcl" \
     > "$work/sta.log" 2>&1; then
   tail -20 "$work/sta.log" "$work/synth.log" 2>/dev/null
   echo "[synth] FAIL: timing of $unit"
   exit 1
 fi
+
+# Check that the timing script ran to its end, because the flow's run target
+# returns the status of tee rather than of the tool
+if ! grep -q '^\[sta\] done' "$work/sta.log"; then
+  tail -20 "$work/sta.log"
+  echo "[synth] FAIL: timing of $unit stopped before its end"
+  exit 1
+fi
+echo "[synth] timing of $unit done in $(($(date +%s) - start)) s"
 python3 "$root/syn/report.py" --top "$unit" "${stats[@]}" --sta "$SZB_STA_DIR"
