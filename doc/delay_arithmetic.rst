@@ -45,13 +45,13 @@ The inputs come from the firing's bank image and receive profile:
      - profile word ``6 + 3b``, bits 31:0, signed
      - time offset in samples with 8 fraction bits
    * - ``en_e``
-     - profile words 16 to 19
+     - profile word ``16 + e // 32``, bit ``e mod 32``
      - receive aperture enable of element ``e``
    * - ``x_e``, ``z_e``
      - image word ``128 + e``, bits 15:0 and 31:16, signed
      - element position in micrometres
    * - ``W[i]``
-     - image words 64 to 95
+     - image word ``64 + i // 2``, bits 15:0 for even ``i`` and 31:16 for odd ``i``
      - window table entry ``i``, unsigned 16-bit
    * - ``nb``
      - firing, ``beam_count``
@@ -67,7 +67,7 @@ f_s = 42.5 MHz. It is held with 32 fraction bits::
 
 The division is a bit-serial restoring division at setup. For the sound
 speeds that the validator admits (44,800 to 52,800) ``K`` lies between
-110,630,479 and 130,387,968 and needs 27 bits. Outside that range the
+110,627,945 and 130,382,935 and needs 27 bits. Outside that range the
 delays are not specified.
 
 Steering direction
@@ -118,9 +118,7 @@ Exact points
 
 Segment ``s`` of the line starts at depth ``m_s = m0 + 16 s`` and covers depths
 ``m_s`` to ``m_s + 15``. The exact point of element ``e`` and beam ``b`` at a
-depth ``m`` (``m = m_s``) is the delay ``D`` with 8 fraction bits:
-
-.. code-block:: none
+depth ``m`` (``m = m_s``) is the delay ``D`` with 8 fraction bits::
 
     FX   = K * ox_b + 2 * m * SIN_b            # k o_b + (m / 2) u_b, 32 fraction bits
     FZ   = K * oz_b + 2 * m * COS_b
@@ -138,7 +136,7 @@ which the hardware adds instead of multiplying.
 
 The exact points are computed for ``s = 0`` to ``S``, where
 ``S = (count + 15) // 16`` is the number of segments of the line, so the last
-exact point lies at most 15 depths beyond the last depth of the line.
+exact point lies at most 16 depths beyond the last depth of the line.
 
 Interpolation
 -------------
@@ -154,19 +152,21 @@ Between exact points the delay is linear in depth. For depth
     ph   = q & 63                              # phase
 
 ``p`` is carried as a 16-bit two's complement value (the low 16 bits of
-``q >>> 6``). ``D(m_s)`` equals ``D_s``. The hardware keeps ``E`` per element
-and beam and adds ``Delta_s`` once per frame. After 16 additions ``E`` equals
-``16 * D_{s+1}`` exactly, so only ``Delta`` changes at a segment boundary.
+``q >>> 6``). ``D(m_s)`` equals ``D_s``. The hardware keeps ``E + 32`` per
+element and beam, which folds the rounding of ``q`` into the sum, and adds
+``Delta_s`` once per frame. ``p`` and ``ph`` are then bits 27:12 and 11:6 of
+that value. After 16 additions ``E`` equals ``16 * D_{s+1}`` exactly, so only
+``Delta`` changes at a segment boundary.
 
 Dynamic aperture
 ----------------
 
 The aperture half-width of segment ``s`` is ``h_s = max(0, r_s - 8) / (2 F#)``
 with ``r_s = m_s / 2``, which is the F-number rule applied one segment late.
-The test uses the lateral distance only (``z`` is not used). With the lateral
-distance ``a = |x_e - ox_b|`` in micrometres, ``k a <= h_s`` becomes
-``K a Fq <= (m_s - 16) 2^34``, and the window position ``64 k a / h_s`` becomes
-``K a Fq / ((m_s - 16) 2^28)``::
+The aperture test uses the lateral distance only, and ``z`` is not used. With
+the lateral distance ``a = |x_e - ox_b|`` in micrometres, ``k a <= h_s``
+becomes ``K a Fq <= (m_s - 16) 2^34``, and the window position
+``64 k a / h_s`` becomes ``K a Fq / ((m_s - 16) 2^28)``::
 
     P = K * Fq * a
     if m_s > 16:
@@ -178,14 +178,14 @@ distance ``a = |x_e - ox_b|`` in micrometres, ``k a <= h_s`` becomes
     w = W[idx]  if en_e and active and b < nb  else 0
 
 Entry 0 is at the aperture centre and entry 63 at its edge (``P`` equal to the
-bound gives 64, clipped to 63). For the admitted sound speeds the odd part of
-``K * Fq`` is too large for ``P`` to equal the bound exactly, so the edge
-element in practice is the last one with ``P`` below the bound. The weight is evaluated at the segment's exact
-point and held for depths ``m_s`` to ``m_s + 15``. While ``m_s <= 16`` the
+bound gives 64, clipped to 63). For the admitted sound speeds and F-numbers,
+``P`` never equals the bound at any 16-bit depth, so the edge element in
+practice is the last one with ``P`` below the bound. The weight is evaluated
+at the segment's exact point and held for depths ``m_s`` to ``m_s + 15``. While ``m_s <= 16`` the
 half-width is 0, so only an element exactly at the beam origin is active, and
-it takes entry 0 (the one-element aperture at depth zero). The floor division
-has a quotient of at most 64 and is built from six compare-and-subtract
-steps, one per pipeline stage.
+it takes entry 0 (the one-element aperture at depth zero). Below the bound
+the quotient is at most 63, so the floor division is built from six
+compare-and-subtract steps, one per pipeline stage.
 
 The priming records ``RecPrime0`` to ``RecPrime3`` carry the taps of depth ``m0``,
 so they carry the weights of segment 0.
@@ -270,9 +270,10 @@ The corners that bound the chord error are 1,400 and 1,650 m/s, pitches of
 and between elements, start depths that are not multiples of 16 and F-number
 1.0, including the first segments of the line.
 
-The unit test runs these corners and compares every tap of every record with
-this specification bit for bit and with the float64 reference. The largest
-errors over its twelve profiles, in samples, are:
+The unit test runs these corners. It compares every tap of every record bit
+for bit with a fixed-point model written from this specification, and with
+the float64 reference. The largest errors over its twelve profiles, in
+samples, are:
 
 .. list-table::
    :header-rows: 1
@@ -296,22 +297,23 @@ Setup timing
 The reciprocal, the CORDIC (one beam after the other), the focal points, the
 exact points ``D_0`` and ``D_1`` and the weights of segment 0 are computed after
 ``load_done``. Segment 0 is in place 459 cycles after ``load_done`` in the
-full build and 171 cycles after it in the reduced build (measured by the same
-targets).
+full build and 171 cycles after it in the reduced build, as
+``make -C dv/unit/dgen test-full`` reports for every firing.
 
 The first priming record of a line is loaded into the output registers in
 slot 9 of frame ``T_k + L + m0 - 5``. The latest ``load_done`` comes 640 cycles
 before ``T_k``, so the setup has ``599 + 10 (L + m0)`` cycles, which is enough
-for every ``L`` and ``m0``. The tightest case in the unit test is the
-one-element aperture at depth zero with the smallest line latency that the
-validator accepts for it (``L = 5``, ``m0 = 0`` and ``t0 = 0``), whose first
-priming record comes in frame ``T_k + 1``, 649 cycles after ``load_done``. An
-assertion checks in every firing that segment 0 is in place before the first
-priming record is loaded.
+for every ``L`` and ``m0`` that the validator admits (``L + m0`` at least 2).
+The tightest case in the unit test is the one-element aperture at depth
+zero with the smallest line latency that the validator accepts for it
+(``L = 5``, ``m0 = 0`` and ``t0 = 0``). Its first priming record is loaded in
+slot 9 of frame ``T_k``, 649 cycles after ``load_done``, and appears at the
+output in slot 0 of frame ``T_k + 1``. An assertion checks in every firing
+that segment 0 is in place before the first priming record is loaded.
 
 After the setup, the exact points ``D_{s+1}`` and the weights of segment
-``s`` are issued, one element per cycle for all beams at once, in slot 0 of the
-frame two frames before segment ``s - 1`` starts. They leave the 39-stage
+``s`` are issued one element per cycle, for all beams at once, from slot 1 of
+the frame two frames before segment ``s - 1`` starts. They leave the 39-stage
 pipeline during segment ``s - 1`` into the second of two banks per element and
 beam, so they are in place before segment ``s`` starts and never overwrite the
 bank in use.
