@@ -4,10 +4,10 @@ DMA design notes
 ``szb_dma`` is the block's AXI4 manager. It packs each beam's samples into
 128-bit beats in a shared output buffer, writes every line into a host buffer
 taken from the descriptor ring, publishes the line by writing its descriptor
-back, and serves table fetches for the configuration unit. The behaviour seen
-by the host is given in the specification (Line output and the descriptor
-ring). These notes describe how the unit is built and the choices that the
-specification leaves open.
+back, and serves table fetches for the configuration unit. What the host sees
+is specified in the interface specification (Line output and the descriptor
+ring). These notes describe how the unit is built and settle what the
+specification leaves free.
 
 Structure
 ---------
@@ -18,7 +18,7 @@ Structure
    * - module
      - contents
    * - ``szb_dma``
-     - top level, output buffer RAM (``szb_ram_1r1w``), port wiring, line accounting assertions
+     - top level, output buffer RAM (``szb_ram_1r1w``), response channel gate, port wiring, line accounting assertions
    * - ``szb_dma_regs``
      - DMA registers (``0x100`` to ``0x1FF``), halt and restart control, drop and publish counters
    * - ``szb_dma_linebuf``
@@ -32,39 +32,79 @@ Structure
    * - ``szb_dma_pkg``
      - local constants and types
 
+Sizes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - resource
+     - full build
+     - reduced build
+   * - output buffer (``Cfg.OutBufBeats``)
+     - 1,024 beats
+     - 512 beats
+   * - queue per beam
+     - 256 beats (4 KB)
+     - 256 beats (4 KB)
+   * - line records per beam
+     - 4
+     - 4
+   * - free buffer pool
+     - 24 buffers
+     - 16 buffers
+   * - write-back queue
+     - 4 lines
+     - 4 lines
+   * - outstanding write bursts (data and write-back)
+     - 8
+     - 8
+   * - outstanding read bursts (descriptors and tables)
+     - 8
+     - 8
+   * - table fetch beat buffer
+     - 2 beats
+     - 2 beats
+
 Line path
 ---------
 
 Each beam has a one-entry input stage. A first sample waits in the stage until
 the line-event arbiter serves it, which takes at most one cycle per beam, so
-all beams may start a line in the same cycle. The arbiter takes a free buffer
+every beam can start a line in the same cycle. The arbiter takes a free buffer
 from the pool and opens a line record for the beam, or drops the line whole.
-The record holds the header captured from the first sample, the buffer, and
-the line's progress. Each beam has four records, so the lines of later firings
-can be received while earlier lines still wait for their responses.
+The record holds the header captured from the first sample, the buffer and the
+line's progress. With four records per beam, the lines of later firings are
+received while earlier lines still wait for their responses.
 
 Samples are packed into a per-beam register, eight 16-bit words per beat in RF
 format and four 32-bit words in IQ format. A full beat, or the last partial
-beat padded with zero, is written into the beam's queue. Every beam owns an
-equal, power-of-two share of ``Cfg.OutBufBeats`` (256 beats in both builds).
+beat padded with zero, is written into the beam's queue. Samples beyond the
+header's count are discarded, and the descriptor gives the number of samples
+written.
 
-A burst is sized one cycle after the record state changes. It is at most 16
-beats, stops at the next 4 KB boundary, and covers only beats already in the
-queue. A line still being received waits for a whole burst. A line that has
-ended also sends its remainder. Write-backs have priority over data on AW, and
-the beams are served round robin. At most eight write bursts and eight reads
-are outstanding, and every transfer uses ID 0.
+A burst is sized one cycle after the record state changes. It has at most 16
+beats, stops at the next 4 KB boundary and covers only beats already in the
+queue, so AW is issued only when the burst's data is buffered. A line still
+being received waits for a whole burst, and a line that has ended also sends
+its remainder. Write-backs have priority over data on AW, and the beams are
+served round robin. The W beats of a burst follow only after its AW has been
+accepted.
 
-A beam's oldest line is decided when every one of its bursts has its
-response. It is queued for write-back if every response was OKAY and the
-writer is running, and it is dropped and counted otherwise.
+Publication order
+-----------------
 
-Write-back
-----------
+A beam's lines are decided in the order in which they started. The oldest line
+of a beam is decided when every one of its bursts has its response. It is
+queued for write-back if every response was OKAY and the writer is running,
+and it is dropped and counted otherwise. When several beams are ready in one
+cycle, the lowest beam goes first, and a line start takes the arbiter ahead of
+a decision. The write-back queue keeps the decided lines in that order, and
+lines are published in the order in which they are decided.
 
 The descriptor is written with one 2-beat INCR burst to the slot given by the
 write-back count, with DONE in the second beat. Only one write-back is in
-flight at a time, so that a failed write-back never leaves a later slot DONE.
+flight at a time, so a failed write-back never leaves a later slot DONE.
 ``RING_DONE``, ``LINES_PUBLISHED`` and the ``line_done_o`` pulse follow the
 OKAY response of the write-back. The record is released when its second
 descriptor beat has been read.
@@ -72,19 +112,20 @@ descriptor beat has been read.
 Descriptor prefetch and table fetch
 -----------------------------------
 
-The prefetch reads one descriptor per 2-beat burst while ``RING_PROD`` is ahead
-of the fetch count, the writer is running, and the pool has room for every
-buffer that could come back to it. The pool has eight entries more than the
-number of records (24 in the full build, 16 in the reduced build), so at least
-eight free buffers can always be prefetched. The sum of held records is
-registered, so it is one cycle behind the pool when a line takes a buffer. The
-record opened in the previous cycle is added to it, because otherwise a
-descriptor read in that cycle can bring one buffer more than the pool holds.
-The low four bits of a buffer address are ignored.
+The prefetch reads one descriptor per 2-beat burst while ``RING_PROD`` differs
+from the count of descriptor reads issued, the writer is running, and the pool
+has room for every buffer that could come back to it. The pool has eight
+entries more than the number of records, so at least eight free buffers can
+always be prefetched. The sum of held records is registered, so it is one cycle
+behind the pool when a line takes a buffer. The record opened in the previous
+cycle is added to it, because otherwise a descriptor read in that cycle could
+bring one buffer more than the pool holds. ``RING_FETCH`` counts the
+descriptors that reached the pool. The low four bits of a buffer address are
+ignored.
 
-A table fetch is accepted with ``fetch_ack_o`` when no other fetch runs. Its
-reads share AR with the prefetch and go first. Beats pass through a 2-entry
-buffer to ``fetch_beat_*``, and RREADY is held low only while that buffer is
+A table fetch is accepted with ``fetch_ack_o`` when no other table fetch runs.
+Its reads share AR with the prefetch and go first. Beats pass through the
+2-beat buffer to ``fetch_beat_*``, and RREADY is held low while that buffer is
 full and the oldest read is a table read. ``fetch_done_o`` follows the last
 beat that is handed over, with ``fetch_error_o`` set if any beat of the fetch
 had an error response. The table fetch does not depend on the halt state.
@@ -96,9 +137,9 @@ Drops, halt and restart
    :header-rows: 1
 
    * - event
-     - where it is decided
+     - decided at
      - counter
-   * - writer not enabled, draining, halted or restarting
+   * - writer not enabled, draining, halted or waiting for a restart
      - first sample
      - ``DROP_HALTED``
    * - all four records of the beam in use
@@ -111,13 +152,13 @@ Drops, halt and restart
      - first sample
      - ``DROP_SIZE``
    * - beam queue full when a beat is written
-     - end of the line's responses
+     - last response of the line
      - ``DROP_OVERFLOW``
    * - a data response other than OKAY
-     - end of the line's responses
+     - last response of the line
      - ``DROP_BRESP``
    * - writer halted, or the line started before a restart
-     - end of the line's responses, or at write-back
+     - last response of the line, or write-back
      - ``DROP_HALTED``
    * - write-back response other than OKAY
      - write-back response
@@ -126,28 +167,40 @@ Drops, halt and restart
 A line that overflows its queue discards its remaining samples and is cut back
 to the beats already issued as bursts. Its other beats leave the queue at once
 (the write pointer steps back), so the queue and the write bandwidth go to the
-next line. Without the cut, a host that stays slower than the samples keeps
-every queue full with beats of lines that are already lost, and no line is
-published again. The line is counted when the responses of its issued bursts
-have arrived. A line that found a buffer too small moves that buffer to the
-tail of the pool. A dropped line returns its buffer to the pool
-unless the writer is halted, because a restart empties the pool anyway.
-Samples beyond the header's count are discarded, and the descriptor gives the
-number of samples written.
+next line. Without the cut, a host that stays slower than the samples would
+keep every queue full with beats of lines that are already lost, and no line
+would be published again. The line is counted when the responses of its issued
+bursts have arrived. A line that found a buffer too small moves that buffer to
+the tail of the pool. A dropped line returns its buffer to the pool unless the
+writer is halted, because a restart empties the pool anyway.
 
 A descriptor fetch or write-back error sets ``DMA_STATUS.HALTED`` and the
-matching error bit, and pulses ``halt_o``. Writing the restart bit clears
+matching error bit, and pulses ``halt_o`` once. Writing the restart bit clears
 ``RING_PROD`` at once. The restart itself waits until no descriptor read or
-write-back is in flight and no line from before the previous restart is held.
-It then empties the pool and clears the fetch and done counts, the halt and
-the error bits. Lines held across a restart are dropped as ``DROP_HALTED`` when
-they end, because their buffers belong to the old ring. You can rebuild the
-ring and write ``RING_PROD`` while the restart waits.
+write-back is in flight and no line from before the previous restart is held,
+because the epoch that tells old lines from new ones is one bit wide. It then
+empties the pool and clears the fetch and done counts, the halt and the error
+bits. Lines held across a restart are dropped as ``DROP_HALTED`` when they end,
+because their buffers belong to the old ring. You can rebuild the ring and
+write ``RING_PROD`` while the restart waits.
 
 Setting DRAIN, or clearing ENABLE, stops the prefetch and the start of new
 lines. Lines already started are finished and published. ``idle_o`` (and
-``DMA_STATUS.IDLE``) is set when no line is held, no sample or beat waits, and
-no AXI transfer is outstanding on any channel.
+``DMA_STATUS.IDLE``) is set when no line is held, no sample or beat waits, no
+table fetch is active and no AXI transfer is outstanding on any channel.
+
+Reset
+-----
+
+``rst_ni`` clears every control register, counter, pointer and record state.
+The output buffer and the record contents are not cleared, and nothing reads
+them before they are written. While ``rst_ni`` is low, AWVALID, WVALID and
+ARVALID are low. BREADY and RREADY are low while ``rst_ni`` is low and in the
+first cycle after it rises, and a B or R beat offered then is not taken. Lines
+in flight at the reset are lost without a count, and the ring starts again at
+descriptor 0. A register access and a table fetch in the first cycle after
+reset complete normally. The interconnect port that the DMA drives must be
+reset with it, because AXI4 cannot cancel a burst in flight.
 
 Registers
 ---------
@@ -156,11 +209,12 @@ The registers follow the specification (Registers, DMA). The unit adds these
 rules:
 
 * ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE_LOG2`` refuse a write
-  while ENABLE is set, and ``RING_SIZE_LOG2`` refuses a value outside 1 to 12;
-* writes to ``DMA_STATUS``, ``RING_FETCH``, ``RING_DONE`` and to unlisted
-  offsets are refused;
-* ``RING_SIZE_LOG2`` resets to 1;
-* the response comes one cycle after the request.
+  while ENABLE is set, and ``RING_SIZE_LOG2`` refuses a value outside 1 to 12
+  in bits 3:0.
+* Writes to ``DMA_STATUS``, ``RING_FETCH``, ``RING_DONE`` and to unlisted
+  offsets are refused.
+* ``RING_SIZE_LOG2`` resets to 1.
+* The response comes one cycle after the request.
 
 AXI4 usage
 ----------
@@ -176,15 +230,18 @@ AXI4 usage
      - 16 bytes
    * - AWBURST, ARBURST
      - INCR
+   * - AWLEN, ARLEN
+     - 0 to 15, 1 for a descriptor
    * - AWCACHE, ARCACHE
      - ``0010`` (normal, non-cacheable, non-bufferable, so a write response comes from the memory)
    * - AWPROT, ARPROT
      - 0
    * - WSTRB
      - all ones
-
-The W beats of a burst are sent only after its AW has been accepted. BREADY is
-always high. RREADY is high except as described for the table fetch.
+   * - BREADY
+     - high out of reset
+   * - RREADY
+     - high out of reset, except while a table beat cannot be handed over
 
 Ports
 -----
@@ -223,12 +280,10 @@ Ports
 Write stalls
 ------------
 
-A write stall costs no line while it is shorter than the time the beam's queue
+A write stall costs no line while it is shorter than the time a beam's queue
 takes to fill (256 beats, which is 10,240 cycles of IQ or 20,480 cycles of RF
 at one sample per frame) and while no more than four lines of a beam are held.
-With the shortest firing period this is about three periods. Both limits
-follow from the sizes. ``make -C dv/unit/dma test`` checks stalls of 8,000
-cycles during long IQ lines and 4,000 cycles during short ones.
+Both limits follow from the sizes above.
 
 Assertions
 ----------
@@ -237,31 +292,31 @@ Each module ends with concurrent assertions. They cover AXI handshake
 stability, burst length, 4 KB boundaries, at most eight outstanding bursts per
 direction, one write-back in flight, FIFO and queue bounds, and the input rate.
 The rule that every line is written whole or counted as dropped is checked in
-two parts. ``szb_dma_linebuf`` asserts that a line is published only with
-every beat written and answered OKAY, and that publish and drop exclude each
-other. ``szb_dma`` counts, per beam, lines seen at the port and lines resolved
+two parts. ``szb_dma_linebuf`` asserts that a line is published only with every
+beat written and answered OKAY, and that publish and drop exclude each other.
+``szb_dma`` counts, per beam, lines seen at the port and lines resolved
 (published or dropped), and asserts that the resolved count never passes the
 started count and equals it whenever the unit is idle. The rule that no line
 carries two bank tags is checked by comparing the bank bit of every descriptor
 written back with a copy of the bank taken at the port with the line's first
 sample.
 
-Verification
-------------
+Unit test
+---------
 
-``make -C dv/unit/dma test`` builds the testbench with Verilator (assertions
-on) for the full and the reduced configuration and runs it. The testbench
-contains a sparse AXI4 memory model with seeded back-pressure, latency, long
-stalls and error responses on an address range, a host model that keeps the
-ring filled and checks every published descriptor, and line generators that
-play firings at one sample per frame on every beam. The checker computes the
-expected beats from the samples it sent and compares header fields, bytes
-written, count, flags, data and padding. It also checks the per-beam order,
-that no line is published twice or from before a reset, that the counters add
-up to the lines sent in each phase, and on every cycle that the buffers in the
-pool, in descriptor reads and in line records never exceed the pool's depth.
-The generators use fixed seeds, and ``+seed=N`` on the simulation command line
-gives another traffic pattern.
+``make -C dv/unit/dma test`` (``dma_unit`` in the test list) builds the
+testbench with Verilator, assertions on, for the full and the reduced
+configuration and runs it. The testbench contains a sparse AXI4 memory model
+with seeded back-pressure, latency, long stalls and error responses on an
+address range, a host model that keeps the ring filled and checks every
+published descriptor, and line generators that play firings at one sample per
+frame on every beam. The checker computes the expected beats from the samples
+it sent and compares header fields, bytes written, count, flags, data and
+padding. It also checks the per-beam order, that no line is published twice or
+from before a reset, that the counters add up to the lines sent in each phase,
+and on every cycle that the buffers in the pool, in descriptor reads and in
+line records never exceed the pool's depth. The generators use fixed seeds,
+and ``+seed=N`` on the simulation command line gives another traffic pattern.
 
 .. list-table::
    :header-rows: 1
@@ -270,6 +325,8 @@ gives another traffic pattern.
      - expected result
    * - first access after reset
      - register read and table fetch in the first cycle complete
+   * - refused register writes
+     - ``DMA_STATUS``, out-of-range ``RING_SIZE_LOG2``, an unlisted offset and ``RING_BASE_LO`` while enabled refused
    * - basic traffic, mixed formats, table fetches alongside
      - every line published
    * - four beams of IQ at the shortest firing gap (680 MB/s)
@@ -292,14 +349,18 @@ gives another traffic pattern.
      - halt, ``DROP_HALTED`` equals the lines sent, table fetch served, restart
    * - write-back error
      - halt, table fetch served with and without an error, restart
+   * - two restarts while lines opened before the first are held
+     - ``DROP_HALTED`` equals the lines sent, then every line published
    * - drain with lines in flight
      - started lines published, later lines ``DROP_HALTED``, IDLE with nothing outstanding
    * - reset in the middle of a burst
-     - no line from before the reset is published, traffic resumes
+     - no line from before the reset is published, first register read after reset, traffic resumes
 
 The run fails as well if the traffic never reaches eight outstanding writes,
 eight outstanding reads, a burst cut at a 4 KB boundary, both formats, both
-banks, a line of one sample or a line that ends on a full beat.
+banks, a line of one sample or a line that ends on a full beat. The testbench
+does not check BREADY and RREADY during reset. The top-level case
+``tb_reset_ports`` does.
 
 .. list-table:: Results of ``make -C dv/unit/dma test``
    :header-rows: 1
