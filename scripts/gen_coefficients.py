@@ -209,6 +209,7 @@ def write_package(stored, path):
 
 def write_document(stored, errors, settings, ranges, path):
     band_edge, tail, mean_weight = settings
+    row_sums = full_table(stored).sum(axis=1)
     rolloff = f" and then with a Gaussian roll-off of {tail:g} f_s" if tail > 0.0 else ""
     low, high = ranges
     rounding = 1 << (FRACTION_BITS - 1)
@@ -250,7 +251,10 @@ def write_document(stored, errors, settings, ranges, path):
         "",
         "Over every window of 14-bit samples the tap sum ``acc`` stays between "
         f"{low:,} and {high:,}, and the interpolated sample ``y`` between "
-        f"{interp_low:,} and {interp_high:,}, so ``y`` always fits 16 bits.",
+        f"{interp_low:,} and {interp_high:,}, so ``y`` always fits 16 bits. "
+        f"The row sums lie between {int(row_sums.min()):,} and "
+        f"{int(row_sums.max()):,}, not exactly at {1 << FRACTION_BITS:,}, because "
+        "the fit weights DC no more than any other frequency in the band.",
         "",
         "Accuracy",
         "--------",
@@ -262,13 +266,12 @@ def write_document(stored, errors, settings, ranges, path):
         "is what a channel sees in operation. The narrowband column is a "
         "sinusoid at the given frequency. The 50% bandwidth column is a pulse "
         "with a Gaussian envelope whose standard deviation is "
-        f"{ENVELOPE_PERIODS:.2f} periods of the centre frequency, which gives "
-        "a bandwidth of half the centre frequency at -6 dB. Its error is "
+        f"{ENVELOPE_PERIODS:.2f} periods of the center frequency, which gives "
+        "a bandwidth of half the center frequency at -6 dB. Its error is "
         "weighted by the pulse energy over frequency. The last column is the "
         "error of the response averaged over the 64 phases, the part that "
         "every channel shares. The generator computes these figures each time "
-        "it writes this page, and ``make -C dv/unit/fdly coef_check`` checks "
-        "that the committed page and package match it.",
+        "it writes this page.",
         "",
         ".. list-table::",
         "   :header-rows: 1",
@@ -287,7 +290,39 @@ def write_document(stored, errors, settings, ranges, path):
             f"     - {wide:.1f} dB",
             f"     - {mean:.1f} dB",
         ]
-    lines.append("")
+    lines += [
+        "",
+        "Generating and checking",
+        "-----------------------",
+        "",
+        "``scripts/gen_coefficients.py`` writes this page and the package "
+        "``szb_fdly_coef_pkg`` together. Its defaults are the committed design. "
+        "To change the table, change the defaults, run "
+        "``python3 scripts/gen_coefficients.py`` from the repository root and "
+        "commit both files. The script refuses a table whose row 0 is not a "
+        "plain tap, whose row 32 is not symmetric, or whose products, tap sum "
+        "or interpolated sample could overflow.",
+        "",
+        "The rows listed here specify the table. The reference model and the "
+        "fine-delay testbench read them from this page and mirror rows 33 to "
+        "63 themselves, so neither depends on the package. "
+        "``make -C dv/unit/fdly coef_check``, the first step of ``fdly_unit``, "
+        "runs the generator into the build folder and compares both files "
+        "with the committed ones byte for byte, so it fails when either was "
+        "edited by hand or the generator has changed.",
+        "",
+        "Other tables",
+        "------------",
+        "",
+        "The sine table of the demodulator's NCO is the block's other constant "
+        "table. ``scripts/gen_iqd_sine.py`` writes it to ``szb_iqd_sine_pkg`` "
+        "from the formula of the interface specification (IQ demodulation) and "
+        "checks the folded table against that formula before it writes. No "
+        "test target regenerates that package and compares it with the "
+        "committed one. The low-pass filter coefficients are fields of the "
+        "receive profile, written by the host, and not a constant table.",
+        "",
+    ]
     path.write_text("\n".join(lines))
 
 
