@@ -3,10 +3,13 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through the plan and
-reported the faults they could show. A second review of the plan raised five
-more cases. The table keeps each case, its severity, the fix taken (or the
-reason for none) and the test or run that covers it. A test named here that is
-listed in ``dv/tests/known_failures.txt`` does not yet cover its case.
+reported the faults they could show. The change of the fine delay to eight
+taps was reviewed in the same way, and a second review of the plan raised five
+more cases. The code review table keeps faults found in the RTL and its
+tests. Each row gives the case, its severity, the fix taken (or the reason for
+none) and the test or run that covers it. Tests are named as in
+``dv/tests/tests.list``. A test named here that is listed in
+``dv/tests/known_failures.txt`` does not yet cover its case.
 
 First review
 ------------
@@ -35,21 +38,23 @@ First review
      - high
      - The tag travels with the samples, and the DMA captures it from the
        line's first sample into a per-beam header FIFO.
-     - ``dma_unit`` (header per line); top case ``tb_min_pri_swap``
+     - ``dma_unit`` (every header field of every line); ``top_tb_min_pri_swap``
+       (lines at the shortest PRI with slow write responses across a swap)
    * - DR-03
      - A Doppler entry at exactly the duty limit passed a per-entry check but
        tripped the safety unit's block estimate on every clear.
      - high
      - The validator walks the list with the safety unit's own block bound.
-     - ``valid_unit`` (list at the duty limit, one entry over); top case
-       ``tx_duty_limit`` (list at the limit played for about five duty
-       windows with no fault, one entry more rejected with DUTY)
+     - ``valid_unit`` (list at the duty limit, one entry over);
+       ``top_tx_duty_limit`` (list at the limit played for at least 60
+       firings, more than four duty windows, with no fault, and the list with
+       one entry more rejected with DUTY)
    * - DR-04
      - The window index was taken against the full aperture, so the edge
        element got the window's middle entry.
      - medium
      - Index ``64 |x| / h_s`` clipped to 63.
-     - ``dgen_unit`` (centre, edge and just beyond)
+     - ``dgen_unit`` (center, edge and just beyond)
    * - DR-05
      - The receiver paused during map loading and overflowed its lane FIFOs, a
        one-group start left no slack, and a resynchronized lane came back one
@@ -58,7 +63,8 @@ First review
      - The receiver never pauses, map and mask go through a shadow copy, lock
        needs two groups and a marker, and a resynchronized lane waits for the
        marker phase. Affected lines carry RX_ERROR.
-     - ``rxin_unit`` (jitter, skew, dropped group, misplaced ``tlast``)
+     - ``rxin_unit`` (map and mask loaded every firing under traffic, lock
+       after two groups, jitter, skew, dropped group, misplaced ``tlast``)
    * - DR-06
      - The 4-tap, 1/16-phase interpolator reaches about -29.5 dB per channel at
        f_s/4, so 48 dB needs about 90 equally weighted channels.
@@ -66,9 +72,9 @@ First review
      - First kept, and measured at 38.9 dB. The interpolator is now 8 taps at
        1/64 sample (see the fine-delay review below), and the figure is
        measured per profile with its effective channel count.
-     - top cases ``rf48_linear_full``, ``rf48_phased_fs4`` and
-       ``rf48_phased_fs8`` (figure required), and the figure reported by every
-       other case
+     - ``top_rf48_linear_full``, ``top_rf48_phased_fs4`` and
+       ``top_rf48_phased_fs8`` (figure required), and the figure reported by
+       every other top-level case
    * - DR-07
      - The lead bound omitted ``t0`` and the lag bound ignored the dynamic
        aperture, so phased and linear edge lines were rejected.
@@ -76,38 +82,44 @@ First review
      - Lead ``k (e - o).u - t0``, lag at the aperture entry depth, and inactive
        taps clamped without an error.
      - ``valid_unit`` (phased 45 degrees, linear edge line, one over each
-       bound); ``cdly_unit`` (active tap at distance 1,023) and top case
-       ``ring_limit``
+       bound); ``cdly_unit`` (active tap at distance 1,023);
+       ``top_ring_limit``
    * - DR-08
      - A long transmit delay outlasted a short PRI and the transmit unit was
        reloaded mid-burst.
      - medium
      - The validator checks the transmit end against the next setup window.
-     - ``valid_unit`` (boundary value and one cycle over); top case
-       ``tx_end_limit``
+     - ``valid_unit`` (boundary value and one cycle over);
+       ``top_tx_end_limit`` (a transmit that ends in the last cycle before
+       the next setup window played, one cycle longer rejected with
+       BAD_PRI)
    * - DR-09
      - The host rewrote the committing bank's list after its CRC was taken and
        an unvalidated entry went live.
      - high
      - The inactive bank and list are locked from a command's start to its
        swap or fail.
-     - ``cfg_unit`` (list write during validation refused)
+     - ``cfg_unit`` (list and image writes refused during validation and
+       while the swap is pending)
    * - DR-10
      - A descriptor error halted the whole DMA, and a later commit with a table
        fetch hung.
      - high
      - A descriptor error halts only the line writer and prefetch. Table
        fetches go on, and a restart bit resumes the writer.
-     - ``dma_unit`` (halt, fetch served, restart); top case
-       ``tb_descriptor_error``
+     - ``dma_unit`` (fetch error and write-back error: halt, table fetch
+       served, restart); ``top_tb_descriptor_error`` (write-back error, then an
+       image fetched and committed before the restart)
    * - DR-11
      - After a reset of the block alone, old W beats and B responses paired
        with a new line's bursts.
      - high
-     - ``rst_ni`` also resets the interconnect port, and a drain control with
-       an IDLE status precedes a planned reset.
-     - ``dma_unit`` (reset in traffic, drain); top cases
-       ``tb_reset_traffic`` and ``tb_drain_reset``
+     - ``rst_ni`` also resets the interconnect port, the DMA takes no B or R
+       beat while it is in reset, and a drain control with an IDLE status
+       precedes a planned reset.
+     - ``dma_unit`` (reset in a burst with the memory model reset alongside,
+       drain); ``top_tb_reset_traffic``, ``top_tb_drain_reset`` and
+       ``top_tb_reset_ports`` (BREADY and RREADY low in reset)
 
 Fine-delay review
 -----------------
@@ -134,9 +146,10 @@ coarse delay. The change was reviewed in the same way before design work.
      - ``L >= (|F - k e| - r) + t0 + 5`` on the delay after rounding to 1/64,
        with one definition of ring distance for the guard, the validator and
        the ring property.
-     - ``valid_unit`` (smallest accepted ``L`` and one less); top case
-       ``one_element_min_latency`` (one-element aperture at depth zero at the
-       smallest accepted ``L``, bit-exact, no DELAY_RANGE)
+     - ``valid_unit`` (smallest accepted ``L`` and one less);
+       ``top_one_element_min_latency`` (one-element aperture at depth zero at
+       the smallest accepted ``L``, bit-exact, no DELAY_RANGE, one less
+       rejected with RING_RANGE)
    * - DR-13
      - With the old lag bound, a profile accepted at ``L = 1,022`` ran at ring
        distance 1,025 and the guard zeroed every active tap.
@@ -145,7 +158,7 @@ coarse delay. The change was reviewed in the same way before design work.
        arithmetic needs, so that ring distance 1,023 is reachable on an active
        tap.
      - ``valid_unit`` (distance 1,023 accepted, 1,024 rejected); ``cdly_unit``
-       (active taps at distance 1,023); top case ``ring_limit`` (active tap at
+       (active taps at distance 1,023); ``top_ring_limit`` (active tap at
        distance 1,023, bit-exact)
    * - DR-14
      - A commit that passed inside firing ``k + 1``'s setup window swapped one
@@ -155,8 +168,11 @@ coarse delay. The change was reviewed in the same way before design work.
      - The check names the boundary of the swap and counts every old-bank
        firing up to it. If the swap slips past that boundary, the bank is
        validated again.
-     - ``valid_unit`` (duty across a swap); ``cfg_unit`` commit test (a swap
-       that slips is validated again); top case ``tx_commit_before_doppler``
+     - ``valid_unit`` (duty across a swap, at the limit and one over);
+       ``cfg_unit`` commit test (a swap that slips is validated again);
+       ``top_tx_commit_before_doppler`` (a pass in the setup window of a
+       Doppler firing near the duty limit, swap one boundary later, no fault
+       and no skipped firing)
    * - DR-15
      - A mirrored coefficient table of 32 sets loses one phase, and a 6-bit
        mirror of phase 0 puts the unit tap one sample off.
@@ -194,15 +210,16 @@ Second review
        firing. A RUN after a STOP holds its first boundary until a whole duty
        window has passed since the stop, so the history of the stopped run
        has left the estimate and the list's own walk bounds the new run.
-     - ``valid_unit`` (duty across a swap); top cases
-       ``tx_commit_before_doppler`` and ``tx_duty_run_wait``
+     - ``valid_unit`` (duty across a swap); ``top_tx_commit_before_doppler``
+       and ``top_tx_duty_run_wait``
    * - SR-3
      - Sixteen transmit and sixteen receive profiles cannot hold one sector or
        linear frame, so the host would have to commit every 16 firings.
      - medium
      - The full build holds 64 transmit and 64 receive profiles per bank, in a
        16,384-word image, with the validation budget raised to 65,536 cycles.
-     - ``valid_unit`` (worst-case cycle count at 64 profiles)
+     - ``valid_unit`` (64 profiles used with every beam and a full list,
+       cycle count against the budget)
    * - SR-4
      - When every lane loses data at once, no lane keeps the marker phase and
        the resynchronization never ends.
