@@ -1,6 +1,47 @@
 Verification
 ============
 
+The block is verified at three levels. A Python reference model gives the
+expected lines and the float64 figures, unit testbenches check the hardest
+units against models of their own, and a top-level testbench plays whole
+cases from the AFE lanes to published lines. SymbiYosys proves six properties
+at small sizes, and planted faults show that the tests catch what they should.
+You run everything from the repository root through these targets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it runs
+     - in CI
+   * - ``make lint``
+     - ``scripts/lint.sh``: Verilator ``-Wall`` and slang on ``szb_top`` and ``szb_top_reduced``, with ``SYNCASYNCNET`` as the one waiver
+     - yes
+   * - ``make test``
+     - both top-level testbenches, then every test of ``dv/tests/tests.list`` through ``dv/run_tests.py``, ``JOBS`` at a time (4 by default), with one log per test in ``build/test_logs``
+     - yes
+   * - ``make elab``
+     - ``scripts/elab.sh``: Yosys ``read_slang`` of both tops, then ``hierarchy -check``, no latch after ``proc``, and ``check -assert`` after ``flatten``
+     - yes
+   * - ``make formal``
+     - ``scripts/formal.py`` on every task of ``dv/formal``
+     - yes
+   * - ``make mutants``
+     - ``scripts/mutants.py run`` on the rows of ``dv/mutants/mutants.tsv``, which are deliberate test bugs applied to copies, and their equivalence proofs
+     - yes
+   * - ``make coverage``
+     - ``scripts/coverage.py``, see Coverage
+     - no
+   * - ``make gls``
+     - ``dv/gls/gls.sh``, see Gate-level simulation
+     - no
+
+``.ci/run`` installs what it needs and runs the five CI targets with
+``JOBS`` set to half the cores, and to two on four cores or fewer. To run some
+tests of the list, give ``dv/run_tests.py`` parts of their names, for example
+``python3 dv/run_tests.py top_tx``. A test gets 1,800 s before it is stopped
+and counted as failed.
+
 Reference model
 ---------------
 
@@ -31,12 +72,16 @@ targets are measured against.
      - point-target echoes per physical channel as an analytic function, and the geometry file of the AFE model
    * - ``szb_afe_log``
      - reader of the AFE model's sample log, and the comparison of the two echo generators
-   * - ``build_case``, ``check_lines``
+   * - ``build_case``, ``check_lines``, ``szb_check``
      - case builder and top-level line checker
+   * - ``check_commit``
+     - commit timing checker (see Commit timing)
    * - ``szb_tx_model``
      - transmit requests after the element map, HV request, safety gate with the burst, duty, HV, code and watchdog checks, fault latch and clear
    * - ``check_pulser``
      - pulser trace checker, cycle by cycle against ``szb_tx_model``
+   * - ``szb_verdict``
+     - error list, verdict and command line shared by the checkers
 
 A case in ``dv/tests/cases`` is a JSON file. Its ``model`` section describes
 the probe, the images in commit order (receive profiles, list entries, the
@@ -253,78 +298,8 @@ adds coherently over the aperture. That average is printed for each case. The
 on-axis and off-axis rows split the four linear steps by the targets on each
 beam's axis and the others.
 
-The first design had 4 taps at 1/16 sample. Its budget was measured with the
-coefficient page of that design (the previous revision of
-:doc:`coefficients`) and the options ``--coefficients``, ``--taps 4``,
-``--phases 16`` and ``--all-rows``. All figures are in dB below signal.
-
-.. list-table::
-   :header-rows: 1
-
-   * - step, 4 taps at 1/16 sample
-     - ``rf48_linear_full``
-     - ``rf48_phased_fs4``
-     - ``rf48_phased_fs8``
-   * - 16-sample chord
-     - 68.4
-     - 65.7
-     - 71.7
-   * - fixed-point arithmetic
-     - 52.1
-     - 52.0
-     - 57.6
-   * - phase rounding
-     - 42.2
-     - 44.0
-     - 49.6
-   * - arithmetic and phase rounding together
-     - 42.8
-     - 43.7
-     - 49.7
-   * - interpolator response
-     - 40.5
-     - 40.2
-     - 39.8
-   * - ADC quantization
-     - 66.9
-     - 68.6
-     - 69.2
-   * - DC removal
-     - exact
-     - exact
-     - exact
-   * - interpolator output rounding
-     - 68.3
-     - 69.7
-     - 70.5
-   * - apodization product rounding
-     - 63.9
-     - 66.0
-     - 66.9
-   * - gain, saturation and output rounding
-     - 66.5
-     - 63.8
-     - 66.6
-   * - linear steps, on-axis targets
-     - 41.0
-     - 41.3
-     - 40.8
-   * - linear steps, off-axis targets
-     - 43.1
-     - 42.7
-     - 45.0
-   * - total
-     - 38.9
-     - 38.9
-     - 39.3
-
-The interpolator response and the rounding of the phase to 1/16 sample cost
-the most. The response averaged over the 16 phases is -53.9 dB at f_s/4 and
--42.0 dB at f_s/8, so at f_s/4 the response error is mostly the part that
-differs between phases.
-
-With 8 taps at 1/64 sample and the committed table, the same command without
-options gives:
+With the committed table of 8 taps at 1/64 sample, the command above gives
+these rows, in dB below signal:
 
 .. list-table::
    :header-rows: 1
@@ -386,15 +361,23 @@ options gives:
      - 50.9
      - 53.1
 
-The model now meets the 48 dB target on all three cases. The largest part
-left is the rounding of the delay to 1/64 sample, with the delay generator's
+The model meets the 48 dB target on all three cases. The largest part left is
+the rounding of the delay to 1/64 sample, with the delay generator's
 arithmetic, at -53.2 and -53.7 dB at f_s/4. It is partly coherent because
-neighbouring elements near the aperture centre have nearly the same delay and
+neighboring elements near the aperture center have nearly the same delay and
 round alike. The interpolator response averaged over the 64 phases is
 -74.6 dB at f_s/4 and -56.0 dB at f_s/8.
 
-The top-level runs of the three cases (``top_rf48_*`` in ``make test``) are bit
-for bit equal to the model and report the same totals, 50.9, 50.9 and 53.1 dB.
+The first design, 4 taps at 1/16 sample, gave totals of 38.9, 38.9 and 39.3 dB
+on the same cases, mostly from the interpolator response (about -40 dB) and
+the phase rounding (-42 to -50 dB). The options ``--coefficients``, ``--taps``,
+``--phases`` and ``--all-rows`` run the budget on another table.
+
+The top-level runs of the three cases (``top_rf48_*`` in ``make test``) are
+bit-exact against the model on the samples that the testbench's AFE model sent.
+The budget aligns its echoes with the firing, while the AFE model times them
+from the transmits of the run, which come a few samples later (see AFE and
+pulser models). The top-level runs measure 50.8, 51.4 and 53.0 dB.
 
 Top-level testbench
 -------------------
@@ -451,7 +434,7 @@ The AFE model generates every sample itself from ``afe_geometry.txt`` (plusarg
 ``afe_geometry``), which holds the sound speed ``c``, the beam origin ``o`` and
 time offset ``t0`` of the stimulus profile, the point targets ``p_i`` with their
 gains ``g_i``, the position of every element with the physical channel that the
-image's element map gives it, the pulse's centre frequency ``f`` in cycles per
+image's element map gives it, the pulse's center frequency ``f`` in cycles per
 sample, the standard deviation ``sigma`` of its Gaussian envelope in samples
 (the bandwidth), the amplitude ``A``, the echo period ``P``, DC offsets and
 forced full-scale samples. The echo of target ``i`` reaches element ``e`` at::
@@ -652,11 +635,11 @@ The ``tb`` section of a case holds plusargs of the testbench.
      - off
      - issue that commit when the last data beat of a line is written
    * - ``stop_after_lines``, ``restart_gap``
-     - off
-     - STOP, wait for the lines, then RUN again
+     - off, 100
+     - STOP, wait for the lines, then RUN again after ``restart_gap`` cycles
    * - ``reset_after_lines``, ``reset_delay``, ``reset_length``
-     - off
-     - reset during a data burst, then bring the block up again
+     - off, 0, 4
+     - reset during a data burst, ``reset_length`` cycles long, then bring the block up again
    * - ``error_descriptor`` with ``halt_recover``, ``halt_image``
      - off
      - after the halt, fetch and commit another image, then restart the DMA
@@ -699,6 +682,30 @@ The ``tb`` section of a case holds plusargs of the testbench.
    * - ``commit_watch``
      - 1
      - follow every commit written while running at ``STATUS`` (see Commit timing)
+   * - ``force_clear_early``
+     - off
+     - with a forced BURST fault, clear it as soon as the force is released (see Forced transmit faults)
+   * - ``irq_enable``
+     - COMMIT_DONE, COMMIT_FAIL, LINE_DONE and DMA_HALT
+     - value written to ``IRQ_ENABLE`` after each reset
+   * - ``rx_ctrl``
+     - not written
+     - value written to ``RX_CTRL`` after each reset (hex)
+   * - ``probe_id``
+     - from image 0
+     - ``probe_id_i`` at the start (hex)
+   * - ``ring_base``, ``buf_base``
+     - 80_0000_1000, 80_1000_0000
+     - host addresses of the descriptor ring and of the first buffer (hex)
+   * - ``host_lag``
+     - 0
+     - cycles that the host software waits after taking each line
+   * - ``dump_after``
+     - 100,000
+     - cycles without a new line, while running, after which the testbench prints its state once
+   * - ``apb_trace``, ``apb_monitor``, ``apb_idle``
+     - off
+     - print every APB access, print the bus in every selected cycle, leave the bus idle for a cycle between accesses
 
 Testbench cases
 ~~~~~~~~~~~~~~~
@@ -878,25 +885,33 @@ reported without failing the target.
    * - test
      - what it covers
    * - ``model_selftest``
-     - CRC vectors, image layout, geometry, fixed-point fine delay, the coefficient page parser, the demodulator, the checker's own failure paths on RF and IQ lines
+     - ``test_model.py`` and ``test_afe_log.py``: CRC vectors, image layout, geometry, fixed-point fine delay, the coefficient page parser, the demodulator, the checker's own failure paths on RF and IQ lines, the AFE log reader
+   * - ``pulser_model_unit``
+     - the testbench's pulser model against a legal firing and each kind of violation
    * - ``dgen_unit``
-     - delay accuracy at the DR-01 corners, window weights at the aperture centre, edge and beyond (DR-04), a sound speed change between firings, a one-element aperture at depth zero
+     - delay accuracy at the DR-01 corners, window weights at the aperture center, edge and beyond (DR-04), a sound speed change between firings, a one-element aperture at depth zero
+   * - ``valid_unit``
+     - one case per validation code, the phased 45-degree and linear edge profiles (DR-07), each ring bound one sample over, the PRI limit, the duty walk and the duty across a swap at the limit and one over, random lists near the duty bound, the worst-case cycle count
+   * - ``cdly_unit``
+     - ring distance 1,023 on active taps, the guard on active and inactive taps, priming, advances of two, steps back and jumps, reset in a line
+   * - ``fdly_unit``
+     - the committed coefficient table against its generator, then the interpolator and apodization arithmetic on every phase and on random windows
+   * - ``sum_unit``
+     - the adder tree, saturation at both ends, gain interpolation, tags and flags, reset in a line and in an overload
+   * - ``cfg_unit``
+     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command, and the commit test with a swap that slips
    * - ``rxin_unit``
      - lane skew and jitter, a dropped group, misplaced ``tlast`` and ``tuser``, overflow, every lane stopped and restarted at another marker phase, DC removal in both modes, saturation counters, map and mask switching at the start frame
-   * - ``cdly_unit``
-     - ring distance 1,023 on active taps, the guard on active and inactive taps, priming, advances of two, steps back and jumps
-   * - ``fdly_unit``
-     - the interpolator and apodization arithmetic on random windows, and the committed coefficient table against its generator
-   * - ``sum_unit``
-     - the adder tree, saturation at both ends, gain interpolation, tags and flags
-   * - ``cfg_unit``
-     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command
-   * - ``valid_unit``
-     - one case per validation code, the phased 45-degree and linear edge profiles (DR-07), each ring bound one sample over, the PRI limit, the worst-case cycle count
    * - ``dma_unit``
-     - host back-pressure and stalls, queue overflow, no free buffer, BRESP errors, descriptor errors with table fetch and restart (DR-10), drain and reset in traffic (DR-11)
+     - host back-pressure and stalls, queue overflow, no free buffer, small buffers, BRESP errors, descriptor errors with table fetch and restart (DR-10), drain and reset in traffic (DR-11)
+   * - ``iqd_unit``
+     - RF bypass and IQ at every decimation against its own model, an impulse and a step, the NCO phase, saturation, latency and the error against float64
+   * - ``safe_unit``
+     - random requests against its own model, each violation with every channel pulsing, clamp time, holdoff, clears, reset in a burst
+   * - ``txbf_unit``
+     - delays, maps, 64 segments, minimum durations, the largest delay, a firing announced in a burst, reset in a burst
    * - ``top_*``
-     - the cases in ``dv/tests/cases``, end to end from the AFE lanes to published lines, bit-exact against the model
+     - the top-level cases of the list, end to end from the AFE lanes to published lines, bit-exact against the model
    * - ``tx_model_selftest``
      - the transmit model's playback, HV window, burst, duty, HV, code and watchdog checks against hand-computed cycles, and the pulser checker's own failure paths
    * - ``top_tx_*``
@@ -1351,8 +1366,8 @@ overtakes the write (``ring_read``). They follow the rules of the bank and line
 proofs above. Each assumption in a harness names the rule of the specification
 that it rests on.
 
-``make formal`` runs ``scripts/formal.py`` on every file of ``dv/formal``, two
-tasks at a time on CI. Each task runs in its own folder under
+``make formal`` runs ``scripts/formal.py`` on every file of ``dv/formal``,
+``JOBS`` tasks at a time. Each task runs in its own folder under
 ``build/formal`` (``--build-root`` moves them), and the script prints the
 result, method, depth and wall time of each. A failed, undecided or timed-out
 proof, a cover statement that is not reached, or a missing tool fails the run.
