@@ -205,16 +205,9 @@ reset with it, because AXI4 cannot cancel a burst in flight.
 Registers
 ---------
 
-The registers follow the specification (Registers, DMA). The unit adds these
-rules:
-
-* ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE_LOG2`` refuse a write
-  while ENABLE is set, and ``RING_SIZE_LOG2`` refuses a value outside 1 to 12
-  in bits 3:0.
-* Writes to ``DMA_STATUS``, ``RING_FETCH``, ``RING_DONE`` and to unlisted
-  offsets are refused.
-* ``RING_SIZE_LOG2`` resets to 1.
-* The response comes one cycle after the request.
+The registers follow the specification (Registers, DMA). ``RING_SIZE_LOG2``
+checks bits 3:0 of a write only, so a write of ``0x21`` is taken as 1, and
+bits 31:4 are ignored. Every access is answered one cycle after the request.
 
 AXI4 usage
 ----------
