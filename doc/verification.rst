@@ -1530,6 +1530,19 @@ repository and never to the product:
      - ``ring_read/prove``
      - undecided: the induction step fails on ``a_read_behind_write_expr``, which fails the run. A cover of the overtaking read, added to the copy, is reached in step 55 from reset.
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 43 deliberate test bugs, each a one-line
+change that ``make mutants`` applies to a copy of the repository, never to the
+product. 38 rows were drawn across the units with ``scripts/mutants.py draw``
+(23 in control logic and 15 in data paths), and 5 were written for the proofs.
+Each drawn row runs the test named beside it, and a row proved equivalent
+repeats its proof instead. Of the drawn rows, 30 are killed, 6 are proved
+equivalent (3 with eqy and 3 from reset) and 2 are waived with their reasons.
+The 5 proof rows are killed by a trace from reset of their formal task. The
+note beside the table (Mutants) gives the outcome of every row.
+
 Coverage
 --------
 
