@@ -10,10 +10,11 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_safe.sv szb_burst_limit_formal.sv --top szb_burst_limit_formal
+read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_safe.sv szb_safe_formal_env.sv szb_burst_limit_formal.sv --top szb_burst_limit_formal
 prep -top szb_burst_limit_formal
 
 [files]
 ../../rtl/pkg/szb_pkg.sv
 ../../rtl/safe/szb_safe.sv
+szb_safe_formal_env.sv
 szb_burst_limit_formal.sv

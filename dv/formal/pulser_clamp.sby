@@ -21,7 +21,7 @@ cover: vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_txbf_group.sv szb_txbf.sv szb_formal_hide_end.svh szb_safe.sv szb_pulser_clamp_formal.sv --top szb_pulser_clamp_formal
+read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_txbf_group.sv szb_txbf.sv szb_formal_hide_end.svh szb_safe.sv szb_safe_formal_env.sv szb_pulser_clamp_formal.sv --top szb_pulser_clamp_formal
 prep -top szb_pulser_clamp_formal
 
 [files]
@@ -31,4 +31,5 @@ szb_formal_hide_begin.svh
 ../../rtl/txbf/szb_txbf.sv
 szb_formal_hide_end.svh
 ../../rtl/safe/szb_safe.sv
+szb_safe_formal_env.sv
 szb_pulser_clamp_formal.sv

@@ -32,18 +32,11 @@ module szb_burst_limit_formal
       ApbAddrWidth: 18
   };
 
-  logic [3:0][1:0] pulser;
-  logic [1:0] hv_sel;
-  logic fault;
-  szb_safe_cause_t cause;
-  logic violation;
-  logic [23:0] duty_used;
-
   // The burst check and its output count, a_burst_limit_formal and
-  // a_burst_count_formal, are in szb_safe
-  szb_safe #(
+  // a_burst_count_formal, are in szb_safe. The outputs are observed there.
+  szb_safe_formal_env #(
       .Cfg(Cfg)
-  ) u_safe (
+  ) u_env (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .limits_i      (limits_i),
@@ -54,31 +47,9 @@ module szb_burst_limit_formal
       .enable_i      (enable_i),
       .kick_i        (kick_i),
       .clear_i       (clear_i),
-      .pulser_o      (pulser),
-      .hv_sel_o      (hv_sel),
-      .fault_o       (fault),
-      .cause_o       (cause),
-      .violation_o   (violation),
-      .duty_used_o   (duty_used)
+      .pulser_o      (),
+      .hv_sel_o      (),
+      .fault_o       ()
   );
-
-  // Start in reset. The limits are free but, as the interface specification
-  // (Top-level ports) states for safe_limits_i, held constant while out of reset.
-  // A limit lowered below a burst in progress would break the property
-  // without any fault in the unit, so the limits may change only in reset.
-  logic started_q = 1'b0;
-  logic out_of_reset_q = 1'b0;
-  szb_safe_limits_t limits_q;
-
-  always_ff @(posedge clk_i) begin
-    started_q      <= 1'b1;
-    out_of_reset_q <= rst_ni;
-    limits_q       <= limits_i;
-  end
-
-  always_comb begin
-    if (!started_q) assume (!rst_ni);
-    if (rst_ni && out_of_reset_q) assume (limits_i == limits_q);
-  end
 
 endmodule

@@ -38,9 +38,6 @@ module szb_pulser_clamp_formal
   logic [NumChannels-1:0][1:0] pulser;
   logic [1:0] hv_sel;
   logic fault;
-  szb_safe_cause_t cause;
-  logic violation;
-  logic [23:0] duty_used;
 
   // Transmit path and limiter, connected as in szb_top
   szb_txbf #(
@@ -55,9 +52,9 @@ module szb_pulser_clamp_formal
       .hv_o    (tx_hv)
   );
 
-  szb_safe #(
+  szb_safe_formal_env #(
       .Cfg(Cfg)
-  ) u_safe (
+  ) u_env (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .limits_i      (limits_i),
@@ -70,28 +67,8 @@ module szb_pulser_clamp_formal
       .clear_i       (clear_i),
       .pulser_o      (pulser),
       .hv_sel_o      (hv_sel),
-      .fault_o       (fault),
-      .cause_o       (cause),
-      .violation_o   (violation),
-      .duty_used_o   (duty_used)
+      .fault_o       (fault)
   );
-
-  // Start in reset. The limits are free but, as the interface specification
-  // (Top-level ports) states for safe_limits_i, held constant while out of reset.
-  logic started_q = 1'b0;
-  logic out_of_reset_q = 1'b0;
-  szb_safe_limits_t limits_q;
-
-  always_ff @(posedge clk_i) begin
-    started_q      <= 1'b1;
-    out_of_reset_q <= rst_ni;
-    limits_q       <= limits_i;
-  end
-
-  always_comb begin
-    if (!started_q) assume (!rst_ni);
-    if (rst_ni && out_of_reset_q) assume (limits_i == limits_q);
-  end
 
   // Remember the holdoff of the cycle that decided the registered outputs
   logic holdoff_q;
