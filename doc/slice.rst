@@ -3,7 +3,7 @@ Slice datapath
 
 The slice datapath turns the element vectors from the receiver into one RF
 sample per beam and depth. ``szb_cdly`` keeps a ring per element and an
-eight-sample window per element and beam, ``szb_fdly`` interpolates and weights
+eight-sample window per element and beam. ``szb_fdly`` interpolates and weights
 the windows and adds them by slices of eight elements, and ``szb_sum`` adds the
 slices, applies the depth gain and tags the samples for the DMA. The arithmetic
 and the position rule are those of the interface specification, sections
@@ -18,6 +18,34 @@ the other slots, two reads per beam and frame. The record of the delay
 generator is captured in slot 0 and held for the frame, and its taps are
 evaluated in slot 1.
 
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - use
+   * - ``time_i``
+     - ``szb_time_t``
+     - slot of the frame
+   * - ``firing_i``
+     - ``szb_firing_t``
+     - ``valid`` and ``start_frame`` (``T_k``)
+   * - ``elem_valid_i``, ``elem_sample_i``, ``elem_index_i``, ``elem_error_i``
+     - ``logic``, 14 bits per element, 32 bits, ``logic``
+     - element vector from ``szb_rxin``, in slot 0 only
+   * - ``dly_kind_i``, ``dly_line_i``, ``dly_tap_i``
+     - ``szb_rec_e``, ``szb_line_t``, ``szb_tap_t`` per element and beam
+     - record of the delay generator, captured in slot 0
+   * - ``win_valid_o``, ``win_line_o``, ``win_o``
+     - ``logic``, ``szb_line_t``, ``szb_win_t`` per element and beam
+     - windows, phases and weights of one depth
+   * - ``win_delay_range_o``, ``win_rx_error_o``
+     - one bit per beam, ``logic``
+     - line flags of the depth
+   * - ``delay_range_o``
+     - ``logic``
+     - pulse to the sticky ``DELAY_RANGE`` bit
+
 A tap does not keep its position ``q``. It keeps the ring distance
 ``N - (q - 3)`` of its window, a 10-bit value from 8 to 1,023 that is measured
 against the newest index ``N`` of the current record. The unit keeps ``N + 3``
@@ -27,7 +55,10 @@ to the requested one clamped to 8 to 1,023. Every later depth yields the
 advance (zero, one or two samples) and the good flag, and the distance then
 grows by one minus the advance. The read addresses follow from the newest
 index minus the distance, so the ring guard and the addresses use the same
-value.
+value. The priming records carry the newest index of the line's first depth.
+
+The read slots below are those of the full build with four beams. The reduced
+build, with two beams, uses the first four read slots of each record.
 
 .. list-table::
    :header-rows: 1
@@ -55,8 +86,8 @@ value.
      - ``q' + 5`` and ``q' + 6``, where ``q'`` is the position of the previous depth
 
 A tap advances by zero, one or two samples per depth, so the two samples after
-the previous window are read in every frame before the new position is known,
-and the window then shifts by the advance at the end of slot 9. This keeps the
+the previous window are read in every frame before the new position is known.
+The window then shifts by the advance at the end of slot 9. This keeps the
 read addresses off the critical path of the position rule. Every read stays
 within the 1,024 newest samples, including the speculative ones, because the
 previous position is at most ``N - 6``. The newest sample read by
@@ -71,9 +102,10 @@ the whole frame. ``samples[0]`` is the oldest sample ``x[T_k + q - 3]`` and
 ``samples[7]`` is ``x[T_k + q + 4]``. The weight is zero for a tap that is not
 good, and ``win_delay_range_o[b]`` is set when a tap of beam ``b`` with a
 nonzero weight is not good. ``delay_range_o`` pulses once with the window when
-any bit of ``win_delay_range_o`` is set. ``win_rx_error_o`` is valid with the
-last depth and is set when any element vector from ``T_k`` up to that depth had
-its error bit set. ``T_k`` is taken from ``firing_i`` when it is announced.
+any bit of ``win_delay_range_o`` is set. ``win_rx_error_o`` is zero except with
+the last depth, where it is set when any element vector from ``T_k`` up to that
+depth had its error bit set. ``T_k`` is taken from ``firing_i`` when it is
+announced.
 
 Each element shadows the absolute index of every read and asserts that the
 sample is already written, at most 1,023 samples older than the newest written
@@ -85,8 +117,33 @@ Fine delay
 ----------
 
 Slice ``s`` takes element ``8s + j`` in slot ``j`` of the frame that
-``win_valid_i`` starts. Each beam has its own interpolator, a pipeline of
-eight stages with at most one multiply or one add per stage.
+``win_valid_i`` starts, and adds the contributions of its eight elements per
+beam.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - use
+   * - ``time_i``
+     - ``szb_time_t``
+     - slot of the frame
+   * - ``win_valid_i``, ``win_line_i``, ``win_i``, ``win_delay_range_i``, ``win_rx_error_i``
+     - as the outputs of ``szb_cdly``
+     - windows of one depth, in slot 0
+   * - ``part_valid_o``, ``part_line_o``
+     - ``logic``, ``szb_line_t``
+     - one pulse per depth, with the line record
+   * - ``part_sum_o``
+     - 20 bits signed per slice and beam
+     - slice partial sums
+   * - ``part_delay_range_o``, ``part_rx_error_o``
+     - one bit per beam, ``logic``
+     - line flags of the depth
+
+Each beam has its own interpolator, a pipeline of eight stages with at most
+one multiply or one add per stage.
 
 .. list-table::
    :header-rows: 1
@@ -123,10 +180,36 @@ same cycle in which the tree starts, and the gain is interpolated in three
 stages beside the tree. The product with the gain, the rounding and the
 16-bit saturation take one stage each.
 
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - type
+     - use
+   * - ``firing_i``
+     - ``szb_firing_t``
+     - tag fields and beam count of the firing
+   * - ``load_i``, ``load_done_i``
+     - ``szb_load_t``, ``logic``
+     - receive profile words 1 and 28 to 59
+   * - ``part_valid_i``, ``part_line_i``, ``part_sum_i``, ``part_delay_range_i``, ``part_rx_error_i``
+     - as the outputs of ``szb_fdly``
+     - slice partials of one depth
+   * - ``tx_flags_i``
+     - 2 bits
+     - TX_FAULT (bit 0) and TX_ABORTED (bit 1) for the last sample
+   * - ``beam_o``
+     - ``szb_beam_t`` per beam
+     - RF samples with tag and flags
+   * - ``sat_o``
+     - ``logic``
+     - one pulse per saturated beam sample
+
 The unit captures the firing record when ``firing_i.valid`` is high and takes
-the sample count (receive profile word 1) and the gain breakpoints (words 28
-to 59) from the load bus. The lines of a firing complete before the next
-firing is announced, so one working set is enough.
+the sample count (receive profile word 1, bits 31:16) and the gain
+breakpoints (words 28 to 59, ``G[2w]`` in bits 15:0 and ``G[2w + 1]`` in bits
+31:16 of word ``28 + w``) from the load bus. The lines of a firing complete
+before the next firing is announced, so one working set is enough.
 
 Every sample is driven for the beams below the firing's beam count, with the
 RF value in bits 15:0 of ``data`` and zero above. The tag is driven with every
@@ -138,6 +221,9 @@ cycles.
 
 Latency
 -------
+
+A latency of ``n`` cycles means that the output is valid ``n`` cycles after
+the cycle in which the input is valid.
 
 .. list-table::
    :header-rows: 1
@@ -152,8 +238,8 @@ Latency
      - slot 0 of frame ``F + 1``
    * - ``win_valid_i``
      - ``part_valid_o``
-     - 19 cycles
-     - 19 cycles
+     - 18 cycles
+     - 18 cycles
    * - ``part_valid_i``
      - ``beam_o`` valid
      - 8 cycles
@@ -162,14 +248,15 @@ Latency
 Unit tests
 ----------
 
-Each unit has a self-checking test in ``dv/unit`` that runs the reduced and the
-full build with assertions on and every register starting from a random value
-(``make test`` in the unit's folder). The
-expected values come from a behavioural model in the testbench: the position
-rule and a known sample pattern for ``szb_cdly``, integer arithmetic with the
-rows of :doc:`coefficients`, mirrored by a script of the test, for
-``szb_fdly``, and integer arithmetic of the
-sum, gain and saturation for ``szb_sum``.
+Each unit has a self-checking test in ``dv/unit``, which you run with
+``make test`` in the unit's folder. It runs the reduced and the full build
+with assertions on and every register starting from a random value. The
+expected values come from a
+behavioral model in each testbench. For ``szb_cdly`` it applies the position
+rule to a known sample pattern. For ``szb_fdly`` it is integer arithmetic with
+the rows of :doc:`coefficients`, which a script of the test expands to all 64
+phases. For ``szb_sum`` it is integer arithmetic of the sum, gain and
+saturation.
 
 .. list-table::
    :header-rows: 1
@@ -178,11 +265,13 @@ sum, gain and saturation for ``szb_sum``.
      - cases
      - result, full build
    * - ``make -C dv/unit/cdly test``
-     - seven lines with ring distance exactly 1,023, taps at the newest legal
-       position, active and inactive taps ahead of and behind the ring, advances
-       of two, steps back and jumps of three or more, a one-sample line, receive
-       errors inside and outside a span, and a reset in the middle of a line
-     - 270 windows of 512 taps, no mismatch
+     - ten lines with ring distance exactly 1,023, taps at the newest legal
+       position, active and inactive taps ahead of and behind the ring,
+       advances of two, steps back and jumps of three or more, a one-sample
+       line, two lines at depth zero whose priming starts at and after
+       ``T_k``, receive errors inside and outside a span, and a reset in the
+       middle of a line
+     - 390 windows of 512 taps, no mismatch
    * - ``make -C dv/unit/fdly test``
      - regeneration of the coefficient files, every phase on every
        interpolator, random windows, phases and weights, windows that give the
@@ -195,5 +284,7 @@ sum, gain and saturation for ``szb_sum``.
      - random partials, saturation of the sum and of the RF value at both ends,
        rising, random and alternating gain curves, the last breakpoint, beam
        counts below the build's, tags and flags, a quiet line after saturated
-       ones, and a reset with a sample in flight
-     - 1,565 samples, 3,943 saturation pulses, no mismatch
+       ones, a one-sample line, and resets in the middle of a line and of an
+       overload with samples in flight
+     - 1,665 samples, 4,183 saturation pulses, 2 dropped by the resets, no
+       mismatch
