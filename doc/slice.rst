@@ -251,9 +251,8 @@ Unit tests
 Each unit has a self-checking test in ``dv/unit``, which you run with
 ``make test`` in the unit's folder. It runs the reduced and the full build
 with assertions on and every register starting from a random value. The
-expected values come from a
-behavioral model in each testbench. For ``szb_cdly`` it applies the position
-rule to a known sample pattern. For ``szb_fdly`` it is integer arithmetic with
+expected values come from a behavioral model in each testbench. For
+``szb_cdly`` it applies the position rule to a known sample pattern. For ``szb_fdly`` it is integer arithmetic with
 the rows of :doc:`coefficients`, which a script of the test expands to all 64
 phases. For ``szb_sum`` it is integer arithmetic of the sum, gain and
 saturation.
