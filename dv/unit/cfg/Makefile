@@ -14,9 +14,9 @@ SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f $(VALID_FILES) dv
 VFLAGS = --binary --timing --assert -CFLAGS -O0 -Wno-fatal -Wno-DECLFILENAME -Wno-WIDTH -Wno-UNUSED -O2 \
 	--x-assign unique --x-initial unique -j 2
 
-.PHONY: test test-full test-reduced test-commit lint clean
+.PHONY: test test-full test-reduced test-commit test-seq lint clean
 
-test: test-full test-reduced test-commit
+test: test-full test-reduced test-commit test-seq
 
 test-full:
 	cd $(ROOT) && verilator $(VFLAGS) $(SOURCES) --top-module tb_cfg \
@@ -33,6 +33,12 @@ test-commit:
 	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f \
 		dv/unit/cfg/tb_cfg_commit.sv --top-module tb_cfg_commit --Mdir $(BUILD)/commit -o tb_cfg_commit
 	$(BUILD)/commit/tb_cfg_commit
+
+test-seq:
+	mkdir -p $(BUILD)/seq
+	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/seq/seq.f dv/unit/cfg/tb_seq.sv \
+		--top-module tb_seq --Mdir $(BUILD)/seq -o tb_seq
+	$(BUILD)/seq/tb_seq
 
 # Lint the unit in both builds; the reduced build is linted through a renamed copy
 lint:

@@ -1,0 +1,495 @@
+// Firing sequencer testbench
+
+module tb_seq;
+
+  import szb_pkg::*;
+
+  localparam szb_cfg_t Cfg = SzbCfgReduced;
+  localparam int unsigned Slots = SlotsPerFrame;
+  localparam int unsigned Setup = SetupFrames;
+  localparam longint unsigned Watchdog = 1_000_000;
+  localparam int unsigned ListLatency = 2;
+  localparam int unsigned MaxEntries = 8;
+
+  logic clk;
+  logic rst_n;
+  szb_time_t now;
+  logic run_req;
+  logic stop_req;
+  logic holdoff;
+  logic tx_fault;
+  szb_safe_limits_t limits;
+  logic bank_valid;
+  logic active_bank;
+  logic [12:0] list_length;
+  szb_list_req_t list_req;
+  szb_list_rsp_t list_rsp;
+  logic swap_req;
+  logic swap_ack;
+  szb_firing_t firing;
+  logic boundary;
+  logic seq_idle;
+  logic running;
+  logic [31:0] firing_count;
+  logic [1:0] tx_flags;
+
+  szb_seq #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .time_o        (now),
+      .run_req_i     (run_req),
+      .stop_req_i    (stop_req),
+      .holdoff_i     (holdoff),
+      .tx_fault_i    (tx_fault),
+      .safe_limits_i (limits),
+      .bank_valid_i  (bank_valid),
+      .active_bank_i (active_bank),
+      .list_length_i (list_length),
+      .list_rd_req_o (list_req),
+      .list_rd_rsp_i (list_rsp),
+      .swap_req_i    (swap_req),
+      .swap_ack_o    (swap_ack),
+      .firing_o      (firing),
+      .boundary_o    (boundary),
+      .seq_idle_o    (seq_idle),
+      .running_o     (running),
+      .firing_count_o(firing_count),
+      .tx_flags_o    (tx_flags)
+  );
+
+  // Lists of both banks
+  logic [63:0] list_model[2][MaxEntries];
+  int unsigned length_model[2];
+
+  longint unsigned cycle;
+  longint unsigned frame_model;
+  int unsigned slot_model;
+  longint unsigned boundaries[$];
+  szb_firing_t firings[$];
+  int unsigned failures;
+  int unsigned fired;
+  longint unsigned next_boundary;
+  int unsigned swaps;
+  int unsigned acks_off_boundary;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Count frames and slots from reset, as the time base must
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      frame_model <= 0;
+      slot_model <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      if (slot_model == Slots - 1) begin
+        slot_model  <= 0;
+        frame_model <= frame_model + 1;
+      end else begin
+        slot_model <= slot_model + 1;
+      end
+    end
+  end
+
+  // Answer list reads after the read latency from the active bank
+  logic [ListLatency-1:0] read_pipe;
+  logic [11:0] read_index;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pipe <= '0;
+      list_rsp  <= '0;
+    end else begin
+      read_pipe <= {read_pipe[ListLatency-2:0], list_req.valid};
+      read_index <= list_req.index;
+      list_rsp.valid <= read_pipe[ListLatency-2];
+      list_rsp.entry <= list_model[active_bank][read_index];
+    end
+  end
+
+  // Record boundaries, firings and swaps
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (boundary) boundaries.push_back(frame_model);
+      if (firing.valid) begin
+        firings.push_back(firing);
+        fired++;
+      end
+      // Apply an acknowledged swap and drop the request, as the commit logic does
+      if (swap_ack) begin
+        swaps++;
+        if (!boundary) acks_off_boundary++;
+        active_bank <= !active_bank;
+        list_length <= 13'(length_model[!active_bank]);
+        swap_req <= 1'b0;
+      end
+      if (cycle > Watchdog) begin
+        $display("FAIL: watchdog after %0d cycles", cycle);
+        $fatal(1);
+      end
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      $display("ok   %s", what);
+    end else begin
+      $display("FAIL %s", what);
+      failures++;
+    end
+  endtask
+
+  task automatic step(input int unsigned count = 1);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic pulse_run();
+    run_req = 1'b1;
+    step();
+    run_req = 1'b0;
+  endtask
+
+  task automatic pulse_stop();
+    stop_req = 1'b1;
+    step();
+    stop_req = 1'b0;
+  endtask
+
+  // Entry fields as the firing list holds them
+  function automatic logic [63:0] entry(int unsigned tx, int unsigned rx, int unsigned line,
+                                        int unsigned pri, int unsigned beams);
+    return {9'b0, 3'(beams), 20'(pri), 16'(line), 8'(rx), 8'(tx)};
+  endfunction
+
+  function automatic void fill_list(int unsigned bank, int unsigned length, int unsigned seed);
+    length_model[bank] = length;
+    for (int index = 0; index < MaxEntries; index++) begin
+      list_model[bank][index] = entry(
+          seed + index,
+          seed + 2 * index + 1,
+          100 * seed + index,
+          140 + 7 * index + seed,
+          1 + (index + seed) % 4
+      );
+    end
+  endfunction
+
+  // Duty window in cycles, with the block length clipped to 16 to 2**24 cycles
+  function automatic longint unsigned duty_window();
+    int unsigned block_log2;
+    block_log2 = limits.duty_block_log2 < 4 ? 4 : limits.duty_block_log2 > 24 ? 24 :
+        limits.duty_block_log2;
+    return (longint'(limits.duty_blocks) + 1) << block_log2;
+  endfunction
+
+  // Frame of the first slot 0 after a cycle
+  function automatic longint unsigned next_frame_after(longint unsigned at_cycle);
+    return at_cycle / Slots + 1;
+  endfunction
+
+  function automatic longint unsigned quiet_frames();
+    return (duty_window() + Slots - 1) / Slots;
+  endfunction
+
+  task automatic wait_firings(input int unsigned count);
+    while (firings.size() < count) begin
+      @(posedge firing.valid);
+      step(2);
+    end
+  endtask
+
+  task automatic wait_idle();
+    while (!seq_idle) step();
+  endtask
+
+  // Check a run of firings against the list: boundaries PRI frames apart, entries in order,
+  // and keep the frame of the boundary that follows
+  task automatic check_run(input int unsigned bank, input int unsigned first_index,
+                           input int unsigned first_number, input longint unsigned first_frame,
+                           input int unsigned count, input string what);
+    longint unsigned frame;
+    int unsigned index;
+    bit good;
+    logic [63:0] word;
+    good  = boundaries.size() >= count && firings.size() >= count;
+    frame = first_frame;
+    index = first_index;
+    for (int k = 0; good && k < count; k++) begin
+      word = list_model[bank][index];
+      good = boundaries[k] == frame && firings[k].firing == 32'(first_number + k);
+      good &= firings[k].start_frame == 32'(frame + Setup) && firings[k].bank == bank;
+      good &= firings[k].line == word[31:16] && firings[k].beam_count == word[54:52];
+      good &= firings[k].tx_profile == word[7:0] && firings[k].rx_profile == word[15:8];
+      if (!good) begin
+        $display("     firing %0d: boundary in frame %0d, expected %0d", k, boundaries[k], frame);
+        $display("     number %0d, start frame %0d, line %0d, bank %0d", firings[k].firing,
+                 firings[k].start_frame, firings[k].line, firings[k].bank);
+      end
+      frame += word[51:32];
+      index = (index + 1) % length_model[bank];
+    end
+    next_boundary = frame;
+    check(good, what);
+  endtask
+
+  task automatic clear_records();
+    boundaries.delete();
+    firings.delete();
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    step(2);
+  endtask
+
+  // Stop at the next boundary and give the frame of that boundary
+  task automatic stop_run(output longint unsigned stop_frame);
+    int unsigned seen;
+    pulse_stop();
+    seen = boundaries.size();
+    while (boundaries.size() == seen) step();
+    stop_frame = boundaries[$];
+    step(2);
+    check(seq_idle && !running && firings.size() == seen,
+          "STOP takes effect at the next boundary without a firing");
+  endtask
+
+  initial begin
+    longint unsigned run_cycle;
+    longint unsigned stop_frame;
+    longint unsigned first_frame;
+    int unsigned number;
+    rst_n = 1'b0;
+    run_req = 1'b0;
+    stop_req = 1'b0;
+    holdoff = 1'b0;
+    tx_fault = 1'b0;
+    bank_valid = 1'b0;
+    active_bank = 1'b0;
+    swap_req = 1'b0;
+    failures = 0;
+    fired = 0;
+    next_boundary = 0;
+    swaps = 0;
+    acks_off_boundary = 0;
+    limits = '0;
+    limits.duty_block_log2 = 8'd8;
+    limits.duty_blocks = 4'd3;
+    fill_list(0, 3, 1);
+    fill_list(1, 2, 5);
+    list_length = 13'(length_model[0]);
+    do_reset();
+
+    // Refuse RUN without a valid bank, with the holdoff and with a fault
+    $display("seq: RUN refused while it may not start");
+    pulse_run();
+    step(30);
+    check(seq_idle && boundaries.size() == 0, "RUN ignored without a valid bank");
+    bank_valid = 1'b1;
+    holdoff = 1'b1;
+    pulse_run();
+    step(30);
+    check(seq_idle && boundaries.size() == 0, "RUN ignored while the holdoff is set");
+    holdoff  = 1'b0;
+    tx_fault = 1'b1;
+    pulse_run();
+    step(30);
+    check(seq_idle && boundaries.size() == 0, "RUN ignored while a transmit fault is set");
+    tx_fault = 1'b0;
+
+    // First RUN after reset starts at the next frame, with entries in order and wrapping
+    $display("seq: first RUN after reset");
+    step(3);
+    run_cycle = cycle;
+    pulse_run();
+    check(running && !seq_idle, "RUNNING set during the wait for the first boundary");
+    wait_firings(7);
+    check_run(0, 0, 1, next_frame_after(run_cycle), 7,
+              "seven firings from the next frame start, list wraps");
+    check(firing_count == 32'd7, "firing count 7");
+
+    // A swap requested mid-run lands on the next boundary and restarts at entry 0
+    $display("seq: swap while running");
+    clear_records();
+    step(5);
+    swap_req = 1'b1;
+    wait_firings(4);
+    check(swaps == 1 && acks_off_boundary == 0 && active_bank == 1'b1,
+          "one swap, acknowledged at a boundary");
+    check_run(1, 0, 8, next_boundary, 4, "new list from entry 0 at the next boundary");
+
+    // STOP, then RUN again at once: the first boundary waits for the duty window
+    $display("seq: RUN soon after a STOP waits for the duty window (%0d cycles)", duty_window());
+    first_frame = next_boundary;
+    stop_run(stop_frame);
+    check(stop_frame == first_frame, "stop boundary where the next firing would have been");
+    clear_records();
+    step(25);
+    run_cycle = cycle;
+    pulse_run();
+    wait_firings(2);
+    first_frame = stop_frame + quiet_frames();
+    if (first_frame < next_frame_after(run_cycle)) first_frame = next_frame_after(run_cycle);
+    check_run(1, 0, 12, first_frame, 2,
+              "first boundary a whole duty window after the stop boundary");
+
+    // A STOP, the holdoff, a fault or a lost bank cancels a waiting RUN
+    $display("seq: a waiting RUN is cancelled");
+    stop_run(stop_frame);
+    clear_records();
+    pulse_run();
+    step(20);
+    pulse_stop();
+    step(3);
+    check(seq_idle && boundaries.size() == 0, "STOP cancels the waiting RUN");
+    pulse_run();
+    step(20);
+    holdoff = 1'b1;
+    step();
+    holdoff = 1'b0;
+    step(3);
+    check(seq_idle && boundaries.size() == 0, "holdoff cancels the waiting RUN");
+    pulse_run();
+    step(20);
+    tx_fault = 1'b1;
+    step();
+    tx_fault = 1'b0;
+    step(3);
+    check(seq_idle && boundaries.size() == 0, "transmit fault cancels the waiting RUN");
+    pulse_run();
+    step(20);
+    bank_valid = 1'b0;
+    step();
+    bank_valid = 1'b1;
+    step(3);
+    check(seq_idle && boundaries.size() == 0, "lost bank cancels the waiting RUN");
+
+    // The window still counts from the stop boundary after cancelled RUNs
+    run_cycle = cycle;
+    pulse_run();
+    wait_firings(1);
+    first_frame = stop_frame + quiet_frames();
+    if (first_frame < next_frame_after(run_cycle)) first_frame = next_frame_after(run_cycle);
+    check_run(1, 0, 14, first_frame, 1, "first boundary still counted from the stop boundary");
+
+    // A holdoff in a firing flags it and stops the sequencer at the next boundary
+    $display("seq: holdoff and fault in a firing");
+    step(200);
+    holdoff = 1'b1;
+    step(2);
+    check(tx_flags == 2'b10, "holdoff flags the current firing");
+    holdoff = 1'b0;
+    number  = firings.size();
+    wait_idle();
+    step(4);
+    check(firings.size() == number && !running, "holdoff stops the sequencer at the next boundary");
+
+    // A fault in a firing does the same
+    clear_records();
+    pulse_run();
+    wait_firings(1);
+    step(200);
+    tx_fault = 1'b1;
+    step(2);
+    check(tx_flags == 2'b01, "transmit fault flags the current firing");
+    tx_fault = 1'b0;
+    wait_idle();
+    step(4);
+    check(firings.size() == 1, "transmit fault stops the sequencer at the next boundary");
+
+    // A lost bank stops the sequencer at the next boundary
+    clear_records();
+    pulse_run();
+    wait_firings(1);
+    check(tx_flags == 2'b00, "a firing announced with nothing set carries no flag");
+    step(200);
+    bank_valid = 1'b0;
+    wait_idle();
+    step(4);
+    check(firings.size() == 1 && boundaries.size() == 2,
+          "lost bank stops the sequencer at the next boundary");
+    bank_valid = 1'b1;
+
+    // RUN and STOP in one write start an idle sequencer and stop a running one
+    $display("seq: RUN and STOP in one write");
+    clear_records();
+    run_req  = 1'b1;
+    stop_req = 1'b1;
+    step();
+    run_req  = 1'b0;
+    stop_req = 1'b0;
+    step(2);
+    check(running, "RUN with STOP starts an idle sequencer");
+    wait_firings(1);
+    run_req  = 1'b1;
+    stop_req = 1'b1;
+    step();
+    run_req  = 1'b0;
+    stop_req = 1'b0;
+    wait_idle();
+    check(firings.size() == 1, "RUN with STOP stops a running sequencer at its boundary");
+
+    // A short block length is clipped to 16 cycles
+    $display("seq: duty block length clipped below");
+    limits.duty_block_log2 = 8'd2;
+    limits.duty_blocks = 4'd0;
+    step(2);
+    stop_frame = boundaries[$];
+    clear_records();
+    run_cycle = cycle;
+    pulse_run();
+    wait_firings(1);
+    first_frame = stop_frame + quiet_frames();
+    if (first_frame < next_frame_after(run_cycle)) first_frame = next_frame_after(run_cycle);
+    check(quiet_frames() == 2, "clipped window of 16 cycles is two frames");
+    check_run(1, 0, fired, first_frame, 1, "RUN after a 16-cycle window");
+
+    // A long block length is clipped to 2**24 cycles. The wait is checked for its first
+    // 10,000 frames only, which is far more than the 256 cycles of the unclipped low bits,
+    // and the window register against the clipped value.
+    $display("seq: duty block length clipped above, %0d cycles", 64'd1 << 24);
+    limits.duty_block_log2 = 8'd40;
+    stop_run(stop_frame);
+    clear_records();
+    step(2);
+    check(duty_window() == 64'd1 << 24 && u_dut.window_q == 29'(duty_window()),
+          "window register holds the clipped window of 2**24 cycles");
+    pulse_run();
+    step(10_000 * Slots);
+    check(running && boundaries.size() == 0, "no boundary in the first 10,000 frames of the wait");
+    pulse_stop();
+    step(3);
+    check(seq_idle && boundaries.size() == 0, "STOP cancels the long wait");
+
+    // Reset in a run: the next RUN starts at once, numbered from 1
+    $display("seq: reset while running");
+    do_reset();
+    clear_records();
+    fired = 0;
+    check(seq_idle && firing_count == 0 && tx_flags == 2'b00,
+          "reset leaves the sequencer idle and cleared");
+    active_bank = 1'b0;
+    list_length = 13'(length_model[0]);
+    run_cycle   = cycle;
+    pulse_run();
+    wait_firings(4);
+    check_run(0, 0, 1, next_frame_after(run_cycle), 4,
+              "first RUN after reset starts at the next frame");
+
+    $display("seq: %0d failures", failures);
+    if (failures != 0) begin
+      $display("FAIL");
+      $fatal(1);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
