@@ -100,13 +100,17 @@ def run_one(name, command, out, timeout):
     return name, code, time.monotonic() - start, cpu
 
 
-def build_tb(build, out, jobs):
+def build_tb(build, out, jobs, big_lock):
     """Build one top-level testbench under the runner's lock, so cases only run it."""
     tb_out = out / f"tb_{build}"
     tb_out.mkdir(parents=True, exist_ok=True)
     with open(tb_out / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         command = f"make -C dv/tb BUILD={build} OUT={tb_out} BUILD_JOBS={jobs}"
+        # Queue the full build behind other large jobs of the machine when asked to
+        if build == "full" and big_lock:
+            say(f"tb_full: waiting for {big_lock}")
+            command = f"flock {big_lock} {command}"
         return run_one(f"tb_{build}", command, out, 7200)
 
 
@@ -136,7 +140,8 @@ def run_tests(args, out):
     cpu_total = 0.0
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(build_tb, build, out, args.build_jobs) for build in builds]
+        futures = [pool.submit(build_tb, build, out, args.build_jobs, args.big_lock)
+                   for build in builds]
         futures += [pool.submit(run_one, name, command, out, args.timeout)
                     for name, command in simulated]
         for future in concurrent.futures.as_completed(futures):
@@ -359,6 +364,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=14400)
+    parser.add_argument("--big-lock", default=os.environ.get("COVERAGE_BIG_LOCK"),
+                        help="lock file held around the build of the full testbench")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and report the data of the last run")
     parser.add_argument("--bins", action="store_true", help="print every covergroup bin")
