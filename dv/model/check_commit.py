@@ -7,9 +7,8 @@ if __package__ in (None, ""):
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
     __package__ = "dv.model"
 
-from .build_case import load_case
-from .szb_check import Checker, RunFormatError, parse_run
-from .szb_verdict import Verdict, run_checker
+from .szb_check import RunFormatError, parse_run
+from .szb_verdict import RunVerdict, read_records, run_checker
 
 SLOTS = 10
 SETUP_FRAMES = 128
@@ -30,61 +29,50 @@ def parse_commits(path):
     releases = []
     commits = []
     ended = False
-    with open(path) as handle:
-        for number, raw in enumerate(handle, 1):
-            fields = raw.split()
-            if not fields:
-                continue
-            try:
-                kind = fields[0]
-                values = [int(value) for value in fields[1:]]
-                if kind == "RELEASE":
-                    releases.append(values[0])
-                elif kind == "ISSUE":
-                    commits.append({"tag": values[0], "issued": values[1], "release": len(releases) - 1})
-                elif kind in ("PENDING", "SWAP", "RESULT"):
-                    open_commits = [commit for commit in commits
-                                    if commit["tag"] == values[0] and "result" not in commit]
-                    if not open_commits:
-                        raise CommitFormatError(f"line {number}: {kind} of tag {values[0]} with no ISSUE")
-                    commit = open_commits[0]
-                    if kind == "PENDING":
-                        commit["pending"] = (values[1], values[2])
-                    elif kind == "SWAP":
-                        commit["swap"] = (values[1], values[2])
-                        commit["bank"] = values[3]
-                    else:
-                        commit["result"] = values[1]
-                        commit["posted"] = values[2]
-                        commit["result_bank"] = values[3]
-                elif kind == "END":
-                    ended = True
+    for number, fields, raw in read_records(path):
+        try:
+            kind = fields[0]
+            values = [int(value) for value in fields[1:]]
+            if kind == "RELEASE":
+                releases.append(values[0])
+            elif kind == "ISSUE":
+                commits.append({"tag": values[0], "issued": values[1], "release": len(releases) - 1})
+            elif kind in ("PENDING", "SWAP", "RESULT"):
+                open_commits = [commit for commit in commits
+                                if commit["tag"] == values[0] and "result" not in commit]
+                if not open_commits:
+                    raise CommitFormatError(f"line {number}: {kind} of tag {values[0]} with no ISSUE")
+                commit = open_commits[0]
+                if kind == "PENDING":
+                    commit["pending"] = (values[1], values[2])
+                elif kind == "SWAP":
+                    commit["swap"] = (values[1], values[2])
+                    commit["bank"] = values[3]
                 else:
-                    raise CommitFormatError(f"line {number}: unknown record {kind}")
-            except (ValueError, IndexError) as error:
-                raise CommitFormatError(f"line {number}: {error}: {raw.strip()}") from error
+                    commit["result"] = values[1]
+                    commit["posted"] = values[2]
+                    commit["result_bank"] = values[3]
+            elif kind == "END":
+                ended = True
+            else:
+                raise CommitFormatError(f"line {number}: unknown record {kind}")
+        except (ValueError, IndexError) as error:
+            raise CommitFormatError(f"line {number}: {error}: {raw.strip()}") from error
     return releases, commits, ended
 
 
-class CommitChecker(Verdict):
+class CommitChecker(RunVerdict):
     tool = "check_commit"
 
     def __init__(self, case_path, run_dir):
-        # Reuse the line checker's firing reconstruction, which needs no receive model
-        self.lines = Checker.__new__(Checker)
-        self.lines.case = load_case(case_path)
-        self.lines.errors = []
-        self.case = self.lines.case
-        self.run_dir = run_dir
-        self.errors = []
+        super().__init__(case_path, run_dir)
         self.figures = []
 
     def session_records(self, session):
         bank_image = self.lines.banks(session)
         before = len(self.lines.errors)
         records = self.lines.firings(session, bank_image)
-        for message in self.lines.errors[before:]:
-            self.fail(f"firing reconstruction: {message}")
+        self.reconstruction_errors(before)
         return records
 
     @staticmethod
@@ -157,10 +145,8 @@ class CommitChecker(Verdict):
         commits_path = os.path.join(self.run_dir, "commits.txt")
         lines_path = os.path.join(self.run_dir, "lines.txt")
         say(f"case {self.case.name}, reading {commits_path}")
-        for path in (commits_path, lines_path):
-            if not os.path.isfile(path):
-                self.fail(f"{path} is missing")
-                return self.finish()
+        if not self.have_files(commits_path, lines_path):
+            return self.finish()
         try:
             releases, commits, ended = parse_commits(commits_path)
             run = parse_run(lines_path)

@@ -7,9 +7,8 @@ if __package__ in (None, ""):
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
     __package__ = "dv.model"
 
-from .build_case import load_case
-from .szb_check import Checker, RunFormatError, parse_run
-from .szb_verdict import Verdict, run_checker
+from .szb_check import RunFormatError, parse_run
+from .szb_verdict import RunVerdict, read_records, run_checker
 from .szb_tx_model import (CTRL_RUN, REG_CTRL, REG_TX_CLEAR, REG_TX_CTRL, REG_TX_KICK,
                            SETUP_FRAMES, SLOTS, Firing, Limits, SafetyModel, Write,
                            build_requests, cause_text, duty_window, restart_frames)
@@ -35,43 +34,39 @@ def parse_trace(path, channels):
     """Records of pulser.txt: resets, probe changes, output changes and register writes."""
     trace = {"resets": [], "probes": [], "changes": [], "writes": [], "pending": [], "forces": [],
              "end": None}
-    with open(path) as handle:
-        for number, raw in enumerate(handle, 1):
-            fields = raw.split()
-            if not fields:
-                continue
-            try:
-                kind = fields[0]
-                cycle = int(fields[1])
-                if kind == "RESET":
-                    trace["resets"].append((cycle, int(fields[2])))
-                elif kind == "PROBE":
-                    trace["probes"].append((cycle, int(fields[2])))
-                elif kind == "P":
-                    hv = int(fields[2], 16)
+    for number, fields, raw in read_records(path):
+        try:
+            kind = fields[0]
+            cycle = int(fields[1])
+            if kind == "RESET":
+                trace["resets"].append((cycle, int(fields[2])))
+            elif kind == "PROBE":
+                trace["probes"].append((cycle, int(fields[2])))
+            elif kind == "P":
+                hv = int(fields[2], 16)
+                vector = int(fields[3], 16)
+                codes = tuple((vector >> (2 * channel)) & 3 for channel in range(channels))
+                trace["changes"].append((cycle, hv, codes))
+            elif kind == "W":
+                trace["writes"].append(Write(cycle, int(fields[2], 16), int(fields[3], 16),
+                                             int(fields[4])))
+            elif kind == "PENDING":
+                trace["pending"].append((cycle, int(fields[2])))
+            elif kind == "FORCE":
+                hv = None if fields[2] == "-" else int(fields[2], 16)
+                codes = None
+                if fields[3] != "-":
                     vector = int(fields[3], 16)
                     codes = tuple((vector >> (2 * channel)) & 3 for channel in range(channels))
-                    trace["changes"].append((cycle, hv, codes))
-                elif kind == "W":
-                    trace["writes"].append(Write(cycle, int(fields[2], 16), int(fields[3], 16),
-                                                 int(fields[4])))
-                elif kind == "PENDING":
-                    trace["pending"].append((cycle, int(fields[2])))
-                elif kind == "FORCE":
-                    hv = None if fields[2] == "-" else int(fields[2], 16)
-                    codes = None
-                    if fields[3] != "-":
-                        vector = int(fields[3], 16)
-                        codes = tuple((vector >> (2 * channel)) & 3 for channel in range(channels))
-                    trace["forces"].append((cycle, hv, codes))
-                elif kind == "RELEASE":
-                    trace["forces"].append((cycle, None, None))
-                elif kind == "END":
-                    trace["end"] = cycle
-                else:
-                    raise TraceFormatError(f"line {number}: unknown record {kind}")
-            except (ValueError, IndexError) as error:
-                raise TraceFormatError(f"line {number}: {error}: {raw.strip()}") from error
+                trace["forces"].append((cycle, hv, codes))
+            elif kind == "RELEASE":
+                trace["forces"].append((cycle, None, None))
+            elif kind == "END":
+                trace["end"] = cycle
+            else:
+                raise TraceFormatError(f"line {number}: unknown record {kind}")
+        except (ValueError, IndexError) as error:
+            raise TraceFormatError(f"line {number}: {error}: {raw.strip()}") from error
     return trace
 
 
@@ -128,20 +123,14 @@ def value_at(changes, cycle):
     return current
 
 
-class PulserChecker(Verdict):
+class PulserChecker(RunVerdict):
     tool = "check_pulser"
 
     def __init__(self, case_path, run_dir):
-        # Reuse the line checker's firing reconstruction, which needs no receive model
-        self.lines = Checker.__new__(Checker)
-        self.lines.case = load_case(case_path)
-        self.lines.errors = []
-        self.case = self.lines.case
-        self.run_dir = run_dir
+        super().__init__(case_path, run_dir)
         self.channels = self.case.build.channels
         self.limits = Limits.from_tb(self.case.tb)
         self.settings = self.case.model.get("transmit", {})
-        self.errors = []
 
     # Firings from the published lines
     def direct_records(self, session, bank_image):
@@ -167,8 +156,7 @@ class PulserChecker(Verdict):
             records = self.lines.firings(session, bank_image)
         else:
             say(f"{len(records)} firings taken from the line headers, each line index naming one entry")
-        for message in self.lines.errors:
-            self.fail(f"firing reconstruction: {message}")
+        self.reconstruction_errors()
         firings = []
         for number, record in sorted(records.items()):
             if "image" not in record:
@@ -388,10 +376,8 @@ class PulserChecker(Verdict):
         lines_path = os.path.join(self.run_dir, "lines.txt")
         trace_path = os.path.join(self.run_dir, "pulser.txt")
         say(f"case {self.case.name}, reading {trace_path}")
-        for path in (lines_path, trace_path):
-            if not os.path.isfile(path):
-                self.fail(f"{path} is missing")
-                return self.finish()
+        if not self.have_files(lines_path, trace_path):
+            return self.finish()
         try:
             run = parse_run(lines_path)
             trace = parse_trace(trace_path, self.channels)
