@@ -39,46 +39,136 @@ module szb_cdly #(
   localparam int unsigned MinDistance = WindowTaps;
   localparam int unsigned MaxDistance = Cfg.RingDepth - 1;
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(SlotsPerFrame - 1);
+  // Elements served by one copy of the element controls
+  localparam int unsigned GroupElems = (NumChannels < 4) ? NumChannels : 4;
+  localparam int unsigned NumGroups = NumChannels / GroupElems;
 
   typedef logic signed [PosWidth-1:0] pos_t;
   typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [BeamWidth-1:0] beam_t;
+
+  // Ring read of one cycle
+  typedef struct packed {
+    logic  issue;
+    logic  first;
+    addr_t offset;
+    addr_t base;
+    beam_t beam;
+    logic  second;
+  } read_t;
+
+  // Element controls of one cycle
+  typedef struct packed {
+    logic                write;
+    addr_t               write_addr;
+    logic                capture;
+    logic                eval_first;
+    logic                eval_sample;
+    logic                follow;
+    pos_t                ahead;
+    pos_t                low;
+    pos_t                high;
+    addr_t               low_addr;
+    addr_t               high_addr;
+    addr_t               origin_addr;
+    read_t               read;
+    logic [NumBeams-1:0] load_first;
+    logic [NumBeams-1:0] load_second;
+    logic                end_prime;
+    logic                end_sample;
+    logic                end_follow;
+    logic                prime_shift;
+  } control_t;
+
+  localparam control_t ControlReset = '{origin_addr: '0 - addr_t'(WindowLag), default: '0};
+
+  // Schedule the reads of a record: two per beam, issued in slots 0 to 7 for
+  // reads in slots 1 to 8, one slot later for the first priming record, whose
+  // addresses need the captured delays. Priming walks the window two samples
+  // per record, and a depth reads the two samples after the previous window.
+  function automatic read_t schedule(szb_rec_e kind, logic first, addr_t newest,
+                                     logic [SlotWidth-1:0] slot);
+    read_t read;
+    logic [SlotWidth-1:0] first_slot;
+    logic [SlotWidth-1:0] read_slot;
+    logic wanted;
+    addr_t first_offset;
+    first_slot = (kind == RecPrime0) ? SlotWidth'(2) : SlotWidth'(1);
+    read_slot  = slot + SlotWidth'(1) - first_slot;
+    unique case (kind)
+      RecPrime0, RecPrime1, RecPrime2, RecPrime3: wanted = 1'b1;
+      RecSample: wanted = !first;
+      default: wanted = 1'b0;
+    endcase
+    unique case (kind)
+      RecPrime1: first_offset = addr_t'(2);
+      RecPrime2: first_offset = addr_t'(4);
+      RecPrime3: first_offset = addr_t'(6);
+      RecSample: first_offset = addr_t'(WindowTaps - 1);
+      default:   first_offset = '0;
+    endcase
+    read.issue = wanted && (slot != LastSlot) && (slot + SlotWidth'(1) >= first_slot)
+        && (read_slot < SlotWidth'(2 * NumBeams));
+    read.first = (kind == RecPrime0);
+    read.beam = beam_t'(read_slot >> 1);
+    read.second = read_slot[0];
+    read.offset = first_offset + addr_t'(read.second);
+    read.base = newest + read.offset;
+    return read;
+  endfunction
 
   logic [SlotWidth-1:0] slot;
+  logic [SlotWidth-1:0] next_slot;
   logic frame_start;
   logic frame_end;
+  logic end_next;
 
-  // Record and firing state
+  // Firing state
   logic [FrameWidth-1:0] start_frame_q;
+  pos_t ahead_base_q;
+  pos_t low_base_q;
+  pos_t high_base_q;
+  addr_t origin_addr_d;
   addr_t origin_addr_q;
-  szb_rec_e kind_q;
-  szb_line_t line_q;
-  pos_t newest_rel;
-  pos_t ahead_q;
-  pos_t low_q;
-  pos_t high_q;
-  addr_t low_addr_q;
-  addr_t high_addr_q;
   logic span_error_q;
   logic [FrameWidth-1:0] span_offset;
-  logic prime_shift_q;
+
+  // Record state
+  szb_rec_e kind_d;
+  szb_rec_e kind_q;
+  szb_line_t line_d;
+  szb_line_t line_q;
+  pos_t ahead_d;
+  pos_t ahead_q;
+  pos_t low_d;
+  pos_t low_q;
+  pos_t high_d;
+  pos_t high_q;
+  addr_t low_addr_d;
+  addr_t low_addr_q;
+  addr_t high_addr_d;
+  addr_t high_addr_q;
   logic follow;
+  logic follow_d;
+  logic prime_shift_q;
 
   // Read schedule
-  szb_rec_e issue_kind;
-  logic [FrameWidth-1:0] issue_newest;
-  addr_t issue_offset;
-  addr_t issue_base;
-  logic issue;
-  logic [BeamWidth-1:0] issue_beam;
-  logic issue_second;
-  logic [SlotWidth-1:0] issue_slot;
-  logic [SlotWidth-1:0] read_slot;
+  szb_rec_e predict_kind;
+  logic [FrameWidth-1:0] predict_newest;
+  szb_rec_e next_kind;
+  logic next_first;
+  logic [FrameWidth-1:0] next_newest;
+  read_t read_now;
+  read_t read_next;
   logic pending_q;
-  logic [BeamWidth-1:0] pending_beam_q;
+  beam_t pending_beam_q;
   logic pending_second_q;
-  logic load_q;
-  logic [BeamWidth-1:0] load_beam_q;
-  logic load_second_q;
+  logic [FrameWidth-1:0] shadow_newest_q;
+  addr_t shadow_offset_q;
+
+  // Element controls
+  control_t control_next;
+  control_t [NumGroups-1:0] control_q;
 
   // Outputs
   logic [NumChannels-1:0][NumBeams-1:0] elem_range;
@@ -88,20 +178,32 @@ module szb_cdly #(
   logic win_rx_error_q;
 
   assign slot = time_i.slot;
-  assign span_offset = elem_index_i - start_frame_q;
   assign frame_start = (slot == '0);
   assign frame_end = (slot == LastSlot);
+  assign end_next = (slot == LastSlot - SlotWidth'(1));
+  assign next_slot = frame_end ? '0 : slot + SlotWidth'(1);
+  assign span_offset = elem_index_i - start_frame_q;
   assign follow = (kind_q == RecSample) && !line_q.first;
 
-  // Latch T_k and the receive errors in the line span
+  // Latch T_k, the bases of the ring bounds and the receive errors in the
+  // line span
+  assign origin_addr_d = firing_i.valid ? addr_t'(firing_i.start_frame) - addr_t'(WindowLag)
+      : origin_addr_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_frame_q <= '0;
+      ahead_base_q  <= '0 - pos_t'(WindowLag);
+      low_base_q    <= pos_t'(MaxDistance) - pos_t'(WindowLag);
+      high_base_q   <= pos_t'(MinDistance) - pos_t'(WindowLag);
       origin_addr_q <= '0 - addr_t'(WindowLag);
       span_error_q  <= 1'b0;
     end else if (firing_i.valid) begin
       start_frame_q <= firing_i.start_frame;
-      origin_addr_q <= addr_t'(firing_i.start_frame) - addr_t'(WindowLag);
+      ahead_base_q  <= pos_t'(firing_i.start_frame) - pos_t'(WindowLag);
+      low_base_q    <= pos_t'(firing_i.start_frame) + pos_t'(MaxDistance) - pos_t'(WindowLag);
+      high_base_q   <= pos_t'(firing_i.start_frame) + pos_t'(MinDistance) - pos_t'(WindowLag);
+      origin_addr_q <= origin_addr_d;
       span_error_q  <= 1'b0;
     end else if (elem_valid_i && elem_error_i && frame_start && !span_offset[FrameWidth-1]) begin
       span_error_q <= 1'b1;
@@ -110,7 +212,26 @@ module szb_cdly #(
 
   // Capture the record with its ring bounds, as positions relative to T_k
   // and as window addresses
-  assign newest_rel = pos_t'(dly_line_i.newest - start_frame_q);
+  always_comb begin
+    kind_d = kind_q;
+    line_d = line_q;
+    ahead_d = ahead_q;
+    low_d = low_q;
+    high_d = high_q;
+    low_addr_d = low_addr_q;
+    high_addr_d = high_addr_q;
+    follow_d = follow;
+    if (frame_start) begin
+      kind_d = dly_kind_i;
+      line_d = dly_line_i;
+      ahead_d = pos_t'(dly_line_i.newest) - ahead_base_q;
+      low_d = pos_t'(dly_line_i.newest) - low_base_q;
+      high_d = pos_t'(dly_line_i.newest) - high_base_q;
+      low_addr_d = addr_t'(dly_line_i.newest) - addr_t'(MaxDistance);
+      high_addr_d = addr_t'(dly_line_i.newest) - addr_t'(MinDistance);
+      follow_d = (dly_kind_i == RecSample) && !dly_line_i.first;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,70 +242,29 @@ module szb_cdly #(
       high_q <= '0;
       low_addr_q <= '0;
       high_addr_q <= '0;
-    end else if (frame_start) begin
-      kind_q <= dly_kind_i;
-      line_q <= dly_line_i;
-      ahead_q <= newest_rel + pos_t'(WindowLag);
-      low_q <= newest_rel + pos_t'(WindowLag) - pos_t'(MaxDistance);
-      high_q <= newest_rel + pos_t'(WindowLag) - pos_t'(MinDistance);
-      low_addr_q <= addr_t'(dly_line_i.newest) - addr_t'(MaxDistance);
-      high_addr_q <= addr_t'(dly_line_i.newest) - addr_t'(MinDistance);
+    end else begin
+      kind_q <= kind_d;
+      line_q <= line_d;
+      ahead_q <= ahead_d;
+      low_q <= low_d;
+      high_q <= high_d;
+      low_addr_q <= low_addr_d;
+      high_addr_q <= high_addr_d;
     end
   end
 
-  // Schedule the reads: two per beam, slots 1 to 8, or 2 to 9 for the first
-  // priming record, whose addresses need the captured delays
-  always_comb begin
-    logic [SlotWidth-1:0] first_slot;
-    logic wanted;
-    issue_kind = frame_start ? dly_kind_i : kind_q;
-    issue_newest = frame_start ? dly_line_i.newest : line_q.newest;
-    first_slot = (issue_kind == RecPrime0) ? SlotWidth'(2) : SlotWidth'(1);
-    issue_slot = slot + SlotWidth'(1);
-    read_slot = issue_slot - first_slot;
-    issue_beam = BeamWidth'(read_slot >> 1);
-    issue_second = read_slot[0];
-    unique case (issue_kind)
-      RecPrime0, RecPrime1, RecPrime2, RecPrime3: wanted = 1'b1;
-      RecSample: wanted = !(frame_start ? dly_line_i.first : line_q.first);
-      default: wanted = 1'b0;
-    endcase
-    issue = wanted && !frame_end && (issue_slot >= first_slot)
-        && (read_slot < SlotWidth'(2 * NumBeams));
-  end
+  // Follow the reads of this cycle to their data
+  assign read_now = schedule(kind_d, line_d.first, addr_t'(line_d.newest), slot);
 
-  // Offset the read from the window's oldest sample. Priming walks the
-  // window two samples per record, and a depth reads the two samples after
-  // the previous window.
-  always_comb begin
-    addr_t first_offset;
-    unique case (issue_kind)
-      RecPrime1: first_offset = addr_t'(2);
-      RecPrime2: first_offset = addr_t'(4);
-      RecPrime3: first_offset = addr_t'(6);
-      RecSample: first_offset = addr_t'(WindowTaps - 1);
-      default:   first_offset = '0;
-    endcase
-    issue_offset = first_offset + addr_t'(issue_second);
-    issue_base   = addr_t'(issue_newest) + issue_offset;
-  end
-
-  // Follow the reads to their data
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
       pending_beam_q <= '0;
       pending_second_q <= 1'b0;
-      load_q <= 1'b0;
-      load_beam_q <= '0;
-      load_second_q <= 1'b0;
     end else begin
-      pending_q <= issue;
-      pending_beam_q <= issue_beam;
-      pending_second_q <= issue_second;
-      load_q <= pending_q;
-      load_beam_q <= pending_beam_q;
-      load_second_q <= pending_second_q;
+      pending_q <= read_now.issue;
+      pending_beam_q <= read_now.beam;
+      pending_second_q <= read_now.second;
     end
   end
 
@@ -199,9 +279,81 @@ module szb_cdly #(
     end
   end
 
-  // Elements. An element sample arrives only in slot 0 (asserted below), so
-  // the ring write strobe is the registered sample valid alone, which reaches
-  // the ring address multiplexer and enables of every element early.
+  // Predict the record of the next slot 0. Priming records come in order and
+  // depths in consecutive frames, so a read issued in slot 0 is known one
+  // cycle ahead. A prediction that no record confirms reads the ring in slot
+  // 1, which is otherwise idle, and its sample is never loaded.
+  always_comb begin
+    unique case (kind_q)
+      RecPrime0: predict_kind = RecPrime1;
+      RecPrime1: predict_kind = RecPrime2;
+      RecPrime2: predict_kind = RecPrime3;
+      RecSample: predict_kind = RecSample;
+      default:   predict_kind = RecIdle;
+    endcase
+    predict_newest = line_q.newest + FrameWidth'(kind_q == RecSample);
+  end
+
+  // Schedule the reads of the next cycle
+  assign next_kind   = frame_end ? predict_kind : kind_d;
+  assign next_first  = frame_end ? 1'b0 : line_d.first;
+  assign next_newest = frame_end ? predict_newest : line_d.newest;
+  assign read_next   = schedule(next_kind, next_first, addr_t'(next_newest), next_slot);
+
+  // Decode the element controls of the next cycle. The element sample is
+  // registered in szb_rxin from slot 9 with the index of the next frame, so
+  // the ring write is decoded from the time base in the same way.
+  always_comb begin
+    control_next.write = frame_end;
+    control_next.write_addr = addr_t'(time_i.frame) + addr_t'(1);
+    control_next.capture = frame_end;
+    control_next.eval_first = frame_start && (dly_kind_i == RecPrime0);
+    control_next.eval_sample = frame_start && (dly_kind_i == RecSample);
+    control_next.follow = follow_d;
+    control_next.ahead = ahead_d;
+    control_next.low = low_d;
+    control_next.high = high_d;
+    control_next.low_addr = low_addr_d;
+    control_next.high_addr = high_addr_d;
+    control_next.origin_addr = origin_addr_d;
+    control_next.read = read_next;
+    for (int b = 0; b < NumBeams; b++) begin
+      control_next.load_first[b] = pending_q && !pending_second_q && (pending_beam_q == beam_t'(b));
+      control_next.load_second[b] = pending_q && pending_second_q && (pending_beam_q == beam_t'(b));
+    end
+    control_next.end_prime = end_next
+        && (kind_q == RecPrime1 || kind_q == RecPrime2 || kind_q == RecPrime3);
+    control_next.end_sample = end_next && (kind_q == RecSample);
+    control_next.end_follow = end_next && follow;
+    control_next.prime_shift = frame_start && prime_shift_q;
+  end
+
+  // Register one copy of the controls per group of elements. Each copy drives
+  // only its own elements, so no control net reaches all of them. The keep
+  // attribute stops synthesis from merging the identical copies.
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        control_q[g] <= ControlReset;
+      end else begin
+        control_q[g] <= control_next;
+      end
+    end
+  end
+
+  // Carry the absolute index of the next read for the ring assertions
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_newest_q <= '0;
+      shadow_offset_q <= '0;
+    end else begin
+      shadow_newest_q <= next_newest;
+      shadow_offset_q <= read_next.offset;
+    end
+  end
+
+  // Elements
   for (genvar e = 0; e < NumChannels; e++) begin : g_elem
     szb_cdly_elem #(
         .Cfg     (Cfg),
@@ -209,36 +361,37 @@ module szb_cdly #(
     ) u_elem (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .write_i       (elem_valid_i),
-        .write_addr_i  (elem_index_i[AddrWidth-1:0]),
+        .write_i       (control_q[e/GroupElems].write),
+        .write_addr_i  (control_q[e/GroupElems].write_addr),
         .write_data_i  (elem_sample_i[e]),
-        .capture_i     (frame_start),
+        .capture_i     (control_q[e/GroupElems].capture),
         .tap_i         (dly_tap_i[e]),
-        .eval_i        (slot == SlotWidth'(1)),
-        .kind_i        (kind_q),
-        .follow_i      (follow),
-        .ahead_i       (ahead_q),
-        .low_i         (low_q),
-        .high_i        (high_q),
-        .low_addr_i    (low_addr_q),
-        .high_addr_i   (high_addr_q),
-        .origin_addr_i (origin_addr_q),
-        .issue_i       (issue),
-        .issue_first_i (issue_kind == RecPrime0),
-        .issue_base_i  (issue_base),
-        .issue_beam_i  (issue_beam),
-        .issue_second_i(issue_second),
-        .load_i        (load_q),
-        .load_beam_i   (load_beam_q),
-        .load_second_i (load_second_q),
-        .end_i         (frame_end),
-        .prime_shift_i (prime_shift_q && slot == SlotWidth'(1)),
+        .eval_first_i  (control_q[e/GroupElems].eval_first),
+        .eval_sample_i (control_q[e/GroupElems].eval_sample),
+        .follow_i      (control_q[e/GroupElems].follow),
+        .ahead_i       (control_q[e/GroupElems].ahead),
+        .low_i         (control_q[e/GroupElems].low),
+        .high_i        (control_q[e/GroupElems].high),
+        .low_addr_i    (control_q[e/GroupElems].low_addr),
+        .high_addr_i   (control_q[e/GroupElems].high_addr),
+        .origin_addr_i (control_q[e/GroupElems].origin_addr),
+        .issue_i       (control_q[e/GroupElems].read.issue),
+        .issue_first_i (control_q[e/GroupElems].read.first),
+        .issue_base_i  (control_q[e/GroupElems].read.base),
+        .issue_beam_i  (control_q[e/GroupElems].read.beam),
+        .issue_second_i(control_q[e/GroupElems].read.second),
+        .load_first_i  (control_q[e/GroupElems].load_first),
+        .load_second_i (control_q[e/GroupElems].load_second),
+        .end_prime_i   (control_q[e/GroupElems].end_prime),
+        .end_sample_i  (control_q[e/GroupElems].end_sample),
+        .end_follow_i  (control_q[e/GroupElems].end_follow),
+        .prime_shift_i (control_q[e/GroupElems].prime_shift),
         .win_o         (win_o[e]),
         .range_o       (elem_range[e]),
         .start_frame_i (start_frame_q),
         .write_index_i (elem_index_i),
-        .issue_newest_i(issue_newest),
-        .issue_offset_i(issue_offset)
+        .issue_newest_i(shadow_newest_q),
+        .issue_offset_i(shadow_offset_q)
     );
   end
 
@@ -298,6 +451,82 @@ module szb_cdly #(
   assert property (@(posedge clk_i)
       !rst_ni || !frame_start || dly_kind_i != RecSample || dly_line_i.first
       || kind_q == RecSample && dly_line_i.newest == line_q.newest + 1);
+
+  // The bases of the ring bounds follow T_k
+  assert property (@(posedge clk_i)
+      !rst_ni || ahead_base_q == pos_t'(start_frame_q) - pos_t'(WindowLag)
+      && low_base_q == pos_t'(start_frame_q) + pos_t'(MaxDistance) - pos_t'(WindowLag)
+      && high_base_q == pos_t'(start_frame_q) + pos_t'(MinDistance) - pos_t'(WindowLag));
+
+  // Copies of the element controls
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // No record arrives in the first cycle out of reset, whose ring write the
+  // copies leave out
+  assert property (@(posedge clk_i) !rst_ni || running_q || !frame_start || dly_kind_i == RecIdle);
+
+  // No ring is written before the first cycle out of reset ends
+  for (genvar e = 0; e < NumChannels; e++) begin : g_elem_check
+    assert property (@(posedge clk_i) !rst_ni || running_q || !g_elem[e].u_elem.newest_valid_q);
+  end
+
+  // The shadow index follows the schedule of the copies
+  read_t read_predicted;
+
+  assign read_predicted = schedule(predict_kind, 1'b0, addr_t'(predict_newest), '0);
+
+  assert property (@(posedge clk_i)
+      !rst_ni || !running_q || shadow_newest_q == (frame_start ? predict_newest : line_q.newest));
+  assert property (@(posedge clk_i) !rst_ni || shadow_offset_q == control_q[0].read.offset);
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group_check
+    // Every copy leaves reset one cycle after the unit and then holds the
+    // record state of the unit
+    assert property (@(posedge clk_i) !rst_ni || running_q || control_q[g] == ControlReset);
+    assert property (@(posedge clk_i)
+        !rst_ni || control_q[g].follow == follow && control_q[g].ahead == ahead_q
+        && control_q[g].low == low_q && control_q[g].high == high_q
+        && control_q[g].low_addr == low_addr_q && control_q[g].high_addr == high_addr_q
+        && control_q[g].origin_addr == origin_addr_q);
+
+    // Strobes match the slot and record of their cycle from the second cycle
+    // out of reset on, and so does the ring write of szb_rxin
+    assert property (@(posedge clk_i)
+        !rst_ni || !running_q || control_q[g].capture == frame_start
+        && control_q[g].write == frame_start && control_q[g].write == elem_valid_i
+        && control_q[g].eval_first == (slot == SlotWidth'(1) && kind_q == RecPrime0)
+        && control_q[g].eval_sample == (slot == SlotWidth'(1) && kind_q == RecSample)
+        && control_q[g].end_prime == (frame_end
+        && (kind_q == RecPrime1 || kind_q == RecPrime2 || kind_q == RecPrime3))
+        && control_q[g].end_sample == (frame_end && kind_q == RecSample)
+        && control_q[g].end_follow == (frame_end && follow)
+        && control_q[g].prime_shift == (prime_shift_q && slot == SlotWidth'(1)));
+    assert property (@(posedge clk_i)
+        !rst_ni || !running_q || !elem_valid_i || control_q[g].write_addr == addr_t'(elem_index_i));
+
+    // Reads follow the record's schedule, and every read of slot 0 was predicted
+    assert property (@(posedge clk_i)
+        !rst_ni || !running_q || frame_start || control_q[g].read == read_now);
+    assert property (@(posedge clk_i)
+        !rst_ni || !running_q || !frame_start || control_q[g].read == read_predicted);
+    assert property (@(posedge clk_i)
+        !rst_ni || !running_q || !frame_start || !read_now.issue
+        || control_q[g].read.issue && control_q[g].read.base == read_now.base
+        && control_q[g].read.beam == read_now.beam
+        && control_q[g].read.second == read_now.second && !control_q[g].read.first);
+  end
+
+  initial begin
+    assert (NumChannels % GroupElems == 0);
+  end
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

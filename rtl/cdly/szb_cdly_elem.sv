@@ -18,8 +18,8 @@ module szb_cdly_elem #(
     // Record capture and evaluation
     input logic                             capture_i,
     input szb_pkg::szb_tap_t [NumBeams-1:0] tap_i,
-    input logic                             eval_i,
-    input szb_pkg::szb_rec_e                kind_i,
+    input logic                             eval_first_i,
+    input logic                             eval_sample_i,
     input logic                             follow_i,
     input logic signed       [PosWidth-1:0] ahead_i,
 
@@ -31,18 +31,19 @@ module szb_cdly_elem #(
     input logic        [AddrWidth-1:0] high_addr_i,
     input logic        [AddrWidth-1:0] origin_addr_i,
 
-    // Read issue for the next cycle and data capture
+    // Read issue for the next cycle and data capture per beam
     input logic                 issue_i,
     input logic                 issue_first_i,
     input logic [AddrWidth-1:0] issue_base_i,
     input logic [BeamWidth-1:0] issue_beam_i,
     input logic                 issue_second_i,
-    input logic                 load_i,
-    input logic [BeamWidth-1:0] load_beam_i,
-    input logic                 load_second_i,
+    input logic [ NumBeams-1:0] load_first_i,
+    input logic [ NumBeams-1:0] load_second_i,
 
-    // Frame end and deferred priming shift
-    input logic end_i,
+    // Frame end by record kind and deferred priming shift
+    input logic end_prime_i,
+    input logic end_sample_i,
+    input logic end_follow_i,
     input logic prime_shift_i,
 
     output szb_pkg::szb_win_t [NumBeams-1:0] win_o,
@@ -74,14 +75,16 @@ module szb_cdly_elem #(
         .rst_ni       (rst_ni),
         .capture_i    (capture_i),
         .tap_i        (tap_i[b]),
-        .eval_i       (eval_i),
-        .kind_i       (kind_i),
+        .eval_first_i (eval_first_i),
+        .eval_sample_i(eval_sample_i),
         .follow_i     (follow_i),
         .ahead_i      (ahead_i),
-        .load_i       (load_i && load_beam_i == BeamWidth'(b)),
-        .load_second_i(load_second_i),
+        .load_first_i (load_first_i[b]),
+        .load_second_i(load_second_i[b]),
         .load_data_i  (ram_rdata),
-        .end_i        (end_i),
+        .end_prime_i  (end_prime_i),
+        .end_sample_i (end_sample_i),
+        .end_follow_i (end_follow_i),
         .prime_shift_i(prime_shift_i),
         .delay_o      (delay[b]),
         .distance_o   (distance[b]),
@@ -209,6 +212,13 @@ module szb_cdly_elem #(
 
   // Write and read never meet on the port
   assert property (@(posedge clk_i) !rst_ni || !(write_i && read_q));
+
+  // At most one fetched sample lands per cycle
+  logic [2*NumBeams-1:0] landing;
+
+  assign landing = {load_first_i, load_second_i};
+
+  assert property (@(posedge clk_i) !rst_ni || (landing & (landing - 1'b1)) == '0);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

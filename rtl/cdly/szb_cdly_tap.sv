@@ -14,18 +14,20 @@ module szb_cdly_tap #(
     input szb_pkg::szb_tap_t tap_i,
 
     // Evaluation in slot 1 against the record's newest index plus three
-    input logic                             eval_i,
-    input szb_pkg::szb_rec_e                kind_i,
-    input logic                             follow_i,
-    input logic signed       [PosWidth-1:0] ahead_i,
+    input logic                       eval_first_i,
+    input logic                       eval_sample_i,
+    input logic                       follow_i,
+    input logic signed [PosWidth-1:0] ahead_i,
 
     // Fetched samples
-    input logic                   load_i,
+    input logic                   load_first_i,
     input logic                   load_second_i,
     input logic [SampleWidth-1:0] load_data_i,
 
-    // Frame end and deferred priming shift
-    input logic end_i,
+    // Frame end by record kind and deferred priming shift
+    input logic end_prime_i,
+    input logic end_sample_i,
+    input logic end_follow_i,
     input logic prime_shift_i,
 
     // State for the read addresses
@@ -74,7 +76,7 @@ module szb_cdly_tap #(
   logic [1:0] step;
   dist_t first_distance;
 
-  assign reference = (kind_i == RecPrime0) ? '0 : pos_t'(distance_q) + pos_t'(follow_i);
+  assign reference = eval_first_i ? '0 : pos_t'(distance_q) + pos_t'(follow_i);
   assign gap = ahead_i - pos_t'(delay_q) - reference;
 
   // Clamp the advance to two, then keep the window inside the ring
@@ -112,14 +114,14 @@ module szb_cdly_tap #(
       step_q <= '0;
       good_q <= 1'b0;
     end else begin
-      if (eval_i && kind_i == RecPrime0) begin
+      if (eval_first_i) begin
         distance_q <= first_distance;
       end
-      if (eval_i && kind_i == RecSample) begin
+      if (eval_sample_i) begin
         step_q <= step;
         good_q <= (gap == -pos_t'(step));
       end
-      if (end_i && kind_i == RecSample && follow_i) begin
+      if (end_follow_i) begin
         distance_q <= distance_q + dist_t'(1) - dist_t'(step_q);
       end
     end
@@ -131,8 +133,11 @@ module szb_cdly_tap #(
 
   always_comb begin
     fetch_d = fetch_q;
-    if (load_i) begin
-      fetch_d[load_second_i] = sample_t'(load_data_i);
+    if (load_first_i) begin
+      fetch_d[0] = sample_t'(load_data_i);
+    end
+    if (load_second_i) begin
+      fetch_d[1] = sample_t'(load_data_i);
     end
   end
 
@@ -151,11 +156,11 @@ module szb_cdly_tap #(
       window_q <= {fetch_q, window_q[Taps-1:2]};
     end
 
-    if (end_i && (kind_i == RecPrime1 || kind_i == RecPrime2 || kind_i == RecPrime3)) begin
+    if (end_prime_i) begin
       window_q <= {fetch_d, window_q[Taps-1:2]};
     end
 
-    if (end_i && kind_i == RecSample) begin
+    if (end_sample_i) begin
       unique case (step_q)
         2'd1: window_q <= {fetch_d[0], window_q[Taps-1:1]};
         2'd2: window_q <= {fetch_d, window_q[Taps-1:2]};
@@ -170,7 +175,7 @@ module szb_cdly_tap #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       range_q <= 1'b0;
-    end else if (end_i && kind_i == RecSample) begin
+    end else if (end_sample_i) begin
       range_q <= !good_q && (weight_q != '0);
     end
   end
@@ -205,7 +210,7 @@ module szb_cdly_tap #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       request_outside_q <= 1'b0;
-    end else if (eval_i && kind_i == RecSample) begin
+    end else if (eval_sample_i) begin
       request_outside_q <= request_outside;
     end
   end
@@ -215,7 +220,7 @@ module szb_cdly_tap #(
 `ifndef FORMAL
   a_guard_outside :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      eval_i && kind_i == RecSample && request_outside |=> !good_q);
+      eval_sample_i && request_outside |=> !good_q);
 `endif
 
   /* verilator lint_on SYNCASYNCNET */

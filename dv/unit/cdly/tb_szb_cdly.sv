@@ -392,7 +392,10 @@ module tb_szb_cdly;
   endtask
 
   initial begin
-    time_base = '0;
+    // Leave reset in the last slot before frame 0, so that the time base
+    // counts on without a gap, as szb_seq drives it
+    time_base.slot = SlotWidth'(SlotsPerFrame - 1);
+    time_base.frame = '1;
     firing = '0;
     elem_valid = 1'b0;
     elem_sample = '0;
