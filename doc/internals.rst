@@ -55,6 +55,17 @@ new window samples in slots 1 to 8. In slot 0 of the next frame it drives
 already forced to zero for a tap that is not good, and ``win_delay_range[b]``
 for the depth. The window registers hold for the whole frame.
 
+The controls of the elements are decoded one cycle ahead and registered once
+per group of four elements, so no control net of the unit reaches more than
+its own group. The ring write is decoded from slot 9 of the time base, in the
+same way as ``szb_rxin`` registers ``elem_valid`` and ``elem_index``, and the
+unit asserts that the two agree. The first read of a record is issued in slot
+0, the cycle in which the record arrives, so that read is predicted from the
+previous record. After ``RecPrime0`` to ``RecPrime2`` the next priming record
+is expected, and after ``RecSample`` the next depth. A prediction that the new
+record does not confirm, as after the last depth of a line, reads the ring in
+slot 1 and its sample is never loaded.
+
 Interpolators to summation
 --------------------------
 
