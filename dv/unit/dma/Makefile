@@ -11,6 +11,7 @@ test: test_full test_reduced
 
 test_full:
 	@echo "dma: building full configuration"
+	@cd $(ROOT) && mkdir -p $(BUILD)
 	cd $(ROOT) && verilator $(VERILATOR_FLAGS) --Mdir $(BUILD)/full \
 		$(SOURCES) dv/unit/dma/tb_szb_dma.sv > $(BUILD)/full_build.log 2>&1 \
 		|| (tail -30 $(BUILD)/full_build.log; exit 1)
@@ -20,6 +21,7 @@ test_full:
 
 test_reduced:
 	@echo "dma: building reduced configuration"
+	@cd $(ROOT) && mkdir -p $(BUILD)
 	cd $(ROOT) && verilator $(VERILATOR_FLAGS) -DSZB_REDUCED --Mdir $(BUILD)/reduced \
 		$(SOURCES) dv/unit/dma/tb_szb_dma.sv > $(BUILD)/reduced_build.log 2>&1 \
 		|| (tail -30 $(BUILD)/reduced_build.log; exit 1)

@@ -64,19 +64,21 @@ module tb_szb_dma;
   int unsigned gen_state = 32'h1234_5678;
   int unsigned model_state = 32'h0bad_cafe;
 
-  // Step the two xorshift generators, kept apart so the traffic does not depend on the model
+  // Step one xorshift generator
+  function automatic int unsigned xorshift(inout int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  // Keep the two generators apart, so the traffic does not depend on the model
   function automatic int unsigned gen_next();
-    gen_state ^= gen_state << 13;
-    gen_state ^= gen_state >> 17;
-    gen_state ^= gen_state << 5;
-    return gen_state;
+    return xorshift(gen_state);
   endfunction
 
   function automatic int unsigned model_next();
-    model_state ^= model_state << 13;
-    model_state ^= model_state >> 17;
-    model_state ^= model_state << 5;
-    return model_state;
+    return xorshift(model_state);
   endfunction
 
   function automatic int gen_range(int lo, int hi);
@@ -875,6 +877,40 @@ module tb_szb_dma;
     end
   endtask
 
+  // Give a new ring while the host is paused, then let the host run
+  task automatic restart_ring(int log2, bit expect_fill = 1);
+    host_pause();
+    ring_setup(log2, expect_fill);
+    host_run = 1;
+  endtask
+
+  // Check the counters of a phase once the block is idle
+  task automatic close_phase(string phase, int nobuf, int overflow, int bresp, int halted,
+                             int size);
+    wait_idle(phase);
+    check_counts(phase, nobuf, overflow, bresp, halted, size);
+  endtask
+
+  // Play firings from cleared counters and check the counters at the end
+  task automatic run_phase(string phase, int firings, int gap_frames, int nobuf, int overflow,
+                           int bresp, int halted, int size);
+    clear_counters();
+    play_firings(firings, gap_frames);
+    close_phase(phase, nobuf, overflow, bresp, halted, size);
+  endtask
+
+  // Play firings and stall every write for a while once delay cycles have passed
+  task automatic play_stalled(int firings, int gap_frames, int delay, int length, string lines);
+    fork
+      play_firings(firings, gap_frames);
+      begin
+        repeat (delay) @(posedge clk);
+        stall_until = cycle + length;
+        $display("[%0d] writes stalled for %0d cycles during %s lines", cycle, length, lines);
+      end
+    join
+  endtask
+
   // ------------------------------------------------------------------
   // Test sequence
   // ------------------------------------------------------------------
@@ -932,8 +968,7 @@ module tb_szb_dma;
 
     // Basic traffic with random back-pressure and table fetches alongside
     model_profile(70, 80, 70, 80, 1, 40, 1, 30);
-    ring_setup(4);
-    host_run = 1;
+    restart_ring(4);
     clear_counters();
     format_mode = 2;
     count_min   = 1;
@@ -950,45 +985,26 @@ module tb_szb_dma;
     count_min = 1;
     count_max = 1;
     play_firings(1, 20);
-    wait_idle("basic");
-    check_counts("basic", 0, 0, 0, 0, 0);
+    close_phase("basic", 0, 0, 0, 0, 0);
     check_status("basic", 4'b0001);
 
     // Full rate: four beams of IQ with the shortest firing gap
     model_profile(60, 70, 70, 80, 10, 120, 5, 60);
-    clear_counters();
     format_mode = 1;
     count_min   = 1000;
     count_max   = 1500;
-    play_firings(10, 130);
-    wait_idle("full rate");
-    check_counts("full rate", 0, 0, 0, 0, 0);
+    run_phase("full rate", 10, 130, 0, 0, 0, 0, 0);
     $display("[%0d] full rate: at most %0d writes and %0d reads outstanding", cycle, max_w_out,
              max_r_out);
 
     // Write stalls that the queues and records absorb
     clear_counters();
     stagger = 1;
-    fork
-      play_firings(3, 130);
-      begin
-        repeat (3000) @(posedge clk);
-        stall_until = cycle + 8000;
-        $display("[%0d] writes stalled for 8000 cycles during long lines", cycle);
-      end
-    join
+    play_stalled(3, 130, 3000, 8000, "long");
     count_min = 20;
     count_max = 100;
-    fork
-      play_firings(8, 130);
-      begin
-        repeat (1000) @(posedge clk);
-        stall_until = cycle + 4000;
-        $display("[%0d] writes stalled for 4000 cycles during short lines", cycle);
-      end
-    join
-    wait_idle("absorbed stall");
-    check_counts("absorbed stall", 0, 0, 0, 0, 0);
+    play_stalled(8, 130, 1000, 4000, "short");
+    close_phase("absorbed stall", 0, 0, 0, 0, 0);
     stagger = 0;
 
     // One data write answered with an error
@@ -1001,8 +1017,7 @@ module tb_szb_dma;
     count_min = 100;
     count_max = 400;
     play_firings(4, 20);
-    wait_idle("bresp");
-    check_counts("bresp", 0, 0, 1, 0, 0);
+    close_phase("bresp", 0, 0, 1, 0, 0);
 
     // Error on a one-burst line whose response comes after the line has ended
     clear_counters();
@@ -1012,8 +1027,7 @@ module tb_szb_dma;
     count_min = 1;
     count_max = 8;
     play_firings(3, 20);
-    wait_idle("late bresp");
-    check_counts("late bresp", 0, 0, 1, 0, 0);
+    close_phase("late bresp", 0, 0, 1, 0, 0);
     werr_oneshot = 0;
     model_profile(70, 80, 70, 80, 1, 40, 1, 30);
 
@@ -1027,19 +1041,13 @@ module tb_szb_dma;
     count_min = 50;
     count_max = 300;
     play_firings(2, 20);
-    wait_idle("overflow");
-    check_counts("overflow", 0, -2, 0, 0, 0);
-    clear_counters();
-    play_firings(2, 20);
-    wait_idle("overflow recovery");
-    check_counts("overflow recovery", 0, 0, 0, 0, 0);
+    close_phase("overflow", 0, -2, 0, 0, 0);
+    run_phase("overflow recovery", 2, 20, 0, 0, 0, 0, 0);
 
     // Writes slowed to 3% of cycles for many firings of long IQ lines. Lines that
     // cannot be written whole are dropped, and lines keep being published to the end.
     model_profile(30, 3, 70, 80, 4, 80, 1, 30);
-    host_pause();
-    ring_setup(5, 0);
-    host_run = 1;
+    restart_ring(5, 0);
     clear_counters();
     format_mode = 1;
     count_min   = 1024;
@@ -1047,8 +1055,7 @@ module tb_szb_dma;
     play_firings(6, 130);
     late_seq = line_seq;
     play_firings(6, 130);
-    wait_idle("slow writes");
-    check_counts("slow writes", 0, -2, 0, 0, 0);
+    close_phase("slow writes", 0, -2, 0, 0, 0);
     late_published = 0;
     foreach (lines[key]) begin
       if (lines[key].published && (lines[key].seq >= late_seq)) late_published++;
@@ -1065,15 +1072,11 @@ module tb_szb_dma;
     clear_counters();
     format_mode = 0;
     play_firings(2, 20);
-    wait_idle("no buffer");
-    check_counts("no buffer", 2 * NumBeams, 0, 0, 0, 0);
+    close_phase("no buffer", 2 * NumBeams, 0, 0, 0, 0);
     host_give = 1;
     host_run  = 1;
     repeat (400) @(posedge clk);
-    clear_counters();
-    play_firings(2, 20);
-    wait_idle("no buffer refill");
-    check_counts("no buffer refill", 0, 0, 0, 0, 0);
+    run_phase("no buffer refill", 2, 20, 0, 0, 0, 0, 0);
 
     // Buffers too small for the line
     host_pause();
@@ -1088,8 +1091,7 @@ module tb_szb_dma;
     count_min = 1;
     count_max = 32;
     play_firings(2, 20);
-    wait_idle("size");
-    check_counts("size", 0, 0, 0, 0, NumBeams);
+    close_phase("size", 0, 0, 0, 0, NumBeams);
     host_capacity = BufferCapacity;
 
     // Descriptor fetch error halts the writer, table fetch goes on
@@ -1113,15 +1115,10 @@ module tb_szb_dma;
     check_counts("fetch error", 0, 0, 0, 2 * NumBeams, 0);
     rerr_lo = '1;
     rerr_hi = '0;
-    host_pause();
-    ring_setup(4);
-    host_run = 1;
+    restart_ring(4);
     repeat (300) @(posedge clk);
     check_status("restart", 4'b0001);
-    clear_counters();
-    play_firings(2, 20);
-    wait_idle("after restart");
-    check_counts("after restart", 0, 0, 0, 0, 0);
+    run_phase("after restart", 2, 20, 0, 0, 0, 0, 0);
 
     // Descriptor write-back error with slow responses, so lines queue behind it
     model_profile(70, 80, 70, 80, 150, 300, 1, 30);
@@ -1143,13 +1140,8 @@ module tb_szb_dma;
     rerr_lo = '1;
     rerr_hi = '0;
     werr_oneshot = 0;
-    host_pause();
-    ring_setup(4);
-    host_run = 1;
-    clear_counters();
-    play_firings(1, 20);
-    wait_idle("after write-back restart");
-    check_counts("after write-back restart", 0, 0, 0, 0, 0);
+    restart_ring(4);
+    run_phase("after write-back restart", 1, 20, 0, 0, 0, 0, 0);
 
     // Two restarts while lines opened before the first are still held
     host_pause();
@@ -1162,14 +1154,10 @@ module tb_szb_dma;
     ring_setup(4, 0);
     ring_setup(4, 0);
     host_run = 1;
-    wait_idle("double restart");
-    check_counts("double restart", 0, 0, 0, NumBeams, 0);
-    clear_counters();
+    close_phase("double restart", 0, 0, 0, NumBeams, 0);
     count_min = 1;
     count_max = 300;
-    play_firings(2, 20);
-    wait_idle("after double restart");
-    check_counts("after double restart", 0, 0, 0, 0, 0);
+    run_phase("after double restart", 2, 20, 0, 0, 0, 0, 0);
 
     // Drain while lines are in flight
     clear_counters();
@@ -1223,15 +1211,11 @@ module tb_szb_dma;
     reg_req <= '0;
     @(posedge clk);
     model_profile(70, 80, 70, 80, 1, 40, 1, 30);
-    ring_setup(4);
-    host_run = 1;
-    clear_counters();
+    restart_ring(4);
     format_mode = 2;
     count_min   = 1;
     count_max   = 300;
-    play_firings(4, 20);
-    wait_idle("after reset");
-    check_counts("after reset", 0, 0, 0, 0, 0);
+    run_phase("after reset", 4, 20, 0, 0, 0, 0, 0);
 
     $display("[%0d] lines sent %0d, published and checked %0d, halts %0d", cycle, lines_sent,
              lines_checked, halt_pulses);
