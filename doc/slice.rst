@@ -16,7 +16,13 @@ Each element has a one-port ring of 1,024 samples of 14 bits, addressed by the
 global sample index modulo 1,024. The ring is written in slot 0 and read in
 the other slots, two reads per beam and frame. The record of the delay
 generator is captured in slot 0 and held for the frame, and its taps are
-evaluated in slot 1.
+evaluated in slot 1. The element controls are registered one cycle ahead, one
+copy per group of four elements, so that no control net reaches every
+element. The read issued in slot 0 is therefore predicted from the previous
+record (see :doc:`internals`, section Coarse delay to interpolators). A
+predicted read that the new record does not confirm uses slot 1 and its
+sample is never loaded, so the table below lists only the reads whose
+samples are loaded.
 
 .. list-table::
    :header-rows: 1
