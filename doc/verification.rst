@@ -1524,7 +1524,7 @@ repository and never to the product:
      - ``assign burst_full = (burst_q[c] > limits_i.burst_max);``
      - ``burst_limit``
      - fails in the base case, ``a_burst_limit_formal``
-   * - ``rtl/cdly/szb_cdly.sv`` 165
+   * - ``rtl/cdly/szb_cdly.sv`` 107
      - ``RecSample: first_offset = addr_t'(WindowTaps - 1);``
      - ``RecSample: first_offset = addr_t'(WindowTaps);``
      - ``ring_read/prove``
