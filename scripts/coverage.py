@@ -247,6 +247,27 @@ def span(fields):
     return lines
 
 
+def coverage_tool(option, target, sources):
+    subprocess.run(["verilator_coverage", option, str(target)] + [str(f) for f in sources],
+                   check=True, stdout=subprocess.DEVNULL)
+
+
+def merge(files, merged, jobs):
+    """Merge the data files in parallel groups, then merge the groups."""
+    groups = [files[index::jobs] for index in range(min(jobs, len(files)))]
+    if len(groups) < 2:
+        coverage_tool("--write", merged, files)
+        return
+    parts = [merged.with_name(f"merged_part{index}.dat") for index in range(len(groups))]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(groups)) as pool:
+        for future in [pool.submit(coverage_tool, "--write", part, group)
+                       for part, group in zip(parts, groups)]:
+            future.result()
+    coverage_tool("--write", merged, parts)
+    for part in parts:
+        part.unlink()
+
+
 def report(args, out, names):
     rules = read_rules(ROOT / args.exclusions)
     files = sorted((out / "data").glob("*.dat"))
@@ -258,10 +279,11 @@ def report(args, out, names):
 
     # Merge with verilator_coverage and read the merged file back
     merged = out / "merged.dat"
-    for option, target in (("--write", merged), ("--write-info", out / "merged.info")):
-        subprocess.run(["verilator_coverage", option, str(target)] + [str(f) for f in files],
-                       check=True, stdout=subprocess.DEVNULL)
-    say(f"merged {len(files)} data files into {merged.relative_to(ROOT)}")
+    started = time.monotonic()
+    merge(files, merged, args.jobs)
+    coverage_tool("--write-info", out / "merged.info", [merged])
+    say(f"merged {len(files)} data files into {merged.relative_to(ROOT)} "
+        f"({time.monotonic() - started:.0f} s)")
 
     # Sum every point over instances and builds, by source position
     code, bins, skipped = {}, {}, {}
