@@ -19,6 +19,7 @@ from .szb_image import (BUILDS, Beam, Entry, Image, RxProfile, TxProfile, angle_
                         fnumber_units, gain_curve, hann_window, linear_positions, rect_window,
                         speed_units, write_image_hex, write_list_hex)
 from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, design_fir
+from .szb_ring_bounds import ring_range_fails
 from .szb_stimulus import Stimulus, write_geometry
 from .szb_tx_model import Limits, duty_walk, validator_codes
 
@@ -179,14 +180,13 @@ def auto_latency(profile, positions, elements, build, beams_used, mode, margin):
 
 
 def ring_check(profile, positions, elements, build, beams_used):
-    """RING_RANGE rule of the validator for the eight-sample window, exact form and bound."""
-    highest, lowest, lead = delay_spread(profile, positions, elements, build, beams_used)
-    if highest == -math.inf:
-        return True
-    newest_ok = highest + WINDOW_AFTER + 1 <= profile.latency
-    exact_oldest_ok = profile.latency - lowest + WINDOW_BEFORE <= RING_LAST
-    bound_oldest_ok = profile.latency + lead + WINDOW_BEFORE <= RING_LAST
-    return newest_ok and exact_oldest_ok and bound_oldest_ok
+    """RING_RANGE rule of the validator, in its fixed-point arithmetic.
+
+    The newest-sample bound is taken at the entry range of each element, which can
+    lie up to a segment before its first active depth, so the exact delays of the
+    active taps alone can pass a profile that the validator rejects.
+    """
+    return not ring_range_fails(positions, profile, min(beams_used, build.beams), elements)
 
 
 def expected_code(image, build, probe_id, limits=None):

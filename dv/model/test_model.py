@@ -24,6 +24,7 @@ from .szb_iqd_model import (SINE, demodulate, demodulate_float, design_fir, fir_
                             output_count)
 from .szb_rx_model import (Firing, ReceiveInput, dc_remove, effective_positions, fine_delay,
                            gain_at, interpolator_bias, load_coefficients, parse_coefficients)
+from .szb_ring_bounds import direction, latency_window, ring_range_fails
 from .szb_stimulus import Stimulus, read_stim_hex, write_stim_hex
 
 REPO_ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -670,6 +671,22 @@ def test_case_one_element_min_latency():
     assert results[0].positions[5, 0] == profile.latency - 5
     assert results[0].good[5].all() and results[0].flags == 0
     assert np.abs(results[0].rf).max() > 100
+
+
+def test_ring_bounds_fixed_point():
+    assert direction(0) == (0, 1 << 20)
+    sine, cosine = direction(8192)
+    assert abs(sine - 2 ** 19.5) <= 1 and abs(cosine - 2 ** 19.5) <= 1
+    case = load_case(os.path.join(CASES, "ring_limit.json"))
+    for image, code in zip(case.images, case.expect_codes):
+        profile = image.rx_profiles[0]
+        beams = max(entry.beams for entry in image.entries)
+        assert ring_range_fails(image.positions_um, profile, beams, 16) == (code == 10)
+    image = case.images[0]
+    profile = image.rx_profiles[0]
+    smallest, largest = latency_window(image.positions_um, profile, 2, 16)
+    for latency, fails in ((smallest - 1, True), (smallest, False), (largest, False), (largest + 1, True)):
+        assert ring_range_fails(image.positions_um, profile, 2, 16, latency) == fails
 
 
 def test_cases_build():
