@@ -12,9 +12,10 @@ import tempfile
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, ROOT)
 
-from dv.model.build_case import (PRI_MARGIN, delay_spread, expected_code, load_case,  # noqa: E402
-                                 make_rx_profile, probe_map, probe_positions)
+from dv.model.build_case import (PRI_MARGIN, expected_code, load_case, make_rx_profile,  # noqa: E402
+                                 probe_map, probe_positions)
 from dv.model.szb_image import BUILDS, SAMPLE_RATE  # noqa: E402
+from dv.model.szb_ring_bounds import latency_window  # noqa: E402
 from dv.model.szb_tx_model import Limits, duty_walk, pulse_cycles  # noqa: E402
 
 CASES_DIR = os.path.join(ROOT, "dv", "tests", "cases")
@@ -34,8 +35,6 @@ CASES = [
 SPEED_MIN = 44800
 SPEED_MAX = 52800
 ANGLE_MAX = 8192
-RING_LAST = 1023
-RING_MARGIN = 2
 DEPTH_LIMIT = 16384
 OUTPUT_BUFFER = {"reduced": 8192, "full": 16384}
 CYCLE_BUDGET = {"reduced": 900_000, "full": 300_000}
@@ -159,20 +158,22 @@ def draw_list(rng, build, profiles, doppler):
     return entries
 
 
-# Latency of every receive profile within the ring bounds
+# Latency of every receive profile within the validator's ring bounds
 def place_latency(rng, build, probe_fields, rx_spec, beams_used):
     positions, elements = probe_positions(build, probe_fields)
-    trial = dict(rx_spec, latency=0)
-    profile = make_rx_profile(trial, positions, elements, build, beams_used)
-    highest, lowest, lead = delay_spread(profile, positions, elements, build, beams_used)
-    if highest == -math.inf:
-        raise Rejected("no active tap")
-    floor_latency = max(2 - rx_spec["start"], int(math.ceil(highest + 5)) + RING_MARGIN)
-    ceiling = int(math.floor(RING_LAST - 3 - max(lead, -lowest))) - RING_MARGIN
-    if floor_latency > ceiling:
-        raise Rejected(f"no latency fits the ring ({floor_latency} above {ceiling})")
-    reach = min(ceiling, floor_latency + rng.choice([0, 40, 200, 1024]))
-    return rng.randint(floor_latency, reach)
+    profile = make_rx_profile(dict(rx_spec, latency=0), positions, elements, build, beams_used)
+    window = latency_window(positions, profile, min(beams_used, build.beams), build.channels)
+    if window is None:
+        raise Rejected("no latency fits the ring")
+    smallest, largest = window
+
+    # Take either bound exactly now and then, as the validator must pass both
+    choice = rng.random()
+    if choice < 0.15:
+        return smallest
+    if choice < 0.25:
+        return largest
+    return rng.randint(smallest, min(largest, smallest + rng.choice([40, 200, 1024])))
 
 
 def draw_image(rng, build, probe, tag, theme, frequency, hv_max):
@@ -269,7 +270,7 @@ def draw_case(rng, theme, build_name, seed):
     probe = draw_probe(rng, build, theme)
     frequency = rng.uniform(0.08, 0.25)
     hv_max = rng.randint(1, 3)
-    swap = theme == "swap" or rng.random() < 0.6
+    swap = theme in ("swap", "stall") or rng.random() < 0.6
     images = [draw_image(rng, build, probe, 1, theme, frequency, hv_max)]
     if swap:
         images.append(draw_image(rng, build, probe, 2, theme, frequency, hv_max))
@@ -368,8 +369,25 @@ def draw_tb(rng, build, theme, model, tb, built, swap):
         firing_bytes = min(entry.beams * line_bytes(profiles[entry.rx]) for entry in first)
         longest = 10 * max(entry.pri for entry in first)
         stall = longest * (2 * OUTPUT_BUFFER[build.name] // firing_bytes + 2)
-        tb["stall_after_lines"] = rng.randint(1, max(1, lines - 2))
+        tb["stall_after_lines"] = rng.randint(1, sum(entry.beams for _, entry in played))
+
+        # Write the second commit while the stall holds, where its first firings are dropped
+        published = 0
+        for start, entry in played:
+            published += entry.beams
+            if published >= tb["stall_after_lines"]:
+                break
+        profile = profiles[entry.rx]
+        stall_start = start + 10 * (profile.latency + profile.start + profile.count)
+        tb["commit2_cycle"] = stall_start + rng.randint(0, stall // 2)
         tb["stall_length"] = stall
+
+        # Count the lines that the buffer can still publish after the stall as old lines
+        smallest = min(line_bytes(profiles[entry.rx]) for entry in first)
+        lines = tb["stall_after_lines"] + OUTPUT_BUFFER[build.name] // smallest + 1 \
+            + after * min(entry.beams for entry in built.images[1].entries)
+        tb["lines"] = lines
+        policy["min_lines"] = lines
         tb["expect_overflow"] = 1
         tb["expect_drops"] = 1
         policy["drops"] = "required"
@@ -440,20 +458,28 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="Write the random top-level cases from their seeds")
     parser.add_argument("--check", action="store_true", help="compare the committed files instead of writing")
     parser.add_argument("--only", help="theme of the one case to write")
+    parser.add_argument("--draw", action="append", default=[], metavar="THEME:BUILD:SEED",
+                        help="draw this case instead of the committed list")
+    parser.add_argument("--out", default=CASES_DIR, help="folder for the case files")
     args = parser.parse_args(argv)
+    cases = CASES
+    if args.draw:
+        cases = [(theme, build_name, int(seed)) for theme, build_name, seed
+                 in (item.split(":") for item in args.draw)]
     differ = 0
-    for theme, build_name, seed in CASES:
+    for theme, build_name, seed in cases:
         if args.only and args.only != theme:
             continue
         spec, attempt, cycles = build_spec(theme, build_name, seed)
         describe(spec, attempt, cycles)
-        path = os.path.join(CASES_DIR, f"{spec['name']}.json")
+        path = os.path.join(args.out, f"{spec['name']}.json")
         if args.check:
             current = open(path).read() if os.path.exists(path) else None
             if current != text_of(spec):
                 say(f"{path} differs from the generator's output")
                 differ += 1
             continue
+        os.makedirs(args.out, exist_ok=True)
         with open(path, "w") as handle:
             handle.write(text_of(spec))
         say(f"wrote {path}")
