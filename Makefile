@@ -47,7 +47,8 @@ synth:
 pnr:
 	PNR_WORK=$(CURDIR)/build/pnr bash syn/pnr.sh
 
-# Replay one reduced case on the synthesized netlist of make pnr
+# Run one reduced case on the synthesized netlist of make pnr, from X in
+# Icarus for its first cycles and whole in Verilator
 gls:
 	GLS_WORK=$(CURDIR)/build/gls bash dv/gls/gls.sh
 

@@ -1,14 +1,14 @@
 #!/bin/bash
-# Szolnok-BF gate-level run of one top-level case on the reduced netlist
+# Szolnok-BF gate-level runs of the reduced netlist
 
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 case_file=$(realpath "${GLS_CASE:-$root/dv/tests/cases/linear16.json}")
 work=$(realpath -m "${GLS_WORK:-$root/build/gls}")
-netlist=$(realpath -m "${GLS_NETLIST:-$root/build/pnr/results/asap7/szolnok_bf/base/1_2_yosys.v}")
-max_cycles=${GLS_MAX_CYCLES:-0}
-timeout_s=${GLS_TIMEOUT:-0}
+netlist=$(realpath -m "${GLS_NETLIST:-$root/build/pnr/synth/results/asap7/szolnok_bf/base/1_2_yosys.v}")
+x_cycles=${GLS_X_CYCLES:-200}
+timeout_s=${GLS_TIMEOUT:-3600}
 build_jobs=${BUILD_JOBS:-2}
 
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
@@ -29,6 +29,7 @@ fi
 run_dir=$work/runs/$name
 mkdir -p "$work" "$run_dir"
 cd "$root"
+echo "[gls] netlist $netlist, case $name"
 
 # Build the case inputs
 echo "[gls] building the inputs of $name in $run_dir"
@@ -39,8 +40,8 @@ python3 -m dv.model.build_case "$case_file" "$run_dir" > "$run_dir/build_case.lo
 }
 
 # Build the RTL testbench with the port recorder
-tb=$work/tb_reduced
-sources=$(find rtl dv/tb dv/gls -name '*.sv' -o -name '*.f' | sort)
+tb=$work/tb_record
+sources="$(find rtl dv/tb -name '*.sv' -o -name '*.f' | sort) dv/gls/szb_gls_record.sv dv/gls/szb_gls_bind.sv"
 if [ ! -x "$tb/szb_tb" ] || [ -n "$(find $sources -newer "$tb/szb_tb" | head -1)" ]; then
   echo "[gls] building the recording RTL testbench (log $tb/build.log)"
   mkdir -p "$tb"
@@ -76,12 +77,12 @@ python3 -m dv.model.check_lines "$case_file" "$run_dir" > "$run_dir/check_lines.
 echo "[gls] RTL run passed in $(($(date +%s) - start)) s, $(($(wc -l < "$trace") - 1)) cycles," \
   "$(grep -c '^LINE' "$run_dir/lines.txt") lines"
 
-# Compile the netlist with the cell and RAM models. The sequential cell
-# models carry edge-sensitive specify paths that Icarus rejects, and the
+# Compile the netlist for Icarus with the cell and RAM models. The sequential
+# cell models carry edge-sensitive specify paths that Icarus rejects, and the
 # run is zero-delay, so their specify blocks are dropped from a copy. Those
 # blocks also drive the delayed copies of the pins that the flop primitives
 # read, so the copy ties each delayed pin to its pin.
-echo "[gls] compiling the netlist $netlist"
+echo "[gls] compiling the netlist for Icarus (log $work/compile.log)"
 sed '/^\s*specify/,/^\s*endspecify/d' "$cells"/asap7sc7p5t_SEQ_RVT_*.v |
   perl -pe 'if (/^(\s*)wire\s+(delayed_\w+(?:\s*,\s*delayed_\w+)*)\s*;/) {
     my $indent = $1;
@@ -90,31 +91,63 @@ sed '/^\s*specify/,/^\s*endspecify/d' "$cells"/asap7sc7p5t_SEQ_RVT_*.v |
   }' > "$work/seq_cells.v"
 start=$(date +%s)
 iverilog -g2012 -o "$work/replay.vvp" -s szb_gls_replay dv/gls/szb_gls_replay.sv \
-  dv/gls/fakeram_512x8.v dv/gls/fakeram7_2048x39.v dv/gls/fakeregfile_128x64.v \
+  dv/gls/szb_gls_ram.v dv/gls/fakeram_macros.v \
   $(ls "$cells"/*RVT*.v | grep -v _SEQ_) "$work/seq_cells.v" "$cells/empty.v" "$netlist" \
   > "$work/compile.log" 2>&1 || {
   tail -20 "$work/compile.log"
-  echo "[gls] FAIL: netlist compile"
+  echo "[gls] FAIL: netlist compile for Icarus"
   exit 1
 }
 echo "[gls] compiled in $(($(date +%s) - start)) s"
 
-# Replay the recorded inputs on the netlist, started from X
-echo "[gls] replaying $name on the netlist (log $run_dir/replay.log)"
+# Replay the start of the recording on the netlist in Icarus, from X
+echo "[gls] replaying reset and $x_cycles cycles of $name on the netlist in Icarus, from X" \
+  "(log $run_dir/replay.log)"
 start=$(date +%s)
 status=0
-timeout "$timeout_s" vvp -n "$work/replay.vvp" "+trace=$trace" "+max_cycles=$max_cycles" \
+timeout "$timeout_s" vvp -n "$work/replay.vvp" "+trace=$trace" "+check_cycles=$x_cycles" \
   > "$run_dir/replay.log" 2>&1 || status=$?
-grep '^replay:\|^  output' "$run_dir/replay.log" | tail -30
+grep '^replay: [0-9]* cycles\|^replay: [0-9]* write\|^replay: cycle [0-9]* differs\|^  output' \
+  "$run_dir/replay.log" | head -40 || true
 echo "[gls] replay ran $(($(date +%s) - start)) s"
+replay_ok=0
 if [ "$status" -eq 124 ]; then
-  echo "[gls] FAIL: replay stopped by the ${timeout_s} s time limit"
-  exit 1
+  echo "[gls] FAIL: Icarus replay stopped by the ${timeout_s} s time limit"
+elif grep -qx PASS "$run_dir/replay.log"; then
+  echo "[gls] Icarus from X: every control output known after reset, and $x_cycles cycles" \
+    "after the reset release match the RTL run"
+  replay_ok=1
+else
+  grep -x 'FAIL.*' "$run_dir/replay.log" || echo "[gls] no verdict in the replay log"
+  echo "[gls] FAIL: Icarus replay of $name on the netlist"
 fi
-if grep -qx PASS "$run_dir/replay.log"; then
-  echo "[gls] PASS: $name on the netlist matches the RTL run"
+
+# Run the whole case on the netlist in Verilator, through the case runner
+# and with the flops of dv/gls, and check its lines against the model
+echo "[gls] running $name on the netlist in Verilator (log $work/netlist/run_case.log)"
+mkdir -p "$work/netlist"
+start=$(date +%s)
+status=0
+SZB_GLS_NETLIST=$netlist BUILD_JOBS=$build_jobs python3 dv/tests/run_case.py \
+  --build-root "$work/netlist" --timeout "$timeout_s" "$case_file" \
+  > "$work/netlist/run_case.log" 2>&1 || status=$?
+grep -v '^  %Warning\|^  \s' "$work/netlist/run_case.log" |
+  grep 'run_case: \|cycles [0-9]*, lines\|check_lines: [0-9]* of\|check_lines: PASS\|check_commit: PASS\|FAIL' |
+  tail -30 || true
+echo "[gls] Verilator run took $(($(date +%s) - start)) s"
+case_ok=0
+if [ "$status" -eq 0 ] && grep -q "^run_case: PASS ($name)" "$work/netlist/run_case.log"; then
+  case_ok=1
+  echo "[gls] Verilator: $name passed on the netlist," \
+    "$(grep -o 'cycles [0-9]*, lines published [0-9]*' "$work/netlist/run_case.log" | tail -1)," \
+    "$(grep -o 'check_lines: [0-9]* of [0-9]* lines match the model' "$work/netlist/run_case.log" | tail -1)"
+else
+  echo "[gls] FAIL: $name on the netlist in Verilator"
+fi
+
+if [ "$replay_ok" -eq 1 ] && [ "$case_ok" -eq 1 ]; then
+  echo "[gls] PASS: $name on the netlist"
   exit 0
 fi
-grep -x 'FAIL.*\|STOPPED.*' "$run_dir/replay.log" || echo "[gls] no verdict in the replay log"
-echo "[gls] FAIL: $name on the netlist"
+echo "[gls] FAIL: gate-level runs of $name"
 exit 1

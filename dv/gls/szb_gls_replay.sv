@@ -37,8 +37,6 @@ module szb_gls_replay;
   // Input fields, as offsets in the input word
   localparam integer WReadyBit = 144;
 
-  // Cycles after the reset release before every control output must be known
-  localparam integer SettleCycles = 8;
   localparam integer MaxReports = 20;
 
   reg clk;
@@ -56,7 +54,7 @@ module szb_gls_replay;
   integer got;
   integer in_width;
   integer out_width;
-  integer max_cycles;
+  integer check_cycles;
   integer cycle;
   integer released;
   integer unknown_cycles;
@@ -143,7 +141,7 @@ module szb_gls_replay;
       $display("FAIL: no +trace=");
       $finish;
     end
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
+    if (!$value$plusargs("check_cycles=%d", check_cycles)) check_cycles = 0;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("FAIL: cannot open the trace");
@@ -151,8 +149,8 @@ module szb_gls_replay;
     end
     got = $fscanf(fd, "WIDTHS %d %d\n", in_width, out_width);
     if (got != 2 || in_width != InWidth || out_width != OutWidth) begin
-      $display("FAIL: trace widths %0d %0d, replay expects %0d %0d", in_width, out_width,
-               InWidth, OutWidth);
+      $display("FAIL: trace widths %0d %0d, replay expects %0d %0d", in_width, out_width, InWidth,
+               OutWidth);
       $finish;
     end
 
@@ -166,16 +164,17 @@ module szb_gls_replay;
     done = 1'b0;
 
     // Apply the first cycle from the start, then each cycle on the falling
-    // edge before the rising edge that samples it
+    // edge before the rising edge that samples it. Stop at the end of the
+    // trace, or check_cycles after the reset release when it is set.
     read_cycle();
-    while (!done && (max_cycles == 0 || cycle < max_cycles)) begin
+    while (!done && !(check_cycles > 0 && released >= 0 && cycle - released >= check_cycles)) begin
       @(negedge clk);
       if (cycle > 0) read_cycle();
       if (!done) begin
         #(HalfPeriod - 10);
         check_cycle();
         cycle = cycle + 1;
-        if (cycle % 500 == 0) begin
+        if (cycle % 50 == 0) begin
           $display("replay: cycle %0d, %0d write beats, %0d mismatching, %0d unknown", cycle,
                    beats, mismatch_cycles, unknown_cycles);
           $fflush();
@@ -183,13 +182,17 @@ module szb_gls_replay;
       end
     end
 
-    $display("replay: %0d cycles replayed, reset released at cycle %0d", cycle, released);
-    $display("replay: %0d write beats compared, %0d cycles mismatching, %0d cycles with an unknown control output after reset, %0d cycles with an unknown output during reset",
-             beats, mismatch_cycles, unknown_cycles, reset_unknown_cycles);
-    if (!done) begin
-      $display("STOPPED: cycle limit %0d reached before the end of the trace", max_cycles);
-    end else if (released < 0) begin
+    $display(
+        "replay: %0d cycles replayed, reset released at cycle %0d, %0d cycles compared after it",
+        cycle, released, (released < 0) ? 0 : cycle - released);
+    $display(
+        "replay: %0d write beats compared, %0d cycles mismatching, %0d cycles with an unknown control output after reset, %0d cycles in reset with an unknown control output",
+        beats, mismatch_cycles, unknown_cycles, reset_unknown_cycles);
+    if (released < 0 || cycle == released) begin
       $display("FAIL: the reset is never released in the trace");
+    end else if (check_cycles > 0 && cycle - released < check_cycles) begin
+      $display("FAIL: the trace ends %0d cycles after the reset release, before %0d",
+               cycle - released, check_cycles);
     end else if (mismatch_cycles != 0 || unknown_cycles != 0) begin
       $display("FAIL");
     end else begin
@@ -206,32 +209,31 @@ module szb_gls_replay;
         if (^(out & control_mask) === 1'bx) reset_unknown_cycles = reset_unknown_cycles + 1;
       end else begin
         if (released < 0) released = cycle;
-        if (cycle - released >= SettleCycles) begin
-          // Every control output, and each payload while it is valid
-          check_mask = control_mask;
-          if (expect_q[AwValidBit]) check_mask = check_mask | aw_mask;
-          if (expect_q[WValidBit]) check_mask = check_mask | w_mask;
-          if (expect_q[ArValidBit]) check_mask = check_mask | ar_mask;
-          if (expect_q[PreadyBit]) check_mask = check_mask | prdata_mask;
-          if (expect_q[WValidBit] && in_q[WReadyBit]) beats = beats + 1;
 
-          bad = (out ^ expect_q) & check_mask;
-          if (^(out & control_mask) === 1'bx) begin
-            unknown_cycles = unknown_cycles + 1;
-          end
-          if (bad !== {OutWidth{1'b0}}) begin
-            mismatch_cycles = mismatch_cycles + 1;
-            if (reports < MaxReports) begin
-              reports = reports + 1;
-              $display("replay: cycle %0d differs from the RTL run", cycle);
-              $fflush();
-              listed = 0;
-              for (bit_index = 0; bit_index < OutWidth; bit_index = bit_index + 1) begin
-                if (bad[bit_index] !== 1'b0 && listed < 8) begin
-                  listed = listed + 1;
-                  $display("  output bit %0d (%0s): netlist %b, RTL %b", bit_index,
-                           field(bit_index), out[bit_index], expect_q[bit_index]);
-                end
+        // Every control output, and each payload while it is valid
+        check_mask = control_mask;
+        if (expect_q[AwValidBit]) check_mask = check_mask | aw_mask;
+        if (expect_q[WValidBit]) check_mask = check_mask | w_mask;
+        if (expect_q[ArValidBit]) check_mask = check_mask | ar_mask;
+        if (expect_q[PreadyBit]) check_mask = check_mask | prdata_mask;
+        if (expect_q[WValidBit] && in_q[WReadyBit]) beats = beats + 1;
+
+        bad = (out ^ expect_q) & check_mask;
+        if (^(out & control_mask) === 1'bx) begin
+          unknown_cycles = unknown_cycles + 1;
+        end
+        if (bad !== {OutWidth{1'b0}}) begin
+          mismatch_cycles = mismatch_cycles + 1;
+          if (reports < MaxReports) begin
+            reports = reports + 1;
+            $display("replay: cycle %0d differs from the RTL run", cycle);
+            $fflush();
+            listed = 0;
+            for (bit_index = 0; bit_index < OutWidth; bit_index = bit_index + 1) begin
+              if (bad[bit_index] !== 1'b0 && listed < 8) begin
+                listed = listed + 1;
+                $display("  output bit %0d (%0s): netlist %b, RTL %b", bit_index, field(bit_index),
+                         out[bit_index], expect_q[bit_index]);
               end
             end
           end
