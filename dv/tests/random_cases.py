@@ -41,6 +41,7 @@ CYCLE_BUDGET = {"reduced": 900_000, "full": 300_000}
 RUN_START = {"fetch": 9_000, "apb": 23_000}
 VALIDATE_CYCLES = 10_000
 SETUP_FRAMES = 128
+AFE_AFTER_CONTROL = 4000
 DRAW_LIMIT = 200
 
 
@@ -77,17 +78,26 @@ def element_x(probe, element):
     return int(round((element - centre) * probe["pitch_um"]))
 
 
-def draw_span(rng, elements, least):
+def draw_span(rng, elements, least, dead):
     if rng.random() < 0.4:
-        return "all", list(range(elements))
-    width = rng.randint(max(1, int(least * elements)), elements)
-    first = rng.randint(0, elements - width)
-    return {"from": first, "to": first + width - 1}, list(range(first, first + width))
+        span = list(range(elements))
+        spec = "all"
+    else:
+        width = rng.randint(max(1, int(least * elements)), elements)
+        first = rng.randint(0, elements - width)
+        span = list(range(first, first + width))
+        spec = {"from": first, "to": first + width - 1}
+
+    # Leave out the dead elements, whose channels are masked
+    members = [element for element in span if element not in dead]
+    if not members:
+        raise Rejected("a span holds only dead elements")
+    return (spec if members == span else members), members
 
 
 # Receive profile, latency left for later
 def draw_rx(rng, build, probe, beams, fmt, frequency, depth_max):
-    aperture_spec, aperture = draw_span(rng, probe["elements"], 0.3)
+    aperture_spec, aperture = draw_span(rng, probe["elements"], 0.3, probe["dead"])
     speed = rng.randint(SPEED_MIN, SPEED_MAX)
     start = rng.choice([0, rng.randint(1, 64), rng.randint(64, 700), rng.randint(700, 4000)])
     middle = min(2000, depth_max)
@@ -122,8 +132,8 @@ def draw_rx(rng, build, probe, beams, fmt, frequency, depth_max):
 
 
 # Transmit profile
-def draw_tx(rng, elements, hv_max):
-    enable_spec, _ = draw_span(rng, elements, 0.25)
+def draw_tx(rng, elements, hv_max, dead):
+    enable_spec, _ = draw_span(rng, elements, 0.25, dead)
     ramp = rng.choice(["zero", "ramp", "random"])
     if ramp == "zero":
         delays = [0] * elements
@@ -192,7 +202,7 @@ def draw_image(rng, build, probe, tag, theme, frequency, hv_max):
     rx_specs = [draw_rx(rng, build, probe, beams, fmt, frequency,
                         depth_max if kind == "bmode" else 1000)
                 for fmt, beams, kind in profiles]
-    tx_specs = [draw_tx(rng, probe["elements"], hv_max) for _ in range(rng.randint(1, 2))]
+    tx_specs = [draw_tx(rng, probe["elements"], hv_max, probe["dead"]) for _ in range(rng.randint(1, 2))]
     items = draw_list(rng, build, profiles, doppler)
 
     # Fix each profile's latency for the largest beam count that names it
@@ -222,7 +232,12 @@ def used_elements(images, elements):
     for image in images:
         for spec in image["rx_profiles"] + image["tx_profiles"]:
             span = spec.get("aperture", spec.get("enable"))
-            used.update(range(span["from"], span["to"] + 1) if isinstance(span, dict) else range(elements))
+            if isinstance(span, dict):
+                used.update(range(span["from"], span["to"] + 1))
+            elif isinstance(span, list):
+                used.update(span)
+            else:
+                used.update(range(elements))
     return used
 
 
@@ -268,6 +283,9 @@ def draw_limits(rng, images_built):
 def draw_case(rng, theme, build_name, seed):
     build = BUILDS[build_name]
     probe = draw_probe(rng, build, theme)
+    probe["dead"] = []
+    if rng.random() < 0.6:
+        probe["dead"] = sorted(rng.sample(range(build.channels), rng.randint(1, max(1, build.channels // 8))))
     frequency = rng.uniform(0.08, 0.25)
     hv_max = rng.randint(1, 3)
     swap = theme in ("swap", "stall") or rng.random() < 0.6
@@ -275,13 +293,14 @@ def draw_case(rng, theme, build_name, seed):
     if swap:
         images.append(draw_image(rng, build, probe, 2, theme, frequency, hv_max))
 
-    # Mask some channels that no aperture or transmit enable uses
+    # Mask the channels of the dead elements and some that nothing uses
     used = used_elements(images, build.channels)
     mapping = probe_map(build, probe_spec(probe))
-    channels = sorted(mapping[element] for element in used)
-    spare = [channel for channel in range(build.channels) if channel not in channels]
-    if spare and rng.random() < 0.7:
-        channels = sorted(channels + rng.sample(spare, rng.randint(0, len(spare))))
+    masked = {mapping[element] for element in probe["dead"]}
+    spare = [mapping[element] for element in range(build.channels) if element not in used]
+    if spare and rng.random() < 0.5:
+        masked.update(rng.sample(spare, rng.randint(0, len(spare))))
+    channels = [channel for channel in range(build.channels) if channel not in masked]
     probe["mask"] = channels if len(channels) < build.channels else "all"
 
     model = {"probe": probe_spec(probe), "images": images,
@@ -352,6 +371,10 @@ def draw_tb(rng, build, theme, model, tb, built, swap):
     # DC tracking or a frozen estimate
     if "dc" in model["stimulus"]:
         tb["rx_ctrl"] = f"{rng.randint(6, 14):x}{rng.randint(0, 1)}"
+
+        # Start the AFEs after the tracking mode is set, which the model assumes from the lock on
+        if tb["rx_ctrl"].endswith("1"):
+            tb["afe_start"] += AFE_AFTER_CONTROL
 
     # Safety limits with room for the lists
     limits = draw_limits(rng, built.images)
