@@ -377,6 +377,17 @@ module szb_tb_top;
     end
   endfunction
 
+  // Open one log of the run folder, or end the run
+  function automatic int open_log(string name);
+    int fd;
+    fd = $fopen({run_dir, "/", name}, "w");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot write %s/%s", run_dir, name));
+      finish_run();
+    end
+    return fd;
+  endfunction
+
   function automatic logic [39:0] buffer_addr(int unsigned slot);
     return buf_base + 40'(slot) * 40'(buf_stride);
   endfunction
@@ -408,6 +419,44 @@ module szb_tb_top;
       @(posedge clk);
       service();
     end
+  endtask
+
+  // Read a register every period cycles until one of its bits has a level
+  // The time-out message ends with the register name and gets its value appended.
+  task automatic poll_bit(logic [17:0] addr, int unsigned index, bit level, int unsigned period,
+                          longint unsigned limit, bit serve, string message,
+                          output logic [31:0] value, output bit reached);
+    longint unsigned start;
+    reached = 0;
+    start = cycle;
+    do begin
+      if (serve) wait_cycles(period);
+      else repeat (period) @(posedge clk);
+      u_apb.read(addr, value);
+      if (cycle - start > limit) begin
+        tb_error($sformatf("%s %h", message, value));
+        return;
+      end
+    end while (value[index] != level);
+    reached = 1;
+  endtask
+
+  // Wait for the HV rise of the next firing, collecting lines meanwhile
+  task automatic wait_firing(string purpose, output bit seen);
+    longint unsigned last_rise;
+    longint unsigned start;
+    seen = 0;
+    last_rise = hv_rise_cycle;
+    start = cycle;
+    while (hv_rise_cycle == last_rise) begin
+      @(posedge clk);
+      service();
+      if (cycle - start > IdleTimeout) begin
+        tb_error($sformatf("no firing seen %s", purpose));
+        return;
+      end
+    end
+    seen = 1;
   endtask
 
   // Give one descriptor to the block with a free buffer
@@ -899,17 +948,10 @@ module szb_tb_top;
   // Wait for lock and log it
   task automatic log_lock();
     logic [31:0] value;
-    longint unsigned start;
+    bit locked;
     int marker;
-    start = cycle;
-    do begin
-      wait_cycles(32);
-      u_apb.read(RegRxStatus, value);
-      if (cycle - start > LockTimeout) begin
-        tb_error($sformatf("receiver not locked, RX_STATUS %h", value));
-        break;
-      end
-    end while (!value[RxLocked]);
+    poll_bit(RegRxStatus, RxLocked, 1, 32, LockTimeout, 1, "receiver not locked, RX_STATUS", value,
+             locked);
     u_apb.read(RegRxLockIndex, value);
     marker = u_afe.aligning_marker();
     for (int lane = 0; lane < Cfg.NumLanes; lane++) begin
@@ -956,16 +998,10 @@ module szb_tb_top;
     logic [31:0] value;
     logic [15:0] done_before;
     longint unsigned start;
+    bit stopped;
     u_apb.write(RegCtrl, 32'h1 << CtrlStop);
-    start = cycle;
-    do begin
-      wait_cycles(64);
-      u_apb.read(RegStatus, value);
-      if (cycle - start > IdleTimeout) begin
-        tb_error($sformatf("sequencer still running after STOP, STATUS %h", value));
-        break;
-      end
-    end while (value[StatusRunning]);
+    poll_bit(RegStatus, StatusRunning, 0, 64, IdleTimeout, 1,
+             "sequencer still running after STOP, STATUS", value, stopped);
     running = 0;
 
     // Wait for DMA idle with no new line for a while
@@ -1045,17 +1081,10 @@ module szb_tb_top;
   task automatic drain_and_reset();
     logic [31:0] value;
     logic [31:0] status;
-    longint unsigned start;
+    bit idle;
     u_apb.write(RegDmaCtrl, (32'h1 << DmaEnable) | (32'h1 << DmaDrain));
-    start = cycle;
-    do begin
-      repeat (16) @(posedge clk);
-      u_apb.read(RegDmaStatus, value);
-      if (cycle - start > IdleTimeout) begin
-        tb_error($sformatf("DMA not idle after drain, DMA_STATUS %h", value));
-        break;
-      end
-    end while (!value[DmaIdle]);
+    poll_bit(RegDmaStatus, DmaIdle, 1, 16, IdleTimeout, 0, "DMA not idle after drain, DMA_STATUS",
+             value, idle);
     u_apb.read(RegStatus, status);
     if (!status[StatusDmaIdle]) tb_error($sformatf("STATUS %h lacks DMA_IDLE", status));
     if (u_mem.write_outstanding() != 0 || u_mem.read_outstanding() != 0) begin
@@ -1121,34 +1150,19 @@ module szb_tb_top;
   // Wait until the sequencer has stopped by itself
   task automatic wait_stopped();
     logic [31:0] value;
-    longint unsigned start;
-    start = cycle;
-    do begin
-      wait_cycles(64);
-      u_apb.read(RegStatus, value);
-      if (cycle - start > IdleTimeout) begin
-        tb_error($sformatf("sequencer still running, STATUS %h", value));
-        return;
-      end
-    end while (value[StatusRunning]);
+    bit stopped;
+    poll_bit(RegStatus, StatusRunning, 0, 64, IdleTimeout, 1, "sequencer still running, STATUS",
+             value, stopped);
+    if (!stopped) return;
     tb_info($sformatf("sequencer stopped, %0d lines published", published));
   endtask
 
   // Wait for a transmit fault with one cause and check the status bits
   task automatic wait_fault(int unsigned cause, output bit latched);
     logic [31:0] value;
-    longint unsigned start;
-    latched = 0;
-    start = cycle;
-    do begin
-      wait_cycles(16);
-      u_apb.read(RegTxStatus, value);
-      if (cycle - start > IdleTimeout) begin
-        tb_error($sformatf("no transmit fault, TX_STATUS %h", value));
-        return;
-      end
-    end while (!value[TxFault]);
-    latched = 1;
+    poll_bit(RegTxStatus, TxFault, 1, 16, IdleTimeout, 1, "no transmit fault, TX_STATUS", value,
+             latched);
+    if (!latched) return;
     tb_info($sformatf("transmit fault latched, TX_STATUS %h", value));
     if (value[4:0] != 5'(1 << cause)) begin
       tb_error($sformatf("TX_STATUS %h, expected cause bit %0d alone", value, cause));
@@ -1192,14 +1206,47 @@ module szb_tb_top;
     tb_info("fault cleared and transmit disabled");
   endtask
 
+  // Release the forced transmit codes, and the HV level if it was forced
+  task automatic release_force(bit with_hv);
+    @(negedge clk);
+    release u_dut.tx_code;
+    if (with_hv) release u_dut.tx_hv;
+    force_active = 0;
+    $fdisplay(pulser_fd, "RELEASE %0d", cycle + 1);
+  endtask
+
+  // Check that the fault outlives the released violation
+  task automatic check_released(int unsigned cause);
+    logic [31:0] value;
+    wait_cycles(16);
+    u_apb.read(RegTxStatus, value);
+    if (value[TxViolation] || !value[TxFault] || value[4:0] != 5'(1 << cause)) begin
+      tb_error($sformatf("TX_STATUS %h after the release", value));
+    end
+  endtask
+
+  // Clear a latched fault and its interrupt event, and check that both go
+  task automatic clear_tx_fault();
+    logic [31:0] value;
+    u_apb.write(RegTxClear, TxClearKey);
+    u_apb.read(RegTxStatus, value);
+    if (value != 0) tb_error($sformatf("TX_STATUS %h after the clear", value));
+    u_apb.read(RegStatus, value);
+    if (value[StatusTxFault]) tb_error($sformatf("STATUS %h keeps TX_FAULT after the clear", value));
+    u_apb.write(RegIrqStatus, 32'h1 << IrqTxFault);
+    repeat (4) @(posedge clk);
+    if (irq_sampled !== 1'b0 && (irq_enable & ~(32'h1 << IrqTxFault)) == 0) begin
+      tb_error("irq_o high after TX_FAULT was cleared");
+    end
+  endtask
+
   // Force bursts in successive firings until DUTY trips, then clear and run again
   // Each firing gets one forced burst of force_length pulse cycles, under
   // burst_max and before the next announcement, so only the duty bound can
   // stop the pattern. The force is held after the trip to keep the violation.
   task automatic duty_fault();
     logic [31:0] value;
-    longint unsigned seen;
-    longint unsigned start;
+    bit seen;
     int unsigned bursts;
     bit latched;
     if (!irq_enable[IrqTxFault] || force_length == 0 || force_length >= safe_limits.burst_max) begin
@@ -1212,23 +1259,13 @@ module szb_tb_top;
     while (!irq) begin
       if (bursts == MaxDutyBursts) begin
         tb_error($sformatf("no DUTY fault after %0d forced bursts", bursts));
-        @(negedge clk);
-        release u_dut.tx_code;
-        $fdisplay(pulser_fd, "RELEASE %0d", cycle + 1);
+        release_force(0);
         return;
       end
 
       // Wait for the HV rise of the next firing
-      seen = hv_rise_cycle;
-      start = cycle;
-      while (hv_rise_cycle == seen) begin
-        @(posedge clk);
-        service();
-        if (cycle - start > IdleTimeout) begin
-          tb_error("no firing seen for the forced duty pattern");
-          return;
-        end
-      end
+      wait_firing("for the forced duty pattern", seen);
+      if (!seen) return;
       wait_cycles(force_offset);
 
       // Drive every channel at +HV for one burst
@@ -1238,9 +1275,7 @@ module szb_tb_top;
       bursts++;
       repeat (force_length) @(posedge clk);
       if (irq) break;
-      @(negedge clk);
-      release u_dut.tx_code;
-      $fdisplay(pulser_fd, "RELEASE %0d", cycle + 1);
+      release_force(0);
     end
     tb_info($sformatf("irq_o high in forced burst %0d of %0d pulse cycles", bursts, force_length));
 
@@ -1260,26 +1295,11 @@ module szb_tb_top;
     end
 
     // Release, then clear once the sequencer has stopped
-    @(negedge clk);
-    release u_dut.tx_code;
-    $fdisplay(pulser_fd, "RELEASE %0d", cycle + 1);
-    wait_cycles(16);
-    u_apb.read(RegTxStatus, value);
-    if (value[TxViolation] || !value[TxFault] || value[4:0] != 5'(1 << TxCauseDuty)) begin
-      tb_error($sformatf("TX_STATUS %h after the release", value));
-    end
+    release_force(0);
+    check_released(TxCauseDuty);
     wait_stopped();
     running = 0;
-    u_apb.write(RegTxClear, TxClearKey);
-    u_apb.read(RegTxStatus, value);
-    if (value != 0) tb_error($sformatf("TX_STATUS %h after the clear", value));
-    u_apb.read(RegStatus, value);
-    if (value[StatusTxFault]) tb_error($sformatf("STATUS %h keeps TX_FAULT after the clear", value));
-    u_apb.write(RegIrqStatus, 32'h1 << IrqTxFault);
-    repeat (4) @(posedge clk);
-    if (irq_sampled !== 1'b0 && (irq_enable & ~(32'h1 << IrqTxFault)) == 0) begin
-      tb_error("irq_o high after TX_FAULT was cleared");
-    end
+    clear_tx_fault();
     tb_info("DUTY fault cleared");
 
     // Run again, the first boundary waits for the duty window
@@ -1294,21 +1314,15 @@ module szb_tb_top;
   // Change the probe in a burst and wait for the holdoff to stop the sequencer
   task automatic probe_change();
     logic [31:0] value;
-    longint unsigned start;
+    bit held;
     wait_burst();
     repeat (probe_delay) @(posedge clk);
     @(negedge clk);
     probe_id = probe_new;
     tb_info($sformatf("probe ID changed to %0d in a burst", probe_new));
-    start = cycle;
-    do begin
-      wait_cycles(16);
-      u_apb.read(RegStatus, value);
-      if (cycle - start > IdleTimeout) begin
-        tb_error($sformatf("no holdoff after the probe change, STATUS %h", value));
-        return;
-      end
-    end while (!value[StatusHoldoff]);
+    poll_bit(RegStatus, StatusHoldoff, 1, 16, IdleTimeout, 1,
+             "no holdoff after the probe change, STATUS", value, held);
+    if (!held) return;
     if (value[23:16] != probe_new) tb_error($sformatf("STATUS %h, probe ID %0d", value, probe_new));
     u_apb.read(RegIrqStatus, value);
     if (!value[IrqHoldoff]) tb_error($sformatf("IRQ_STATUS %h lacks HOLDOFF", value));
@@ -1412,18 +1426,12 @@ module szb_tb_top;
   // Reset with every port busy: lanes, an APB access, a table fetch, line writes and a burst
   task automatic reset_in_traffic();
     longint unsigned start;
-    longint unsigned seen;
+    bit seen;
     bit cut_error;
     bit cut_done;
 
     // Start a table fetch at a firing start, so that it overlaps the burst and the line writes
-    seen = hv_rise_cycle;
-    start = cycle;
-    while (hv_rise_cycle == seen && cycle - start < IdleTimeout) begin
-      @(posedge clk);
-      service();
-    end
-    if (hv_rise_cycle == seen) tb_error("no firing seen before the reset");
+    wait_firing("before the reset", seen);
     prepare_fetch(0);
     issue_commit(0, 1);
     start = cycle;
@@ -1458,8 +1466,7 @@ module szb_tb_top;
   // The force reaches the inputs of the safety unit only, from the testbench.
   task automatic forced_fault();
     logic [31:0] value;
-    longint unsigned seen;
-    longint unsigned start;
+    bit seen;
     int unsigned cause;
     bit latched;
     cause = force_fault == "burst" ? 0 : force_fault == "hv" ? 2 : force_fault == "code" ? 3 : 5;
@@ -1473,16 +1480,8 @@ module szb_tb_top;
     end
 
     // Start in a firing, after its HV window
-    seen = hv_rise_cycle;
-    start = cycle;
-    while (hv_rise_cycle == seen) begin
-      @(posedge clk);
-      service();
-      if (cycle - start > IdleTimeout) begin
-        tb_error("no firing seen for the forced fault");
-        return;
-      end
-    end
+    wait_firing("for the forced fault", seen);
+    if (!seen) return;
     wait_cycles(force_offset);
 
     // Select the HV level ahead of the pulses, as a pulser needs
@@ -1556,31 +1555,14 @@ module szb_tb_top;
     end
 
     // Release, refuse a wrong key, then clear
-    @(negedge clk);
-    release u_dut.tx_code;
-    if (cause == 2) release u_dut.tx_hv;
-    force_active = 0;
-    $fdisplay(pulser_fd, "RELEASE %0d", cycle + 1);
-    wait_cycles(16);
-    u_apb.read(RegTxStatus, value);
-    if (value[TxViolation] || !value[TxFault] || value[4:0] != 5'(1 << cause)) begin
-      tb_error($sformatf("TX_STATUS %h after the release", value));
-    end
+    release_force(cause == 2);
+    check_released(cause);
 
     // The latched fault stops the sequencer at the next boundary, whether it
     // is cleared before that boundary or after it
     if (!force_clear_early) wait_stopped();
     u_apb.write_refused(RegTxClear, 32'h0);
-    u_apb.write(RegTxClear, TxClearKey);
-    u_apb.read(RegTxStatus, value);
-    if (value != 0) tb_error($sformatf("TX_STATUS %h after the clear", value));
-    u_apb.read(RegStatus, value);
-    if (value[StatusTxFault]) tb_error($sformatf("STATUS %h keeps TX_FAULT after the clear", value));
-    u_apb.write(RegIrqStatus, 32'h1 << IrqTxFault);
-    repeat (4) @(posedge clk);
-    if (irq_sampled !== 1'b0 && (irq_enable & ~(32'h1 << IrqTxFault)) == 0) begin
-      tb_error("irq_o high after TX_FAULT was cleared");
-    end
+    clear_tx_fault();
     if (force_clear_early) wait_stopped();
     u_apb.write(RegTxCtrl, 32'h0);
     tb_info($sformatf("%s fault cleared and transmit disabled", force_fault));
@@ -1830,23 +1812,11 @@ module szb_tb_top;
       end
     end
 
-    // Open the line log
-    lines_fd = $fopen({run_dir, "/lines.txt"}, "w");
-    if (lines_fd == 0) begin
-      tb_error($sformatf("cannot write %s/lines.txt", run_dir));
-      finish_run();
-    end
-    pulser_fd = $fopen({run_dir, "/pulser.txt"}, "w");
-    if (pulser_fd == 0) begin
-      tb_error($sformatf("cannot write %s/pulser.txt", run_dir));
-      finish_run();
-    end
+    // Open the logs
+    lines_fd  = open_log("lines.txt");
+    pulser_fd = open_log("pulser.txt");
     $fdisplay(pulser_fd, "P %0d %h %h", cycle, hv_sel, pulser);
-    commits_fd = $fopen({run_dir, "/commits.txt"}, "w");
-    if (commits_fd == 0) begin
-      tb_error($sformatf("cannot write %s/commits.txt", run_dir));
-      finish_run();
-    end
+    commits_fd = open_log("commits.txt");
     if (num_images == 0) tb_error("no +image0 given");
     tb_info($sformatf("testbench: %0d channels, %0d lanes, load %s, %0d lines, seed %0d",
                       Cfg.NumChannels, Cfg.NumLanes, load_mode, lines_target, seed));
