@@ -224,6 +224,35 @@ the same format.
      - reduced
      - one lane loses an unmarked group, which a filler group replaces, RX_ERROR flag
 
+A second set of reduced cases reaches validator codes, lane faults, drops and
+line formats that the cases above leave out:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what it exercises
+   * - ``commit_reject_format``
+     - a second image whose list entry names a transmit profile that does not exist, rejected with BAD_FORMAT while running
+   * - ``commit_reject_fnumber``
+     - a second image with F-number 0.5, rejected with BAD_FNUMBER
+   * - ``commit_reject_angle``
+     - a second image steered to 50 degrees, rejected with UNSUPPORTED, its commit written as a line ends
+   * - ``commit_reject_segment``
+     - a second image with a 4-cycle transmit segment, rejected with TX_LIMIT
+   * - ``ring_range_entry_bound``
+     - a second image whose short line lies at the entry-range bound, rejected with RING_RANGE
+   * - ``commit_line_end_long_pri``
+     - the commit of ``commit_line_end`` with a PRI of 2,048 frames
+   * - ``lane_tlast_before_run``, ``lane_tuser_before_run``, ``lane_stop_before_run``, ``lane_overflow_before_run``
+     - a misplaced ``tlast`` or ``tuser`` on lane 1, every lane stopped for 20 samples, or lane 1 sending regardless of ``tready`` for 64 samples, from AFE sample 300 before RUN, then every line checked and accounted for
+   * - ``format_ensemble_mix``
+     - RF and IQ ensembles of 2, 3, 4, 5, 9 and 17 firings, then one and two beams of RF and of IQ at every decimation, 95 lines
+   * - ``drop_size_short_buffer``
+     - buffers of 512 bytes, lines dropped with DROP_SIZE and counted
+   * - ``drop_nobuf_host_lag``
+     - a ring of two descriptors and a host that waits 20,000 cycles after each line, lines dropped with DROP_NOBUF and counted
+
 The model reads a lane fault as follows. A lane that loses the unmarked group
 of AFE sample ``s`` queues a filler in its place, so its channels are zero, with
 the error bit, in the vector of sample ``s`` only. The model also sets the error
