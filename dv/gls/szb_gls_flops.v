@@ -1,10 +1,9 @@
 // Flops of the reduced netlist for the Verilator run
 
-// The sequential primitives of the ASAP7 cell models are evaluated with
-// blocking updates in Verilator, so a flop can see the new output of the
-// flop before it in the same edge. These models update with nonblocking
-// assignments and follow the cell functions. A netlist with any other
-// sequential cell fails to build.
+// The sequential primitives of the ASAP7 cell models race in Verilator: in a
+// chain of flops, one can take the new output of the flop before it in the
+// same edge. These models update with nonblocking assignments and follow the
+// cell functions. A netlist with any other sequential cell fails to build.
 module DFFHQx4_ASAP7_75t_R (
     output reg  Q,
     input  wire D,
