@@ -199,7 +199,8 @@ def expected_code(image, build, probe_id, limits=None):
             or not 0 < len(image.tx_profiles) <= build.tx_profiles \
             or any(entry.rx >= len(image.rx_profiles) or entry.tx >= len(image.tx_profiles)
                    or not 1 <= entry.beams <= build.beams for entry in image.entries) \
-            or any(not 1 <= p.count or p.start + p.count > 16384 for p in image.rx_profiles):
+            or any(not 1 <= p.count or p.start + p.count > 16384 or p.latency + p.start < 2
+                   for index, p in enumerate(image.rx_profiles) if index in used_rx):
         codes.append(5)
     if sorted(image.element_map[:build.channels]) != list(range(build.channels)):
         codes.append(6)
