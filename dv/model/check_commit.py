@@ -93,12 +93,18 @@ class CommitChecker(RunVerdict):
             self.fail(f"tag {tag}: passed, but the pass or the swap was not seen at STATUS")
             return None
         new_bank = commit["bank"]
-        numbers = sorted(number for number, record in records.items()
-                         if number > after and record.get("bank") == new_bank and record["lines"])
-        if not numbers:
+        published = [number for number, record in records.items()
+                     if number > after and record.get("bank") == new_bank and record["lines"]]
+        if not published:
             self.fail(f"tag {tag}: no published line from bank {new_bank} after the swap")
             return None
-        first = numbers[0]
+
+        # A dropped line leaves its firing inferred from the list, so the swap
+        # firing is the first new-bank firing of the reconstruction
+        first = min(number for number, record in records.items()
+                    if after < number <= min(published) and record.get("bank") == new_bank)
+        if first != min(published):
+            say(f"tag {tag}: firing {first} published no line, its bank is the list's")
         previous = records.get(first - 1)
         if previous is None or "entry" not in previous:
             self.fail(f"tag {tag}: firing {first - 1} before the swap is unknown")
