@@ -1575,33 +1575,33 @@ note beside the table (Mutants) gives the outcome of every row.
 Coverage
 --------
 
-``make coverage`` builds every Verilator testbench of ``dv/tests/tests.list``
-again with line, toggle and covergroup coverage (``--coverage-line``,
-``--coverage-toggle``, ``--coverage-user``) in ``build/coverage``, runs the
-tests, merges their data files with ``verilator_coverage`` and prints a table
-per RTL unit and every covergroup bin. It runs ``scripts/coverage.py``. To run
-a subset, name tests by part of their name, for example::
+``make coverage`` runs ``scripts/coverage.py`` outside CI. It builds every
+Verilator testbench of ``dv/tests/tests.list`` again with line, toggle and
+covergroup coverage in ``build/coverage``, runs the tests, merges their data
+files with ``verilator_coverage`` in parallel groups, writes
+``build/coverage/merged.info`` and prints a table per RTL unit and the
+covergroup bins. To run a subset, name tests by part of their name, for
+example::
 
     make coverage COVERAGE_TESTS="safe_unit top_tx"
 
-The test list is used unchanged, with ``build/test`` replaced by
-``build/coverage``. The script puts a ``verilator`` of its own first on the
-path, which adds the coverage options to every build and replaces each
-executable by a launcher that gives every run its own data file, so the unit
-Makefiles need no coverage option. It also turns off line and toggle coverage
-of the testbench code under ``dv`` with a Verilator configuration file, which
-keeps the covergroups. Tests that build no RTL (the model self-tests) are skipped. A
-selected test that fails or leaves no data file fails the target, and so does a
-line of a data file that the script cannot parse. The data of tests that were
-not selected is kept, so that runs of subsets add up. Remove
-``build/coverage`` for a fresh start.
+The script puts a ``verilator`` of its own first on the path, which adds the
+coverage options to every build and gives every run its own data file, so the
+test list and the unit Makefiles run unchanged. Testbench code counts no lines
+or toggles but keeps its covergroups. Tests that build no RTL are skipped.
+When ``COVERAGE_BIG_LOCK`` names a lock file, the build of the full top-level
+testbench waits for it. A selected test that fails or leaves no data file
+fails the target, and so does a line of a data file that the script cannot
+parse. The data of tests that were not selected is kept, so runs of subsets
+add up. Remove ``build/coverage`` for a fresh start.
 
 Lines and branches count once per source position, summed over every
 instance, both builds and every test. A source line counts as covered when
 every line point that spans it was hit. Branches are the arms of ``if``,
-``case`` and ``?:`` that Verilator marks. The exclusions are in
-``dv/tests/coverage_exclusions.txt``, each with its reason, and the script
-applies them and reports a rule that matches nothing:
+``case`` and ``?:`` that Verilator marks. The target is 90% of the lines and
+of the branches of each unit. ``dv/tests/coverage_exclusions.txt`` holds every
+exclusion with its reason, and the script reports a rule that matches
+nothing:
 
 .. list-table::
    :header-rows: 1
@@ -1612,12 +1612,10 @@ applies them and reports a rule that matches nothing:
      - assertions and their messages, which are not synthesized
    * - ``default: state_q <= ...`` of a state machine
      - recovery arm that only a corrupted state register reaches, because every state is named
-   * - the arctangent table of ``szb_dgen_cordic.sv``
-     - Verilator 5.052 counts no case item of a function that a continuous assignment calls, so the table reads 0 although every CORDIC step uses it
-   * - ``if`` arms that return from a function (pointer wrap of ``szb_fifo.sv`` and ``szb_dma_pool.sv``, short segments in ``szb_txbf_group.sv``, offset limits in ``szb_valid_rx.sv``)
-     - Verilator 5.052 never counts such an arm, so it is not measured
-
-The target is 90% of the lines and of the branches of each unit.
+   * - the arctangent table of ``szb_dgen_cordic.sv``, and ``if`` arms that return from a function (``szb_fifo.sv``, ``szb_dma_pool.sv``, ``szb_txbf_group.sv``, ``szb_valid_rx.sv``)
+     - Verilator 5.052 does not count these points, so they read 0 although they run
+   * - covergroup bins: the 16-bit descriptor count wrap, four crosses of ``cg_commit`` that cannot occur, seven validator codes that no top-level case can produce, three beams
+     - each with its reason in the file (the unit tests that reach the codes are named there)
 
 Covergroups
 ~~~~~~~~~~~
@@ -1776,44 +1774,54 @@ The lines and branches that were not hit, with their reason:
      - ``szb_valid.sv`` 482 and 509, ``szb_valid_duty.sv`` 297 and 391, ``szb_valid_geom.sv`` 127, 264 and 280, ``szb_valid_list.sv`` 167, ``szb_valid_rx.sv`` 142, 157 and 159, ``szb_valid_tx.sv`` 186 (ten branches and two lines)
      - not reached by ``valid_unit``. Two of the files have changed since they were measured, and the arms of ``szb_valid_rx.sv`` 157 and 159 return from a function, which Verilator does not count (their exclusion matches the current lines, one below)
 
-The covergroups recorded 47 of 118 bins in those 22 cases. Hit: the commit
+The covergroups recorded 47 of 118 bins in those 22 cases: the commit
 positions ``idle``, ``before_window``, ``line_end`` and ``setup_window`` and
 the swaps ``first``, ``later`` and ``none``, the codes PASS and RING_RANGE,
 the WATCHDOG cause, the clears ``accepted``, ``refused_violation`` and
 ``wrong_key``, RF with one and two beams and IQ at decimation 2 and 4 with two
 beams, the drops ``overflow`` and ``halted``, the slot wrap and the write-back
 error, a lost group, a stray marker and a counted lane error, and ensembles of
-one to four firings. The ``tlast_misplaced`` count of this run is false: the
-monitor judged the group cut by reset, which the committed module no longer
-does. The bins not hit and their reasons:
-
-.. list-table::
-   :header-rows: 1
-
-   * - bins
-     - reason
-   * - ``cg_fault.cp_cause.burst``, ``hv``, ``code``
-     - not reachable from the ports, because the validator rejects such a profile and the limits port is static (exercised in ``safe_unit``)
-   * - ``cg_ring.cp_event.count_wrap``
-     - the 16-bit descriptor count wraps after 65,536 lines, far more than any case publishes
-   * - ``cg_result`` codes 1 to 9 and 11 to 15, ``cg_fault`` DUTY, ``cg_drop`` NOBUF, BRESP and SIZE, ``cg_ring`` fetch error, ``cg_clear.no_fault``, ``cg_commit.after_last_firing``
-     - the cases that drive them (``tx_end_limit``, ``tx_duty_limit``, ``tx_duty_restart``, the DMA error cases and the other transmit cases) were not among the cases measured
-   * - ``cg_format`` with three or four beams, IQ at decimation 1 and 8
-     - come only from full-build cases (``iq_decimation_full``), which were not measured
-   * - ``cg_lane`` overflow, ``tuser`` out of place, every lane stopped, out of sync, realigned
-     - no top-level case injects these lane faults (``lane_drop`` drops one group), and ``rxin_unit`` covers them inside the unit
-   * - ``cg_ensemble`` of five or more firings, and IQ ensembles other than one run
-     - no measured case plays a longer ensemble
+one to four firings. The ``tlast_misplaced`` count of this run is false,
+because the monitor of that time judged the group cut by reset. The
+exclusions above give the reasons of the bins that no case can reach. The
+other bins not hit belong to cases that were not measured: the full-build
+cases, the transmit cases, the DMA error cases, and the validator, lane,
+format and drop cases added to the list since.
 
 Run time
 ~~~~~~~~
 
 ``make coverage`` is not part of ``.ci/run``. On eight cores shared with
-synthesis runs and other builds, under a load average of 21 to 46, the eleven
-unit tests took 2,356 s of CPU time with coverage (5,005 s and 1,552 s of wall
-time in two runs). The instrumented reduced top-level testbench took 1,617 s of
-CPU time to build (5,959 s of wall time), and a reduced case then takes 5 to
-13 s of CPU time. The full top-level testbench was not built. Even spread over
-two cores, the unit tests and the reduced testbench alone need more than
-30 minutes, more than the 22 minutes that ``.ci/run`` leaves free on two cores,
-so coverage stays outside CI.
+synthesis runs and other builds, the eleven unit tests took 2,356 s of CPU
+time with coverage, and the instrumented reduced top-level testbench took
+1,617 s of CPU time to build. A reduced case then takes 5 to 13 s of CPU time.
+The full top-level testbench was not built with coverage. The unit tests and
+the reduced testbench alone need more than 30 minutes even on two cores, more
+than ``.ci/run`` leaves free there, so coverage stays outside CI.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs ``dv/gls/gls.sh`` outside CI on the reduced netlist that
+``make pnr`` synthesizes (``GLS_NETLIST`` names another), with the case
+``linear16`` unless ``GLS_CASE`` names another reduced case. It needs
+``FLOW_HOME`` for the ASAP7 cell models and works in ``build/gls``. It takes
+three steps and fails when any of them fails:
+
+* it runs the case on the RTL with a recorder bound to the ports and checks
+  the lines against the model;
+* Icarus replays the recorded inputs on the netlist, started from X, and
+  checks that every control output is known after reset and that the outputs
+  of the first ``GLS_X_CYCLES`` cycles after the release (200 by default)
+  match the RTL run;
+* Verilator runs the whole case on the netlist through ``run_case.py`` and
+  checks every line against the model.
+
+Icarus reads a copy of the sequential cell models without their specify
+blocks, because it rejects their edge-sensitive paths and the run has no
+delays. The Verilator run replaces those cells by the flop models of
+``dv/gls``, because the library's sequential primitives race in Verilator,
+and a netlist with any other sequential cell fails to build. The RAM macros
+have simulation models of their own in ``dv/gls``. ``GLS_TIMEOUT`` (3,600 s)
+limits each run, and a run stopped by it fails. The state of the last run is
+given in the README (Known issues).
