@@ -253,6 +253,19 @@ line formats that the cases above leave out:
    * - ``drop_nobuf_host_lag``
      - a ring of two descriptors and a host that waits 20,000 cycles after each line, lines dropped with DROP_NOBUF and counted
 
+``dv/tests/random_cases.py`` draws further cases from a theme, a build and a
+seed: a probe, often with dead elements masked, receive profiles with latencies
+inside the validator's ring bounds, transmit profiles, a list, point targets,
+lane skew and jitter, back-pressure, safety limits that the lists pass with
+room to spare, and often a second image committed at a random cycle. The
+``stall`` theme also stalls writes long enough to overflow the output buffer.
+The generator draws again until the model's validator accepts every image. The committed cases
+``random_<theme>_<seed>`` (``linear``, ``phased_iq``, ``doppler``, ``stall``,
+``backpressure``, ``swap`` and ``full``) run with ``run_tx_case.py``, so their
+lines and their pulser trace are both checked. ``random_cases_current`` runs
+the generator with ``--check`` and fails when a committed case differs from
+what the generator writes for its seed.
+
 The model reads a lane fault as follows. A lane that loses the unmarked group
 of AFE sample ``s`` queues a filler in its place, so its channels are zero, with
 the error bit, in the vector of sample ``s`` only. The model also sets the error
@@ -945,6 +958,10 @@ reported without failing the target.
      - the transmit model's playback, HV window, burst, duty, HV, code and watchdog checks against hand-computed cycles, and the pulser checker's own failure paths
    * - ``top_tx_*``
      - the transmit cases, with every change of ``pulser_o`` and ``hv_sel_o`` compared with the model cycle by cycle
+   * - ``random_cases_current``
+     - the committed random cases against their generator and seeds
+   * - ``top_random_*``
+     - the seeded random cases, lines and pulser trace checked against the model
 
 The transmit cases run with ``run_tx_case.py``, which adds the pulser check
 to the line check.
