@@ -90,7 +90,7 @@ Drops
      - ``DROP_NOBUF``
    * - the buffer's capacity is below the line's bytes
      - ``DROP_SIZE``
-   * - the beam's queue in the output buffer overflows (the host stalls writes)
+   * - the beam's queue in the output buffer overflows (the host stalls writes), or the beam already holds four lines that are not yet written back when the line's first sample arrives
      - ``DROP_OVERFLOW``
    * - a data write of the line gets an error response
      - ``DROP_BRESP``

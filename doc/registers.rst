@@ -256,7 +256,7 @@ DMA
    * - ``0x110``
      - ``RING_SIZE_LOG2``
      - RW
-     - bits 3:0, 1 to 12. A write of another value gets PSLVERR
+     - bits 3:0, 1 to 12. A write of another value in bits 3:0 gets PSLVERR, and bits 31:4 are ignored
    * - ``0x114``
      - ``RING_PROD``
      - RW

@@ -317,9 +317,9 @@ def write_document(stored, errors, settings, ranges, path):
         "The sine table of the demodulator's NCO is the block's other constant "
         "table. ``scripts/gen_iqd_sine.py`` writes it to ``szb_iqd_sine_pkg`` "
         "from the formula of the interface specification (IQ demodulation) and "
-        "checks the folded table against that formula before it writes. No "
-        "test target regenerates that package and compares it with the "
-        "committed one. The low-pass filter coefficients are fields of the "
+        "checks the folded table against that formula before it writes. "
+        "``iqd_unit`` regenerates the package first and fails when it differs "
+        "from the committed one. The low-pass filter coefficients are fields of the "
         "receive profile, written by the host, and not a constant table.",
         "",
     ]

@@ -9,9 +9,17 @@ SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/iqd/iqd.f
 VFLAGS = --binary --timing --assert --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint \
          -Wno-style --top-module tb_szb_iqd
 
-.PHONY: test test_full test_reduced lint clean
+.PHONY: test test_full test_reduced sine_check lint clean
 
-test: test_reduced test_full
+test: sine_check test_reduced test_full
+
+# Regenerate the sine table and compare it with the committed package
+sine_check:
+	@echo "iqd: regenerating the sine table"
+	@mkdir -p $(BUILD)/regen/rtl/iqd
+	@cd $(REPO_ROOT) && $(PYTHON) scripts/gen_iqd_sine.py --root $(BUILD)/regen > /dev/null
+	@cd $(REPO_ROOT) && cmp rtl/iqd/szb_iqd_sine_pkg.sv $(BUILD)/regen/rtl/iqd/szb_iqd_sine_pkg.sv
+	@echo "iqd: sine table matches its generator"
 
 test_full test_reduced: test_%:
 	@echo "iqd: building the $* configuration"
