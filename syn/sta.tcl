@@ -22,8 +22,7 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > $out/sta_paths.txt
 
 # Write the summary last and rename it into place, so that a run stopped
-# early leaves no summary. The flow pipes the tool through tee, which hides
-# its exit status, so the caller also looks for the closing line in the log.
+# early leaves no summary, and close the log with a line the caller checks
 set worst [sta::format_time [sta::worst_slack_cmd max] 1]
 set tns [sta::format_time [sta::total_negative_slack_cmd max] 1]
 set summary [open $out/sta_summary.part w]

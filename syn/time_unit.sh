@@ -47,8 +47,7 @@ if ! flow synth > "$work/synth.log" 2>&1 || ! flow run RUN_SCRIPT="$root/syn/sta
   exit 1
 fi
 
-# Check that the timing script ran to its end, because the flow's run target
-# returns the status of tee rather than of the tool
+# Check that the timing script ran to its end
 if ! grep -q '^\[sta\] done' "$work/sta.log"; then
   tail -20 "$work/sta.log"
   echo "[synth] FAIL: timing of $unit stopped before its end"
