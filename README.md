@@ -100,7 +100,7 @@ make lint test elab formal mutants
 | `make coverage` | Verilator line, branch, toggle and covergroup coverage of the test list, merged with `verilator_coverage`, with a table per unit (`COVERAGE_TESTS` selects tests); outside CI |
 | `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (repeated blocks mapped once), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; outside CI |
 | `make pnr` | the reduced top synthesized with its units kept, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc`, then setup and hold at both corners, area, wire length, DRC count and power per unit, summarized by `syn/pnr_report.py`; outside CI |
-| `make gls` | the reduced case `linear16` on the RTL with its ports recorded, then replayed on the synthesized netlist in Icarus with the ASAP7 cell models, started from X; outside CI |
+| `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator through the case runner with its lines checked bit-exact against the model; outside CI |
 
 `.ci/run` installs ccache (Debian) and the Python packages (NumPy, SciPy,
 pytest), shares one compiler cache between all Verilator builds of the run and
@@ -128,8 +128,8 @@ two-core run it would take about 46 minutes.
 | full bank and list validation | 65,536 cycles | 56,100 cycles worst case (full build) | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 38 drawn rows: 30 killed, 6 proved equivalent (proofs repeated in every run), 2 waived; 5 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
-| line and branch coverage per unit | 90% | 92.1% or more of lines and 96.4% or more of branches in every unit but `szb_seq` (86.0% of lines); measured on the unit tests and 22 reduced cases only | `make coverage` (partial run, see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | -20,214 ps for the stitched full top, on the coarse-delay broadcast; every other unit timed alone +43 ps or more, `szb_fdly` not timed alone (table below) | `make synth`, `make synth SYNTH_TOP=unit` |
+| line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and every reduced case, not on the eight full-build cases | `make coverage` (see known issues) |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | -20,214 ps for the stitched full top, on the coarse-delay broadcast; every other unit timed alone +43 ps or more (table below) | `make synth`, `make synth SYNTH_TOP=unit` |
 | reduced layout, setup and hold at WC and BC | 0 or more | `szb_seq` routed: setup +669.8 / +819.8 ps, hold +16.8 / +29.1 ps (WC / BC), 0 DRC; the other units not routed yet (layout table below) | `make pnr` |
 
 The six properties are proved by `make formal` at small sizes, each also
@@ -165,13 +165,21 @@ each). The unit rows give each unit timed alone, from the same netlists.
 | `szb_iqd` | 92,781 | 8,129 | 0 | +539 ps |
 | `szb_safe` | 44,118 | 5,952 | 0 | +43.0 ps |
 | `szb_dgen` | 525,030 | 94,980 | 0 | +637.5 ps |
-| `szb_fdly` | 1,144,410 | 63,402 | 0 | not timed alone |
+| `szb_fdly` | 1,144,410 | 63,402 | 0 | +889.2 ps |
 | `szb_cdly` | 1,177,667 | 111,337 | 512 | -18,057.5 ps |
 
 The worst paths of the stitched top run from the element valid register of
 the receiver into the ring macros of every coarse-delay element, the same
 unbuffered broadcast that fails the coarse delay alone (below). Every other
 unit timed alone meets 425 MHz.
+
+The fine delay timed alone has no negative slack. Its worst path is the tap
+multiplier of the interpolator (+889.2 ps), as for the interpolator (15,523
+cells) and the slice with its four interpolators (71,149 cells) timed alone.
+The figure of the whole fine delay is the top of its complete path report,
+because the summary line of that run was lost; a run with the corrected
+summary was stopped after 75 min on the loaded machine. Timing it takes 20 min
+or more, most of it spent placing the input delays on its 68,608 input bits.
 
 The safety limiter meets 425 MHz after its block maximum was restructured:
 the compare of each channel with the maximum and its OR over the 128 channels
@@ -220,7 +228,7 @@ parasitics), not from `syn/pnr_report.py`, which needs the routed design.
 |---|---|---|---|
 | `szb_seq` | 1,334 | routed, `syn/pnr_report.py` PASS | WC setup +669.8 ps, hold +16.8 ps; BC setup +819.8 ps, hold +29.1 ps; no TNS; 0 DRC violations; wire 4,438 um; core 445 um², cells 218 um² (49 %); 0.12 mW at WC |
 | `szb_safe` | 8,863 | detailed route done (59 min), finishing stage running | after CTS: setup +136.4 ps, TNS 0 |
-| `szb_sum` | 15,302 | detailed route stopped | ran out of its 6 GB share (18 GB over three jobs) at 40 % of detailed routing |
+| `szb_sum` | 15,302 | routed, `syn/pnr_report.py` PASS | WC setup +573.1 ps, hold +45.8 ps; BC setup +1,186.0 ps, hold +23.4 ps; no TNS; 0 DRC violations; wire 51,445 um; core 4,834 um², cells 2,142 um² (44 %); 16.0 mW at WC |
 | `szb_txbf` | 17,123 | detailed route stopped | ran out of its 6 GB share at 50 % of detailed routing |
 | `szb_rxin` | 27,778 | clock tree, running | placement took 15 min |
 | `szb_iqd`, `szb_cfg` | 48,930 and 73,577 | placement, running | |
@@ -234,7 +242,6 @@ parasitics), not from `syn/pnr_report.py`, which needs the routed design.
   unbuffered (2,818 and 1,664 loads). The broadcast of the element controls
   must be buffered or its registers copied per group of elements, and that is
   not done. The logic inside an element on that path takes about 1.1 ns.
-  `szb_fdly` was not timed alone.
 - The reduced top missed 425 MHz before placement by 42.9 ps on the ring
   write strobe of the coarse delay. The strobe was restructured, but the
   reduced top was not synthesized again.
