@@ -100,7 +100,10 @@ checks that the model covers (format, map, masked element, speed, F-number,
 ring range, PRI, probe and unsupported, and the transmit limits, transmit end
 and duty walk against the case's ``safe_*`` limits), and it fails when an
 image would not give its expected code. The duty check across a swap depends
-on the live estimate at the pass, which the builder takes as 0.
+on the live estimate at the pass, which the builder takes as 0. An image
+marked ``"duty_used": "live"`` is committed while running, and its code is
+decided by the pulser check from the model's estimate in the run, so the
+builder accepts either its code with no estimate or its code with a full one.
 
 The builder writes no samples. ``afe_geometry.txt`` holds the echo geometry
 that the AFE model of the testbench generates its samples from (see AFE and
@@ -989,6 +992,10 @@ to the line check.
      - a transmit that ends in the last cycle before the next setup window accepted and played, and one cycle longer rejected with BAD_PRI (DR-08)
    * - ``tx_commit_before_doppler``
      - a commit timed to pass in the setup window of a Doppler firing near the duty limit, with no fault, no skipped firing and the swap one boundary later (DR-14)
+   * - ``duty_across_swap``
+     - two lists that pass alone, the second committed at the end of the first one's Doppler ensemble and rejected with DUTY by the check across a swap, with the first list firing on with no fault, no skipped firing and no line of the second (SR-2)
+   * - ``duty_across_swap_pass``
+     - the same commit written in the first list's B-mode firings, where the estimate is low, passed and swapped at the first boundary (SR-2)
    * - ``tx_force_burst``
      - every transmit code forced to 01 in the testbench for longer than ``burst_max``, clamp, BURST, interrupt, clear refused while forced and with a wrong key, clear accepted after the release
    * - ``tx_force_hv``
@@ -1003,6 +1010,21 @@ validation time of its first commit, which it measures, and logs a
 ``PENDING`` record when it sees the swap pending, at most one poll (about ten
 cycles) after the pass. The checker requires that cycle to fall in the setup
 window of a Doppler firing and prints the model's duty estimate there.
+
+In ``duty_across_swap`` the first list plays six B-mode firings (burst 200)
+and four Doppler firings (burst 1,000, PRI 768), and the second list the same
+firings in the opposite order. With ``burst_max`` 1,000, ``duty_max`` 12,500
+and a window of 20,480 cycles, the second list's duty walk gives 8,000 and
+its check across a swap 11,000 with no estimate, so it passes alone and fails
+on any estimate above 1,500. The commit is timed to finish about 2,000 cycles
+into the last Doppler firing, where the model's estimate is 2,000 to 3,000.
+``duty_across_swap_pass`` times the same commit to finish in the fourth B-mode
+firing of the next lap, where the estimate is 600 to 800. The testbench writes
+one commit while running, so the two sides are two cases. The pulser check
+takes the model's estimate at every cycle from the COMMIT write to the read
+that showed the result, because the validator samples it somewhere in
+between. It fails unless the model gives the same code at the lowest and the
+highest estimate, and that code is both the case's and the one seen.
 
 Forced transmit faults
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1179,16 +1201,6 @@ The worst case is ``commit_reject_queued``, whose queued command passes about
 commits of ``commit_reject_queued`` (BAD_SPEED), ``ring_limit`` and
 ``one_element_min_latency`` (RING_RANGE), ``tx_duty_limit`` (DUTY) and
 ``tx_end_limit`` (BAD_PRI) left the active bank in place.
-
-The following entry of the plan is not built yet:
-
-.. list-table::
-   :header-rows: 1
-
-   * - entry
-     - case
-   * - ``duty_across_swap``
-     - two lists that pass alone, with the second committed at the end of the first one's Doppler ensemble, rejected when their combined window exceeds the limit (second review, case 2)
 
 Proofs of the bank and line properties
 --------------------------------------

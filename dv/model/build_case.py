@@ -41,6 +41,7 @@ class Case:
     words: list = field(default_factory=list)
     tags: list = field(default_factory=list)
     expect_codes: list = field(default_factory=list)
+    live_duty: list = field(default_factory=list)
     stimulus: Stimulus = None
 
 
@@ -189,7 +190,7 @@ def ring_check(profile, positions, elements, build, beams_used):
     return not ring_range_fails(positions, profile, min(beams_used, build.beams), elements)
 
 
-def expected_code(image, build, probe_id, limits=None):
+def expected_code(image, build, probe_id, limits=None, duty_used=0):
     """Lowest validator code among the checks that this model evaluates."""
     codes = []
     used_rx = {entry.rx for entry in image.entries}
@@ -231,7 +232,7 @@ def expected_code(image, build, probe_id, limits=None):
                 codes.append(11)
     if image.probe_id != probe_id:
         codes.append(12)
-    codes += validator_codes(image, build.channels, limits or Limits())
+    codes += validator_codes(image, build.channels, limits or Limits(), duty_used)
     return min(codes) if codes else 0
 
 
@@ -283,6 +284,7 @@ def load_case(path):
         case.tags.append(image_spec.get("tag", len(case.tags) + 1))
         code = image_spec.get("expect_code", 0)
         case.expect_codes.append(code)
+        case.live_duty.append(image_spec.get("duty_used") == "live")
 
     case.stimulus = make_stimulus(case, positions, elements)
     return case
@@ -342,10 +344,18 @@ def write_case(case, out_dir):
 
 def describe(case):
     for index, image in enumerate(case.images):
-        code = expected_code(image, case.build, image.probe_id, Limits.from_tb(case.tb))
+        limits = Limits.from_tb(case.tb)
+        code = expected_code(image, case.build, image.probe_id, limits)
         print(f"build_case: image {index} tag {case.tags[index]}: {len(image.rx_profiles)} receive "
               f"profiles, {len(image.entries)} entries, model validator code {code}, "
               f"expected {case.expect_codes[index]}")
+        live_code = None
+        if case.live_duty[index]:
+            # A commit written while running is checked on the live duty estimate,
+            # which only the run gives, so check_pulser decides its code
+            live_code = expected_code(image, case.build, image.probe_id, limits, limits.duty_max)
+            print(f"build_case:   committed on the live duty estimate: code {code} with none, "
+                  f"{live_code} with a full one, decided from the run")
         for number, profile in enumerate(image.rx_profiles):
             print(f"build_case:   profile {number}: speed {profile.speed / 32:.2f} m/s, "
                   f"F# {profile.fnumber / 16:.3f}, start {profile.start}, count {profile.count}, "
@@ -355,7 +365,7 @@ def describe(case):
             walk = duty_walk(image, limits)
             print(f"build_case:   duty walk {walk.walk}, swap bound {walk.swap} with no live estimate, "
                   f"duty_max {limits.duty_max}")
-        yield code == case.expect_codes[index]
+        yield case.expect_codes[index] in (code, live_code)
 
 
 def main(argv=None):

@@ -7,6 +7,8 @@ if __package__ in (None, ""):
     sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
     __package__ = "dv.model"
 
+from .build_case import expected_code
+from .check_commit import CommitFormatError, parse_commits
 from .szb_check import RunFormatError, parse_run
 from .szb_verdict import RunVerdict, read_records, run_checker
 from .szb_tx_model import (CTRL_RUN, REG_CTRL, REG_TX_CLEAR, REG_TX_CTRL, REG_TX_KICK,
@@ -348,6 +350,64 @@ class PulserChecker(RunVerdict):
         if wanted is not None and checked != wanted:
             self.fail(f"{checked} RUNs after a stop checked, the case expects {wanted}")
 
+    def live_commits(self, offset):
+        """Commits of the images that are checked on the live duty estimate, in block cycles."""
+        if not any(self.case.live_duty):
+            return []
+        commits_path = os.path.join(self.run_dir, "commits.txt")
+        if not self.have_files(commits_path):
+            return []
+        try:
+            _, commits, _ = parse_commits(commits_path)
+        except CommitFormatError as error:
+            self.fail(str(error))
+            return []
+        live = []
+        for index, image in enumerate(self.case.images):
+            if not self.case.live_duty[index]:
+                continue
+            tag = self.case.tags[index] & 0xFF
+            found = [commit for commit in commits if commit["tag"] == tag and "result" in commit]
+            if not found:
+                self.fail(f"tag {tag}: no result of a commit written while running")
+            for commit in found:
+                # End a pass at the read that showed it, before the new list's firings
+                last = commit["pending"][1] if "pending" in commit else commit["posted"]
+                live.append((index, commit, commit["issued"] - offset, last - offset))
+        return live
+
+    def check_live_codes(self, live, outcome):
+        """The code of a commit on the live duty estimate, from the model's estimate in the run.
+
+        The validator samples the estimate between the COMMIT write and the
+        read that showed the result, so the model's code must be the same over
+        that whole span.
+        """
+        for index, commit, first, last in live:
+            image = self.case.images[index]
+            estimates = [outcome.estimates[cycle] for cycle in range(first, last + 1)
+                         if cycle in outcome.estimates]
+            if last < first or len(estimates) != last + 1 - first:
+                self.fail(f"tag {commit['tag']}: model estimates missing between cycles {first} and {last}")
+                continue
+            low, high = min(estimates), max(estimates)
+            codes = {expected_code(image, self.case.build, image.probe_id, self.limits, used)
+                     for used in (low, high)}
+            say(f"tag {commit['tag']}: model duty estimate {low} to {high} from the COMMIT write at "
+                f"cycle {first} to the read that showed the result at cycle {last}, model code "
+                f"{sorted(codes)}, code seen {commit['result']}, the case expects "
+                f"{self.case.expect_codes[index]}")
+            if len(codes) != 1:
+                self.fail(f"tag {commit['tag']}: the model's code changes within the span, so the case "
+                          f"does not decide it")
+                continue
+            code = codes.pop()
+            if code != self.case.expect_codes[index]:
+                self.fail(f"tag {commit['tag']}: the model gives code {code}, the case expects "
+                          f"{self.case.expect_codes[index]}")
+            if commit["result"] != code:
+                self.fail(f"tag {commit['tag']}: code {commit['result']}, the model gives {code}")
+
     # Properties that need no model
     def properties(self, observed, offset, firings):
         bad_codes = [cycle for cycle, _, codes in observed if 3 in codes]
@@ -439,9 +499,11 @@ class PulserChecker(RunVerdict):
         # Model run and comparison, with the holdoff latency that explains the trace
         best = None
         samples = [cycle - offset for cycle, _ in trace["pending"]]
+        live = self.live_commits(offset)
+        spans = [cycle for _, _, first, last in live for cycle in range(first, last + 1)]
         for delay in delays:
             outcome = self.expected(firings, shifted(offset), holdoff_for(offset, delay), end - offset,
-                                    samples, forced(offset))
+                                    samples + spans, forced(offset))
             mismatches, total = self.compare(outcome.changes, trace["changes"], offset, 0,
                                              end - offset)
             if best is None or len(mismatches) < len(best[1]):
@@ -494,8 +556,10 @@ class PulserChecker(RunVerdict):
         self.check_pass_window(trace["pending"], offset, firings)
         say(f"largest H + on_c + 1 of a requested pulse in the model: {outcome.peak_estimate} "
             f"(duty_max {self.limits.duty_max})")
-        for cycle, estimate in sorted(outcome.estimates.items()):
-            say(f"duty estimate of the model at cycle {cycle}: {estimate} (duty_max {self.limits.duty_max})")
+        for cycle in sorted(set(samples) & set(outcome.estimates)):
+            say(f"duty estimate of the model at cycle {cycle}: {outcome.estimates[cycle]} "
+                f"(duty_max {self.limits.duty_max})")
+        self.check_live_codes(live, outcome)
         fault_cycles = [fault.cycle for fault in outcome.faults]
         runs = [write.cycle for write in shifted(offset) if write.addr == REG_CTRL and
                 write.data & CTRL_RUN and not write.error]

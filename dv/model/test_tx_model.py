@@ -323,6 +323,37 @@ def test_checker_end_to_end(tmp_path=None):
     print("checker: a model run passes, a moved edge, a stray TX_FAULT flag and a bad offset fail")
 
 
+def test_live_duty_code(tmp_path=None):
+    import json
+    import tempfile
+    from .szb_tx_model import Outcome
+    folder = str(tmp_path) if tmp_path else tempfile.mkdtemp()
+    case = os.path.join(folder, "case.json")
+    bank = {"rx_profiles": [{"count": 64}],
+            "tx_profiles": [{"segments": [[100, 1], [100, 2]], "hv": 1}],
+            "list": [{"pri": 1024}]}
+    spec = {"name": "live", "build": "reduced",
+            "model": {"probe": {"elements": 16, "probe_id": 1, "map": "lanes"},
+                      "images": [dict(bank, tag=1), dict(bank, tag=2, expect_code=15, duty_used="live")]},
+            "tb": {"safe_burst_max": "3e8", "safe_duty_block_log2": "c", "safe_duty_blocks": "4",
+                   "safe_duty_max": "1770"}}
+    with open(case, "w") as handle:
+        json.dump(spec, handle)
+
+    # The swap bound is 5,200 with no estimate, so DUTY from an estimate of 801 on
+    def verdict(estimates, result):
+        checker = PulserChecker(case, folder)
+        outcome = Outcome(estimates=dict(enumerate(estimates)))
+        checker.check_live_codes([(1, {"tag": 2, "result": result}, 0, len(estimates) - 1)], outcome)
+        return len(checker.errors)
+
+    assert verdict([801, 950, 1200], 15) == 0
+    assert verdict([801, 950, 1200], 0) == 1
+    assert verdict([800, 950, 1200], 15) == 1
+    assert verdict([0, 100, 800], 0) == 1
+    print("checker: a live code from the model passes, a wrong code, an undecided span and a wrong case fail")
+
+
 if __name__ == "__main__":
     for name, function in sorted(globals().items()):
         if name.startswith("test_") and callable(function):
