@@ -210,8 +210,9 @@ Second review
        firing. A RUN after a STOP holds its first boundary until a whole duty
        window has passed since the stop, so the history of the stopped run
        has left the estimate and the list's own walk bounds the new run.
-     - ``valid_unit`` (duty across a swap); ``top_tx_commit_before_doppler``
-       and ``top_tx_duty_run_wait``
+     - ``valid_unit`` (duty across a swap); ``top_tx_commit_before_doppler``,
+       ``top_duty_across_swap``, ``top_duty_across_swap_pass`` and
+       ``top_tx_duty_run_wait``
    * - SR-3
      - Sixteen transmit and sixteen receive profiles cannot hold one sector or
        linear frame, so the host would have to commit every 16 firings.
