@@ -99,10 +99,22 @@ class CommitChecker(RunVerdict):
             self.fail(f"tag {tag}: no published line from bank {new_bank} after the swap")
             return None
 
-        # A dropped line leaves its firing inferred from the list, so the swap
-        # firing is the first new-bank firing of the reconstruction
-        first = min(number for number, record in records.items()
-                    if after < number <= min(published) and record.get("bank") == new_bank)
+        # A dropped line leaves its firing inferred from the list, and the
+        # list cannot tell which of the inferred firings before the first
+        # published new-bank line swapped. Take the one whose boundary holds
+        # the swap seen at STATUS, or else the published one.
+        swap_low, swap_high = commit["swap"]
+        first = min(published)
+        candidates = [first]
+        while (candidates[0] - 1 > after and candidates[0] - 1 in records
+               and records[candidates[0] - 1].get("inferred")
+               and records[candidates[0] - 1].get("bank") == new_bank):
+            candidates.insert(0, candidates[0] - 1)
+        for number in candidates:
+            base = release + SLOTS * (records[number]["start"] - SETUP_FRAMES)
+            if base <= swap_high - 1 and swap_low <= base + RESET_SETTLE:
+                first = number
+                break
         if first != min(published):
             say(f"tag {tag}: firing {first} published no line, its bank is the list's")
         previous = records.get(first - 1)
@@ -111,7 +123,6 @@ class CommitChecker(RunVerdict):
             return None
 
         # Boundary of the first new firing, with the unknown reset synchronizer
-        swap_low, swap_high = commit["swap"]
         base = release + SLOTS * (records[first]["start"] - SETUP_FRAMES)
         settle_low = max(0, swap_low - base)
         settle_high = min(RESET_SETTLE, swap_high - 1 - base)
