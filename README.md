@@ -129,8 +129,8 @@ two-core run it would take about 46 minutes.
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 38 drawn rows: 30 killed, 6 proved equivalent (proofs repeated in every run), 2 waived; 5 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and every reduced case, not on the eight full-build cases | `make coverage` (see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | -20,214 ps for the stitched full top, on the coarse-delay broadcast; every other unit timed alone +43 ps or more (table below) | `make synth`, `make synth SYNTH_TOP=unit` |
-| reduced layout, setup and hold at WC and BC | 0 or more | `szb_seq` routed: setup +669.8 / +819.8 ps, hold +16.8 / +29.1 ps (WC / BC), 0 DRC; the other units not routed yet (layout table below) | `make pnr` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below) | `make synth`, `syn/time_unit.sh` |
+| reduced layout, setup and hold at WC and BC | 0 or more | `szb_seq`, `szb_sum` and `szb_txbf` routed with no negative slack and 0 DRC violations; worst setup +317.0 ps (WC, `szb_txbf`), worst hold +6.6 ps (WC, `szb_seq`); `szb_safe` routing; the other units not routed (layout table below) | `make pnr` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times were taken
@@ -149,29 +149,39 @@ for all tasks).
 Synthesis at the full configuration, timed on data pins only because resets
 are unbuffered before placement. The units were synthesized one by one and
 stitched into one netlist under `szb_top`, which OpenSTA timed whole within a
-16 GB memory limit (restitching and timing took 18 min; the unit runs took
-from 18 s for the sequencer to 64 min for the delay generator, at most 1.5 GB
-each). The unit rows give each unit timed alone, from the same netlists.
+16 GB memory limit. The last run took the netlists of the units whose RTL had
+not changed from the run before, and synthesized the coarse delay (after its
+control copies), the sequencer, the DMA and the configuration unit again
+(19 min of synthesis and stitching, 10 min of timing). The unit rows give
+each unit timed alone, from the same netlists.
 
 | unit | cells | flops | macros | worst setup slack |
 |---|---|---|---|---|
-| `szb_top` (stitched) | 3,558,471 | 356,059 | 552 | -20,214.1 ps |
-| `szb_seq` | 1,714 | 247 | 0 | +826.2 ps |
+| `szb_top` (stitched) | 3,537,921 | 360,297 | 552 | +43.0 ps |
+| `szb_seq` | 1,689 | 247 | 0 | +837.2 ps |
 | `szb_sum` | 31,246 | 3,066 | 0 | +872.5 ps |
 | `szb_rxin` | 272,569 | 38,466 | 0 | +509 ps |
-| `szb_dma` | 52,335 | 8,789 | 16 | +705.1 ps |
-| `szb_cfg` with `szb_valid` | 107,323 | 10,404 | 24 | +455 ps |
+| `szb_dma` | 52,586 | 8,790 | 16 | +708.3 ps |
+| `szb_cfg` with `szb_valid` | 106,497 | 10,404 | 24 | +455.4 ps |
 | `szb_txbf` | 109,240 | 11,269 | 0 | +596 ps |
 | `szb_iqd` | 92,781 | 8,129 | 0 | +539 ps |
 | `szb_safe` | 44,118 | 5,952 | 0 | +43.0 ps |
 | `szb_dgen` | 525,030 | 94,980 | 0 | +637.5 ps |
 | `szb_fdly` | 1,144,410 | 63,402 | 0 | +889.2 ps |
-| `szb_cdly` | 1,177,667 | 111,337 | 512 | -18,057.5 ps |
+| `szb_cdly` | 1,157,717 | 115,574 | 512 | not timed alone yet |
 
-The worst paths of the stitched top run from the element valid register of
-the receiver into the ring macros of every coarse-delay element, the same
-unbuffered broadcast that fails the coarse delay alone (below). Every other
-unit timed alone meets 425 MHz.
+The stitched top meets 425 MHz before placement. Its ten worst paths all
+start at the limits port of the safety limiter, which carries the 700 ps
+input delay of the constraints, and end in the limiter's block threshold,
+history sum and burst counters (+43.0 to +70.5 ps).
+
+The coarse delay registers a copy of every control that enters its elements
+for each group of four elements (32 copies), decoded one cycle ahead from the
+time base and the record, so that no control net reaches more than four
+elements. The largest control fanout left is 113 loads, on one copy. Before
+the copies, the stitched top missed 425 MHz by 20,214 ps and the coarse delay
+alone by 18,057.5 ps, on two nets that fanned out into all 128 elements
+(2,818 and 1,664 loads). The copies cost 4,237 flops.
 
 The fine delay timed alone has no negative slack. Its worst path is the tap
 multiplier of the interpolator (+889.2 ps), as for the interpolator (15,523
@@ -181,89 +191,97 @@ because the summary line of that run was lost; a run with the corrected
 summary was stopped after 75 min on the loaded machine. Timing it takes 20 min
 or more, most of it spent placing the input delays on its 68,608 input bits.
 
-The safety limiter meets 425 MHz after its block maximum was restructured:
-the compare of each channel with the maximum and its OR over the 128 channels
-now run beside the checks instead of after the drive, and both block-end sums
-are formed from registers and only selected, so the violating cycle is still
-never driven (no added latency). Its worst path starts at the limits port,
-which carries the 700 ps input delay of the constraints. The limiter before
-the change was not timed, because its mapping had not finished after 40 min.
-
-The coarse delay is synthesized with its element mapped once and instanced
-128 times. Its worst path is mostly two unbuffered nets of the unit's own
-control logic that enter every element, one inverter driving 2,818 loads
-(11.6 ns) and one AND gate driving 1,664 (3.4 ns). The unit synthesized alone
-sees each of them as one output, so nothing buffers them. The logic inside
-the element on that path takes about 1.1 ns.
-
-The coarse delay holds 111,215 flops in the full build (Yosys `stat` after
-`proc` and `opt_dff`), against 117,329 before its per-tap state was cut to ring
-distances, because the eight-sample windows alone take 57,344.
+The safety limiter meets 425 MHz with its block maximum restructured: the
+compare of each channel with the maximum and its OR over the 128 channels run
+beside the checks instead of after the drive, and both block-end sums are
+formed from registers and only selected, so the violating cycle is still
+never driven (no added latency).
 
 The reduced top, synthesized whole as the first step of the layout, has
-470,901 cells, 52,377 flops and 84 macros (51 min of synthesis). Its worst
-setup slack before placement is -42.9 ps (total -1,545 ps), on the ring write
-strobe of the coarse delay. It was decoded from the time base slot and drove
-the ring address multiplexers and enables of all 16 elements, and synthesis
-left one buffer driving 89 of them. The strobe is now the registered element
-valid of the receive unit alone, which arrives only in slot 0; the reduced top
-has not been synthesized again since (51 min). Most of the
-cells are arithmetic per beam and per slice that `szb_cfg_t` does not scale
-with 16 channels, 2 lanes and 2 beams kept: the delay generator (93,219), the
-coarse delay (78,184), the configuration unit with the validator (73,577), the
-fine delay (72,292) and the demodulator (48,930). The fields that do scale
-(profiles, image and list depth, ring depth, output buffer) are held in macros.
+470,901 cells, 52,377 flops and 84 macros. Most of the cells are arithmetic
+per beam and per slice that `szb_cfg_t` does not scale with 16 channels, 2
+lanes and 2 beams kept: the delay generator (93,219), the coarse delay
+(78,184), the configuration unit with the validator (73,577), the fine delay
+(72,292) and the demodulator (48,930). The fields that do scale (profiles,
+image and list depth, ring depth, output buffer) are held in macros. Its last
+synthesis that was timed came from the RTL before the coarse-delay control
+copies, and misses 425 MHz before placement by 1,066.3 ps (total
+-691,373 ps), on the element valid of the receiver driving the ring macros of
+the coarse delay through one inverter with 81 loads, which the copies remove.
+The reduced top with the copies is being synthesized again.
 
 The reduced top is laid out unit by unit, because as one block it is about
 eight times what routes in the 24 GB here (about 60,000 cells take 18 GB),
-and routing would take about 16 hours at 30,000 cells an hour. The whole top
-was stopped in floorplan. The units are cut from the netlist above.
+and routing would take about 16 hours at 30,000 cells an hour. The units are
+cut from a synthesized reduced netlist and laid out alone with the shared
+`syn/config.mk` and `syn/constraint.sdc`. `szb_seq` and `szb_safe` were cut
+from the reduced netlist of the RTL before the coarse-delay copies, which is
+the RTL of this release for both. `szb_sum` and `szb_txbf` were cut from the
+reduced netlist of an earlier version, whose RTL of these two units differs
+from this release only in assertions, which synthesis does not read.
 
-The units below were cut from the reduced netlist before the coarse delay
-and safety limiter changes above. The figures after clock tree synthesis come
-from the flow's own report at that stage (both corners, estimated
-parasitics), not from `syn/pnr_report.py`, which needs the routed design.
+| unit (reduced) | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC |
+|---|---|---|---|---|---|---|---|
+| `szb_seq` | 1,669 | routed, `syn/pnr_report.py` PASS | +712.3 / +838.0 ps | +6.6 / +22.5 ps | 0 | 5,160 um, 567 um², 268 um² (47 %) | 0.17 mW |
+| `szb_sum` | 15,302 | routed, `syn/pnr_report.py` PASS | +573.1 / +1,186.0 ps | +45.8 / +23.4 ps | 0 | 51,445 um, 4,834 um², 2,142 um² (44 %) | 16.0 mW |
+| `szb_txbf` | 17,123 | routed, `syn/pnr_report.py` PASS | +317.0 / +1,256.1 ps | +54.7 / +24.9 ps | 0 | 68,202 um, 5,691 um², 2,469 um² (43 %) | 2.14 mW |
+| `szb_safe` | 8,980 | detailed routing | | | | | |
+| `szb_rxin`, `szb_iqd` | 27,778 and 48,930 | placed and clock tree built, not routed | | | | | |
+| `szb_cfg` | 73,577 | placed, not routed | | | | | |
+| `szb_cdly`, `szb_dgen` | 78,184 and 93,219 | not laid out | | | | | |
+| `szb_fdly`, `szb_dma`, top level logic | | not laid out, because the reduced synthesis does not keep them as modules | | | | | |
 
-| unit (reduced) | cells | stage reached | figures so far |
-|---|---|---|---|
-| `szb_seq` | 1,334 | routed, `syn/pnr_report.py` PASS | WC setup +669.8 ps, hold +16.8 ps; BC setup +819.8 ps, hold +29.1 ps; no TNS; 0 DRC violations; wire 4,438 um; core 445 um², cells 218 um² (49 %); 0.12 mW at WC |
-| `szb_safe` | 8,863 | detailed route done (59 min), finishing stage running | after CTS: setup +136.4 ps, TNS 0 |
-| `szb_sum` | 15,302 | routed, `syn/pnr_report.py` PASS | WC setup +573.1 ps, hold +45.8 ps; BC setup +1,186.0 ps, hold +23.4 ps; no TNS; 0 DRC violations; wire 51,445 um; core 4,834 um², cells 2,142 um² (44 %); 16.0 mW at WC |
-| `szb_txbf` | 17,123 | detailed route stopped | ran out of its 6 GB share at 50 % of detailed routing |
-| `szb_rxin` | 27,778 | clock tree, running | placement took 15 min |
-| `szb_iqd`, `szb_cfg` | 48,930 and 73,577 | placement, running | |
-| `szb_cdly`, `szb_dgen` | 78,184 and 93,219 | waiting for a slot | |
-| `szb_fdly`, `szb_dma`, top level logic | | not laid out, because the reduced synthesis does not keep them as modules | |
+No setup or hold slack is negative in any routed unit, and no unit has a
+total negative slack. The detailed routing of `szb_sum` took 2 h 1 min and
+that of `szb_txbf` 1 h 30 min on a machine loaded with other runs, with about
+6 GB each. A first routing of `szb_txbf` was stopped by the machine running
+out of memory and was started again from its global route.
 
 ## Known issues
 
-- The full top misses 425 MHz before placement by 20.2 ns, and the coarse
-  delay alone by 18.1 ns, on control nets that fan out into all 128 elements
-  unbuffered (2,818 and 1,664 loads). The broadcast of the element controls
-  must be buffered or its registers copied per group of elements, and that is
-  not done. The logic inside an element on that path takes about 1.1 ns.
-- The reduced top missed 425 MHz before placement by 42.9 ps on the ring
-  write strobe of the coarse delay. The strobe was restructured, but the
-  reduced top was not synthesized again.
+- The reduced top synthesized from the RTL before the coarse-delay control
+  copies misses 425 MHz before placement by 1,066.3 ps on the ring write
+  path that the copies remove. The reduced top with the copies has not been
+  timed.
 - `make pnr` lays out the reduced top unit by unit, because as one block
-  (470,901 cells) it is about eight times what routes in the memory here. The
-  fine delay, the DMA and the top-level logic are not laid out, because the
-  reduced netlist does not keep them as modules. Of the units laid out, only
-  `szb_seq` had finished routing when this release was made (setup and hold
-  met at both corners, no DRC violation); the others are listed with the
-  stage they reached. The detailed routing of `szb_sum` and `szb_txbf` ran
-  out of the 6 GB that `syn/pnr.sh` gives each of its three parallel jobs,
-  so those units need a run with `PNR_JOBS=1`.
-- `make gls` does not finish a whole case. The netlist replay of `linear16`
-  runs at about 100 cycles a minute in Icarus. By cycle 7,000 every compared
-  output matched the RTL run and no control output was unknown after reset,
-  but no published line has been compared on the netlist.
-- `make coverage` does not fit `.ci/run` and has not run in full. The unit
-  tests and 22 reduced cases were measured. `szb_seq` is at 86.0% of lines,
-  and 47 of the 118 covergroup bins were hit, most of the rest by cases that
-  were not measured. The full-build cases were not measured, and the
-  measured runs used RTL and a testbench from before the last changes of this
-  release.
+  (470,901 cells) it is about eight times what routes in the memory here.
+  `szb_seq`, `szb_sum` and `szb_txbf` are routed and meet setup and hold at
+  both corners with no DRC violation; `szb_safe` is being routed; `szb_rxin`, `szb_iqd` and
+  `szb_cfg` stopped before routing when an earlier run ended, and
+  `szb_cdly` (78,184 cells) and `szb_dgen` (93,219) were not started, because
+  each needs more than the memory left beside the other runs. The fine delay,
+  the DMA and the top-level logic are not laid out, because the reduced
+  netlist does not keep them as modules. `szb_sum` and `szb_txbf` come from
+  the reduced netlist of an earlier version (same unit RTL apart from
+  assertions).
+- `make gls` has not finished a whole case on the netlist. Its Icarus part
+  passed on the reduced netlist of the RTL before the coarse-delay copies:
+  every control output known after reset and 200 cycles after the release
+  equal to the RTL run. The Verilator run of `linear16` on the netlist was
+  still building.
+- `make coverage` has not measured the eight full-build cases, because the
+  instrumented full testbench did not finish compiling in 48 minutes on the
+  shared machine, so the four-beam bins of `cg_format` are not hit. On the
+  unit tests and the reduced cases every unit meets 90% of lines and
+  branches. Eleven covergroup bins are not hit and have no reason: a
+  TX_CLEAR with no fault latched, a lane out of sync and a realignment seen in
+  `RX_STATUS`, a data write error (DROP_BRESP), a descriptor fetch error, and
+  the six four-beam format bins. The figures were taken on the RTL before the
+  coarse-delay control copies, and the cases added since (the random cases
+  and the duty cases across a swap) were not measured.
+- The host stalls writes for 50,000 to 60,000 cycles in `host_stall_frame`
+  and `tb_write_stall` (about five PRIs) and for 153,100 cycles in
+  `random_stall_4409`. No case stalls for a whole imaging frame of a hundred
+  lines or more.
+- `fdly_unit` checks that the fine delay's latency stays the same for every
+  window, not its value, and prints it one cycle long (19 cycles for 18),
+  because its driver counts the cycle on the edge at which the checker reads
+  it.
+- The checks of `check_commit` and `check_pulser` know the firings from the
+  published lines and the list. Where a write stall drops the lines of the
+  first firings after a swap, the list alone cannot tell which of them
+  swapped, so `check_commit` takes the one whose boundary holds the swap seen
+  at `STATUS`, and still checks that it is the first boundary after the pass.
 - `line_bank` and `line_whole` are bounded proofs at small sizes. IQ lines,
   several beams, long lines, overflow, drain, halt and restart are covered by
   simulation only.
