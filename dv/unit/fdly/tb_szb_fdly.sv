@@ -17,6 +17,8 @@ module tb_szb_fdly;
   localparam int ResetFrame = 1500;
   localparam int SweepFrames = 128;
   localparam int Phases = 64;
+  // Window to slice partial, from the specification of the slice datapath
+  localparam int FdlyLatency = 18;
   localparam int Taps = WindowTaps;
   localparam int Styles = 9;
   localparam int StyleZeroWeight = 8;
@@ -64,6 +66,9 @@ module tb_szb_fdly;
 
   always #1 clk = ~clk;
 
+  // Count rising edges for the latency
+  always @(posedge clk) edges++;
+
   expect_t expected[$];
   int errors = 0;
   int windows = 0;
@@ -71,6 +76,7 @@ module tb_szb_fdly;
   int dropped = 0;
   int seed = 7;
   int cycle = 0;
+  int edges = 0;
   int latency = -1;
   longint largest = 0;
   longint acc_low = 0;
@@ -212,7 +218,7 @@ module tb_szb_fdly;
     item.line = win_line;
     item.range = win_delay_range;
     item.rx_error = win_rx_error;
-    item.sent = cycle;
+    item.sent = edges;
     item.zero = style == StyleZeroWeight;
     for (int s = 0; s < NumSlices; s++) begin
       for (int b = 0; b < NumBeams; b++) begin
@@ -238,10 +244,11 @@ module tb_szb_fdly;
         item = expected.pop_front();
         partials++;
         if (item.zero) zero_frames++;
-        if (latency < 0) latency = cycle - item.sent;
-        if (cycle - item.sent != latency) begin
+        if (latency < 0) latency = edges - item.sent;
+        if (edges - item.sent != FdlyLatency) begin
           errors++;
-          $display("ERROR cycle %0d: latency %0d, earlier %0d", cycle, cycle - item.sent, latency);
+          $display("ERROR cycle %0d: latency %0d, specified %0d", cycle, edges - item.sent,
+                   FdlyLatency);
         end
         if (part_line != item.line || part_delay_range != item.range
             || part_rx_error != item.rx_error) begin
