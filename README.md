@@ -269,14 +269,10 @@ out of memory and was started again from its global route.
   the six four-beam format bins. The figures were taken on the RTL before the
   coarse-delay control copies, and the cases added since (the random cases
   and the duty cases across a swap) were not measured.
-- The host stalls writes for 50,000 to 60,000 cycles in `host_stall_frame`
-  and `tb_write_stall` (about five PRIs) and for 153,100 cycles in
-  `random_stall_4409`. No case stalls for a whole imaging frame of a hundred
-  lines or more.
-- `fdly_unit` checks that the fine delay's latency stays the same for every
-  window, not its value, and prints it one cycle long (19 cycles for 18),
-  because its driver counts the cycle on the edge at which the checker reads
-  it.
+- The longest host write stall of a case is one whole frame of a short list:
+  `host_stall_frame` stalls for 50,000 cycles, longer than one pass of its
+  four-entry list (40,960 cycles), and `random_stall_4409` for 153,100
+  cycles. No case stalls for a frame of a hundred lines or more.
 - The checks of `check_commit` and `check_pulser` know the firings from the
   published lines and the list. Where a write stall drops the lines of the
   first firings after a swap, the list alone cannot tell which of them
