@@ -168,7 +168,7 @@ each unit timed alone, from the same netlists.
 | `szb_safe` | 44,118 | 5,952 | 0 | +43.0 ps |
 | `szb_dgen` | 525,030 | 94,980 | 0 | +637.5 ps |
 | `szb_fdly` | 1,144,410 | 63,402 | 0 | +889.2 ps |
-| `szb_cdly` | 1,157,717 | 115,574 | 512 | not timed alone yet |
+| `szb_cdly` | 1,157,717 | 115,574 | 512 | +838.6 ps |
 
 The stitched top meets 425 MHz before placement. Its ten worst paths all
 start at the limits port of the safety limiter, which carries the 700 ps
@@ -178,7 +178,9 @@ history sum and burst counters (+43.0 to +70.5 ps).
 The coarse delay registers a copy of every control that enters its elements
 for each group of four elements (32 copies), decoded one cycle ahead from the
 time base and the record, so that no control net reaches more than four
-elements. The largest control fanout left is 113 loads, on one copy. Before
+elements. The largest control fanout left is 113 loads, on one copy. Timed
+alone, its worst path runs from the record input into the copies (+838.6
+ps). Before
 the copies, the stitched top missed 425 MHz by 20,214 ps and the coarse delay
 alone by 18,057.5 ps, on two nets that fanned out into all 128 elements
 (2,818 and 1,664 loads). The copies cost 4,237 flops.
