@@ -1694,15 +1694,13 @@ release of reset, so that the commits and ensembles are classified in its
 Results
 ~~~~~~~
 
-Per unit, with the exclusions applied, from the eleven unit testbenches and
-the 22 reduced top-level cases that left a data file (``make coverage``, run in
-parts). The full-build cases were not run with coverage, because the
-instrumented full testbench was not built. The reduced top-level testbench was
-built once from the tree of that time and the cases then ran against later
-runners, so five cases failed on records that the older testbench does not
-write. Three of them simulated to the end and their data is counted, and
-``top_tb_drain_reset`` and ``top_tb_reset_traffic`` left no data. The other
-reduced cases were not run. Toggles are given for information and have no target.
+The figures below come from one coverage run of the RTL at commit
+``61111da``, the commit before the coarse-delay control copies. The run
+measured the twelve unit tests, in which ``cfg_unit`` now includes the
+sequencer test ``tb_seq``. It also measured the 42 reduced top-level cases of
+``dv/tests/tests.list`` at that commit and 12 reduced cases added to the list
+since. The report merged 79 data files and applied the exclusions above.
+Toggles are given for information and have no target.
 
 .. list-table::
    :header-rows: 1
@@ -1714,19 +1712,19 @@ reduced cases were not run. Toggles are given for information and have no target
    * - ``rxin``
      - 160 of 160 (100.0%)
      - 105 of 106 (99.1%)
-     - 10,889 of 11,264 (96.7%)
+     - 10,905 of 11,264 (96.8%)
    * - ``cdly``
-     - 96 of 96 (100.0%)
-     - 56 of 56 (100.0%)
-     - 3,826 of 4,104 (93.2%)
+     - 93 of 93 (100.0%)
+     - 52 of 52 (100.0%)
+     - 3,874 of 4,104 (94.4%)
    * - ``dgen``
      - 204 of 204 (100.0%)
      - 126 of 126 (100.0%)
-     - 17,964 of 19,632 (91.5%)
+     - 17,985 of 19,632 (91.6%)
    * - ``fdly``
      - 23 of 23 (100.0%)
      - 44 of 44 (100.0%)
-     - 4,893 of 4,996 (97.9%)
+     - 4,897 of 4,996 (98.0%)
    * - ``sum``
      - 38 of 38 (100.0%)
      - 42 of 42 (100.0%)
@@ -1734,99 +1732,236 @@ reduced cases were not run. Toggles are given for information and have no target
    * - ``iqd``
      - 78 of 78 (100.0%)
      - 94 of 94 (100.0%)
-     - 5,354 of 5,536 (96.7%)
+     - 5,361 of 5,536 (96.8%)
    * - ``txbf``
      - 96 of 96 (100.0%)
      - 38 of 38 (100.0%)
-     - 4,650 of 4,926 (94.4%)
+     - 4,687 of 4,926 (95.1%)
    * - ``safe``
-     - 82 of 89 (92.1%)
-     - 54 of 54 (100.0%)
-     - 5,584 of 5,962 (93.7%)
+     - 54 of 56 (96.4%)
+     - 32 of 32 (100.0%)
+     - 5,246 of 5,356 (97.9%)
    * - ``seq``
-     - 37 of 43 (86.0%)
-     - 27 of 28 (96.4%)
-     - 954 of 1,390 (68.6%)
+     - 36 of 36 (100.0%)
+     - 26 of 26 (100.0%)
+     - 1,055 of 1,396 (75.6%)
    * - ``cfg``
      - 267 of 276 (96.7%)
      - 149 of 154 (96.8%)
-     - 9,712 of 10,802 (89.9%)
+     - 9,751 of 10,802 (90.3%)
    * - ``valid``
-     - 413 of 415 (99.5%)
-     - 274 of 282 (97.2%)
-     - 15,637 of 16,354 (95.6%)
+     - 412 of 413 (99.8%)
+     - 274 of 280 (97.9%)
+     - 15,649 of 16,352 (95.7%)
    * - ``dma``
-     - 309 of 309 (100.0%)
-     - 215 of 220 (97.7%)
-     - 13,236 of 16,440 (80.5%)
+     - 306 of 306 (100.0%)
+     - 217 of 222 (97.7%)
+     - 13,071 of 15,914 (82.1%)
    * - ``prim``
      - 19 of 19 (100.0%)
      - 18 of 18 (100.0%)
-     - 2,695 of 2,728 (98.8%)
+     - 2,701 of 2,728 (99.0%)
    * - ``top``
      - no line points
      - no branch points
-     - 2,760 of 3,316 (83.2%)
+     - 2,823 of 3,316 (85.1%)
 
-``szb_seq`` is below the target in lines (37 of 43). Its lines not hit are
-158, 288 and 299 and the branch at 235, which no measured case reaches. The
-full-build and the remaining reduced cases were not measured, so the reason
-is not established. ``szb_top`` holds no statements, only instances.
+Every unit with line and branch points meets the target of 90% of lines and
+of branches. ``top`` has no line or branch points, so the report marks it as
+not measured and gives only its toggles.
 
-The lines and branches that were not hit, with their reason:
+The run did not measure the eight full-build cases, because the instrumented
+full testbench was still not built when the first run was stopped after 48
+minutes. Nor did it measure ``top_ring_range_entry_bound``, which was added
+with the 12 measured cases but failed in both attempts and left no data file.
+The cases added after the run were not measured either. These are the seeded
+random cases ``top_random_*``, ``top_duty_across_swap`` and
+``top_duty_across_swap_pass``. The measured RTL predates the coarse-delay
+control copies, the only RTL change since ``61111da``, so the ``cdly`` row
+describes the coarse delay without them.
+
+The lines and branches that were not hit are listed below as the log gives
+them. The source files in the table have not changed since ``61111da``, so
+the line numbers also hold for the current tree.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - file
      - not hit
-     - reason
    * - ``cfg``
-     - ``szb_cfg_regs.sv`` 317 to 322, the reads of the six ``COMMIT_IMAGE_*`` and ``COMMIT_LIST_*`` registers
-     - no unit test reads these registers back
+     - ``szb_cfg_commit.sv``
+     - the ``if`` branch at 171, the ``if`` and ``else`` branches at 172, the
+       ``if`` branch at 247, the ``?:`` then-branch at 270, and the lines of
+       the ``if`` arm at 213 and of the ``else`` arm at 231
    * - ``cfg``
-     - ``szb_cfg_commit.sv`` 171, 172, 213, 231, 247 and 270 (five branches and two lines)
-     - not reached by ``cfg_unit``. The file has changed since it was measured, so the lines are not named here
+     - ``szb_cfg_regs.sv``
+     - lines 318 to 322, the reads of ``COMMIT_IMAGE_ADDR_HI``,
+       ``COMMIT_IMAGE_WORDS``, ``COMMIT_LIST_ADDR_LO``,
+       ``COMMIT_LIST_ADDR_HI`` and ``COMMIT_LIST_ENTRIES``
    * - ``dma``
-     - ``szb_dma_regs.sv`` 255, the saturation of a drop counter
-     - needs 2\ :sup:`32` drops
+     - ``szb_dma_linebuf.sv``
+     - the ``if`` branch at 164, the ``else`` branches at 321 and 462, and
+       the ``?:`` else-branch at 581
    * - ``dma``
-     - ``szb_dma_linebuf.sv`` 164, 234, 321, 462 and 581 (four branches and one line)
-     - not reached by ``dma_unit``, reason not established
+     - ``szb_dma_regs.sv``
+     - the ``?:`` then-branch at 255, the saturating arm of ``saturate``
    * - ``rxin``
-     - ``szb_rxin_regs.sv`` 204, the read of a receiver address that is neither a DC nor a saturation register
-     - not reached by ``rxin_unit``, reason not established
+     - ``szb_rxin_regs.sv``
+     - the ``else`` branch at 204
    * - ``safe``
-     - ``szb_safe.sv``, the saturation of the live duty estimate at 24 bits (two lines)
-     - ``safe_unit`` never brings the estimate to 2\ :sup:`24`
+     - ``szb_safe.sv``
+     - the lines of the ``if`` arm at 266, which saturates the live duty
+       estimate (two lines)
    * - ``valid``
-     - ``szb_valid.sv`` 482 and 509, ``szb_valid_duty.sv`` 297 and 391, ``szb_valid_geom.sv`` 127, 264 and 280, ``szb_valid_list.sv`` 167, ``szb_valid_rx.sv`` 142, 157 and 159, ``szb_valid_tx.sv`` 186 (ten branches and two lines)
-     - not reached by ``valid_unit``. Two of the files have changed since they were measured, and the arms of ``szb_valid_rx.sv`` 157 and 159 return from a function, which Verilator does not count (their exclusion matches the current lines, one below)
+     - ``szb_valid.sv``
+     - the ``?:`` then-branch at 481
+   * - ``valid``
+     - ``szb_valid_duty.sv``
+     - the ``?:`` then-branch at 297 and the ``if`` branch at 391
+   * - ``valid``
+     - ``szb_valid_geom.sv``
+     - the ``?:`` else-branch at 127 and the ``?:`` then-branch at 280
+   * - ``valid``
+     - ``szb_valid_list.sv``
+     - the ``else`` branch at 167
+   * - ``valid``
+     - ``szb_valid_rx.sv``
+     - the line of the ``elsif`` arm at 156
 
-The covergroups recorded 47 of 118 bins in those 22 cases: the commit
-positions ``idle``, ``before_window``, ``line_end`` and ``setup_window`` and
-the swaps ``first``, ``later`` and ``none``, the codes PASS and RING_RANGE,
-the WATCHDOG cause, the clears ``accepted``, ``refused_violation`` and
-``wrong_key``, RF with one and two beams and IQ at decimation 2 and 4 with two
-beams, the drops ``overflow`` and ``halted``, the slot wrap and the write-back
-error, a lost group, a stray marker and a counted lane error, and ensembles of
-one to four firings. The ``tlast_misplaced`` count of this run is false,
-because the monitor of that time judged the group cut by reset. The
-exclusions above give the reasons of the bins that no case can reach. The
-other bins not hit belong to cases that were not measured: the full-build
-cases, the transmit cases, the DMA error cases, and the validator, lane,
-format and drop cases added to the list since.
+Neither the log nor the exclusion file gives a reason for any of these
+points, so for each the reason is not established. The exclusion file does
+exclude the ``if`` lines of ``offset_clamped`` in ``szb_valid_rx.sv``, because
+Verilator 5.052 never counts an ``if`` arm that returns from a function, but
+the point at 156 keeps a line that this rule does not match.
+
+The covergroups hit 89 of their 118 bins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - covergroup
+     - bins hit
+   * - ``cg_commit``
+     - 19 of 23
+   * - ``cg_result``
+     - 9 of 16
+   * - ``cg_fault``
+     - 5 of 5
+   * - ``cg_clear``
+     - 3 of 4
+   * - ``cg_format``
+     - 17 of 29
+   * - ``cg_drop``
+     - 4 of 5
+   * - ``cg_ring``
+     - 2 of 4
+   * - ``cg_lane``
+     - 7 of 9
+   * - ``cg_ensemble``
+     - 23 of 23
+
+Of the 29 bins not hit, 18 have a reason in the exclusion file, which the log
+prints beside each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bins not hit
+     - reason in the exclusion file
+   * - ``cg_ring.cp_event.count_wrap``
+     - the 16-bit descriptor count wraps after 65,536 lines, far more than
+       any case publishes
+   * - ``cg_commit.x_position_swap``, ``idle_x_first`` and ``idle_x_later``
+     - cannot occur, because a write classed ``idle`` comes before the first
+       firing of its epoch, so no firing precedes it and its swap is classed
+       ``none``
+   * - ``cg_commit.x_position_swap``, ``after_last_firing_x_first`` and
+       ``after_last_firing_x_later``
+     - cannot occur, because no firing starts after a write classed
+       ``after_last_firing``, so it has no boundary to swap at and its swap
+       is classed ``none``
+   * - ``cg_result.cp_code``, ``bad_magic``, ``bad_image_crc`` and
+       ``bad_list_crc``
+     - the case builder writes only well-formed images, so no top-level case
+       corrupts the magic word, the image CRC or the list CRC (``cfg_unit``
+       expects all three codes)
+   * - ``cg_result.cp_code.bad_probe``
+     - the case builder predicts every image against its own probe ID, so it
+       cannot expect BAD_PROBE for a second image (``cfg_unit`` expects
+       BAD_PROBE)
+   * - ``cg_result.cp_code.fetch_error``
+     - the testbench skips the second commit when a read error range is set,
+       so no top-level case fails a fetch (``cfg_unit`` expects FETCH_ERROR)
+   * - ``cg_result.cp_code``, ``bad_map`` and ``masked_element``
+     - the element map and the channel mask are set per case, not per image,
+       so an image that fails on them leaves no passing image to run the
+       case (``valid_unit`` expects both codes)
+   * - ``cg_format.cp_beams.three`` and the five crosses
+       ``cg_format.x_shape_beams.*_x_three``
+     - no case plays three beams, and only the full build has more than two
+
+The other eleven bins have no reason in the exclusion file, and the log
+marks them as not hit with no reason listed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bins not hit
+     - event
+     - reason
+   * - ``cg_clear.cp_outcome.no_fault``
+     - a ``TX_CLEAR`` with no fault latched
+     - not established
+   * - ``cg_lane.cp_event.lane_out_of_sync`` and
+       ``cg_lane.cp_event.realigned``
+     - a lane out of sync and a realignment, seen in ``RX_STATUS``
+     - not established
+   * - ``cg_drop.cp_reason.bresp``
+     - ``DROP_BRESP``
+     - not established
+   * - ``cg_ring.cp_event.fetch_error``
+     - a descriptor fetch error
+     - not established
+   * - ``cg_format.cp_beams.four`` and the five crosses
+       ``cg_format.x_shape_beams.*_x_four``
+     - a firing with four beams, in RF and in IQ at decimation 1, 2, 4 and 8
+     - only the full build has more than two beams, and its cases were not
+       measured
 
 Run time
 ~~~~~~~~
 
-``make coverage`` is not part of ``.ci/run``. On eight cores shared with
-synthesis runs and other builds, the eleven unit tests took 2,356 s of CPU
-time with coverage, and the instrumented reduced top-level testbench took
-1,617 s of CPU time to build. A reduced case then takes 5 to 13 s of CPU time.
-The full top-level testbench was not built with coverage. The unit tests and
-the reduced testbench alone need more than 30 minutes even on two cores, more
-than ``.ci/run`` leaves free there, so coverage stays outside CI.
+``make coverage`` is not part of ``.ci/run``. The run above was made on a
+machine at a load average of 25 to 30, in the following steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - command
+     - time
+   * - unit tests and the first 11 reduced cases
+     - ``python3 scripts/coverage.py --out build/coverage-run --jobs 3
+       --build-jobs 3 --big-lock <lock file>``
+     - The instrumented reduced testbench took 1,824 s of wall time and
+       1,533 s of CPU time to build. The run was stopped after 48 minutes,
+       before the full testbench was built.
+   * - the 31 remaining reduced cases of that time
+     - the same script with ``--list`` naming them
+     - The cases took 383 s of wall time and 557 s of CPU time.
+   * - report
+     - ``python3 scripts/coverage.py --report-only --out build/coverage-run
+       --jobs 3 --missed --bins``
+     - The report took 66 s, 60 s of it to merge the 79 data files.
+
+The 12 added cases ran afterwards in smaller batches of the same script. The
+first two steps used about 4,800 s of CPU time over 57 tests and builds. That
+is more than an hour of CPU time even without the full-build cases, whose
+testbench was not built within the 48 minutes of the first step. This is why
+coverage stays outside ``.ci/run``, and you run it with ``make coverage`` when
+you need it.
 
 Gate-level simulation
 ---------------------
