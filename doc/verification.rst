@@ -1121,8 +1121,12 @@ while the sequencer runs. From the ``COMMIT`` write on, the testbench reads
      - the end of a complete run
 
 After the line check, ``run_case.py`` runs ``check_commit``, which takes the
-firings from the line check's reconstruction. For each passed commit, with
-``f`` the first firing from the new bank:
+firings from the line check's reconstruction. Where a write stall drops the
+lines of the first firings after a swap, the reconstruction infers those
+firings from the list, and the list cannot tell which of them swapped. The
+first new-bank firing is then the inferred one whose boundary lies in the SWAP
+window, or the first published one when none does. For each passed commit,
+with ``f`` the first firing from the new bank:
 
 * the boundary of ``f``, ``10 (T_f - 128)`` cycles after the release of reset
   plus 0 to 16 cycles for the reset synchronizer, must lie in the SWAP window;
