@@ -1153,8 +1153,8 @@ cycles that the specification does not give, so a pass within those cycles
 before a boundary is not told apart from one at the boundary.
 
 The ``top_*`` cases of ``make test`` measured these figures on the reduced
-build. Every commit swapped at the first boundary after its pass, with no
-mixed-bank line and no skipped firing.
+build, in the 16 cases that commit while running. Every commit swapped at the
+first boundary after its pass, with no mixed-bank line and no skipped firing.
 
 .. list-table::
    :header-rows: 1
@@ -1167,10 +1167,18 @@ mixed-bank line and no skipped firing.
      - 10,201
      - 10,240
      - 99.6 %
+   * - ``random_backpressure_5501``
+     - 70,207
+     - 74,490
+     - 94.3 %
    * - ``tx_commit_before_doppler``
      - 7,055
      - 7,680
      - 91.9 %
+   * - ``random_linear_1101``
+     - 45,164
+     - 53,490
+     - 84.4 %
    * - ``tb_min_pri_swap``
      - 5,844
      - 6,940
@@ -1191,6 +1199,22 @@ mixed-bank line and no skipped firing.
      - 6,803
      - 10,240
      - 66.4 %
+   * - ``random_swap_6607``
+     - 21,176
+     - 41,260
+     - 51.3 %
+   * - ``duty_across_swap_pass``
+     - 1,865
+     - 5,120
+     - 36.4 %
+   * - ``random_phased_iq_2203``
+     - 5,733
+     - 15,810
+     - 36.3 %
+   * - ``commit_line_end_long_pri``
+     - 6,873
+     - 20,480
+     - 33.6 %
    * - ``tb_commit_line_end``
      - 1,837
      - 7,680
@@ -1199,12 +1223,17 @@ mixed-bank line and no skipped firing.
      - 751
      - 7,680
      - 9.8 %
+   * - ``random_stall_4409``
+     - 317
+     - 13,980
+     - 2.3 %
 
 The worst case is ``commit_reject_queued``, whose queued command passes about
 40 cycles after a boundary and so waits almost a whole PRI. The rejected
 commits of ``commit_reject_queued`` (BAD_SPEED), ``ring_limit`` and
 ``one_element_min_latency`` (RING_RANGE), ``tx_duty_limit`` (DUTY) and
-``tx_end_limit`` (BAD_PRI) left the active bank in place.
+``tx_end_limit`` (BAD_PRI) and ``duty_across_swap`` (DUTY across a swap)
+left the active bank in place.
 
 Proofs of the bank and line properties
 --------------------------------------
