@@ -107,11 +107,11 @@ pytest), shares one compiler cache between all Verilator builds of the run and
 runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list is empty at present.
-On a clean clone with an empty HOME, `.ci/run` passed in 39 minutes on eight
-cores that were shared with a layout and a timing run, with 64 tests, 12
-formal tasks and 43 mutant rows, about 91 CPU minutes in all. It was not run
-on two cores this time. At the ratio of wall time to CPU time of the last
-two-core run it would take about 46 minutes.
+On a clean clone with an empty HOME, `.ci/run` passed in 54 min 14 s on two
+cores (pinned with `taskset` on an eight-core machine whose other six cores
+ran layout and synthesis), with 87 tests, 12 formal tasks and 43 mutant rows,
+about 101 CPU minutes in all. `make test` took 41 min of it, of which about
+28 min were the two testbench builds with an empty compiler cache.
 
 ## Measured results
 
@@ -205,12 +205,14 @@ per beam and per slice that `szb_cfg_t` does not scale with 16 channels, 2
 lanes and 2 beams kept: the delay generator (93,219), the coarse delay
 (78,184), the configuration unit with the validator (73,577), the fine delay
 (72,292) and the demodulator (48,930). The fields that do scale (profiles,
-image and list depth, ring depth, output buffer) are held in macros. Its last
-synthesis that was timed came from the RTL before the coarse-delay control
-copies, and misses 425 MHz before placement by 1,066.3 ps (total
--691,373 ps), on the element valid of the receiver driving the ring macros of
-the coarse delay through one inverter with 81 loads, which the copies remove.
-The reduced top with the copies is being synthesized again.
+image and list depth, ring depth, output buffer) are held in macros.
+
+The reduced top of this release, synthesized whole (469,468 cells, 52,929
+flops), meets 425 MHz before placement with +234.4 ps, its worst path running
+from the limits port into the safety limiter. Synthesized from the RTL before
+the coarse-delay control copies, it missed by 1,066.3 ps (total -691,373 ps),
+on the element valid of the receiver driving the ring macros of the coarse
+delay through one inverter with 81 loads, which the copies remove.
 
 The reduced top is laid out unit by unit, because as one block it is about
 eight times what routes in the 24 GB here (about 60,000 cells take 18 GB),
@@ -241,10 +243,11 @@ out of memory and was started again from its global route.
 
 ## Known issues
 
-- The reduced top synthesized from the RTL before the coarse-delay control
-  copies misses 425 MHz before placement by 1,066.3 ps on the ring write
-  path that the copies remove. The reduced top with the copies has not been
-  timed.
+- The units laid out and the gate-level netlist were cut from, or are, the
+  reduced netlist synthesized before the coarse-delay control copies, which
+  missed 425 MHz before placement by 1,066.3 ps on the ring write path that
+  the copies remove. The reduced top of this release meets it (+234.4 ps)
+  but was synthesized too late to be laid out or simulated at gate level.
 - `make pnr` lays out the reduced top unit by unit, because as one block
   (470,901 cells) it is about eight times what routes in the memory here.
   `szb_seq`, `szb_sum` and `szb_txbf` are routed and meet setup and hold at
