@@ -74,7 +74,8 @@ correction, and dead-element detection with aperture re-weighting.
   generated from the programmed geometry and the pulser's transmit instants),
   the pulser (its own checks of code 11, HV changes, burst and duty at the
   pins) and host memory, checked against a Python model in fixed point and
-  float64.
+  float64, with directed cases and cases drawn from fixed seeds by
+  `dv/tests/random_cases.py`.
 
 The specification starts at `doc/index.rst`. `doc/interface.rst` gives the
 ports, the lane format, the arithmetic of the receive and transmit paths, the
