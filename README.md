@@ -135,17 +135,17 @@ about 101 CPU minutes in all. `make test` took 41 min of it, of which about
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times were taken
-from one run of `make formal JOBS=2` on a loaded eight-core machine (4 min 17 s
-for all tasks).
+from `make formal JOBS=2` in the two-core run of `.ci/run` above (73 s for all
+twelve tasks, proofs and covers).
 
 | property | task | harness | method and depth | time |
 |---|---|---|---|---|
-| a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 9 s |
-| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_dma` from its input | bounded, 40 cycles (an RF line; IQ lines lie beyond the bound) and 20 cycles (to the descriptor) | 63 s and 46 s |
-| no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 39 s |
-| burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 5 s |
-| a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 35 s |
-| every line is written whole or counted as dropped | `line_whole` | `szb_dma`, one beam, 4-beat buffer, two descriptors | bounded, 20 cycles (first publication at 19) | 108 s |
+| a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 2.4 s |
+| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_dma` from its input | bounded, 40 cycles (an RF line; IQ lines lie beyond the bound) and 20 cycles (to the descriptor) | 14.5 s and 13.7 s |
+| no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 9.7 s |
+| burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 1.5 s |
+| a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 21.6 s |
+| every line is written whole or counted as dropped | `line_whole` | `szb_dma`, one beam, 4-beat buffer, two descriptors | bounded, 20 cycles (first publication at 19) | 23.2 s |
 
 Synthesis at the full configuration, timed on data pins only because resets
 are unbuffered before placement. The units were synthesized one by one and
