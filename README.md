@@ -131,7 +131,7 @@ about 101 CPU minutes in all. `make test` took 41 min of it, of which about
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 38 drawn rows: 30 killed, 6 proved equivalent (proofs repeated in every run), 2 waived; 5 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and every reduced case, not on the eight full-build cases | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below) | `make synth`, `syn/time_unit.sh` |
-| reduced layout, setup and hold at WC and BC | 0 or more | `szb_seq`, `szb_sum` and `szb_txbf` routed with no negative slack and 0 DRC violations; worst setup +317.0 ps (WC, `szb_txbf`), worst hold +6.6 ps (WC, `szb_seq`); `szb_safe` routing; the other units not routed (layout table below) | `make pnr` |
+| reduced layout, setup and hold at WC and BC | 0 or more | `szb_seq`, `szb_safe`, `szb_sum` and `szb_txbf` routed with no negative slack and 0 DRC violations; worst setup +146.9 ps (WC, `szb_safe`), worst hold +6.6 ps (WC, `szb_seq`); the other units not routed (layout table below) | `make pnr` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times were taken
@@ -230,7 +230,7 @@ from this release only in assertions, which synthesis does not read.
 | `szb_seq` | 1,669 | routed, `syn/pnr_report.py` PASS | +712.3 / +838.0 ps | +6.6 / +22.5 ps | 0 | 5,160 um, 567 um², 268 um² (47 %) | 0.17 mW |
 | `szb_sum` | 15,302 | routed, `syn/pnr_report.py` PASS | +573.1 / +1,186.0 ps | +45.8 / +23.4 ps | 0 | 51,445 um, 4,834 um², 2,142 um² (44 %) | 16.0 mW |
 | `szb_txbf` | 17,123 | routed, `syn/pnr_report.py` PASS | +317.0 / +1,256.1 ps | +54.7 / +24.9 ps | 0 | 68,202 um, 5,691 um², 2,469 um² (43 %) | 2.14 mW |
-| `szb_safe` | 8,980 | detailed routing | | | | | |
+| `szb_safe` | 8,980 | routed, `syn/pnr_report.py` PASS | +146.9 / +945.7 ps | +24.5 / +20.8 ps | 0 | 37,159 um, 3,200 um², 1,410 um² (44 %) | 1.10 mW |
 | `szb_rxin`, `szb_iqd` | 27,778 and 48,930 | placed and clock tree built, not routed | | | | | |
 | `szb_cfg` | 73,577 | placed, not routed | | | | | |
 | `szb_cdly`, `szb_dgen` | 78,184 and 93,219 | not laid out | | | | | |
@@ -251,8 +251,8 @@ out of memory and was started again from its global route.
   but was synthesized too late to be laid out or simulated at gate level.
 - `make pnr` lays out the reduced top unit by unit, because as one block
   (470,901 cells) it is about eight times what routes in the memory here.
-  `szb_seq`, `szb_sum` and `szb_txbf` are routed and meet setup and hold at
-  both corners with no DRC violation; `szb_safe` is being routed; `szb_rxin`, `szb_iqd` and
+  `szb_seq`, `szb_safe`, `szb_sum` and `szb_txbf` are routed and meet setup
+  and hold at both corners with no DRC violation; `szb_rxin`, `szb_iqd` and
   `szb_cfg` stopped before routing when an earlier run ended, and
   `szb_cdly` (78,184 cells) and `szb_dgen` (93,219) were not started, because
   each needs more than the memory left beside the other runs. The fine delay,
