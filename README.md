@@ -260,11 +260,14 @@ out of memory and was started again from its global route.
   netlist does not keep them as modules. `szb_sum` and `szb_txbf` come from
   the reduced netlist of an earlier version (same unit RTL apart from
   assertions).
-- `make gls` has not finished a whole case on the netlist. Its Icarus part
-  passed on the reduced netlist of the RTL before the coarse-delay copies:
-  every control output known after reset and 200 cycles after the release
-  equal to the RTL run. The Verilator run of `linear16` on the netlist was
-  still building.
+- `make gls` has not finished a whole case on the netlist, so the
+  requirement that the synthesized netlist pass one top-level test is not
+  met. Its Icarus part passed on the reduced netlist synthesized before the
+  coarse-delay copies: every control output known after reset, and 200 cycles
+  after the release equal to the RTL run (replay 142 s). The Verilator build
+  of the testbench around that 470,000-cell netlist was still in Verilator's
+  own elaboration after 64 min of CPU time and 4.5 GB when this release was
+  made, so no published line has been compared on a netlist.
 - `make coverage` has not measured the eight full-build cases, because the
   instrumented full testbench did not finish compiling in 48 minutes on the
   shared machine, so the four-beam bins of `cg_format` are not hit. On the
