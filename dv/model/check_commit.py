@@ -104,6 +104,12 @@ class CommitChecker(RunVerdict):
         # published new-bank line swapped. Take the one whose boundary holds
         # the swap seen at STATUS, or else the published one.
         swap_low, swap_high = commit["swap"]
+
+        def boundary(number):
+            """Boundary of a firing, and its overlap with the swap window."""
+            base = release + SLOTS * (records[number]["start"] - SETUP_FRAMES)
+            return base, max(0, swap_low - base), min(RESET_SETTLE, swap_high - 1 - base)
+
         first = min(published)
         candidates = [first]
         while (candidates[0] - 1 > after and candidates[0] - 1 in records
@@ -111,8 +117,8 @@ class CommitChecker(RunVerdict):
                and records[candidates[0] - 1].get("bank") == new_bank):
             candidates.insert(0, candidates[0] - 1)
         for number in candidates:
-            base = release + SLOTS * (records[number]["start"] - SETUP_FRAMES)
-            if base <= swap_high - 1 and swap_low <= base + RESET_SETTLE:
+            _, settle_low, settle_high = boundary(number)
+            if settle_low <= settle_high:
                 first = number
                 break
         if first != min(published):
@@ -123,9 +129,7 @@ class CommitChecker(RunVerdict):
             return None
 
         # Boundary of the first new firing, with the unknown reset synchronizer
-        base = release + SLOTS * (records[first]["start"] - SETUP_FRAMES)
-        settle_low = max(0, swap_low - base)
-        settle_high = min(RESET_SETTLE, swap_high - 1 - base)
+        base, settle_low, settle_high = boundary(first)
         if settle_low > settle_high:
             self.fail(f"tag {tag}: bank seen swapped between cycles {swap_low} and {swap_high}, but "
                       f"firing {first}, the first from bank {new_bank}, has its boundary at cycles "
