@@ -36,7 +36,7 @@ descriptor with one 2-beat burst.
      - bytes written
    * - 3
      - reserved
-     - 0
+     - bits 4:0 group size ``K`` (1 for a single line), bits 31:5 zero
    * - 4
      - reserved
      - firing number
@@ -51,7 +51,8 @@ descriptor with one 2-beat burst.
      - bits 15:0 sample count, 23:16 flags, 31 DONE set
 
 The flags are, from bit 16 up: RX_ERROR, DELAY_RANGE, SUM_SAT, TX_FAULT,
-TX_ABORTED.
+TX_ABORTED, CMP_SAT. A compound line carries the OR of the flags of its
+group's lines (see :doc:`compounding`).
 
 Publishing
 ~~~~~~~~~~
@@ -96,8 +97,12 @@ Drops
      - ``DROP_BRESP``
    * - the line writer is halted, draining, waiting for a restart or not enabled, or the line's descriptor write-back is lost to a halt or gets an error response
      - ``DROP_HALTED``
+   * - a compound group is cut (counted once per beam at the cut), or a middle or last line finds no open group
+     - ``DROP_COMPOUND``
 
-Every dropped line is counted once and raises LINE_DROP. When a line starts,
+Every dropped line is counted once and raises LINE_DROP. The lines of a
+compound group before its last are not published and not counted; the DMA
+sees only the compound line. When a line starts,
 the causes are checked in the order halted, overflow, no buffer and size, and
 the first that applies is counted. When its last data write completes, the
 order is overflow, error response and halted.

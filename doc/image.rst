@@ -69,7 +69,7 @@ Receive profile
    * - 1
      - bits 15:0 start depth ``start``; bits 31:16 sample count ``count`` (1 to 16,383, and ``start + count <= 16,384``)
    * - 2
-     - bits 15:0 line latency ``L`` in frames; bits 17:16 format (0 RF, 1 IQ); bits 19:18 decimation, log2
+     - bits 15:0 line latency ``L`` in frames; bits 17:16 format (0 RF, 1 IQ); bits 19:18 decimation, log2; bits 22:20 compound shift (0 to 4, see :doc:`compounding`)
    * - 3
      - NCO phase increment per depth sample, in turns x 2^32
    * - 4 + 3b
@@ -103,7 +103,9 @@ Transmit profile
      - waveform segments ``S[0..63]``, 16 bits each, two per word: bits 13:0 duration in cycles (at least 8, or 0 to end the waveform), bits 15:14 level (0 zero, 1 positive, 2 negative)
    * - 100
      - bits 1:0 high-voltage level
-   * - 101 to 127
+   * - 101 to 104
+     - transmit wave: kind, plane-wave angle, virtual source and wave time offset (see :doc:`compounding`)
+   * - 105 to 127
      - reserved
 
 Firing list entry
@@ -131,7 +133,10 @@ Firing list entry
      - 22:20
      - beam count, 1 to the build's beam count
    * - 1
-     - 31:23
+     - 24:23
+     - compound position: 0 single, 1 first, 2 middle, 3 last (see :doc:`compounding`)
+   * - 1
+     - 31:25
      - reserved
 
 The list plays entries 0 to length - 1 and wraps to entry 0.
@@ -159,8 +164,10 @@ order:
    entries 0 on of the inactive list;
 #. the validator checks the inactive bank;
 #. on a pass, the bank swap is pending. It is applied at the next firing
-   boundary, or at once if the sequencer is idle. The active-bank bit toggles
-   and the result is posted;
+   boundary, or, with the command's GROUP bit set, at the first boundary at
+   which no compound group is open (see :doc:`compounding`), or at once if
+   the sequencer is idle. The active-bank bit toggles and the result is
+   posted;
 #. on a fail, the error code is posted with the tag, the active bank is
    untouched and the command ends.
 
@@ -211,7 +218,7 @@ checks that fail. A full bank and list validate in at most 65,536 cycles.
      - list CRC mismatch
    * - 5
      - BAD_FORMAT
-     - a profile count is 0 or above the build's capacity; list length is 0 or above 4,096; an entry names a profile at or above its count; a beam count is 0 or above the build's beam count; a used receive profile has ``count`` 0, ``start + count`` above 16,384 or ``L + start`` below 2
+     - a profile count is 0 or above the build's capacity; list length is 0 or above 4,096; an entry names a profile at or above its count; a beam count is 0 or above the build's beam count; a used receive profile has ``count`` 0, ``start + count`` above 16,384, ``L + start`` below 2 or a compound shift above 4
    * - 6
      - BAD_MAP
      - the element map is not a permutation of the build's channels
@@ -242,6 +249,12 @@ checks that fail. A full bank and list validate in at most 65,536 cycles.
    * - 15
      - DUTY
      - the list can exceed ``duty_max`` as it plays, or across the swap
+   * - 16
+     - BAD_GROUP
+     - a compound group is malformed, longer than 16, crosses the list's wrap, mixes receive profiles, line indices or beam counts, or exceeds the accumulator depth (see :doc:`compounding`)
+   * - 17
+     - BAD_WAVE
+     - a used transmit profile has wave kind 3, a plane-wave angle above 45 degrees, or a virtual source at or in front of the array or inside the virtual-source bound
 
 A profile is *used* when a list entry names it. The ring check takes, for each
 used receive profile, each beam below the largest beam count that names it and

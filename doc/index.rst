@@ -11,6 +11,7 @@ host memory. The design notes describe the units behind it.
 
    interface
    delay_arithmetic
+   compounding
    coefficients
    validation
 

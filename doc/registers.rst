@@ -66,11 +66,11 @@ Control, commit and status
    * - ``0x00C``
      - ``STATUS``
      - RO
-     - bit 0 RUNNING, 1 ACTIVE_BANK, 2 BANK_VALID, 3 HOLDOFF, 4 RX_LOCKED, 5 DMA_IDLE, 6 DMA_HALTED, 7 COMMIT_BUSY (a command is queued, executing or waiting for its swap), 8 COMMIT_WAITING (a second command waits behind it), 9 SWAP_PENDING, 10 DELAY_RANGE (a copy of ``STICKY.DELAY_RANGE``), 11 TX_FAULT, bits 23:16 synchronized probe ID
+     - bit 0 RUNNING, 1 ACTIVE_BANK, 2 BANK_VALID, 3 HOLDOFF, 4 RX_LOCKED, 5 DMA_IDLE, 6 DMA_HALTED, 7 COMMIT_BUSY (a command is queued, executing or waiting for its swap), 8 COMMIT_WAITING (a second command waits behind it), 9 SWAP_PENDING, 10 DELAY_RANGE (a copy of ``STICKY.DELAY_RANGE``), 11 TX_FAULT, 12 GROUP_OPEN (the latest firing announced is the first or a middle of a compound group), bits 23:16 synchronized probe ID
    * - ``0x010``
      - ``STICKY``
      - W1C
-     - bit 0 DELAY_RANGE, 1 SUM_SAT, 2 RX_ERROR
+     - bit 0 DELAY_RANGE, 1 SUM_SAT, 2 RX_ERROR, 3 CMP_SAT
    * - ``0x014``
      - ``IRQ_STATUS``
      - W1C
@@ -82,7 +82,7 @@ Control, commit and status
    * - ``0x020``
      - ``COMMIT``
      - W
-     - bit 0 fetch image, bit 1 fetch list, bits 15:8 tag. PSLVERR when the queue is full
+     - bit 0 fetch image, bit 1 fetch list, bit 2 GROUP (swap at the first boundary with no compound group open), bits 15:8 tag. PSLVERR when the queue is full
    * - ``0x024``
      - ``COMMIT_IMAGE_ADDR_LO``
      - RW
@@ -110,7 +110,7 @@ Control, commit and status
    * - ``0x03C``
      - ``COMMIT_RESULT``
      - RO
-     - bits 7:0 tag, 15:8 result code (0 to 15, see Validation), 16 VALID (set by the first result after reset), 31:24 completed commands (wrapping)
+     - bits 7:0 tag, 15:8 result code (0 to 17, see Validation), 16 VALID (set by the first result after reset), 31:24 completed commands (wrapping)
    * - ``0x040``
      - ``REFUSED_COUNT``
      - RO, write clears
@@ -127,6 +127,10 @@ Control, commit and status
      - ``SUM_SAT_COUNT``
      - RO, write clears
      - summation and gain saturations
+   * - ``0x058``
+     - ``CMP_SAT_COUNT``
+     - RO, write clears
+     - compound output samples with a clipped half
 
 Interrupts
 ~~~~~~~~~~
@@ -134,8 +138,9 @@ Interrupts
 Each ``IRQ_STATUS`` bit is set by its event and cleared by writing 1 to it.
 ``irq_o`` is a register that follows the OR of ``IRQ_STATUS`` and
 ``IRQ_ENABLE`` one cycle later. The ``STICKY`` bits DELAY_RANGE and RX_ERROR
-are set by the same events as their interrupt bits, and SUM_SAT by every
-saturation that ``SUM_SAT_COUNT`` counts.
+are set by the same events as their interrupt bits, SUM_SAT by every
+saturation that ``SUM_SAT_COUNT`` counts, and CMP_SAT by every sample that
+``CMP_SAT_COUNT`` counts.
 
 .. list-table::
    :header-rows: 1
@@ -277,6 +282,10 @@ DMA
      - ``LINES_PUBLISHED``
      - RO, write clears
      - lines published
+   * - ``0x138``
+     - ``DROP_COMPOUND``
+     - RO, write clears
+     - compound groups cut (once per beam) and middle or last lines discarded, 32 bits, saturating
 
 A write to ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE_LOG2`` while
 ``DMA_CTRL.ENABLE`` is set gets PSLVERR. While ENABLE is clear the DMA takes no

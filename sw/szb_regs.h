@@ -38,6 +38,7 @@
 #define SZB_COMMIT_FULL_COUNT           0x044u
 #define SZB_FIRING_COUNT                0x050u
 #define SZB_SUM_SAT_COUNT               0x054u
+#define SZB_CMP_SAT_COUNT               0x058u
 
 /* BUILD fields */
 #define SZB_BUILD_CHANNELS_SHIFT        0u
@@ -66,6 +67,7 @@
 #define SZB_STATUS_SWAP_PENDING         0x00000200u
 #define SZB_STATUS_DELAY_RANGE          0x00000400u
 #define SZB_STATUS_TX_FAULT             0x00000800u
+#define SZB_STATUS_GROUP_OPEN           0x00001000u
 #define SZB_STATUS_PROBE_ID_SHIFT       16u
 #define SZB_STATUS_PROBE_ID_MASK        0x00FF0000u
 
@@ -73,6 +75,7 @@
 #define SZB_STICKY_DELAY_RANGE          0x00000001u
 #define SZB_STICKY_SUM_SAT              0x00000002u
 #define SZB_STICKY_RX_ERROR             0x00000004u
+#define SZB_STICKY_CMP_SAT              0x00000008u
 
 /* IRQ_STATUS and IRQ_ENABLE bits (status is write 1 to clear) */
 #define SZB_IRQ_COMMIT_DONE             0x00000001u
@@ -89,6 +92,7 @@
 /* COMMIT fields */
 #define SZB_COMMIT_FETCH_IMAGE          0x00000001u
 #define SZB_COMMIT_FETCH_LIST           0x00000002u
+#define SZB_COMMIT_GROUP                0x00000004u
 #define SZB_COMMIT_TAG_SHIFT            8u
 #define SZB_COMMIT_TAG_MASK             0x0000FF00u
 
@@ -156,6 +160,7 @@
 #define SZB_DROP_HALTED                 0x12Cu
 #define SZB_DROP_SIZE                   0x130u
 #define SZB_LINES_PUBLISHED             0x134u
+#define SZB_DROP_COMPOUND               0x138u
 
 #define SZB_DMA_CTRL_ENABLE             0x00000001u
 #define SZB_DMA_CTRL_DRAIN              0x00000002u
@@ -176,12 +181,14 @@
 #define SZB_DESC_ADDR_LO                0u
 #define SZB_DESC_ADDR_HI                1u
 #define SZB_DESC_SIZE                   2u
+#define SZB_DESC_GROUP                  3u
 #define SZB_DESC_FIRING                 4u
 #define SZB_DESC_FRAME                  5u
 #define SZB_DESC_LINE                   6u
 #define SZB_DESC_STATUS                 7u
 
 #define SZB_DESC_ADDR_HI_MASK           0x000000FFu
+#define SZB_DESC_GROUP_SIZE_MASK        0x0000001Fu
 #define SZB_DESC_LINE_INDEX_SHIFT       0u
 #define SZB_DESC_LINE_INDEX_MASK        0x0000FFFFu
 #define SZB_DESC_BEAM_SHIFT             16u
@@ -205,6 +212,7 @@
 #define SZB_LINE_SUM_SAT                0x00040000u
 #define SZB_LINE_TX_FAULT               0x00080000u
 #define SZB_LINE_TX_ABORTED             0x00100000u
+#define SZB_LINE_CMP_SAT                0x00200000u
 
 /* Receiver */
 #define SZB_RX_CTRL                     0x800u
@@ -282,6 +290,8 @@
 #define SZB_RX_FORMAT_MASK              0x00030000u
 #define SZB_RX_DECIM_SHIFT              18u
 #define SZB_RX_DECIM_MASK               0x000C0000u
+#define SZB_RX_SHIFT_SHIFT              20u
+#define SZB_RX_SHIFT_MASK               0x00700000u
 #define SZB_RX_FORMAT_RF                0u
 #define SZB_RX_FORMAT_IQ                1u
 
@@ -290,6 +300,10 @@
 #define SZB_TX_WORD_ENABLE              64u
 #define SZB_TX_WORD_WAVE                68u
 #define SZB_TX_WORD_CONTROL             100u
+#define SZB_TX_WORD_KIND                101u
+#define SZB_TX_WORD_ANGLE               102u
+#define SZB_TX_WORD_SOURCE              103u
+#define SZB_TX_WORD_OFFSET              104u
 
 #define SZB_TX_DELAY_MASK               0x3FFFu
 #define SZB_TX_SEG_DURATION_MASK        0x3FFFu
@@ -299,6 +313,15 @@
 #define SZB_TX_LEVEL_POS                1u
 #define SZB_TX_LEVEL_NEG                2u
 #define SZB_TX_HV_MASK                  0x00000003u
+#define SZB_TX_KIND_MASK                0x00000003u
+#define SZB_TX_KIND_FOCUSED             0u
+#define SZB_TX_KIND_PLANE               1u
+#define SZB_TX_KIND_DIVERGING           2u
+#define SZB_TX_ANGLE_MASK               0x0000FFFFu
+#define SZB_TX_SOURCE_X_SHIFT           0u
+#define SZB_TX_SOURCE_X_MASK            0x0000FFFFu
+#define SZB_TX_SOURCE_Z_SHIFT           16u
+#define SZB_TX_SOURCE_Z_MASK            0xFFFF0000u
 
 /* Firing list entry, word 0 */
 #define SZB_ENTRY_TX_PROFILE_SHIFT      0u
@@ -313,6 +336,12 @@
 #define SZB_ENTRY_PRI_MASK              0x000FFFFFu
 #define SZB_ENTRY_BEAMS_SHIFT           20u
 #define SZB_ENTRY_BEAMS_MASK            0x00700000u
+#define SZB_ENTRY_POSITION_SHIFT        23u
+#define SZB_ENTRY_POSITION_MASK         0x01800000u
+#define SZB_ENTRY_SINGLE                0u
+#define SZB_ENTRY_FIRST                 1u
+#define SZB_ENTRY_MIDDLE                2u
+#define SZB_ENTRY_LAST                  3u
 
 /* Validation codes in COMMIT_RESULT */
 #define SZB_VAL_PASS                    0u
@@ -331,5 +360,7 @@
 #define SZB_VAL_UNSUPPORTED             13u
 #define SZB_VAL_TX_LIMIT                14u
 #define SZB_VAL_DUTY                    15u
+#define SZB_VAL_BAD_GROUP               16u
+#define SZB_VAL_BAD_WAVE                17u
 
 #endif /* SZB_REGS_H */

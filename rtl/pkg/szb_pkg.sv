@@ -20,6 +20,7 @@ package szb_pkg;
     int unsigned AxiIdWidth;
     int unsigned OutBufBeats;
     int unsigned ApbAddrWidth;
+    int unsigned AccDepth;
   } szb_cfg_t;
 
   localparam szb_cfg_t SzbCfgFull = '{
@@ -35,7 +36,8 @@ package szb_pkg;
     AxiDataWidth:  128,
     AxiIdWidth:    4,
     OutBufBeats:   1024,
-    ApbAddrWidth:  18
+    ApbAddrWidth:  18,
+    AccDepth:      16384
   };
 
   localparam szb_cfg_t SzbCfgReduced = '{
@@ -51,7 +53,8 @@ package szb_pkg;
     AxiDataWidth:  128,
     AxiIdWidth:    4,
     OutBufBeats:   512,
-    ApbAddrWidth:  18
+    ApbAddrWidth:  18,
+    AccDepth:      4096
   };
 
   // Fixed sizes
@@ -89,6 +92,11 @@ package szb_pkg;
   localparam int unsigned LineIndexWidth = 16;
   localparam int unsigned ProbeIdWidth = 8;
   localparam int unsigned PriWidth = 20;
+  localparam int unsigned GroupMax = 16;
+  localparam int unsigned GroupSizeWidth = 5;
+  localparam int unsigned ShiftWidth = 3;
+  localparam int unsigned ShiftMax = 4;
+  localparam int unsigned AccWidth = 20;
 
   // Bank image layout, in 32-bit words
   localparam int unsigned ImgHeaderBase = 0;
@@ -118,12 +126,43 @@ package szb_pkg;
   localparam int unsigned RxWordAperture = 16;
   localparam int unsigned RxWordFir = 20;
   localparam int unsigned RxWordGain = 28;
+  localparam int unsigned RxShiftLsb = 20;
 
   // Transmit profile word offsets
   localparam int unsigned TxWordDelay = 0;
   localparam int unsigned TxWordEnable = 64;
   localparam int unsigned TxWordWave = 68;
   localparam int unsigned TxWordControl = 100;
+  localparam int unsigned TxWordKind = 101;
+  localparam int unsigned TxWordAngle = 102;
+  localparam int unsigned TxWordSource = 103;
+  localparam int unsigned TxWordOffset = 104;
+
+  // Transmit wave kinds
+  typedef enum logic [1:0] {
+    WaveFocused   = 2'd0,
+    WavePlane     = 2'd1,
+    WaveDiverging = 2'd2
+  } szb_wave_e;
+
+  // Compound position of a list entry
+  typedef enum logic [1:0] {
+    PosSingle = 2'd0,
+    PosFirst  = 2'd1,
+    PosMiddle = 2'd2,
+    PosLast   = 2'd3
+  } szb_cpos_e;
+
+  // Firing-list entry, word 1 in bits 63:32
+  typedef struct packed {
+    logic [6:0]                   reserved;
+    szb_cpos_e                    cpos;
+    logic [2:0]                   beam_count;
+    logic [PriWidth-1:0]          pri;
+    logic [LineIndexWidth-1:0]    line;
+    logic [ProfileIndexWidth-1:0] rx_profile;
+    logic [ProfileIndexWidth-1:0] tx_profile;
+  } szb_list_entry_t;
 
   // Output formats
   typedef enum logic [1:0] {
@@ -147,6 +186,7 @@ package szb_pkg;
     logic [ProfileIndexWidth-1:0] tx_profile;
     logic [ProfileIndexWidth-1:0] rx_profile;
     logic                         bank;
+    szb_cpos_e                    cpos;
   } szb_firing_t;
 
   // Setup load bus from the configuration loader
@@ -167,11 +207,15 @@ package szb_pkg;
     szb_format_e                  format;
     logic [1:0]                   decim;
     logic [DepthWidth-1:0]        count;
+    szb_cpos_e                    cpos;
+    logic [ShiftWidth-1:0]        shift;
+    logic [GroupSizeWidth-1:0]    group_size;
   } szb_tag_t;
 
   // Line status flags, valid with the last sample
   typedef struct packed {
-    logic [2:0] reserved;
+    logic [1:0] reserved;
+    logic       cmp_sat;
     logic       tx_aborted;
     logic       tx_fault;
     logic       sum_sat;
@@ -367,28 +411,30 @@ package szb_pkg;
   } szb_list_req_t;
 
   typedef struct packed {
-    logic        valid;
-    logic [63:0] entry;
+    logic            valid;
+    szb_list_entry_t entry;
   } szb_list_rsp_t;
 
   // Validation result codes
-  typedef enum logic [3:0] {
-    ValPass          = 4'd0,
-    ValFetchError    = 4'd1,
-    ValBadMagic      = 4'd2,
-    ValBadImageCrc   = 4'd3,
-    ValBadListCrc    = 4'd4,
-    ValBadFormat     = 4'd5,
-    ValBadMap        = 4'd6,
-    ValMaskedElement = 4'd7,
-    ValBadSpeed      = 4'd8,
-    ValBadFnumber    = 4'd9,
-    ValRingRange     = 4'd10,
-    ValBadPri        = 4'd11,
-    ValBadProbe      = 4'd12,
-    ValUnsupported   = 4'd13,
-    ValTxLimit       = 4'd14,
-    ValDuty          = 4'd15
+  typedef enum logic [4:0] {
+    ValPass          = 5'd0,
+    ValFetchError    = 5'd1,
+    ValBadMagic      = 5'd2,
+    ValBadImageCrc   = 5'd3,
+    ValBadListCrc    = 5'd4,
+    ValBadFormat     = 5'd5,
+    ValBadMap        = 5'd6,
+    ValMaskedElement = 5'd7,
+    ValBadSpeed      = 5'd8,
+    ValBadFnumber    = 5'd9,
+    ValRingRange     = 5'd10,
+    ValBadPri        = 5'd11,
+    ValBadProbe      = 5'd12,
+    ValUnsupported   = 5'd13,
+    ValTxLimit       = 5'd14,
+    ValDuty          = 5'd15,
+    ValBadGroup      = 5'd16,
+    ValBadWave       = 5'd17
   } szb_val_code_e;
 
   // Derived sizes, each reading one or two fields of the configuration
