@@ -93,6 +93,42 @@ I in bits 15:0 and Q in bits 31:16, ``tag.format`` is ``FmtIq``,
 samples of the line. ``sat_o`` pulses for every saturation of the mixer or
 the FIR.
 
+Compounding
+-----------
+
+``szb_cmp`` sits between ``szb_iqd`` and ``szb_dma`` and follows the same
+stream rules in and out. It has no load bus port. ``szb_sum`` latches
+``tag.cpos`` from ``firing.cpos`` and ``tag.shift`` from bits 22:20 of receive
+profile word 2 at setup, and drives ``tag.group_size`` as 1. ``szb_iqd`` passes
+these three fields through. ``szb_cmp`` rewrites ``tag.group_size`` and
+``flags`` of every line it emits, and delays every sample by the same fixed
+number of cycles (``CmpLatency``, less than one frame).
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``group_cut``
+     - ``szb_seq`` to ``szb_cmp``
+     - one-cycle pulse with ``boundary`` when the open group is cut (stop, fault, holdoff or swap at that boundary)
+   * - ``group_open``
+     - ``szb_seq`` to ``szb_cfg``
+     - level: the latest firing announced is a first or middle entry and the sequencer runs; cleared in the cycle after a cut
+   * - ``cmp_drop[b]``
+     - ``szb_cmp`` to ``szb_dma``
+     - one-cycle pulse per beam for each ``DROP_COMPOUND`` event; several beams can pulse in one cycle, and the DMA adds them all and raises LINE_DROP
+   * - ``cmp_sat[b]``
+     - ``szb_cmp`` to ``szb_cfg``
+     - one-cycle pulse per beam for each output sample with a clipped half, added to ``CMP_SAT_COUNT`` and setting ``STICKY.CMP_SAT``
+
+The commit logic passes the GROUP bit of the executing command to the
+validator as ``group_swap`` with ``start``, so that the DUTY check across the
+swap counts the old firings of that mode, and swaps a GROUP command only at a
+boundary with ``group_open`` low. ``szb_dgen`` takes the wave words from load
+addresses ``256 + 101`` to ``256 + 104``.
+
 Transmit
 --------
 
@@ -156,7 +192,7 @@ Configuration and sequencer
 
 ``szb_cfg`` owns both banks (image RAMs and list RAMs). ``szb_seq`` reads the
 active list through ``list_rd_req`` (valid, index) and ``list_rd_rsp`` (valid,
-64-bit entry) with a fixed latency of two cycles, and takes the active list
+``szb_list_entry_t`` entry) with a fixed latency of two cycles, and takes the active list
 length from ``list_length``. ``szb_cfg`` drives ``run_req`` and ``stop_req``
 pulses and ``holdoff``. ``szb_seq`` reports ``seq_idle``, ``boundary`` (one
 cycle) and ``firing_count``. The commit logic in ``szb_cfg`` counts the
