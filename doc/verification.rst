@@ -59,9 +59,9 @@ targets are measured against.
    * - ``szb_image``
      - bank image and firing list builder and decoder, both CRC-32 sums, hex files
    * - ``szb_geometry``
-     - float64 delay ``delta(m)``, aperture rule and delay-and-sum
+     - float64 delay ``delta(m)`` with the transmit term of each wave kind, wave arrival times, aperture rule and delay-and-sum
    * - ``szb_dgen_model``
-     - integer delay generator: scale, CORDIC, exact points, interpolation, weights
+     - integer delay generator: scale, CORDIC, transmit term of the focused, plane and diverging kinds, exact points, interpolation, weights
    * - ``szb_rx_model``
      - DC removal, mask and map, coarse-delay position and good rule, coefficient page parser, fine delay, sums, gain, flags
    * - ``szb_iqd_model``

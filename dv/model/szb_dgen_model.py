@@ -2,6 +2,8 @@
 
 import numpy as np
 
+from .szb_image import DIVERGING, PLANE, Wave
+
 SEGMENT = 16
 PHASE_BITS = 6
 CORDIC_GAIN = 652032874
@@ -40,6 +42,34 @@ def isqrt(values):
     return root
 
 
+def transmit_term(scale, settings, starts, wave=None):
+    """TAU of a wave at depths m = starts, 12 fraction bits, one value per depth.
+
+    scale is K, settings the Beam of the receive profile, starts an int64 array
+    and wave a Wave (None is the focused kind). The focused term is 2048 m.
+    """
+    starts = np.asarray(starts, dtype=np.int64)
+    wave = wave or Wave()
+    if wave.kind == PLANE:
+        cos_a, sin_a = cordic(wave.angle)
+        cos_d, _ = cordic(settings.angle - wave.angle)
+        origin_x = (scale * settings.origin_um[0]) >> 20
+        origin_z = (scale * settings.origin_um[1]) >> 20
+        along = (origin_x * sin_a + origin_z * cos_a + (1 << 29)) >> 30
+        return along + ((starts * cos_d + (1 << 18)) >> 19)
+    if wave.kind == DIVERGING:
+        cos_b, sin_b = cordic(settings.angle)
+        source_x = (scale * wave.source_um[0]) >> 20
+        source_z = (scale * wave.source_um[1]) >> 20
+        source = int(isqrt(np.array([source_x * source_x + source_z * source_z]))[0])
+        focus_x = scale * settings.origin_um[0] + 2 * starts * sin_b
+        focus_z = scale * settings.origin_um[1] + 2 * starts * cos_b
+        gap_x = (focus_x >> 20) - source_x
+        gap_z = (focus_z >> 20) - source_z
+        return isqrt(gap_x * gap_x + gap_z * gap_z) - source
+    return 2048 * starts
+
+
 def to_int16(values):
     return ((np.asarray(values, dtype=np.int64) + 32768) & 0xFFFF) - 32768
 
@@ -47,8 +77,10 @@ def to_int16(values):
 class DelayGenerator:
     """Delays, phases and weights of one receive profile for every element and beam."""
 
-    def __init__(self, image, profile, beams, elements, slots=4):
+    def __init__(self, image, profile, beams, elements, slots=4, wave=None):
+        """wave is the Wave of the firing's transmit profile, None for focused."""
         self.slots = slots
+        self.wave = wave or Wave()
         self.image = image
         self.profile = profile
         self.beams = beams
@@ -78,7 +110,8 @@ class DelayGenerator:
         dx = (focus_x[None, :] >> 20) - element_x[:, None]
         dz = (focus_z[None, :] >> 20) - element_z[:, None]
         distance = isqrt(dx * dx + dz * dz)
-        return 128 * starts[None, :] + ((distance + 8) >> 4) + settings.t0
+        tau = transmit_term(k, settings, starts, self.wave)
+        return ((tau[None, :] + distance + 8) >> 4) + settings.t0 + self.wave.t_w
 
     def segment_weights(self, beam):
         """Active flag and weight per segment, shape (elements, S + 1)."""

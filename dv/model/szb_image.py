@@ -69,12 +69,33 @@ class RxProfile:
     gain: list = field(default_factory=lambda: [4096] * GAIN_POINTS)
 
 
+FOCUSED = 0
+PLANE = 1
+DIVERGING = 2
+
+
+@dataclass
+class Wave:
+    """Transmit wave of a transmit profile (words 101 to 104).
+
+    kind is FOCUSED, PLANE or DIVERGING (3 is kept as given so that the
+    validator model can reject it), angle the plane-wave angle in units of
+    2 pi / 65,536 rad, source_um the virtual source (x_v, z_v) in micrometres
+    and t_w the wave time offset in samples with 8 fraction bits.
+    """
+    kind: int = FOCUSED
+    angle: int = 0
+    source_um: tuple = (0, 0)
+    t_w: int = 0
+
+
 @dataclass
 class TxProfile:
     delays: list = field(default_factory=lambda: [0] * MAX_ELEMENTS)
     enable: list = field(default_factory=list)
     segments: list = field(default_factory=lambda: [(20, 1), (20, 2)])
     hv_level: int = 0
+    wave: Wave = field(default_factory=Wave)
 
 
 @dataclass

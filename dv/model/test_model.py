@@ -16,8 +16,9 @@ if __package__ in (None, ""):
 from . import szb_geometry as geometry
 from .build_case import load_case, write_case
 from .szb_check import Checker
-from .szb_dgen_model import DelayGenerator, cordic, isqrt, speed_scale
-from .szb_image import (FULL, REDUCED, Beam, Entry, Image, RxProfile, TxProfile, crc32_words,
+from .szb_dgen_model import DelayGenerator, cordic, isqrt, speed_scale, transmit_term
+from .szb_image import (DIVERGING, FULL, PLANE, REDUCED, Beam, Entry, Image, RxProfile, TxProfile,
+                        Wave, crc32_words,
                         decode_image, encode_image, hann_window, linear_positions, read_list_hex,
                         write_list_hex)
 from .szb_iqd_model import (SINE, demodulate, demodulate_float, design_fir, fir_taps, interleave, nco,
@@ -188,6 +189,126 @@ def test_dgen_exact_points_against_float():
         recombined = delay[:, beam, :] * 64 + phase[:, beam, :]
         assert (recombined == (fine[:, beam, :] + 2) >> 2).all()
         assert phase.max() <= 63 and phase.min() >= 0
+
+
+# Transmit waves
+def wave_errors(image, profile, wave):
+    """Largest exact-point and active-tap errors against float64, in samples."""
+    elements = len(image.positions_um)
+    generator = DelayGenerator(image, profile, len(profile.beams), elements, wave=wave)
+    _, _, _, fine, active = generator.taps()
+    depth = geometry.depths(profile)
+    starts = generator.segment_starts()
+    worst_points = worst_taps = 0.0
+    for beam, settings in enumerate(profile.beams):
+        reference = geometry.delay(profile, image.positions_um, settings, starts, elements, wave)
+        worst_points = max(worst_points,
+                           np.abs(generator.exact_points(beam) / 256.0 - reference).max())
+        exact = geometry.delay(profile, image.positions_um, settings, depth, elements, wave)
+        error = np.abs(fine[:, beam, :] / 256.0 - exact)[active[:, beam, :]]
+        worst_taps = max(worst_taps, error.max())
+    return worst_points, worst_taps
+
+
+def test_focused_wave_keeps_exact_points():
+    image = Image(build=FULL, positions_um=linear_positions(128, 300), window=hann_window())
+    profile = RxProfile(speed=1650 * 32, fnumber=16, start=5, count=900,
+                        beams=[Beam((150, 0), 8192, -300), Beam((-4000, 20), -3000, 12)],
+                        aperture=list(range(128)))
+    k = speed_scale(profile.speed)
+    x = np.array([p[0] for p in image.positions_um], dtype=object)
+    z = np.array([p[1] for p in image.positions_um], dtype=object)
+    for beam, settings in enumerate(profile.beams):
+        cos_b, sin_b = cordic(settings.angle)
+        plain = DelayGenerator(image, profile, 2, 128).exact_points(beam)
+        focused = DelayGenerator(image, profile, 2, 128, wave=Wave(t_w=0)).exact_points(beam)
+        shifted = DelayGenerator(image, profile, 2, 128, wave=Wave(t_w=-777)).exact_points(beam)
+        assert (plain == focused).all()
+        assert (shifted == plain - 777).all()
+
+        # Rebuild the earlier exact point with Python integers
+        for column, m in enumerate(DelayGenerator(image, profile, 2, 128).segment_starts()):
+            m = int(m)
+            fx = (k * settings.origin_um[0] + 2 * m * sin_b) >> 20
+            fz = (k * settings.origin_um[1] + 2 * m * cos_b) >> 20
+            for e in (0, 17, 64, 127):
+                dx = fx - ((k * int(x[e])) >> 20)
+                dz = fz - ((k * int(z[e])) >> 20)
+                expected = 128 * m + ((math.isqrt(dx * dx + dz * dz) + 8) >> 4) + settings.t0
+                assert plain[e, column] == expected
+
+
+def test_plane_wave_linear_in_depth():
+    k = speed_scale(1540 * 32)
+    starts = np.arange(0, 4000, 16, dtype=np.int64)
+    for angle, alpha, origin in ((0, 0, (0, 0)), (8192, -8192, (3000, 0)), (-8192, 8192, (-9000, 500)),
+                                 (1200, -4000, (250, 0))):
+        settings = Beam(origin, angle, 0)
+        wave = Wave(kind=PLANE, angle=alpha)
+        tau = transmit_term(k, settings, starts, wave)
+        cos_d, _ = cordic(angle - alpha)
+        drift = tau - tau[0] - ((starts - starts[0]) * cos_d) / 2 ** 19
+        assert np.abs(drift).max() <= 1.0
+        profile = RxProfile(speed=1540 * 32, beams=[settings])
+        reference = geometry.transmit_tau(profile, settings, starts, wave)
+        assert np.abs(np.diff(reference, 2)).max() < 1e-9
+        assert np.abs(tau / 4096.0 - reference).max() < 1 / 2048
+        assert abs(reference[1] - reference[0] - 8 * math.cos((angle - alpha) * math.pi / 32768)) < 1e-9
+
+    # Whole taps against float64 at the steering corners
+    for speed, pitch in ((1400, 100), (1650, 300)):
+        image = Image(build=FULL, positions_um=linear_positions(128, pitch), window=hann_window())
+        profile = RxProfile(speed=speed * 32, fnumber=16, start=37, count=1200,
+                            beams=[Beam((0, 0), 8192, 40), Beam((pitch // 2, 0), -8192, 0),
+                                   Beam((-3000, 0), 0, -100), Beam((5000, 0), 2000, 7)],
+                            aperture=list(range(128)))
+        for alpha in (-8192, 0, 3000, 8192):
+            points, taps = wave_errors(image, profile, Wave(kind=PLANE, angle=alpha, t_w=-1234))
+            assert points < 1 / 256, (speed, alpha, points)
+            assert taps <= 1 / 16, (speed, alpha, taps)
+
+
+def bound_source_z(profile):
+    """Largest z_v that meets the virtual-source bound for every beam."""
+    return min(beam.origin_um[1] for beam in profile.beams) - (-(-4 * profile.speed // 17))
+
+
+def test_diverging_wave_at_the_bound():
+    worst_points = worst_taps = 0.0
+    for speed, pitch in ((1400, 100), (1540, 200), (1650, 300)):
+        image = Image(build=FULL, positions_um=linear_positions(128, pitch), window=hann_window())
+        for start in (0, 37):
+            profile = RxProfile(speed=speed * 32, fnumber=16, start=start, count=1100,
+                                beams=[Beam((0, 0), 8192, 0), Beam((pitch // 2, 0), -8192, 300),
+                                       Beam((-4000, 0), 0, 0), Beam((6000, 0), -2500, -9)],
+                                aperture=list(range(128)))
+            z_v = bound_source_z(profile)
+            for beam in profile.beams:
+                assert 17 * (beam.origin_um[1] - z_v) >= 4 * profile.speed
+            assert 17 * (0 - (z_v + 1)) < 4 * profile.speed
+            for x_v in (0, -7000, 12000):
+                wave = Wave(kind=DIVERGING, source_um=(x_v, z_v), t_w=300)
+                points, taps = wave_errors(image, profile, wave)
+                worst_points = max(worst_points, points)
+                worst_taps = max(worst_taps, taps)
+    print(f"diverging at the bound: exact points {worst_points:.5f}, active taps {worst_taps:.5f}")
+    assert worst_points < 1 / 256
+    assert worst_taps <= 1 / 16
+
+
+def test_diverging_term_hand_computed():
+    k = speed_scale(1500 * 32)
+    settings = Beam((0, 0), 0, 0)
+    wave = Wave(kind=DIVERGING, source_um=(0, -20000))
+    tau = transmit_term(k, settings, np.array([0, 1000]), wave)
+    assert tau[0] == 0
+    assert abs(tau[1] / 4096.0 - 500.0) < 1 / 2048
+    profile = RxProfile(speed=1500 * 32, beams=[settings])
+    offset = Wave(kind=DIVERGING, source_um=(10000, -20000))
+    reference = geometry.transmit_tau(profile, Beam((0, 0), 16384, 0), np.array([0, 200]), offset)
+    source = 42.5e6 / 1500 * 1e-3 * np.array([10.0, -20.0])
+    assert abs(reference[0]) < 1e-9
+    assert abs(reference[1] - (math.hypot(100 - source[0], source[1]) - math.hypot(*source))) < 1e-9
 
 
 def test_dgen_one_element_aperture():
