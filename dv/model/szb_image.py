@@ -62,6 +62,7 @@ class RxProfile:
     latency: int = 0
     fmt: int = 0
     decimation: int = 0
+    shift: int = 0
     nco: int = 0
     beams: list = field(default_factory=list)
     aperture: list = field(default_factory=list)
@@ -98,23 +99,31 @@ class TxProfile:
     wave: Wave = field(default_factory=Wave)
 
 
+SINGLE = 0
+FIRST = 1
+MIDDLE = 2
+LAST = 3
+
+
 @dataclass
 class Entry:
+    """Firing-list entry; position is the compound position (SINGLE to LAST)."""
     tx: int = 0
     rx: int = 0
     line: int = 0
     pri: int = 4096
     beams: int = 1
+    position: int = SINGLE
 
     def words(self):
         word0 = (self.tx & 0xFF) | (self.rx & 0xFF) << 8 | (self.line & 0xFFFF) << 16
-        word1 = (self.pri & 0xFFFFF) | (self.beams & 0x7) << 20
+        word1 = (self.pri & 0xFFFFF) | (self.beams & 0x7) << 20 | (self.position & 3) << 23
         return word0, word1
 
     @classmethod
     def from_words(cls, word0, word1):
         return cls(tx=word0 & 0xFF, rx=(word0 >> 8) & 0xFF, line=(word0 >> 16) & 0xFFFF,
-                   pri=word1 & 0xFFFFF, beams=(word1 >> 20) & 0x7)
+                   pri=word1 & 0xFFFFF, beams=(word1 >> 20) & 0x7, position=(word1 >> 23) & 3)
 
 
 @dataclass
@@ -205,6 +214,11 @@ def encode_image(image):
         segments = [(duration & 0x3FFF) | (level & 3) << 14 for duration, level in profile.segments]
         _pack_pairs(words, base + 68, segments[:64])
         words[base + 100] = profile.hv_level & 3
+        wave = profile.wave
+        words[base + 101] = wave.kind & 3
+        words[base + 102] = _u16(wave.angle)
+        words[base + 103] = _u16(wave.source_um[0]) | _u16(wave.source_um[1]) << 16
+        words[base + 104] = int(wave.t_w) & 0xFFFFFFFF
 
     # Receive profiles
     for index, profile in enumerate(image.rx_profiles):
@@ -212,7 +226,7 @@ def encode_image(image):
         words[base + 0] = (profile.speed & 0xFFFF) | (profile.fnumber & 0xFF) << 16
         words[base + 1] = (profile.start & 0xFFFF) | (profile.count & 0xFFFF) << 16
         words[base + 2] = (profile.latency & 0xFFFF) | (profile.fmt & 3) << 16 \
-            | (profile.decimation & 3) << 18
+            | (profile.decimation & 3) << 18 | (profile.shift & 7) << 20
         words[base + 3] = profile.nco & 0xFFFFFFFF
         for beam_index, beam in enumerate(profile.beams[:4]):
             words[base + 4 + 3 * beam_index] = _u16(beam.origin_um[0]) | _u16(beam.origin_um[1]) << 16
@@ -260,6 +274,9 @@ def decode_image(words, build, list_entries=None):
                 break
             profile.segments.append((segment & 0x3FFF, segment >> 14))
         profile.hv_level = words[base + 100] & 3
+        source = words[base + 103]
+        profile.wave = Wave(kind=words[base + 101] & 3, angle=_s16(words[base + 102]),
+                            source_um=(_s16(source), _s16(source >> 16)), t_w=_s32(words[base + 104]))
         image.tx_profiles.append(profile)
 
     # Receive profiles
@@ -281,6 +298,7 @@ def decode_rx_profile(words, build, index):
     profile.latency = words[base + 2] & 0xFFFF
     profile.fmt = (words[base + 2] >> 16) & 3
     profile.decimation = (words[base + 2] >> 18) & 3
+    profile.shift = (words[base + 2] >> 20) & 7
     profile.nco = words[base + 3]
     profile.beams = []
     for beam_index in range(4):

@@ -17,8 +17,8 @@ from . import szb_geometry as geometry
 from .build_case import load_case, write_case
 from .szb_check import Checker
 from .szb_dgen_model import DelayGenerator, cordic, isqrt, speed_scale, transmit_term
-from .szb_image import (DIVERGING, FULL, PLANE, REDUCED, Beam, Entry, Image, RxProfile, TxProfile,
-                        Wave, crc32_words,
+from .szb_image import (DIVERGING, FIRST, FULL, LAST, MIDDLE, PLANE, REDUCED, Beam, Entry, Image,
+                        RxProfile, TxProfile, Wave, crc32_words,
                         decode_image, encode_image, hann_window, linear_positions, read_list_hex,
                         write_list_hex)
 from .szb_iqd_model import (SINE, demodulate, demodulate_float, design_fir, fir_taps, interleave, nco,
@@ -117,6 +117,49 @@ def test_image_field_positions():
     assert words[48] == 0x5555
     assert words[64] == 65535 | hann_window()[1] << 16
     assert words[128] == ((0x10000 - 1875) | 0)
+
+
+def wave_image(build):
+    image = sample_image(build)
+    image.rx_profiles[1].shift = 3
+    image.tx_profiles.append(TxProfile(enable=[1], segments=[(8, 1)],
+                                       wave=Wave(kind=PLANE, angle=-8192, t_w=-70000)))
+    image.tx_profiles.append(TxProfile(enable=[2], segments=[(8, 2)],
+                                       wave=Wave(kind=DIVERGING, source_um=(-12000, -25000),
+                                                 t_w=0x7FFFFFFF)))
+    image.tx_profiles.append(TxProfile(wave=Wave(kind=3, angle=8193, source_um=(1, 2), t_w=-1)))
+    image.entries = [Entry(1, 1, 7, 1234, 2, FIRST), Entry(2, 1, 7, 1234, 2, MIDDLE),
+                     Entry(1, 1, 7, 1234, 2, LAST), Entry(0, 0, 65535, 0xFFFFF, 1)]
+    return image
+
+
+def test_wave_and_compound_fields():
+    build = REDUCED
+    image = wave_image(build)
+    words = encode_image(image)
+    plane = 256 + 128 * 1
+    diverging = 256 + 128 * 2
+    reserved = 256 + 128 * 3
+    assert [int(words[plane + 100 + i]) for i in range(6)] == [0, 1, 0xE000, 0, 0x100000000 - 70000, 0]
+    assert int(words[diverging + 101]) == 2
+    assert int(words[diverging + 103]) == (0x10000 - 12000) | (0x10000 - 25000) << 16
+    assert int(words[diverging + 104]) == 0x7FFFFFFF
+    assert [int(words[reserved + 101 + i]) for i in range(4)] == [3, 8193, 1 | 2 << 16, 0xFFFFFFFF]
+    assert int(words[256 + 101]) == 0 and int(words[256 + 104]) == 0
+    assert int(words[build.rx_base + 64 + 2]) == 55 | 2 << 18 | 3 << 20
+    assert int(words[build.rx_base + 2]) >> 20 & 7 == 0
+    assert Entry(1, 1, 7, 1234, 2, FIRST).words()[1] == 1234 | 2 << 20 | 1 << 23
+    assert Entry(1, 1, 7, 1234, 2, LAST).words()[1] == 1234 | 2 << 20 | 3 << 23
+    assert words[5] == crc32_words([w for entry in image.entries for w in entry.words()])
+
+    decoded = decode_image(words, build, image.entries)
+    assert decoded.rx_profiles[1].shift == 3 and decoded.rx_profiles[0].shift == 0
+    for profile, expected in zip(decoded.tx_profiles, image.tx_profiles):
+        assert profile.wave == expected.wave
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "list.hex")
+        write_list_hex(path, image.entries)
+        assert read_list_hex(path) == image.entries
 
 
 def test_list_hex_round_trip():
