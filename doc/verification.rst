@@ -72,6 +72,10 @@ targets are measured against.
      - point-target echoes per physical channel as an analytic function, and the geometry file of the AFE model
    * - ``szb_afe_log``
      - reader of the AFE model's sample log, and the comparison of the two echo generators
+   * - ``szb_group_rules``
+     - validator rules of compounding: compound shift, BAD_GROUP, BAD_WAVE with the virtual-source bound, and the ring bounds of each transmit and receive pair
+   * - ``szb_cmp_model``
+     - compounding of the lines: sums with rounding and saturation, flags, group size, cuts, ``DROP_COMPOUND`` and ``CMP_SAT_COUNT``, and which firings each published line holds
    * - ``build_case``, ``check_lines``, ``szb_check``
      - case builder and top-level line checker
    * - ``check_commit``
@@ -97,13 +101,25 @@ To build the inputs of a case, run::
 This writes ``image<i>.hex`` and ``list<i>.hex`` for every image,
 ``afe_geometry.txt`` and ``plusargs.txt``. The builder also evaluates the validator
 checks that the model covers (format, map, masked element, speed, F-number,
-ring range, PRI, probe and unsupported, and the transmit limits, transmit end
-and duty walk against the case's ``safe_*`` limits), and it fails when an
+ring range, PRI, probe and unsupported, the transmit limits, transmit end
+and duty walk against the case's ``safe_*`` limits, compound groups and
+transmit waves), and it fails when an
 image would not give its expected code. The duty check across a swap depends
 on the live estimate at the pass, which the builder takes as 0. An image
 marked ``"duty_used": "live"`` is committed while running, and its code is
 decided by the pulser check from the model's estimate in the run, so the
 builder accepts either its code with no estimate or its code with a full one.
+
+The ring bounds of a transmit and receive pair whose wave is focused with
+``t_w = 0`` follow the validator's fixed-point evaluation bit for bit. For every
+other wave the model evaluates the exact rule of the coherent compounding
+specification in float64, with ``T_first`` and ``T_last`` from the float64
+transmit term. Near the bounds the two can disagree: the fixed-point newest
+bound can reject up to about one sample of latency earlier than the exact rule,
+and the oldest bound by less than 1/256 sample. Keep a case with such a pair at
+least two samples of latency away from either bound unless it tests the bound
+itself. The DUTY check across a swap counts two old firings, or 17 for an image
+committed with the GROUP bit.
 
 The builder writes no samples. ``afe_geometry.txt`` holds the echo geometry
 that the AFE model of the testbench generates its samples from (see AFE and

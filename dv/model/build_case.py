@@ -19,6 +19,7 @@ from .szb_image import (BUILDS, Beam, Entry, Image, RxProfile, TxProfile, angle_
                         fnumber_units, gain_curve, hann_window, linear_positions, rect_window,
                         speed_units, write_image_hex, write_list_hex)
 from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, design_fir
+from .szb_group_rules import compound_codes, ring_fails
 from .szb_ring_bounds import ring_range_fails
 from .szb_stimulus import Stimulus, write_geometry
 from .szb_tx_model import Limits, duty_walk, validator_codes
@@ -190,8 +191,12 @@ def ring_check(profile, positions, elements, build, beams_used):
     return not ring_range_fails(positions, profile, min(beams_used, build.beams), elements)
 
 
-def expected_code(image, build, probe_id, limits=None, duty_used=0):
-    """Lowest validator code among the checks that this model evaluates."""
+def expected_code(image, build, probe_id, limits=None, duty_used=0, group=False):
+    """Lowest validator code among the checks that this model evaluates.
+
+    group is the GROUP bit of the commit command, which sets the old firings
+    that the DUTY check across the swap counts.
+    """
     codes = []
     used_rx = {entry.rx for entry in image.entries}
     used_tx = {entry.tx for entry in image.entries}
@@ -216,8 +221,6 @@ def expected_code(image, build, probe_id, limits=None, duty_used=0):
             if profile.fnumber < 16:
                 codes.append(9)
             beams_used = max(entry.beams for entry in image.entries if entry.rx == index)
-            if not ring_check(profile, image.positions_um, build.channels, build, beams_used):
-                codes.append(10)
             if profile.fmt > FORMAT_IQ or any(abs(beam.angle) > 8192 for beam in profile.beams[:beams_used]):
                 codes.append(13)
     for index in used_tx:
@@ -230,9 +233,12 @@ def expected_code(image, build, probe_id, limits=None, duty_used=0):
             profile = image.rx_profiles[entry.rx]
             if entry.pri < profile.latency + profile.start + profile.count + PRI_MARGIN:
                 codes.append(11)
+    if ring_fails(image, build):
+        codes.append(10)
     if image.probe_id != probe_id:
         codes.append(12)
-    codes += validator_codes(image, build.channels, limits or Limits(), duty_used)
+    codes += validator_codes(image, build.channels, limits or Limits(), duty_used, group)
+    codes += compound_codes(image, build)
     return min(codes) if codes else 0
 
 

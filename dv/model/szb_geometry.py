@@ -128,3 +128,16 @@ def delay_and_sum(signal, weights, exact_delays, start_index):
             continue
         total += weight * signal(element, start_index + exact_delays[element])
     return total
+
+
+def compound_delay_and_sum(signal, members, shift):
+    """Float64 compound line: the delay-and-sum lines of a group's firings, summed and divided by 2**shift.
+
+    members holds (weights, exact_delays, start_index) per firing, with the
+    exact delays of that firing's wave (delay() with its Wave).
+    """
+    total = None
+    for weights, exact_delays, start_index in members:
+        line = delay_and_sum(signal, weights, exact_delays, start_index)
+        total = line if total is None else total + line
+    return total / float(1 << shift)

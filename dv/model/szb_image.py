@@ -31,6 +31,7 @@ class Build:
     tx_profiles: int
     rx_profiles: int
     image_words: int
+    accumulator_depth: int
 
     @property
     def rx_base(self):
@@ -41,8 +42,8 @@ class Build:
         return self.rx_base + RX_PROFILE_WORDS * self.rx_profiles
 
 
-FULL = Build("full", 128, 16, 4, 64, 64, 16384)
-REDUCED = Build("reduced", 16, 2, 2, 16, 16, 4096)
+FULL = Build("full", 128, 16, 4, 64, 64, 16384, 16384)
+REDUCED = Build("reduced", 16, 2, 2, 16, 16, 4096, 4096)
 BUILDS = {"full": FULL, "reduced": REDUCED}
 
 

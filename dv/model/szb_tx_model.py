@@ -441,8 +441,16 @@ class DutyWalk:
     swap: int
 
 
-def duty_walk(image, limits, duty_used=0):
-    """Duty bound of the list as it plays and wraps, and the check across a swap."""
+SWAP_FIRINGS = 2
+GROUP_SWAP_FIRINGS = 17
+
+
+def duty_walk(image, limits, duty_used=0, group=False):
+    """Duty bound of the list as it plays and wraps, and the check across a swap.
+
+    group is the GROUP bit of the commit command: the old bank then counts 17
+    firings of twice burst_max before the swap instead of two.
+    """
     entries = image.entries
     bursts = [pulse_cycles(image.tx_profiles[entry.tx]) for entry in entries]
     pris = [entry.pri for entry in entries]
@@ -466,11 +474,12 @@ def duty_walk(image, limits, duty_used=0):
         worst = max(worst, total)
     opening = sum(bursts[index] for index in range(count) if starts[index] < rest)
     walk = worst + blocks * peak
-    swap = duty_used + 4 * limits.burst_max + opening + laps * lap_bursts + blocks * peak
+    old_firings = GROUP_SWAP_FIRINGS if group else SWAP_FIRINGS
+    swap = duty_used + 2 * old_firings * limits.burst_max + opening + laps * lap_bursts + blocks * peak
     return DutyWalk(window_frames, laps, rest, peak, worst, opening, lap_bursts, walk, swap)
 
 
-def validator_codes(image, channels, limits, duty_used=0):
+def validator_codes(image, channels, limits, duty_used=0, group=False):
     """Codes of the transmit checks: BAD_PRI for the transmit end, TX_LIMIT and DUTY."""
     codes = []
     used = sorted({entry.tx for entry in image.entries if entry.tx < len(image.tx_profiles)})
@@ -483,7 +492,7 @@ def validator_codes(image, channels, limits, duty_used=0):
         if TX_LATENCY + enabled_end(profile, channels) > SLOTS * (shortest - SETUP_FRAMES):
             codes.append(11)
     if image.entries and all(entry.tx < len(image.tx_profiles) for entry in image.entries):
-        walk = duty_walk(image, limits, duty_used)
+        walk = duty_walk(image, limits, duty_used, group)
         if walk.walk > limits.duty_max or walk.swap > limits.duty_max:
             codes.append(15)
     return codes

@@ -853,6 +853,231 @@ def test_ring_bounds_fixed_point():
         assert ring_range_fails(image.positions_um, profile, 2, 16, latency) == fails
 
 
+# Validator rules of groups and waves
+def group_image(entries, count=256, build=REDUCED):
+    image = Image(build=build, element_map=list(range(build.channels)), mask=list(range(build.channels)),
+                  positions_um=linear_positions(build.channels, 300), window=hann_window())
+    profile = RxProfile(speed=1540 * 32, fnumber=16, start=100, count=count, beams=[Beam()] * 4,
+                        aperture=list(range(build.channels)))
+    profile.latency = 40
+    image.rx_profiles = [profile, RxProfile(**{**profile.__dict__, "beams": [Beam()] * 4})]
+    image.tx_profiles = [TxProfile(enable=[0]), TxProfile(enable=[1])]
+    image.entries = entries
+    return image
+
+
+def group_list(positions, rx=None, line=None, beams=None):
+    entries = []
+    for index, position in enumerate(positions):
+        entries.append(Entry(tx=index % 2, rx=(rx or {}).get(index, 0), line=(line or {}).get(index, 5),
+                             pri=4096, beams=(beams or {}).get(index, 1), position=position))
+    return entries
+
+
+def test_group_rules():
+    from .szb_group_rules import group_faults
+    S, F, M, L = 0, FIRST, MIDDLE, LAST
+    good = [[S], [F, L], [S, F, M, M, L, S, F, L], [F] + [M] * 14 + [L]]
+    for positions in good:
+        assert group_faults(group_image(group_list(positions)), REDUCED) == [], positions
+    bad = [[M, S], [L, F, L], [S, F, S, L], [F, F, L], [F, M], [S, F], [F] + [M] * 15 + [L],
+           [S, M, F, L]]
+    for positions in bad:
+        assert group_faults(group_image(group_list(positions)), REDUCED), positions
+    assert group_faults(group_image(group_list([F, M, L], rx={1: 1})), REDUCED)
+    assert group_faults(group_image(group_list([F, M, L], line={2: 6})), REDUCED)
+    assert group_faults(group_image(group_list([F, M, L], beams={2: 2})), REDUCED)
+    assert group_faults(group_image(group_list([F, L]), count=4096), REDUCED) == []
+    assert group_faults(group_image(group_list([F, L]), count=4097), REDUCED)
+    assert group_faults(group_image(group_list([S]), count=4097), REDUCED) == []
+    assert group_faults(group_image(group_list([F, L], line={0: 1, 1: 1}), count=4097, build=FULL),
+                        FULL) == []
+
+
+def test_wave_rules_and_codes():
+    from .build_case import expected_code
+    from .szb_group_rules import wave_faults
+    build = REDUCED
+    image = group_image(group_list([FIRST, LAST]))
+    assert expected_code(image, build, 0) == 0
+    image.rx_profiles[0].shift = 5
+    assert expected_code(image, build, 0) == 5
+    image.rx_profiles[0].shift = 4
+    image.rx_profiles[1].shift = 7
+    assert expected_code(image, build, 0) == 0
+
+    # Angle, kind and the virtual-source bound
+    image.tx_profiles[0].wave = Wave(kind=PLANE, angle=-8192)
+    assert wave_faults(image, build) == []
+    image.tx_profiles[0].wave = Wave(kind=PLANE, angle=8193)
+    assert expected_code(image, build, 0) == 17
+    image.tx_profiles[0].wave = Wave(kind=3)
+    assert expected_code(image, build, 0) == 17
+    image.tx_profiles[0].wave = Wave(kind=DIVERGING, source_um=(0, 0))
+    assert wave_faults(image, build)
+    bound = -(-4 * image.rx_profiles[0].speed // 17)
+    image.tx_profiles[0].wave = Wave(kind=DIVERGING, source_um=(5000, -bound))
+    assert wave_faults(image, build) == []
+    image.tx_profiles[0].wave = Wave(kind=DIVERGING, source_um=(5000, -bound + 1))
+    assert expected_code(image, build, 0) == 17
+
+    # Only the beams below the count and only used profiles count
+    image.rx_profiles[0].beams = [Beam(), Beam((0, -200), 0, 0)] + [Beam()] * 2
+    image.tx_profiles[0].wave = Wave(kind=DIVERGING, source_um=(0, -bound))
+    assert wave_faults(image, build) == []
+    image.entries = group_list([FIRST, LAST], beams={0: 2, 1: 2})
+    assert wave_faults(image, build)
+    image.entries = [Entry(tx=1, rx=0, line=5, pri=4096, beams=2)]
+    assert wave_faults(image, build) == []
+
+    # BAD_GROUP only when every older check passes, and below BAD_WAVE
+    image.entries = group_list([FIRST, MIDDLE])
+    image.tx_profiles[0].wave = Wave(kind=3)
+    assert expected_code(image, build, 0) == 16
+    assert expected_code(image, build, 9) == 12
+
+
+def test_duty_across_a_group_swap():
+    from .szb_tx_model import Limits, duty_walk, validator_codes
+    image = group_image(group_list([FIRST, LAST]))
+    limits = Limits(burst_max=100, duty_max=0xFFFFFF)
+    plain = duty_walk(image, limits, 50)
+    grouped = duty_walk(image, limits, 50, group=True)
+    assert grouped.swap - plain.swap == 30 * 100
+    limits = Limits(burst_max=100, duty_max=plain.swap)
+    assert 15 not in validator_codes(image, 16, limits, 50)
+    assert 15 in validator_codes(image, 16, limits, 50, group=True)
+
+
+def test_ring_bounds_with_waves():
+    from .szb_group_rules import pair_ring_fails, wave_ring_values
+    case = load_case(os.path.join(CASES, "ring_limit.json"))
+    image = case.images[0]
+    profile = image.rx_profiles[0]
+    smallest, largest = latency_window(image.positions_um, profile, 2, 16)
+
+    # Focused with t_w = 0 is the fixed-point evaluation
+    for latency in (smallest - 1, smallest, largest, largest + 1):
+        assert pair_ring_fails(image.positions_um, profile, 2, 16, Wave(), latency) == \
+            ring_range_fails(image.positions_um, profile, 2, 16, latency)
+
+    # The exact rule of a focused wave moves with t0 + t_w, and lies within the fixed-point window
+    def exact_window(wave):
+        values = wave_ring_values(image.positions_um, profile, 2, 16, wave, latency=0)
+        low = max(newest for _, _, _, newest in values if newest is not None)
+        high = min(1023 - oldest for _, _, oldest, _ in values)
+        return low, high
+
+    low, high = exact_window(Wave())
+    assert smallest - 1.1 <= low <= smallest and largest <= high < largest + 1
+    shifted_low, shifted_high = exact_window(Wave(t_w=512))
+    assert abs(shifted_low - (low + 2)) < 1e-9 and abs(shifted_high - (high + 2)) < 1e-9
+
+    # A plane wave at the beam angle has T = k o . n, constant in depth
+    settings = profile.beams[0]
+    plane = Wave(kind=PLANE, angle=settings.angle)
+    values = wave_ring_values(image.positions_um, profile, 1, 16, plane, latency=0)
+    focused = wave_ring_values(image.positions_um, profile, 1, 16, Wave(), latency=0)
+    k = 1360.0 / profile.speed
+    theta = settings.angle * math.pi / 32768
+    constant = k * (settings.origin_um[0] * math.sin(theta) + settings.origin_um[1] * math.cos(theta))
+    for (_, _, oldest, newest), (_, _, base_oldest, base_newest) in zip(values, focused):
+        assert abs(oldest - (base_oldest - constant)) < 1e-6
+        if newest is not None:
+            assert abs(newest - (base_newest + constant)) < 1e-6
+
+    # A steep plane wave lowers T at depth, so the oldest bound tightens
+    tilted = Wave(kind=PLANE, angle=settings.angle + 8192 if settings.angle <= 0 else settings.angle - 8192)
+    tilted_values = wave_ring_values(image.positions_um, profile, 1, 16, tilted, latency=0)
+    alpha = tilted.angle * math.pi / 32768
+    last = (profile.start + profile.count - 1) / 2
+    term = (k * (settings.origin_um[0] * math.sin(alpha) + settings.origin_um[1] * math.cos(alpha))
+            + last * math.cos(theta - alpha) - last)
+    assert term < -0.29 * last + 1
+    for (_, _, oldest, _), (_, _, base_oldest, _) in zip(tilted_values, focused):
+        assert abs(oldest - (base_oldest - term)) < 1e-6
+
+
+# Compounding
+def test_compound_samples_rounding_and_saturation():
+    from .szb_cmp_model import compound_samples
+    lines = [np.array([1, -1, 3, 32767, -32768, 5]), np.array([0, 0, 0, 32767, -32768, -6])]
+    data, clipped = compound_samples(lines, 1)
+    # (1 + 1) >> 1, (-1 + 1) >> 1, (3 + 1) >> 1, 65534 + 1 >> 1, -65536 + 1 >> 1, (-1 + 1) >> 1
+    assert data.tolist() == [1, 0, 2, 32767, -32768, 0]
+    assert not clipped.any()
+    data, clipped = compound_samples(lines, 0)
+    assert data.tolist() == [1, -1, 3, 32767, -32768, -1]
+    assert clipped.tolist() == [False, False, False, True, True, False]
+    sixteen = [np.array([32767, -32768, -3, 20000])] * 16
+    data, clipped = compound_samples(sixteen, 4)
+    assert data.tolist() == [32767, -32768, -3, 20000]
+    data, clipped = compound_samples(sixteen[:3], 2)
+    assert data.tolist() == [24575, -24576, -2, 15000]
+    assert not clipped.any()
+    # Half up: -5 / 2 = -2.5 rounds to -2, 5 / 2 rounds to 3
+    data, _ = compound_samples([np.array([-5, 5])], 1)
+    assert data.tolist() == [-2, 3]
+    # IQ: a pair with one clipped half counts once
+    data, clipped = compound_samples([np.array([30000, 1, 2, 3]), np.array([30000, 40000 - 32768, 2, 3])], 0,
+                                     iq=True)
+    assert data.tolist() == [32767, 7233, 4, 6] and clipped.tolist() == [True, False]
+
+
+def test_compounder_lines_and_counters():
+    from .szb_cmp_model import FLAG_CMP_SAT, Compounder
+    cmp = Compounder()
+    ones = np.ones(4, dtype=np.int64)
+    assert cmp.line(0, 0, 2, ones * 7, 1, tag="a").group_size == 1
+    assert cmp.line(0, FIRST, 1, ones * 32000, 2, tag="b") is None
+    assert cmp.line(1, FIRST, 1, ones * 5, 0, tag="b1") is None
+    assert cmp.line(0, MIDDLE, 1, np.array([32000, -32768, 0, 0]), 4, tag="c") is None
+    assert cmp.line(1, MIDDLE, 1, ones * 5, 0, tag="c1") is None
+    out = cmp.line(0, LAST, 1, np.array([32767, -32768, -32768, 1]), 0, tag="d")
+    assert out.group_size == 3 and out.tag == "d" and out.members == ["b", "c", "d"]
+    # (96767 + 1) >> 1, (-33536 + 1) >> 1, (-768 + 1) >> 1, (32001 + 1) >> 1
+    assert out.data.tolist() == [32767, -16768, -384, 16001] and out.saturated == 1
+    assert out.flags == 2 | 4 | FLAG_CMP_SAT
+    assert cmp.cmp_sat_count == 1
+    assert cmp.open_beams == [1]
+    assert cmp.cut("swap") == [1] and cmp.drop_compound == 1
+    assert cmp.line(1, LAST, 1, ones, 0) is None and cmp.drop_compound == 2
+    assert cmp.line(1, MIDDLE, 1, ones, 0) is None and cmp.drop_compound == 3
+    assert cmp.line(1, FIRST, 0, ones, 0) is None
+    assert cmp.line(1, FIRST, 0, ones, 0) is None and cmp.drop_compound == 4
+    assert cmp.line(1, 0, 0, ones, 0).group_size == 1 and cmp.drop_compound == 5
+    cmp.reset()
+    assert cmp.drop_compound == 0 and cmp.cmp_sat_count == 0 and cmp.open_beams == []
+
+
+def test_group_plan():
+    from .szb_cmp_model import plan_groups
+    S, F, M, L = 0, FIRST, MIDDLE, LAST
+    played = [(1, S, 2), (2, F, 2), (3, M, 2), (4, L, 2), (5, F, 2), (6, M, 2),
+              # swap after firing 6: entry 0 of the new list
+              (7, F, 2), (8, L, 2), (9, S, 1), (10, F, 1)]
+    plan = plan_groups(played)
+    assert [unit.numbers for unit in plan.published] == [[1], [2, 3, 4], [7, 8], [9]]
+    assert [unit.numbers for unit in plan.cut] == [[5, 6]]
+    assert plan.drop_compound == 2 and plan.open.numbers == [10]
+    plan = plan_groups(played, stopped=True)
+    assert plan.drop_compound == 3 and plan.open is None
+    plan = plan_groups([(3, M, 2), (4, L, 2), (5, S, 2)])
+    assert plan.drop_compound == 4 and [unit.numbers for unit in plan.published] == [[5]]
+
+
+def test_compound_delay_and_sum():
+    def signal(element, time):
+        return np.cos(0.1 * time) * (element + 1)
+
+    weights = np.full((2, 3), 65536)
+    delays = np.array([[0.0, 1.0, 2.0], [0.5, 1.5, 2.5]])
+    single = geometry.delay_and_sum(signal, weights, delays, 10)
+    members = [(weights, delays, 10), (weights, delays + 3.0, 20)]
+    other = geometry.delay_and_sum(signal, weights, delays + 3.0, 20)
+    assert np.allclose(geometry.compound_delay_and_sum(signal, members, 2), (single + other) / 4)
+
+
 def test_cases_build():
     for name in sorted(os.listdir(CASES)):
         if name.endswith(".json"):
