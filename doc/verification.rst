@@ -125,6 +125,39 @@ The builder writes no samples. ``afe_geometry.txt`` holds the echo geometry
 that the AFE model of the testbench generates its samples from (see AFE and
 pulser models), and the model reads back the samples that were actually sent.
 
+Compound cases
+~~~~~~~~~~~~~~
+
+These keys describe transmit waves and compound groups. Everything else of a
+case is as above, and Doppler ensembles and B-mode entries mix freely with
+compound groups in one list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - key
+     - meaning
+   * - ``wave`` of a transmit profile
+     - ``kind`` (``focused``, ``plane`` or ``diverging``), ``angle_deg`` of a plane wave, ``source_um`` (``[x_v, z_v]``) of a diverging wave
+   * - ``delays: "wave"`` of a transmit profile
+     - element delays that launch the wave at the sound speed of the image's first receive profile (or the profile's own ``speed``), the earliest enabled element at delay 0
+   * - ``t_w`` of a transmit profile
+     - wave time offset in samples; ``auto`` (the default with ``delays: "wave"``) puts the wave on the origin at ``(8 + lead) / 10`` samples after ``T_k`` less the earliest element's travel, ``lead`` being the waveform's cycles before its first pulse
+   * - ``shift`` of a receive profile
+     - the compound shift ``S``
+   * - ``position`` of a list item
+     - ``single``, ``first``, ``middle`` or ``last`` (or 0 to 3)
+   * - ``compound`` of a list item
+     - a group per receive profile: ``tx`` the transmit profiles of the group in order, ``rx`` one profile or a list of them, ``lines`` their line indices (0 up by default), and any other entry key (``beams``, ``pri``); ``repeat`` repeats the whole set
+   * - ``group`` of an image
+     - commit the image with the GROUP bit (plusarg ``group<i>``), which the DUTY check across the swap also follows
+   * - ``waves`` of the model
+     - write the wave table even when every transmit is focused with ``t_w = 0``
+
+Receive profiles with ``latency: "auto"`` take their latency from the exact
+ring bounds of every transmit profile that the list pairs with them, when one
+of those is not focused with ``t_w = 0``.
+
 After a run, check the lines with::
 
     python3 dv/model/check_lines.py dv/tests/cases/linear16.json <run_dir>
@@ -529,6 +562,31 @@ samples to deliver an AFE sample to its global index (the ``LOCK`` record maps
 one to the other). The line check and the float64 reference both use the
 samples and the transmits of the run, so neither depends on this offset.
 
+A case whose lists use plane or diverging waves, or a ``t_w`` other than 0,
+gives the AFE model a wave table: one ``wave`` line per used transmit profile
+with its kind, angle, virtual source, ``t_w`` and the pulses that identify it.
+The echo of target ``i`` then reaches element ``e`` at::
+
+    focused:    a_i(e) + t_w
+    plane:      t_w + k p_i . n + k |p_i - e|,              n = (sin alpha, cos alpha)
+    diverging:  t_w + k (|p_i - v| - |v|) + k |p_i - e|
+
+samples after the transmit origin, with ``t_w`` in samples. The AFE model
+takes the wave of each transmit from the pulses of that transmit itself. It
+records the first pulse cycle of every channel within 20 cycles of the
+transmit's first pulse and looks the pattern up in the table, whose entries
+the builder computes from each profile's enables, delays and element map. The
+20 cycles end before the lanes compute the first sample that the transmit owns,
+and the model fails the run if a lane computed such a sample first. Because it
+follows the pins, the choice holds across swaps, STOP and RUN, group cuts,
+holdoffs and firings whose transmit was cut, which a count of firings along the
+list would not. Two profiles with the same pattern must have the same wave, and
+the builder refuses a case where they do not (a plane wave at 0 degrees and a
+focused profile with zero delays pulse alike, for example). A transmit that
+matches no profile keeps the focused arrival, is reported by the testbench and
+fails the line check. Without a wave table nothing of this runs, and every
+transmit is focused as before.
+
 The model writes ``afe.txt`` in the run folder, with numbers in decimal and the
 lane words in 4-digit hex.
 
@@ -543,6 +601,8 @@ lane words in 4-digit hex.
      - the first pulse cycle of a transmit and the first sample that it owns
    * - ``G <lane> <sample> <w0> ... <w7>``
      - a group whose last word left the lane (accepted, or sent by the overflow fault)
+   * - ``WAVE <cycle> <ident>``
+     - the wave of the transmit whose first pulse was at that cycle, as image index times 256 plus transmit profile, or -1 when no profile matches (only with a wave table)
    * - ``SKIP <lane> <sample>``
      - a group that the drop or stop fault does not send
    * - ``END``

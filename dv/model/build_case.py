@@ -15,14 +15,16 @@ if __package__ in (None, ""):
 
 from . import szb_geometry as geometry
 from .szb_dgen_model import DelayGenerator
-from .szb_image import (BUILDS, Beam, Entry, Image, RxProfile, TxProfile, angle_units, encode_image,
+from .szb_image import (BUILDS, DIVERGING, FIRST, FOCUSED, LAST, MIDDLE, PLANE, SAMPLE_RATE, SINGLE,
+                        Beam, Entry, Image, RxProfile, TxProfile, Wave, angle_units, encode_image,
                         fnumber_units, gain_curve, hann_window, linear_positions, rect_window,
                         speed_units, write_image_hex, write_list_hex)
 from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, design_fir
-from .szb_group_rules import compound_codes, ring_fails
+from .szb_group_rules import compound_codes, ring_fails, wave_ring_values
 from .szb_ring_bounds import ring_range_fails
-from .szb_stimulus import Stimulus, write_geometry
-from .szb_tx_model import Limits, duty_walk, validator_codes
+from .szb_stimulus import PATTERN_CYCLES, Stimulus, WaveEntry, write_geometry
+from .szb_tx_model import (TX_LATENCY, Limits, channel_plan, duty_walk, played_segments,
+                           validator_codes)
 
 SETUP_FRAMES = 128
 PRI_MARGIN = 160
@@ -30,6 +32,9 @@ RING_LAST = 1023
 WINDOW_BEFORE = 3
 WINDOW_AFTER = 4
 MARKER_PERIOD = 64
+MAX_WAVES = 32
+WAVE_KINDS = {"focused": FOCUSED, "plane": PLANE, "diverging": DIVERGING}
+POSITIONS = {"single": SINGLE, "first": FIRST, "middle": MIDDLE, "last": LAST}
 
 
 @dataclass
@@ -43,6 +48,7 @@ class Case:
     tags: list = field(default_factory=list)
     expect_codes: list = field(default_factory=list)
     live_duty: list = field(default_factory=list)
+    groups: list = field(default_factory=list)
     stimulus: Stimulus = None
 
 
@@ -80,7 +86,70 @@ def element_list(spec, count):
 
 
 # Transmit profile from the case description
-def make_tx_profile(spec, elements):
+def make_wave(spec):
+    """Wave of a transmit profile from its "wave" key."""
+    wave_spec = spec.get("wave")
+    if wave_spec is None:
+        return Wave(t_w=int(round(float(spec.get("t_w", 0)) * 256)))
+    kind = wave_spec.get("kind", "focused")
+    kind = WAVE_KINDS[kind] if isinstance(kind, str) else int(kind)
+    source = tuple(int(value) for value in wave_spec.get("source_um", (0, 0)))
+    return Wave(kind=kind, angle=angle_units(wave_spec.get("angle_deg", 0.0)), source_um=source)
+
+
+def waveform_lead(profile):
+    """Cycles of the waveform before its first pulse."""
+    lead = 0
+    for duration, code in played_segments(profile):
+        if code in (1, 2):
+            return lead
+        lead += duration
+    return lead
+
+
+def wave_travel(wave, positions, speed):
+    """Time in samples at which a plane or diverging wave that passes the origin at 0 reaches each element."""
+    k = SAMPLE_RATE / (speed / 32.0)
+    points = np.array(positions, dtype=np.float64) * 1e-6
+    if wave.kind == PLANE:
+        alpha = wave.angle * 2.0 * math.pi / 65536.0
+        return k * (points[:, 0] * math.sin(alpha) + points[:, 1] * math.cos(alpha))
+    source = np.array(wave.source_um, dtype=np.float64) * 1e-6
+    return k * (np.hypot(points[:, 0] - source[0], points[:, 1] - source[1]) - np.hypot(*source))
+
+
+def launch_wave(profile, positions, elements, speed, t_w="auto"):
+    """Element delays that launch a plane or diverging wave, and t_w to match.
+
+    The earliest enabled element fires TxLatency plus the waveform lead after
+    10 T_k, so with t_w "auto" the wave passes the origin at
+    t_w = (TxLatency + lead) / 10 - min travel.
+    """
+    wave = profile.wave
+    if wave.kind not in (PLANE, DIVERGING):
+        raise ValueError("delays \"wave\" needs a plane or diverging wave")
+    travel = wave_travel(wave, positions[:elements], speed)
+    enabled = [e for e in profile.enable if e < elements]
+    earliest = min(travel[e] for e in enabled)
+    delays = [0] * len(profile.delays)
+    for element in enabled:
+        delay = int(round(10.0 * (travel[element] - earliest)))
+        if delay > 0x3FFF:
+            raise ValueError(f"element {element}: wave delay {delay} cycles above 14 bits")
+        delays[element] = delay
+    profile.delays = delays
+    if t_w == "auto":
+        t_w = (TX_LATENCY + waveform_lead(profile)) / 10.0 - earliest
+    wave.t_w = int(round(float(t_w) * 256))
+
+
+def make_tx_profile(spec, elements, positions=None, speed=1540 * 32):
+    """Transmit profile of the case: enables, delays, waveform, HV level and wave.
+
+    "wave" gives the kind ("focused", "plane" or "diverging"), "angle_deg" and
+    "source_um"; "t_w" is in samples, or "auto" with delays "wave", which
+    computes the element delays that launch the wave at the sound speed speed.
+    """
     profile = TxProfile()
     profile.enable = element_list(spec.get("enable", "all"), elements)
     delays = spec.get("delays", "zero")
@@ -96,11 +165,16 @@ def make_tx_profile(spec, elements):
     if segments is not None:
         profile.segments = [tuple(segment) for segment in segments]
     profile.hv_level = spec.get("hv", 0)
+    profile.wave = make_wave(spec)
+    if delays == "wave":
+        launch_wave(profile, positions, elements, speed_units(spec["speed"]) if "speed" in spec else speed,
+                    spec.get("t_w", "auto"))
     return profile
 
 
 # Receive profile from the case description
-def make_rx_profile(spec, positions, elements, build, beams_used):
+def make_rx_profile(spec, positions, elements, build, beams_used, waves=()):
+    """Receive profile of the case; waves are those of the transmit profiles paired with it."""
     profile = RxProfile()
     profile.speed = speed_units(spec.get("speed", 1540))
     profile.fnumber = fnumber_units(spec.get("fnumber", 1.0))
@@ -108,6 +182,7 @@ def make_rx_profile(spec, positions, elements, build, beams_used):
     profile.count = spec.get("count", 256)
     profile.fmt = {"rf": FORMAT_RF, "iq": FORMAT_IQ}.get(spec.get("format", 0), spec.get("format", 0))
     profile.decimation = spec.get("decimation", 0)
+    profile.shift = spec.get("shift", 0)
     if "nco_frequency" in spec:
         profile.nco = int(round(spec["nco_frequency"] * 2 ** 32)) & 0xFFFFFFFF
     fir = spec.get("fir")
@@ -137,7 +212,7 @@ def make_rx_profile(spec, positions, elements, build, beams_used):
     profile.latency = 0
     if latency in ("auto", "max", "over"):
         profile.latency = auto_latency(profile, positions, elements, build, beams_used, latency,
-                                       spec.get("latency_margin", 2))
+                                       spec.get("latency_margin", 2), waves)
     else:
         profile.latency = int(latency)
     return profile
@@ -171,7 +246,30 @@ def lead_term(profile, positions, settings, element):
     return k * ((x - origin[0]) * sin_theta + (z - origin[1]) * cos_theta)
 
 
-def auto_latency(profile, positions, elements, build, beams_used, mode, margin):
+def wave_latency(profile, positions, elements, build, beams_used, mode, margin, waves):
+    """Latency from the exact ring bounds with the transmit terms of the paired waves."""
+    newest, oldest = -math.inf, -math.inf
+    for wave in waves:
+        for _, _, old, new in wave_ring_values(positions, profile, min(beams_used, build.beams),
+                                               elements, wave, latency=0):
+            oldest = max(oldest, old)
+            if new is not None:
+                newest = max(newest, new)
+    if mode == "max":
+        return int(math.floor(RING_LAST - oldest))
+    if mode == "over":
+        return int(math.floor(RING_LAST - oldest)) + 1
+    return int(math.ceil(newest)) + margin
+
+
+def auto_latency(profile, positions, elements, build, beams_used, mode, margin, waves=()):
+    """Line latency: inside both ring bounds with a margin, at the oldest bound, or one past it.
+
+    A profile paired only with focused waves with t_w = 0 keeps the rule of the
+    exact delays; any other wave takes the exact ring bounds of its pair.
+    """
+    if any(wave.kind != FOCUSED or wave.t_w != 0 for wave in waves):
+        return wave_latency(profile, positions, elements, build, beams_used, mode, margin, waves)
     highest, lowest, lead = delay_spread(profile, positions, elements, build, beams_used)
     if mode == "max":
         return int(math.floor(RING_LAST - WINDOW_BEFORE - lead))
@@ -189,6 +287,66 @@ def ring_check(profile, positions, elements, build, beams_used):
     active taps alone can pass a profile that the validator rejects.
     """
     return not ring_range_fails(positions, profile, min(beams_used, build.beams), elements)
+
+
+def transmit_pattern(image, profile, channels):
+    """First pulse cycle of each channel within PATTERN_CYCLES of a transmit's first pulse."""
+    plan = channel_plan(image, profile, channels)
+    if not plan or not any(code in (1, 2) for _, code in played_segments(profile)):
+        return {}
+    first = min(plan.values())
+    return {channel: delay - first for channel, delay in plan.items() if delay - first < PATTERN_CYCLES}
+
+
+def wave_table(case):
+    """Waves of the used transmit profiles of every image, for the AFE model.
+
+    Empty when every used profile is focused with t_w = 0, so that the AFE model
+    times every echo from the beam origin. Two profiles whose first pulses look
+    alike must have the same wave, because the AFE model tells them apart by
+    those pulses alone.
+    """
+    used = [(index, tx) for index, image in enumerate(case.images)
+            for tx in sorted({entry.tx for entry in image.entries}) if tx < len(image.tx_profiles)]
+    if all(case.images[index].tx_profiles[tx].wave == Wave() for index, tx in used) \
+            and not case.model.get("waves"):
+        return []
+    table = []
+    for index, tx in used:
+        image = case.images[index]
+        profile = image.tx_profiles[tx]
+        pattern = transmit_pattern(image, profile, case.build.channels)
+        if not pattern:
+            continue
+        twin = [entry for entry in table if entry.pattern == pattern]
+        if twin and twin[0].wave != profile.wave:
+            raise ValueError(f"image {index} transmit profile {tx} pulses like ident {twin[0].ident} "
+                             f"in its first {PATTERN_CYCLES} cycles but has another wave")
+        if not twin:
+            table.append(WaveEntry(256 * index + tx, profile.wave, pattern))
+    if len(table) > MAX_WAVES:
+        raise ValueError(f"{len(table)} distinct transmit waves, the AFE model holds {MAX_WAVES}")
+    return table
+
+
+def list_items(list_spec):
+    """List items with every compound group expanded into its entries."""
+    for item in list_spec:
+        group = item.get("compound")
+        if group is None:
+            yield item
+            continue
+        transmits = group["tx"]
+        receives = group.get("rx", 0)
+        receives = receives if isinstance(receives, list) else [receives]
+        lines = group.get("lines", list(range(len(receives))))
+        for _ in range(item.get("repeat", 1)):
+            for rx, line in zip(receives, lines):
+                for number, tx in enumerate(transmits):
+                    position = FIRST if number == 0 else LAST if number == len(transmits) - 1 else MIDDLE
+                    entry = {key: value for key, value in group.items() if key not in ("tx", "rx", "lines")}
+                    entry.update(tx=tx, rx=rx, line=line, position=position)
+                    yield entry
 
 
 def expected_code(image, build, probe_id, limits=None, duty_used=0, group=False):
@@ -256,22 +414,28 @@ def load_case(path):
     probe_id = probe.get("probe_id", 1)
 
     for image_spec in model["images"]:
-        list_spec = image_spec["list"]
+        list_spec = list(list_items(image_spec["list"]))
         beams_by_profile = {}
+        transmits_by_profile = {}
         for item in list_spec:
             rx = item.get("rx", 0)
             beams_by_profile[rx] = max(beams_by_profile.get(rx, 1), item.get("beams", 1))
+            transmits_by_profile.setdefault(rx, set()).add(item.get("tx", 0))
         image = Image(build=build, probe_id=image_spec.get("probe_id", probe_id),
                       element_map=list(element_map), mask=list(mask), positions_um=positions)
         image.window = hann_window() if image_spec.get("window", "hann") == "hann" else rect_window()
-        for index, rx_spec in enumerate(image_spec["rx_profiles"]):
-            image.rx_profiles.append(make_rx_profile(rx_spec, positions, elements, build,
-                                                     beams_by_profile.get(index, 1)))
         transmit_specs = image_spec.get("tx_profiles", 1)
         if isinstance(transmit_specs, int):
             transmit_specs = [{}] * transmit_specs
+        speed = speed_units(image_spec["rx_profiles"][0].get("speed", 1540)) if image_spec["rx_profiles"] \
+            else speed_units(1540)
         for transmit_spec in transmit_specs:
-            image.tx_profiles.append(make_tx_profile(transmit_spec, elements))
+            image.tx_profiles.append(make_tx_profile(transmit_spec, elements, positions, speed))
+        for index, rx_spec in enumerate(image_spec["rx_profiles"]):
+            waves = [image.tx_profiles[tx].wave for tx in sorted(transmits_by_profile.get(index, ()))
+                     if tx < len(image.tx_profiles)]
+            image.rx_profiles.append(make_rx_profile(rx_spec, positions, elements, build,
+                                                     beams_by_profile.get(index, 1), waves))
         for item in list_spec:
             profile = image.rx_profiles[item.get("rx", 0)]
             pri = item.get("pri", "auto")
@@ -282,17 +446,21 @@ def load_case(path):
             elif pri == "min":
                 pri = profile.latency + profile.start + profile.count + PRI_MARGIN
             for _ in range(item.get("repeat", 1)):
+                position = item.get("position", SINGLE)
+                position = POSITIONS[position] if isinstance(position, str) else int(position)
                 image.entries.append(Entry(tx=item.get("tx", 0), rx=item.get("rx", 0),
                                            line=item.get("line", 0), pri=int(pri),
-                                           beams=item.get("beams", 1)))
+                                           beams=item.get("beams", 1), position=position))
         case.images.append(image)
         case.words.append(encode_image(image))
         case.tags.append(image_spec.get("tag", len(case.tags) + 1))
         code = image_spec.get("expect_code", 0)
         case.expect_codes.append(code)
         case.live_duty.append(image_spec.get("duty_used") == "live")
+        case.groups.append(bool(image_spec.get("group", False)))
 
     case.stimulus = make_stimulus(case, positions, elements)
+    case.stimulus.waves = wave_table(case)
     return case
 
 
@@ -337,6 +505,8 @@ def write_case(case, out_dir):
         write_list_hex(list_path, image.entries)
         plusargs += [f"+image{index}={image_path}", f"+list{index}={list_path}",
                      f"+tag{index}={case.tags[index]}", f"+expect_code{index}={case.expect_codes[index]}"]
+        if case.groups[index]:
+            plusargs.append(f"+group{index}=1")
     geometry_path = os.path.abspath(os.path.join(out_dir, "afe_geometry.txt"))
     write_geometry(geometry_path, case.stimulus)
     plusargs += [f"+afe_geometry={geometry_path}", f"+images={len(case.images)}"]
@@ -351,7 +521,7 @@ def write_case(case, out_dir):
 def describe(case):
     for index, image in enumerate(case.images):
         limits = Limits.from_tb(case.tb)
-        code = expected_code(image, case.build, image.probe_id, limits)
+        code = expected_code(image, case.build, image.probe_id, limits, group=case.groups[index])
         print(f"build_case: image {index} tag {case.tags[index]}: {len(image.rx_profiles)} receive "
               f"profiles, {len(image.entries)} entries, model validator code {code}, "
               f"expected {case.expect_codes[index]}")
@@ -359,7 +529,8 @@ def describe(case):
         if case.live_duty[index]:
             # A commit written while running is checked on the live duty estimate,
             # which only the run gives, so check_pulser decides its code
-            live_code = expected_code(image, case.build, image.probe_id, limits, limits.duty_max)
+            live_code = expected_code(image, case.build, image.probe_id, limits, limits.duty_max,
+                                      group=case.groups[index])
             print(f"build_case:   committed on the live duty estimate: code {code} with none, "
                   f"{live_code} with a full one, decided from the run")
         for number, profile in enumerate(image.rx_profiles):

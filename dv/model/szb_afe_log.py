@@ -5,6 +5,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from .szb_stimulus import FOCUSED_FALLBACK
+
 AFE_LOG = "afe.txt"
 GROUP_WORDS = 8
 FRAME_CYCLES = 10
@@ -25,11 +27,17 @@ class AfeLog:
     samples: np.ndarray = None
     words: np.ndarray = None
     skips: list = field(default_factory=list)
+    waves: list = field(default_factory=list)
     ended: bool = False
 
     def origins(self):
         """Origin in AFE samples and first owned sample of every transmit."""
         return [((cycle - self.base) / FRAME_CYCLES, first) for cycle, first in self.fires]
+
+    def fire_waves(self):
+        """Wave ident of every transmit from its WAVE record, None where it has none."""
+        by_cycle = dict(self.waves)
+        return [by_cycle.get(cycle) for cycle, _ in self.fires]
 
 
 def sample_value(word):
@@ -58,6 +66,8 @@ def read_afe_log(path):
                     log.fires.append((int(fields[1]), int(fields[2])))
                 elif kind == "BASE":
                     log.base = int(fields[1])
+                elif kind == "WAVE":
+                    log.waves.append((int(fields[1]), int(fields[2])))
                 elif kind == "SKIP":
                     log.skips.append((int(fields[1]), int(fields[2])))
                 elif kind == "END":
@@ -128,6 +138,25 @@ def afe_samples(case, run_dir, fail):
     channels = case.build.channels
     stimulus = case.stimulus
     stimulus.origins = log.origins()
+    stimulus.fire_waves = None
+    if stimulus.waves:
+        # Every transmit of a case with a wave table must have been identified
+        idents = log.fire_waves()
+        known = {entry.ident for entry in stimulus.waves}
+        missing = [cycle for (cycle, _), ident in zip(log.fires, idents) if ident is None]
+        unmatched = [cycle for (cycle, _), ident in zip(log.fires, idents) if ident is not None
+                     and ident not in known]
+        if missing:
+            fail(f"{AFE_LOG}: {len(missing)} transmits without a WAVE record, first at cycle {missing[0]}")
+        if unmatched:
+            fail(f"{AFE_LOG}: {len(unmatched)} transmits match no transmit profile, first at cycle "
+                 f"{unmatched[0]}")
+        stimulus.fire_waves = [FOCUSED_FALLBACK if ident is None else ident for ident in idents]
+        counts = {}
+        for ident in stimulus.fire_waves:
+            counts[ident] = counts.get(ident, 0) + 1
+        print(f"check_lines: {AFE_LOG}: transmits per wave (image * 256 + transmit profile): "
+              + ", ".join(f"{ident}: {count}" for ident, count in sorted(counts.items())))
     samples = sent_samples(log, channels)
     stimulus.length = samples.shape[0]
     print(f"check_lines: {AFE_LOG}: {len(log.samples)} groups sent, {len(log.skips)} skipped, "

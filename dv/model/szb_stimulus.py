@@ -5,10 +5,27 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .szb_image import SAMPLE_RATE
+from .szb_image import DIVERGING, FOCUSED, PLANE, SAMPLE_RATE, Wave
 
 SAMPLE_MIN = -8192
 SAMPLE_MAX = 8191
+# The AFE model knows a transmit's wave from the first pulse cycle of each
+# channel within this many cycles of the transmit's first pulse
+PATTERN_CYCLES = 20
+FOCUSED_FALLBACK = -1
+
+
+@dataclass
+class WaveEntry:
+    """Wave of one transmit profile for the AFE model, and the pulses that identify it.
+
+    ident is the image index times 256 plus the transmit profile, pattern maps
+    each channel that pulses within PATTERN_CYCLES of the first pulse to its
+    first pulse cycle relative to the first pulse.
+    """
+    ident: int
+    wave: Wave
+    pattern: dict
 
 
 @dataclass
@@ -30,19 +47,48 @@ class Stimulus:
     full_scale: list = field(default_factory=list)
     # Transmits of a run as (origin in AFE samples, first owned sample), in order
     origins: list = None
+    # Waves of the transmit profiles, and the wave ident of every transmit of a run
+    waves: list = field(default_factory=list)
+    fire_waves: list = None
 
-    def arrivals(self):
-        """Echo arrival of every target at every element, in samples, shape (elements, targets)."""
+    def arrivals(self, wave=None):
+        """Echo arrival of every target at every element, in samples, shape (elements, targets).
+
+        Without a wave, or with a focused one, the transmit leaves the beam origin
+        at t0 (plus t_w). A plane wave reaches target P at t_w + k P . n and a
+        diverging wave at t_w + k |P - v| - k |v|, both in samples after the
+        transmit origin, and the echo then travels back to the element.
+        """
         k = SAMPLE_RATE / self.speed
         elements = np.array(self.positions_um, dtype=np.float64) * 1e-6
         origin = np.array(self.origin_um, dtype=np.float64) * 1e-6
         result = np.zeros((len(elements), len(self.targets)))
+        kind = FOCUSED if wave is None else wave.kind
         for index, (target_x, target_z, _) in enumerate(self._targets()):
             target = np.array([target_x, target_z]) * 1e-6
-            transmit = np.hypot(*(target - origin))
             receive = np.hypot(elements[:, 0] - target[0], elements[:, 1] - target[1])
-            result[:, index] = k * (transmit + receive) + self.t0
+            if kind == PLANE:
+                alpha = wave.angle * 2.0 * math.pi / 65536.0
+                travel = k * (target[0] * math.sin(alpha) + target[1] * math.cos(alpha))
+                result[:, index] = travel + wave.t_w / 256.0 + k * receive
+            elif kind == DIVERGING:
+                source = np.array(wave.source_um, dtype=np.float64) * 1e-6
+                travel = k * (np.hypot(*(target - source)) - np.hypot(*source))
+                result[:, index] = travel + wave.t_w / 256.0 + k * receive
+            else:
+                transmit = np.hypot(*(target - origin))
+                result[:, index] = k * (transmit + receive) + self.t0
+                if wave is not None:
+                    result[:, index] += wave.t_w / 256.0
         return result
+
+    def wave_arrivals(self, ident):
+        """Arrivals of the transmit profile with this ident, or of the focused fallback."""
+        cache = self.__dict__.setdefault("_arrival_cache", {})
+        if ident not in cache:
+            waves = {entry.ident: entry.wave for entry in self.waves}
+            cache[ident] = self.arrivals(waves.get(ident)) if ident != FOCUSED_FALLBACK else self.arrivals()
+        return cache[ident]
 
     def _targets(self):
         for target in self.targets:
@@ -52,32 +98,46 @@ class Stimulus:
     def sigma(self):
         return self.sigma_periods / self.frequency
 
+    def firing_owner(self, afe_time):
+        """Index of the transmit that owns each time, -1 before the first one."""
+        firsts = np.array([first for _, first in self.origins], dtype=np.float64)
+        return np.searchsorted(firsts, afe_time, side="right") - 1
+
     def firing_origin(self, afe_time):
         """Origin of the transmit that owns each time, NaN before the first one."""
-        firsts = np.array([first for _, first in self.origins], dtype=np.float64)
         starts = np.array([origin for origin, _ in self.origins], dtype=np.float64)
-        index = np.searchsorted(firsts, afe_time, side="right") - 1
+        index = self.firing_owner(afe_time)
         return np.where(index >= 0, starts[np.maximum(index, 0)] if len(starts) else 0.0, np.nan)
+
+    def _echo(self, afe_time, origin, arrivals):
+        total = np.zeros_like(afe_time)
+        for index, (_, _, gain) in enumerate(self._targets()):
+            offset = afe_time - origin - arrivals[index]
+            offset = offset - self.period * np.round(offset / self.period)
+            envelope = np.exp(-0.5 * (offset / self.sigma) ** 2)
+            total += self.amplitude * gain * envelope * np.cos(2 * math.pi * self.frequency * offset)
+        return total
 
     def element_signal(self, element, afe_time):
         """Analytic echo of one element at real AFE sample times, periodic in the period.
 
         Without origins the echoes start at the phase. With the transmits of a run, the
-        echoes of each transmit start at its origin and hold until the next one owns the
-        time, and there are none before the first.
+        echoes of each transmit start at its origin, with the arrivals of its wave,
+        and hold until the next one owns the time, and there are none before the first.
         """
         afe_time = np.asarray(afe_time, dtype=np.float64)
-        sigma = self.sigma
+        if self.origins is None:
+            return self._echo(afe_time, self.phase, self.arrivals()[element])
+        owner = self.firing_owner(afe_time)
+        origin = self.firing_origin(afe_time)
+        idents = np.full(len(self.origins), FOCUSED_FALLBACK, dtype=np.int64)
+        if self.fire_waves is not None:
+            idents[:len(self.fire_waves)] = self.fire_waves[:len(self.origins)]
+        owner_ident = np.where(owner >= 0, idents[np.maximum(owner, 0)], FOCUSED_FALLBACK)
         total = np.zeros_like(afe_time)
-        arrivals = self.arrivals()
-        origin = self.phase if self.origins is None else self.firing_origin(afe_time)
-        for index, (_, _, gain) in enumerate(self._targets()):
-            offset = afe_time - origin - arrivals[element, index]
-            offset = offset - self.period * np.round(offset / self.period)
-            envelope = np.exp(-0.5 * (offset / sigma) ** 2)
-            total += self.amplitude * gain * envelope * np.cos(2 * math.pi * self.frequency * offset)
-        if self.origins is not None:
-            total = np.where(np.isnan(origin), 0.0, total)
+        for ident in np.unique(owner_ident[owner >= 0]):
+            mask = (owner >= 0) & (owner_ident == ident)
+            total[mask] = self._echo(afe_time[mask], origin[mask], self.wave_arrivals(int(ident))[element])
         return total
 
     def channel_element(self):
@@ -127,6 +187,12 @@ def write_geometry(path, stimulus):
              f"t0 {float(stimulus.t0)!r}"]
     for x, z, gain in stimulus._targets():
         lines.append(f"target {float(x)!r} {float(z)!r} {float(gain)!r}")
+    for entry in stimulus.waves:
+        wave = entry.wave
+        alpha = wave.angle * 2.0 * math.pi / 65536.0
+        pattern = " ".join(f"{int(channel)} {int(offset)}" for channel, offset in sorted(entry.pattern.items()))
+        lines.append(f"wave {int(entry.ident)} {int(wave.kind)} {alpha!r} {float(wave.source_um[0])!r} "
+                     f"{float(wave.source_um[1])!r} {wave.t_w / 256.0!r} {len(entry.pattern)} {pattern}".rstrip())
     for element, channel in enumerate(stimulus.element_map):
         if element < len(stimulus.positions_um):
             x, z = stimulus.positions_um[element]

@@ -1078,6 +1078,124 @@ def test_compound_delay_and_sum():
     assert np.allclose(geometry.compound_delay_and_sum(signal, members, 2), (single + other) / 4)
 
 
+# Compound cases
+def compound_case(plane_angle=6.0):
+    return {
+        "name": "compound_selftest", "build": "reduced",
+        "model": {
+            "probe": {"elements": 16, "pitch_um": 300, "probe_id": 1, "map": "lanes"},
+            "images": [{
+                "tag": 1, "group": True,
+                "tx_profiles": [
+                    {"segments": [[20, 1], [20, 2]]},
+                    {"wave": {"kind": "plane", "angle_deg": -plane_angle}, "delays": "wave"},
+                    {"wave": {"kind": "plane", "angle_deg": plane_angle}, "delays": "wave",
+                     "segments": [[10, 0], [20, 1], [20, 2]]},
+                    {"wave": {"kind": "diverging", "source_um": [0, -15000]}, "delays": "wave"}],
+                "rx_profiles": [
+                    {"speed": 1540, "start": 37, "count": 400, "shift": 2,
+                     "beams": [{"origin_um": [0, 0]}, {"origin_um": [-600, 0]}]},
+                    {"speed": 1540, "start": 37, "count": 400, "shift": 2,
+                     "beams": [{"origin_um": [600, 0]}, {"origin_um": [1200, 0]}]},
+                    {"speed": 1540, "start": 37, "count": 300}],
+                "list": [{"compound": {"tx": [1, 2, 3], "rx": [0, 1], "beams": 2}},
+                         {"tx": 0, "rx": 2, "line": 9, "repeat": 2}]}],
+            "stimulus": {"period": 1024, "targets": [[0, 8000]]}},
+        "tb": {"lines": 8}}
+
+
+def test_compound_case_build():
+    from .build_case import describe, wave_travel
+    from .szb_group_rules import pair_ring_fails
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "case.json")
+        with open(path, "w") as handle:
+            json.dump(compound_case(), handle)
+        case = load_case(path)
+        image = case.images[0]
+        assert [(e.tx, e.rx, e.line, e.position, e.beams) for e in image.entries] == [
+            (1, 0, 0, FIRST, 2), (2, 0, 0, MIDDLE, 2), (3, 0, 0, LAST, 2),
+            (1, 1, 1, FIRST, 2), (2, 1, 1, MIDDLE, 2), (3, 1, 1, LAST, 2),
+            (0, 2, 9, 0, 1), (0, 2, 9, 0, 1)]
+        assert image.rx_profiles[0].shift == 2 and image.rx_profiles[2].shift == 0
+        assert all(describe(case))
+
+        # Element delays launch each wave, and t_w puts it on the origin
+        k = 42.5e6 / 1540.0
+        for tx, lead in ((1, 0), (2, 10), (3, 0)):
+            profile = image.tx_profiles[tx]
+            travel = wave_travel(profile.wave, image.positions_um[:16], 1540 * 32)
+            assert [profile.delays[e] for e in range(16)] == [int(round(10 * (t - travel.min())))
+                                                             for t in travel]
+            assert abs(profile.wave.t_w / 256 - ((8 + lead) / 10 - travel.min())) <= 1 / 512
+        plane = image.tx_profiles[2].wave
+        pitch = 300e-6 * math.sin(6 * math.pi / 180) * k
+        assert abs(image.tx_profiles[2].delays[1] - image.tx_profiles[2].delays[0] - 10 * pitch) <= 1
+        assert plane.kind == PLANE and plane.angle == round(6 / 360 * 65536)
+
+        # Each pair meets its ring bounds with the latency the builder chose
+        for tx in (1, 2, 3):
+            for rx in (0, 1):
+                assert not pair_ring_fails(image.positions_um, image.rx_profiles[rx], 2, 16,
+                                           image.tx_profiles[tx].wave)
+
+        # GROUP bit and the wave table of the AFE model
+        plusargs = write_case(case, folder)
+        assert "+group0=1" in plusargs
+        with open(os.path.join(folder, "afe_geometry.txt")) as handle:
+            waves = [line.split() for line in handle if line.startswith("wave ")]
+        assert [int(fields[1]) for fields in waves] == [0, 1, 2, 3]
+        assert [int(fields[2]) for fields in waves] == [0, 1, 1, 2]
+        focused = waves[0]
+        assert int(focused[7]) == 16 and all(focused[9::2][i] == "0" for i in range(16))
+        for fields in waves[1:]:
+            count = int(fields[7])
+            offsets = [int(value) for value in fields[9::2]]
+            assert len(offsets) == count and min(offsets) == 0 and max(offsets) < 20
+
+
+def test_compound_case_refuses_lookalike_waves():
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "case.json")
+        with open(path, "w") as handle:
+            json.dump(compound_case(plane_angle=0.0), handle)
+        try:
+            load_case(path)
+        except ValueError as error:
+            assert "pulses like" in str(error)
+        else:
+            raise AssertionError("a plane wave at 0 degrees pulses like the focused profile")
+
+
+def test_stimulus_follows_each_transmit_wave():
+    from .szb_stimulus import WaveEntry
+    k = 42.5e6 / 1540.0
+    positions = [(300 * e - 2250, 0) for e in range(16)]
+    stimulus = Stimulus(channels=16, length=4096, period=2048, frequency=0.25, amplitude=1000.0,
+                        speed=1540.0, targets=[(1000, 10000)], element_map=list(range(16)),
+                        positions_um=positions)
+    plane = Wave(kind=PLANE, angle=1000, t_w=-300)
+    diverging = Wave(kind=DIVERGING, source_um=(2000, -12000), t_w=50)
+    stimulus.waves = [WaveEntry(1, plane, {0: 0}), WaveEntry(2, diverging, {0: 1})]
+    alpha = 1000 * 2 * math.pi / 65536
+    receive = math.hypot(1000e-6 - positions[3][0] * 1e-6, 10e-3)
+    expected = k * (1e-3 * math.sin(alpha) + 10e-3 * math.cos(alpha)) - 300 / 256 + k * receive
+    assert abs(stimulus.arrivals(plane)[3, 0] - expected) < 1e-9
+    expected = k * (math.hypot(-1e-3, 22e-3) - math.hypot(2e-3, -12e-3)) + 50 / 256 + k * receive
+    assert abs(stimulus.arrivals(diverging)[3, 0] - expected) < 1e-9
+    assert abs(stimulus.arrivals(Wave(t_w=256))[3, 0] - stimulus.arrivals()[3, 0] - 1) < 1e-12
+
+    # Three transmits with their own waves, the last one unidentified
+    stimulus.origins = [(100.0, 104), (1100.0, 1104), (2100.0, 2104)]
+    stimulus.fire_waves = [1, 2, -1]
+    for index, ident in enumerate((1, 2, -1)):
+        arrival = stimulus.wave_arrivals(ident)[3, 0]
+        peak = 100.0 + 1000.0 * index + arrival
+        value = stimulus.element_signal(3, np.array([peak]))[0]
+        assert abs(value - 1000.0) < 1e-6, (ident, value)
+    assert stimulus.element_signal(3, np.array([50.0]))[0] == 0.0
+
+
 def test_cases_build():
     for name in sorted(os.listdir(CASES)):
         if name.endswith(".json"):
