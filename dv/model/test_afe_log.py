@@ -11,7 +11,8 @@ if __package__ in (None, ""):
     __package__ = "dv.model"
 
 from .szb_afe_log import AGREEMENT_LSB, afe_samples, read_afe_log, sample_value
-from .szb_stimulus import Stimulus, write_geometry
+from .szb_image import DIVERGING, PLANE, Wave
+from .szb_stimulus import Stimulus, WaveEntry, write_geometry
 
 BASE = 9
 FIRES = [(1009, 104), (6009, 604)]
@@ -24,9 +25,12 @@ def stimulus():
                     full_scale=[(5, 700, 8191)])
 
 
-def write_log(path, source, last=1000, change=None, end=True):
+def write_log(path, source, last=1000, change=None, end=True, waves=None):
     """A log as the AFE model writes it, from the Python generator itself."""
     lines = [f"BASE {BASE}"] + [f"FIRE {cycle} {first}" for cycle, first in FIRES]
+    for (cycle, _), ident in zip(FIRES, waves or []):
+        if ident is not None:
+            lines.append(f"WAVE {cycle} {ident}")
     columns = [source.quantized(channel, np.arange(last)) for channel in range(16)]
     for sample in range(last):
         for lane in range(2):
@@ -95,6 +99,59 @@ def test_generators_agree_and_a_change_fails():
         errors = []
         afe_samples(Case(), folder, errors.append)
         assert any("END" in error for error in errors)
+
+
+def wave_stimulus():
+    source = stimulus()
+    source.waves = [WaveEntry(3, Wave(kind=PLANE, angle=-2000, t_w=700), {0: 0, 1: 9}),
+                    WaveEntry(260, Wave(kind=DIVERGING, source_um=(0, -9000), t_w=100), {5: 0})]
+    return source
+
+
+def test_transmits_take_their_logged_waves():
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "afe.txt")
+        source = wave_stimulus()
+        source.origins = [((cycle - BASE) / 10, first) for cycle, first in FIRES]
+        source.fire_waves = [260, 3]
+        write_log(path, source, waves=[260, 3])
+        assert read_afe_log(path).waves == [(FIRES[0][0], 260), (FIRES[1][0], 3)]
+        case = Case()
+        case.stimulus = wave_stimulus()
+        errors = []
+        samples = afe_samples(case, folder, errors.append)
+        assert errors == [] and case.stimulus.fire_waves == [260, 3]
+        assert (samples[:, 4] == source.quantized(4, np.arange(1000))).all()
+
+        # The same samples read with the waves swapped differ
+        case = Case()
+        case.stimulus = wave_stimulus()
+        write_log(path, source, waves=[3, 260])
+        errors = []
+        afe_samples(case, folder, errors.append)
+        assert errors and "differ" in errors[0]
+
+        # A transmit with no WAVE record, or matching no profile, fails
+        for waves, text in (([260, None], "without a WAVE record"), ([260, -1], "match no transmit")):
+            case = Case()
+            case.stimulus = wave_stimulus()
+            write_log(path, source, waves=waves)
+            errors = []
+            afe_samples(case, folder, errors.append)
+            assert any(text in error for error in errors), (waves, errors)
+
+
+def test_geometry_wave_lines():
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "afe_geometry.txt")
+        write_geometry(path, wave_stimulus())
+        with open(path) as handle:
+            waves = [line.split() for line in handle if line.startswith("wave ")]
+    assert waves[0][:3] == ["wave", "3", "1"] and waves[0][7:] == ["2", "0", "0", "1", "9"]
+    assert abs(float(waves[0][3]) + 2000 * 2 * np.pi / 65536) < 1e-12
+    assert float(waves[0][6]) == 700 / 256
+    assert waves[1][1:3] == ["260", "2"] and float(waves[1][5]) == -9000.0
+    assert waves[1][7:] == ["1", "5", "0"]
 
 
 def test_geometry_file_lists_parameters_before_elements():
