@@ -110,16 +110,15 @@ marked ``"duty_used": "live"`` is committed while running, and its code is
 decided by the pulser check from the model's estimate in the run, so the
 builder accepts either its code with no estimate or its code with a full one.
 
-The ring bounds of a transmit and receive pair whose wave is focused with
-``t_w = 0`` follow the validator's fixed-point evaluation bit for bit. For every
-other wave the model evaluates the exact rule of the coherent compounding
-specification in float64, with ``T_first`` and ``T_last`` from the float64
-transmit term. Near the bounds the two can disagree: the fixed-point newest
-bound can reject up to about one sample of latency earlier than the exact rule,
-and the oldest bound by less than 1/256 sample. Keep a case with such a pair at
-least two samples of latency away from either bound unless it tests the bound
-itself. The DUTY check across a swap counts two old firings, or 17 for an image
-committed with the GROUP bit.
+The ring bounds follow the validator's fixed-point evaluation bit for bit,
+with the transmit additions of every transmit and receive pair that the list
+names. The model also has the exact float64 rule of each pair, without
+margins, from which the builder takes the latency of a profile that a plane
+or diverging wave or a nonzero ``t_w`` pairs with. The fixed-point check
+rejects up to about one sample of latency earlier than the exact rule, so the
+builder's margin of two samples keeps such a profile inside both. The DUTY
+check across a swap counts two old firings, or 17 for an image committed with
+the GROUP bit.
 
 The builder writes no samples. ``afe_geometry.txt`` holds the echo geometry
 that the AFE model of the testbench generates its samples from (see AFE and

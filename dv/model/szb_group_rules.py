@@ -6,7 +6,7 @@ import numpy as np
 
 from . import szb_geometry as geometry
 from .szb_image import DIVERGING, FIRST, FOCUSED, LAST, MIDDLE, PLANE, SINGLE
-from .szb_ring_bounds import ring_range_fails
+from .szb_ring_bounds import ring_range_fails, transmit_additions
 
 BAD_FORMAT = 5
 RING_RANGE = 10
@@ -74,13 +74,17 @@ def group_faults(image, build):
             if len(group) == GROUP_MAX + 1:
                 faults.append(f"group of entry {group[0]}: more than {GROUP_MAX} entries")
             if position == LAST:
-                rx = first.rx
-                if rx < len(image.rx_profiles) and image.rx_profiles[rx].count > build.accumulator_depth:
-                    faults.append(f"group of entry {group[0]}: count {image.rx_profiles[rx].count} "
-                                  f"above the accumulator depth {build.accumulator_depth}")
                 group = []
     if group:
         faults.append(f"group of entry {group[0]}: crosses the wrap of the list")
+
+    # A receive profile named by any entry that is not a single is grouped
+    grouped = sorted({entry.rx for entry in entries if entry.position & 3 != SINGLE
+                      and entry.rx < min(len(image.rx_profiles), build.rx_profiles)})
+    for rx in grouped:
+        if image.rx_profiles[rx].count > build.accumulator_depth:
+            faults.append(f"receive profile {rx}: count {image.rx_profiles[rx].count} above the "
+                          f"accumulator depth {build.accumulator_depth}")
     return faults
 
 
@@ -163,15 +167,8 @@ def wave_ring_values(positions_um, profile, beams, channels, wave, latency=None)
     return values
 
 
-def pair_ring_fails(positions_um, profile, beams, channels, wave, latency=None):
-    """RING_RANGE of one (transmit, receive) pair.
-
-    A focused wave with t_w = 0 takes the validator's fixed-point evaluation of
-    the ring bounds, bit for bit. Every other wave takes the exact float64 rule,
-    which can differ from the hardware's fixed-point evaluation at the margins.
-    """
-    if (wave.kind & 3) == FOCUSED and wave.t_w == 0:
-        return ring_range_fails(positions_um, profile, beams, channels, latency)
+def exact_pair_ring_fails(positions_um, profile, beams, channels, wave, latency=None):
+    """RING_RANGE of one (transmit, receive) pair by the exact float64 rule, without margins."""
     latency = profile.latency if latency is None else latency
     for _, _, oldest, newest in wave_ring_values(positions_um, profile, beams, channels, wave, latency):
         if oldest > RING_LAST or (newest is not None and newest > latency):
@@ -179,12 +176,35 @@ def pair_ring_fails(positions_um, profile, beams, channels, wave, latency=None):
     return False
 
 
+def beam_additions(profile, beams, waves):
+    """(X_b, Y_b) of each beam below the count, the largest additions over the waves of the pairs."""
+    additions = []
+    for beam in range(beams):
+        terms = [transmit_additions(profile, profile.beams[beam], wave) for wave in waves]
+        additions.append((max(term[0] for term in terms), max(term[1] for term in terms)))
+    return additions
+
+
+def pair_ring_fails(positions_um, profile, beams, channels, wave, latency=None):
+    """RING_RANGE of one (transmit, receive) pair in the validator's fixed-point arithmetic."""
+    return ring_range_fails(positions_um, profile, beams, channels, latency,
+                            beam_additions(profile, beams, [wave]))
+
+
+def profile_ring_fails(positions_um, profile, beams, channels, waves, latency=None):
+    """RING_RANGE of a receive profile with the waves of every pair that names it, bit for bit."""
+    return ring_range_fails(positions_um, profile, beams, channels, latency,
+                            beam_additions(profile, beams, waves))
+
+
 def ring_fails(image, build):
-    """RING_RANGE over every pair that the list names."""
+    """RING_RANGE over every receive profile with the pairs that the list names."""
+    waves = {}
     for tx, rx in pairs(image, build):
-        profile = image.rx_profiles[rx]
-        if pair_ring_fails(image.positions_um, profile, beam_count(image, build, rx), build.channels,
-                           image.tx_profiles[tx].wave):
+        waves.setdefault(rx, []).append(image.tx_profiles[tx].wave)
+    for rx, paired in sorted(waves.items()):
+        if profile_ring_fails(image.positions_um, image.rx_profiles[rx], beam_count(image, build, rx),
+                              build.channels, paired):
             return True
     return False
 

@@ -998,6 +998,47 @@ def test_ring_bounds_with_waves():
         assert abs(oldest - (base_oldest - term)) < 1e-6
 
 
+def test_transmit_additions_against_float():
+    from .szb_group_rules import exact_pair_ring_fails, pair_ring_fails, transmit_offsets
+    from .szb_ring_bounds import transmit_additions
+    worst = 0.0
+    for speed in (1400, 1540, 1650):
+        profile = RxProfile(speed=speed * 32, fnumber=16, start=37, count=3000,
+                            beams=[Beam((0, 0), 8192, 0), Beam((-6000, 0), -8192, 0), Beam((2500, 0), 1000, 0),
+                                   Beam((9000, 0), -3000, 0)])
+        bound = -(-4 * profile.speed // 17)
+        waves = [Wave(kind=PLANE, angle=angle, t_w=t_w) for angle in (-8192, -2000, 0, 5000, 8192)
+                 for t_w in (0, -3000, 777)]
+        waves += [Wave(kind=DIVERGING, source_um=(x_v, -bound - extra), t_w=t_w)
+                  for x_v in (-9000, 0, 4000) for extra in (0, 20000) for t_w in (0, 1234)]
+        for settings in profile.beams:
+            for wave in waves:
+                older, newer = transmit_additions(profile, settings, wave)
+                first, last = transmit_offsets(profile, settings, wave)
+                exact_older = 256 * (-wave.t_w / 256 - last)
+                exact_newer = 256 * (wave.t_w / 256 + first)
+                assert 0 <= older - exact_older <= 16, (speed, settings, wave, older, exact_older)
+                assert 0 <= newer - exact_newer <= 16, (speed, settings, wave, newer, exact_newer)
+                worst = max(worst, abs(older - 8 - exact_older), abs(newer - 8 - exact_newer))
+            assert transmit_additions(profile, settings, Wave(t_w=-99)) == (99, -99)
+            assert transmit_additions(profile, settings, Wave(kind=3, angle=9000, t_w=5)) == (-5, 5)
+    print(f"transmit additions less their margin: within {worst:.2f}/256 sample of float64")
+    assert worst <= 8
+
+    # The fixed-point pair bound never passes what the exact rule rejects
+    case = load_case(os.path.join(CASES, "ring_limit.json"))
+    image = case.images[0]
+    profile = image.rx_profiles[0]
+    for wave in (Wave(kind=PLANE, angle=3000, t_w=-500), Wave(kind=DIVERGING, source_um=(0, -20000))):
+        verdicts = []
+        for latency in range(0, 1100, 7):
+            fixed = pair_ring_fails(image.positions_um, profile, 2, 16, wave, latency)
+            exact = exact_pair_ring_fails(image.positions_um, profile, 2, 16, wave, latency)
+            assert fixed or not exact, latency
+            verdicts.append(fixed)
+        assert not all(verdicts) and any(verdicts)
+
+
 # Compounding
 def test_compound_samples_rounding_and_saturation():
     from .szb_cmp_model import compound_samples
