@@ -12,7 +12,8 @@ module szb_afe_model
     output axis_req_t [Cfg.NumLanes-1:0] lane_req_o,
     input  axis_rsp_t [Cfg.NumLanes-1:0] lane_rsp_i,
     input  logic                           transmit_i,
-    input  longint unsigned                transmit_cycle_i
+    input  longint unsigned                transmit_cycle_i,
+    input  logic [Cfg.NumChannels-1:0][1:0] pulser_i
 );
 
   localparam int unsigned NumLanes = Cfg.NumLanes;
@@ -30,6 +31,16 @@ module szb_afe_model
   localparam int unsigned OwnDelay = 4;
   // Envelope terms beyond this many standard deviations are below 1e-31
   localparam real EnvelopeSpan = 12.0;
+  localparam int unsigned MaxWaves = 32;
+  // A transmit's wave is known from the first pulse cycle of each channel
+  // within this many cycles of its first pulse. That is 20 cycles before the
+  // first sample that the transmit owns is due, less the lane jitter.
+  localparam int unsigned PatternCycles = 20;
+  localparam int WaveFocused = 0;
+  localparam int WavePlane = 1;
+  localparam int WaveDiverging = 2;
+  localparam int WaveUnknown = -1;
+  localparam int WavePending = -2;
 
   // Fault kinds
   typedef enum int {
@@ -60,10 +71,30 @@ module szb_afe_model
   int full_scale_channel[$];
   longint full_scale_sample[$];
   int full_scale_value[$];
+  real element_x[NumChannels];
+  real element_z[NumChannels];
+
+  // Waves of the transmit profiles with the pulses that identify them
+  int unsigned num_waves;
+  int wave_ident[MaxWaves];
+  int wave_kind[MaxWaves];
+  real wave_angle[MaxWaves];
+  real wave_source_x[MaxWaves];
+  real wave_source_z[MaxWaves];
+  real wave_time[MaxWaves];
+  int wave_pattern[MaxWaves][NumChannels];
+  real wave_arrival[MaxWaves][NumChannels][MaxTargets];
+
+  // First pulse cycle of each channel in the transmit being identified
+  bit capturing;
+  longint unsigned capture_start;
+  int capture_offset[NumChannels];
+  logic [NumChannels-1:0][1:0] pins_before;
 
   // Transmits seen by the pulser model
   longint unsigned fire_cycle[$];
   longint fire_first[$];
+  int fire_wave[$];
   longint generated_last;
   int log_fd;
   int unsigned seed;
@@ -129,9 +160,12 @@ module szb_afe_model
               channel < NumChannels;
           if (ok) begin
             channel_element[channel] = element;
+            element_x[channel] = x;
+            element_z[channel] = z;
             for (int t = 0; t < num_targets; t++) arrival[channel][t] = echo_arrival(x, z, t);
           end
         end
+        "wave": ok = load_wave(fd);
         "dc": begin
           ok = $fscanf(fd, "%d %d", channel, value) == 2 && channel >= 0 && channel < NumChannels;
           if (ok) dc[channel] = value;
@@ -155,6 +189,13 @@ module szb_afe_model
     if (period == 0 || sigma <= 0.0 || speed <= 0.0) begin
       tb_error($sformatf("geometry %s is incomplete", path));
     end
+    for (int w = 0; w < int'(num_waves); w++) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (channel_element[c] < 0) continue;
+        for (int t = 0; t < num_targets; t++) wave_arrival[w][c][t] = wave_echo_arrival(w, c, t);
+      end
+    end
+    if (num_waves != 0) tb_info($sformatf("AFE model: %0d transmit waves", num_waves));
     tb_info($sformatf("AFE model: %0d targets, period %0d, %.4f f_s, sound speed %.2f m/s from %s",
                       num_targets, period, frequency, speed, path));
   endtask
@@ -175,6 +216,125 @@ module szb_afe_model
     return k * (transmit + receive) + t0;
   endfunction
 
+  // Read one wave line: ident, kind, angle, source, t_w, then the pulse pattern
+  function automatic bit load_wave(int fd);
+    int count;
+    int channel;
+    int offset;
+    int w;
+    int ident;
+    int kind;
+    real angle;
+    real source_x;
+    real source_z;
+    real time_offset;
+    if (num_waves >= MaxWaves) return 0;
+    w = int'(num_waves);
+    if ($fscanf(fd, "%d %d %f %f %f %f %d", ident, kind, angle, source_x, source_z, time_offset,
+                count) != 7) begin
+      return 0;
+    end
+    wave_ident[w] = ident;
+    wave_kind[w] = kind;
+    wave_angle[w] = angle;
+    wave_source_x[w] = source_x;
+    wave_source_z[w] = source_z;
+    wave_time[w] = time_offset;
+    for (int c = 0; c < NumChannels; c++) wave_pattern[w][c] = -1;
+    for (int i = 0; i < count; i++) begin
+      if ($fscanf(fd, "%d %d", channel, offset) != 2 || channel < 0 || channel >= NumChannels) begin
+        return 0;
+      end
+      wave_pattern[w][channel] = offset;
+    end
+    num_waves++;
+    return 1;
+  endfunction
+
+  // Arrival of a wave at a target and back to the element of a channel, in samples
+  function automatic real wave_echo_arrival(int w, int unsigned channel, int unsigned target);
+    real k;
+    real tx;
+    real tz;
+    real travel;
+    real receive;
+    k = SampleRate / speed;
+    tx = target_x[target] * 1e-6;
+    tz = target_z[target] * 1e-6;
+    receive = $sqrt((element_x[channel] * 1e-6 - tx) ** 2 + (element_z[channel] * 1e-6 - tz) ** 2);
+    case (wave_kind[w])
+      WavePlane: begin
+        travel = k * (tx * $sin(wave_angle[w]) + tz * $cos(wave_angle[w]));
+        return travel + wave_time[w] + k * receive;
+      end
+      WaveDiverging: begin
+        travel = k * ($sqrt((tx - wave_source_x[w] * 1e-6) ** 2 + (tz - wave_source_z[w] * 1e-6) ** 2) -
+                      $sqrt((wave_source_x[w] * 1e-6) ** 2 + (wave_source_z[w] * 1e-6) ** 2));
+        return travel + wave_time[w] + k * receive;
+      end
+      default: return arrival[channel][target] + wave_time[w];
+    endcase
+  endfunction
+
+  // Start to collect the pulses of a transmit, with the pins of its first two cycles
+  function automatic void start_capture(longint unsigned first_cycle, longint unsigned now);
+    if (now != first_cycle + 2) begin
+      tb_error($sformatf("transmit of cycle %0d reported at cycle %0d", first_cycle, now));
+    end
+    capturing = 1'b1;
+    capture_start = first_cycle;
+    foreach (capture_offset[c]) capture_offset[c] = -1;
+    note_pins(pins_before, first_cycle);
+    note_pins(pulser_i, first_cycle + 1);
+  endfunction
+
+  // Record the first pulse cycle of each channel
+  function automatic void note_pins(logic [NumChannels-1:0][1:0] pins, longint unsigned at_cycle);
+    longint offset;
+    offset = longint'(at_cycle) - longint'(capture_start);
+    if (offset >= PatternCycles) return;
+    for (int c = 0; c < NumChannels; c++) begin
+      if ((pins[c] == 2'b01 || pins[c] == 2'b10) && capture_offset[c] < 0) capture_offset[c] = int'(offset);
+    end
+  endfunction
+
+  // Name the wave of the latest transmit from its pulse pattern
+  function automatic void identify_wave();
+    int found;
+    int last;
+    bit agrees;
+    found = WaveUnknown;
+    last = fire_wave.size() - 1;
+    if (last < 0) return;
+    for (int w = 0; w < int'(num_waves); w++) begin
+      agrees = 1'b1;
+      for (int c = 0; c < NumChannels; c++) begin
+        if (capture_offset[c] != wave_pattern[w][c]) agrees = 1'b0;
+      end
+      if (!agrees) continue;
+      if (found == WaveUnknown) begin
+        found = w;
+      end else if (wave_kind[w] != wave_kind[found] || wave_angle[w] != wave_angle[found] ||
+                   wave_source_x[w] != wave_source_x[found] ||
+                   wave_source_z[w] != wave_source_z[found] || wave_time[w] != wave_time[found]) begin
+        tb_error($sformatf("transmit at cycle %0d matches waves %0d and %0d", fire_cycle[last],
+                           wave_ident[found], wave_ident[w]));
+      end
+    end
+    fire_wave[last] = found;
+    if (found == WaveUnknown) begin
+      tb_info($sformatf("AFE model: transmit at cycle %0d matches no transmit profile", fire_cycle[last]));
+    end
+    if (generated_last >= fire_first[last]) begin
+      tb_error($sformatf("wave of the transmit at cycle %0d known after sample %0d was computed",
+                         fire_cycle[last], generated_last));
+    end
+    if (log_fd != 0) begin
+      $fdisplay(log_fd, "WAVE %0d %0d", fire_cycle[last],
+                found == WaveUnknown ? WaveUnknown : wave_ident[found]);
+    end
+  endfunction
+
   // Take a transmit from the pulser model
   function automatic void add_transmit(longint unsigned at_cycle);
     longint offset;
@@ -188,6 +348,7 @@ module szb_afe_model
     end
     fire_cycle.push_back(at_cycle);
     fire_first.push_back(first);
+    fire_wave.push_back(num_waves == 0 ? WaveUnknown : WavePending);
     if (log_fd != 0) $fdisplay(log_fd, "FIRE %0d %0d", at_cycle, first);
   endfunction
 
@@ -198,11 +359,17 @@ module szb_afe_model
     real offset;
     real ratio;
     int value;
+    int w;
     total = 0.0;
     if (owner >= 0 && channel_element[channel] >= 0) begin
       origin = real'(longint'(fire_cycle[owner]) - longint'(base_cycle)) / real'(FramePeriod);
+      w = fire_wave[owner];
+      if (w == WavePending) begin
+        tb_error($sformatf("sample %0d computed before the wave of its transmit is known", sample));
+        w = WaveUnknown;
+      end
       for (int t = 0; t < num_targets; t++) begin
-        offset = real'(sample) - origin - arrival[channel][t];
+        offset = real'(sample) - origin - (w >= 0 ? wave_arrival[w][channel][t] : arrival[channel][t]);
         offset = offset - real'(period) * $floor(offset / real'(period) + 0.5);
         ratio = offset / sigma;
         if (ratio < EnvelopeSpan && ratio > -EnvelopeSpan) begin
@@ -250,6 +417,10 @@ module szb_afe_model
     origin_z = 0.0;
     t0 = 0.0;
     num_targets = 0;
+    num_waves = 0;
+    capturing = 1'b0;
+    capture_start = 0;
+    pins_before = '0;
     generated_last = -1;
     foreach (channel_element[c]) begin
       channel_element[c] = -1;
@@ -301,6 +472,20 @@ module szb_afe_model
       if (log_fd != 0) $fdisplay(log_fd, "BASE %0d", cycle + start_delay);
     end
     if (transmit_i && started) add_transmit(transmit_cycle_i);
+
+    // Identify the wave of each transmit when the case gives waves
+    if (num_waves != 0) begin
+      if (transmit_i && started) begin
+        start_capture(transmit_cycle_i, cycle);
+      end else if (capturing) begin
+        note_pins(pulser_i, cycle - 1);
+      end
+      if (capturing && cycle - 1 >= capture_start + PatternCycles - 1) begin
+        capturing = 1'b0;
+        identify_wave();
+      end
+    end
+    pins_before = pulser_i;
   end
 
   initial begin
