@@ -332,7 +332,6 @@ module szb_tb_top;
   int unsigned commit_open_tag;
   int unsigned commit_open_index;
   int unsigned image_tag[MaxImages];
-  bit image_group[MaxImages];
   logic [7:0] commit_count_before;
   bit commit2_done;
   bit stop_done;
@@ -674,8 +673,7 @@ module szb_tb_top;
     commit_count_before = result[31:24];
     commit_open_tag = image_tag[index] & 8'hFF;
     commit_open_index = index;
-    u_apb.write_status(RegCommit, {16'h0, 8'(commit_open_tag), 5'h0, image_group[index], fetch, fetch},
-                       refused);
+    u_apb.write_status(RegCommit, {16'h0, 8'(commit_open_tag), 6'h0, fetch, fetch}, refused);
     if (refused) tb_error($sformatf("COMMIT of tag %0d refused", commit_open_tag));
     commit_open = !refused;
     commits_issued++;
@@ -1770,7 +1768,6 @@ module szb_tb_top;
       expect_code_given[i] = $test$plusargs(name);
       expect_code[i] = arg_int(name, 0);
       image_tag[i] = arg_int($sformatf("tag%0d", i), i + 1);
-      image_group[i] = arg_int($sformatf("group%0d", i), 0) != 0;
     end
     next_desc = 0;
     produced = 0;
