@@ -25,7 +25,9 @@ module szb_seq
     output logic                    seq_idle_o,
     output logic                    running_o,
     output logic             [31:0] firing_count_o,
-    output logic             [ 1:0] tx_flags_o
+    output logic             [ 1:0] tx_flags_o,
+    output logic                    group_open_o,
+    output logic                    group_cut_o
 );
 
   typedef enum logic [2:0] {
@@ -62,12 +64,11 @@ module szb_seq
   logic [QuietWidth-1:0] window_q;
   logic [QuietWidth-1:0] quiet_q;
   logic quiet;
-
-  logic [ProfileIndexWidth-1:0] entry_tx;
-  logic [ProfileIndexWidth-1:0] entry_rx;
-  logic [LineIndexWidth-1:0] entry_line;
-  logic [PriWidth-1:0] entry_pri;
-  logic [2:0] entry_beams;
+  logic stopping;
+  logic group_open_q;
+  logic group_cut;
+  logic announce;
+  szb_list_entry_t entry;
 
   // Time base
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -122,11 +123,11 @@ module szb_seq
   assign quiet = (quiet_q >= window_q);
 
   // Decode the list entry
-  assign entry_tx = list_rd_rsp_i.entry[7:0];
-  assign entry_rx = list_rd_rsp_i.entry[15:8];
-  assign entry_line = list_rd_rsp_i.entry[31:16];
-  assign entry_pri = list_rd_rsp_i.entry[32+:PriWidth];
-  assign entry_beams = list_rd_rsp_i.entry[52+:3];
+  assign entry = list_rd_rsp_i.entry;
+  assign announce = (state_q == StFetch) && list_rd_rsp_i.valid;
+
+  // Stop at this boundary
+  assign stopping = stop_pending_q || holdoff_i || tx_fault_i || !bank_valid_i;
 
   // Firing control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,16 +147,17 @@ module szb_seq
       end
 
       unique case (state_q)
+        // Take a write with RUN and STOP both set as a STOP
         StIdle: begin
           stop_pending_q <= 1'b0;
-          if (run_req_i && bank_valid_i && !holdoff_i && !tx_fault_i) begin
+          if (run_req_i && !stop_req_i && bank_valid_i && !holdoff_i && !tx_fault_i) begin
             state_q <= StArmed;
           end
         end
 
         // Make the next frame start a boundary once the duty window has passed
         StArmed: begin
-          if (stop_pending_q || holdoff_i || tx_fault_i || !bank_valid_i) begin
+          if (stopping) begin
             state_q <= StIdle;
           end else if (frame_start && quiet) begin
             boundary_frame_q <= frame_q;
@@ -172,7 +174,7 @@ module szb_seq
 
         // Apply a pending swap in the boundary cycle
         StSwap: begin
-          if (stop_pending_q || holdoff_i || tx_fault_i || !bank_valid_i) begin
+          if (stopping) begin
             state_q <= StIdle;
           end else begin
             if (swap_req_i) begin
@@ -188,17 +190,18 @@ module szb_seq
         end
 
         StFetch: begin
-          if (list_rd_rsp_i.valid) begin
+          if (announce) begin
             firing_count_q       <= firing_count_q + 1'b1;
             firing_q.valid       <= 1'b1;
             firing_q.firing      <= firing_count_q + 1'b1;
             firing_q.start_frame <= boundary_frame_q + FrameWidth'(SetupFrames);
-            firing_q.line        <= entry_line;
-            firing_q.beam_count  <= entry_beams;
-            firing_q.tx_profile  <= entry_tx;
-            firing_q.rx_profile  <= entry_rx;
+            firing_q.line        <= entry.line;
+            firing_q.beam_count  <= entry.beam_count;
+            firing_q.tx_profile  <= entry.tx_profile;
+            firing_q.rx_profile  <= entry.rx_profile;
             firing_q.bank        <= active_bank_i;
-            boundary_frame_q     <= boundary_frame_q + FrameWidth'(entry_pri);
+            firing_q.cpos        <= entry.cpos;
+            boundary_frame_q     <= boundary_frame_q + FrameWidth'(entry.pri);
             if ({1'b0, index_q} + 1'b1 >= list_length_i) begin
               index_q <= '0;
             end else begin
@@ -215,13 +218,28 @@ module szb_seq
 
   assign list_rd_req_o.valid = (state_q == StRead);
   assign list_rd_req_o.index = index_q;
-  assign swap_ack_o = (state_q == StSwap) && swap_req_i && !stop_pending_q && !holdoff_i
-      && !tx_fault_i && bank_valid_i;
+  assign swap_ack_o = (state_q == StSwap) && swap_req_i && !stopping;
   assign boundary_o = (state_q == StSwap);
   assign firing_o = firing_q;
   assign seq_idle_o = (state_q == StIdle);
   assign running_o = (state_q != StIdle);
   assign firing_count_o = firing_count_q;
+
+  // Cut an open group at a boundary that stops the run or swaps the banks
+  assign group_cut = (state_q == StSwap) && group_open_q && (stopping || swap_req_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_open_q <= 1'b0;
+    end else if (group_cut) begin
+      group_open_q <= 1'b0;
+    end else if (announce) begin
+      group_open_q <= (entry.cpos == PosFirst) || (entry.cpos == PosMiddle);
+    end
+  end
+
+  assign group_open_o = group_open_q;
+  assign group_cut_o = group_cut;
 
   // Flag the current firing when the holdoff cuts it or a transmit fault
   // latches in it, and every firing announced while either is still set
@@ -247,6 +265,10 @@ module szb_seq
   logic unused_limits;
   assign unused_limits = ^{safe_limits_i.burst_max, safe_limits_i.duty_max, safe_limits_i.hv_max,
       safe_limits_i.watchdog_timeout, safe_limits_i.duty_block_log2[7:5]};
+
+  // Reserved entry bits are not read
+  logic unused_reserved;
+  assign unused_reserved = ^entry.reserved;
 
 `ifndef SYNTHESIS
   // The list read answers within its latency
@@ -281,6 +303,29 @@ module szb_seq
   endproperty
   a_boundary_after_window :
   assert property (p_boundary_after_window);
+
+  // Announced positions follow the group order, and a cut closes the group
+  property p_group_order;
+    @(posedge clk_i) disable iff (!rst_ni)
+      announce |-> (group_open_q ? (entry.cpos inside {PosMiddle, PosLast})
+                                 : (entry.cpos inside {PosSingle, PosFirst}));
+  endproperty
+  a_group_order :
+  assert property (p_group_order);
+
+  // A cut needs an open group and comes with its boundary
+  property p_cut_with_group;
+    @(posedge clk_i) disable iff (!rst_ni) group_cut_o |-> group_open_o && boundary_o;
+  endproperty
+  a_cut_with_group :
+  assert property (p_cut_with_group);
+
+  // An idle sequencer holds no open group
+  property p_idle_closed;
+    @(posedge clk_i) disable iff (!rst_ni) seq_idle_o |-> !group_open_o;
+  endproperty
+  a_idle_closed :
+  assert property (p_idle_closed);
 
   // Slots wrap at ten
   property p_slot_range;

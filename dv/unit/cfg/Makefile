@@ -36,7 +36,7 @@ test-commit:
 
 test-seq:
 	mkdir -p $(BUILD)/seq
-	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/seq/seq.f dv/unit/cfg/tb_seq.sv \
+	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/seq/seq.f -Idv/unit/cfg dv/unit/cfg/tb_seq.sv \
 		--top-module tb_seq --Mdir $(BUILD)/seq -o tb_seq
 	$(BUILD)/seq/tb_seq
 

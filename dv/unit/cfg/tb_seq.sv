@@ -11,7 +11,8 @@ module tb_seq;
   localparam int unsigned ListLatency = 2;
   localparam int unsigned MaxEntries = 8;
 
-  logic clk;
+  `include "tb_unit_common.svh"
+
   logic rst_n;
   szb_time_t now;
   logic run_req;
@@ -32,6 +33,8 @@ module tb_seq;
   logic running;
   logic [31:0] firing_count;
   logic [1:0] tx_flags;
+  logic group_open;
+  logic group_cut;
 
   szb_seq #(
       .Cfg(Cfg)
@@ -56,37 +59,37 @@ module tb_seq;
       .seq_idle_o    (seq_idle),
       .running_o     (running),
       .firing_count_o(firing_count),
-      .tx_flags_o    (tx_flags)
+      .tx_flags_o    (tx_flags),
+      .group_open_o  (group_open),
+      .group_cut_o   (group_cut)
   );
 
   // Lists of both banks
   logic [63:0] list_model[2][MaxEntries];
   int unsigned length_model[2];
 
-  longint unsigned cycle;
+  longint unsigned since_reset;
   longint unsigned frame_model;
   int unsigned slot_model;
   longint unsigned boundaries[$];
   szb_firing_t firings[$];
-  int unsigned failures;
+  bit open_after_firing[$];
+  bit open_at_boundary[$];
+  longint unsigned cut_frames[$];
+  int unsigned cuts_off_boundary;
   int unsigned fired;
   longint unsigned next_boundary;
   int unsigned swaps;
   int unsigned acks_off_boundary;
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
   // Count frames and slots from reset, as the time base must
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle <= 0;
+      since_reset <= 0;
       frame_model <= 0;
-      slot_model <= 0;
+      slot_model  <= 0;
     end else begin
-      cycle <= cycle + 1;
+      since_reset <= since_reset + 1;
       if (slot_model == Slots - 1) begin
         slot_model  <= 0;
         frame_model <= frame_model + 1;
@@ -112,13 +115,21 @@ module tb_seq;
     end
   end
 
-  // Record boundaries, firings and swaps
+  // Record boundaries, firings, cuts and swaps, with the open group seen at each
   always @(posedge clk) begin
     if (rst_n) begin
-      if (boundary) boundaries.push_back(frame_model);
+      if (boundary) begin
+        boundaries.push_back(frame_model);
+        open_at_boundary.push_back(group_open);
+      end
       if (firing.valid) begin
         firings.push_back(firing);
+        open_after_firing.push_back(group_open);
         fired++;
+      end
+      if (group_cut) begin
+        cut_frames.push_back(frame_model);
+        if (!boundary) cuts_off_boundary++;
       end
       // Apply an acknowledged swap and drop the request, as the commit logic does
       if (swap_ack) begin
@@ -128,25 +139,8 @@ module tb_seq;
         list_length <= 13'(length_model[!active_bank]);
         swap_req <= 1'b0;
       end
-      if (cycle > Watchdog) begin
-        $display("FAIL: watchdog after %0d cycles", cycle);
-        $fatal(1);
-      end
     end
   end
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      $display("ok   %s", what);
-    end else begin
-      $display("FAIL %s", what);
-      failures++;
-    end
-  endtask
-
-  task automatic step(input int unsigned count = 1);
-    repeat (count) @(negedge clk);
-  endtask
 
   task automatic pulse_run();
     run_req = 1'b1;
@@ -160,10 +154,11 @@ module tb_seq;
     stop_req = 1'b0;
   endtask
 
-  // Entry fields as the firing list holds them
+  // Entry fields at the bit positions of the firing list
   function automatic logic [63:0] entry(int unsigned tx, int unsigned rx, int unsigned line,
-                                        int unsigned pri, int unsigned beams);
-    return {9'b0, 3'(beams), 20'(pri), 16'(line), 8'(rx), 8'(tx)};
+                                        int unsigned pri, int unsigned beams,
+                                        int unsigned position = 0);
+    return {7'b0, 2'(position), 3'(beams), 20'(pri), 16'(line), 8'(rx), 8'(tx)};
   endfunction
 
   function automatic void fill_list(int unsigned bank, int unsigned length, int unsigned seed);
@@ -216,7 +211,9 @@ module tb_seq;
     int unsigned index;
     bit good;
     logic [63:0] word;
-    good  = boundaries.size() >= count && firings.size() >= count;
+    bit open_before;
+    good = boundaries.size() >= count && firings.size() >= count;
+    open_before = 1'b0;
     frame = first_frame;
     index = first_index;
     for (int k = 0; good && k < count; k++) begin
@@ -225,10 +222,19 @@ module tb_seq;
       good &= firings[k].start_frame == 32'(frame + Setup) && firings[k].bank == bank;
       good &= firings[k].line == word[31:16] && firings[k].beam_count == word[54:52];
       good &= firings[k].tx_profile == word[7:0] && firings[k].rx_profile == word[15:8];
+      good &= firings[k].cpos == szb_cpos_e'(word[56:55]);
+
+      // A group is open after a first or middle entry, and still at the next boundary
+      good &= open_after_firing[k] == (word[56:55] inside {2'd1, 2'd2});
+      if (k > 0) good &= open_at_boundary[k] == open_before;
+      open_before = word[56:55] inside {2'd1, 2'd2};
       if (!good) begin
         $display("     firing %0d: boundary in frame %0d, expected %0d", k, boundaries[k], frame);
-        $display("     number %0d, start frame %0d, line %0d, bank %0d", firings[k].firing,
-                 firings[k].start_frame, firings[k].line, firings[k].bank);
+        $display("     number %0d, start frame %0d, line %0d, bank %0d, position %0d",
+                 firings[k].firing, firings[k].start_frame, firings[k].line, firings[k].bank,
+                 firings[k].cpos);
+        $display("     group open %0d after it, %0d at its boundary", open_after_firing[k],
+                 open_at_boundary[k]);
       end
       frame += word[51:32];
       index = (index + 1) % length_model[bank];
@@ -240,6 +246,46 @@ module tb_seq;
   task automatic clear_records();
     boundaries.delete();
     firings.delete();
+    open_at_boundary.delete();
+    open_after_firing.delete();
+  endtask
+
+  // Fill a list with the given compound positions
+  function automatic void fill_positions(int unsigned bank, int unsigned seed,
+                                         int unsigned positions[$]);
+    length_model[bank] = positions.size();
+    for (int index = 0; index < positions.size(); index++) begin
+      list_model[bank][index] = entry(
+          seed + index,
+          seed + 1,
+          100 * seed + index,
+          130 + 3 * index,
+          1 + seed % 4,
+          positions[index]
+      );
+    end
+  endfunction
+
+  // Wait for the boundary at which the sequencer stops and check the cut there
+  task automatic expect_stop(input bit cut_expected, input string what);
+    int unsigned seen_cuts;
+    int unsigned seen_boundaries;
+    int unsigned seen_firings;
+    seen_cuts = cut_frames.size();
+    seen_boundaries = boundaries.size();
+    seen_firings = firings.size();
+    wait_idle();
+    step(4);
+    check(boundaries.size() == seen_boundaries + 1 && firings.size() == seen_firings, $sformatf(
+          "%s: stops at the next boundary without a firing", what));
+    if (cut_expected) begin
+      check(cut_frames.size() == seen_cuts + 1 && cut_frames[$] == boundaries[$], $sformatf(
+            "%s: one cut at the stop boundary", what));
+    end else begin
+      check(cut_frames.size() == seen_cuts, $sformatf("%s: no cut with no group open", what));
+    end
+    check(!group_open && cuts_off_boundary == 0, $sformatf(
+          "%s: group closed, every cut at a boundary", what));
   endtask
 
   task automatic do_reset();
@@ -274,8 +320,8 @@ module tb_seq;
     bank_valid = 1'b0;
     active_bank = 1'b0;
     swap_req = 1'b0;
-    failures = 0;
     fired = 0;
+    cuts_off_boundary = 0;
     next_boundary = 0;
     swaps = 0;
     acks_off_boundary = 0;
@@ -307,7 +353,7 @@ module tb_seq;
     // First RUN after reset starts at the next frame, with entries in order and wrapping
     $display("seq: first RUN after reset");
     step(3);
-    run_cycle = cycle;
+    run_cycle = since_reset;
     pulse_run();
     check(running && !seq_idle, "RUNNING set during the wait for the first boundary");
     wait_firings(7);
@@ -332,7 +378,7 @@ module tb_seq;
     check(stop_frame == first_frame, "stop boundary where the next firing would have been");
     clear_records();
     step(25);
-    run_cycle = cycle;
+    run_cycle = since_reset;
     pulse_run();
     wait_firings(2);
     first_frame = stop_frame + quiet_frames();
@@ -372,7 +418,7 @@ module tb_seq;
     check(seq_idle && boundaries.size() == 0, "lost bank cancels the waiting RUN");
 
     // The window still counts from the stop boundary after cancelled RUNs
-    run_cycle = cycle;
+    run_cycle = since_reset;
     pulse_run();
     wait_firings(1);
     first_frame = stop_frame + quiet_frames();
@@ -417,7 +463,7 @@ module tb_seq;
           "lost bank stops the sequencer at the next boundary");
     bank_valid = 1'b1;
 
-    // RUN and STOP in one write start an idle sequencer and stop a running one
+    // RUN and STOP in one write are a STOP: an idle sequencer stays idle
     $display("seq: RUN and STOP in one write");
     clear_records();
     run_req  = 1'b1;
@@ -425,8 +471,10 @@ module tb_seq;
     step();
     run_req  = 1'b0;
     stop_req = 1'b0;
-    step(2);
-    check(running, "RUN with STOP starts an idle sequencer");
+    step(3 * Slots);
+    check(seq_idle && !running && boundaries.size() == 0,
+          "RUN with STOP leaves an idle sequencer idle");
+    pulse_run();
     wait_firings(1);
     run_req  = 1'b1;
     stop_req = 1'b1;
@@ -443,7 +491,7 @@ module tb_seq;
     step(2);
     stop_frame = boundaries[$];
     clear_records();
-    run_cycle = cycle;
+    run_cycle = since_reset;
     pulse_run();
     wait_firings(1);
     first_frame = stop_frame + quiet_frames();
@@ -477,19 +525,117 @@ module tb_seq;
           "reset leaves the sequencer idle and cleared");
     active_bank = 1'b0;
     list_length = 13'(length_model[0]);
-    run_cycle   = cycle;
+    run_cycle   = since_reset;
     pulse_run();
     wait_firings(4);
     check_run(0, 0, 1, next_frame_after(run_cycle), 4,
               "first RUN after reset starts at the next frame");
 
-    $display("seq: %0d failures", failures);
-    if (failures != 0) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    // Compound groups: positions, the open group and cuts at each cause
+    $display("seq: compound positions and group_open");
+    check(cut_frames.size() == 0, "no cut while every entry is a single");
+    stop_run(stop_frame);
+    limits.duty_block_log2 = 8'd4;
+    limits.duty_blocks = 4'd0;
+    fill_positions(0, 3, '{PosSingle, PosFirst, PosMiddle, PosMiddle, PosLast, PosFirst, PosLast});
+    fill_positions(1, 6, '{PosFirst, PosMiddle, PosLast, PosSingle});
+    active_bank = 1'b0;
+    list_length = 13'(length_model[0]);
+    step(4 * Slots);
+    clear_records();
+    pulse_run();
+    wait_firings(9);
+    check_run(0, 0, fired - 8, boundaries[0], 9, "positions in list order through the wrap");
+    check(cut_frames.size() == 0, "no cut while the groups complete");
+    check(group_open, "group open after a first entry");
+
+    $display("seq: STOP cuts the open group");
+    stop_run(stop_frame);
+    check(cut_frames.size() == 1 && cut_frames[0] == stop_frame, "one cut at the STOP boundary");
+    check(!group_open, "group closed after the cut");
+
+    // RUN starts at entry 0, so the next group is whole
+    $display("seq: fault, holdoff and lost bank cut the open group");
+    clear_records();
+    pulse_run();
+    wait_firings(3);
+    check_run(0, 0, fired - 2, boundaries[0], 3, "RUN after a cut starts at entry 0");
+    step(100);
+    tx_fault = 1'b1;
+    step();
+    tx_fault = 1'b0;
+    expect_stop(1, "fault in a middle firing");
+
+    clear_records();
+    pulse_run();
+    wait_firings(2);
+    step(100);
+    holdoff = 1'b1;
+    step();
+    holdoff = 1'b0;
+    expect_stop(1, "holdoff in a first firing");
+
+    clear_records();
+    pulse_run();
+    wait_firings(4);
+    step(100);
+    bank_valid = 1'b0;
+    expect_stop(1, "lost bank in a middle firing");
+    bank_valid = 1'b1;
+
+    $display("seq: a stop with no group open cuts nothing");
+    clear_records();
+    pulse_run();
+    wait_firings(5);
+    check(!group_open, "group closed after a last entry");
+    pulse_stop();
+    expect_stop(0, "STOP after a last entry");
+    clear_records();
+    pulse_run();
+    wait_firings(1);
+    step(100);
+    tx_fault = 1'b1;
+    step();
+    tx_fault = 1'b0;
+    expect_stop(0, "fault in a single firing");
+
+    // A swap mid-group cuts it at the swap boundary and the new list starts at entry 0
+    $display("seq: a swap cuts the open group");
+    clear_records();
+    number = cut_frames.size();
+    pulse_run();
+    wait_firings(3);
+    check(group_open, "group open after a middle entry");
+    swap_req = 1'b1;
+    wait_firings(7);
+    check(cut_frames.size() == number + 1 && cut_frames[$] == boundaries[3],
+          "one cut at the swap boundary");
+    check(active_bank == 1'b1 && swaps == 2, "swap acknowledged at that boundary");
+    firings = firings[3:$];
+    boundaries = boundaries[3:$];
+    open_after_firing = open_after_firing[3:$];
+    open_at_boundary = open_at_boundary[3:$];
+    check_run(1, 0, fired - 3, boundaries[0], 4, "new list from entry 0 after the cut");
+
+    // After the new list's last and single entries no group is open, and a swap cuts nothing
+    $display("seq: a swap with no group open");
+    check(!group_open, "group closed after a single entry");
+    clear_records();
+    number   = cut_frames.size();
+    swap_req = 1'b1;
+    wait_firings(3);
+    check(cut_frames.size() == number && active_bank == 1'b0 && swaps == 3,
+          "swap at the next boundary without a cut");
+    check_run(0, 0, fired - 2, boundaries[0], 3, "old bank's list from entry 0");
+
+    // Reset closes the group without a cut
+    $display("seq: reset with a group open");
+    check(group_open, "group open before the reset");
+    number = cut_frames.size();
+    do_reset();
+    check(!group_open && cut_frames.size() == number, "reset closes the group without a cut");
+
+    finish_test("seq");
   end
 
 endmodule
