@@ -76,8 +76,14 @@ A ``COMMIT`` or ``CTRL`` write takes its fields with the byte strobes applied,
 so a field whose byte strobe is clear reads as zero. A write to a register
 marked "write clears" clears it whatever the data and strobes. A write to a
 read-only register is refused. Reads of ``CTRL`` and ``COMMIT`` return zero.
-The counters ``REFUSED_COUNT``, ``COMMIT_FULL_COUNT`` and ``SUM_SAT_COUNT``
-saturate at ``0xFFFFFFFF``.
+The counters ``REFUSED_COUNT``, ``COMMIT_FULL_COUNT``, ``SUM_SAT_COUNT`` and
+``CMP_SAT_COUNT`` saturate at ``0xFFFFFFFF``. ``CMP_SAT_COUNT`` adds every bit
+of ``cmp_sat_i`` in a cycle, and any of them sets ``STICKY.CMP_SAT``.
+
+A ``CTRL`` write with both bits set sends only the STOP pulse. A STOP written
+while ``running_i`` is high is held as waiting until ``running_i`` falls, and
+a RUN written in that time is refused. Every access inserts wait states, so
+the sequencer has taken one pulse before the next ``CTRL`` write is decoded.
 
 Commit queue
 ------------
@@ -122,6 +128,15 @@ loader is not streaming, except in the cycle of a ``run_req_o`` pulse and the
 cycle after it, in which the sequencer may be leaving idle. The active bank
 bit, ``BANK_VALID`` and the list length change at the edge that ends that
 cycle, and the result is posted at the same edge.
+
+For a command with the GROUP bit the request is also held low while
+``group_open_i`` is high, so the sequencer acknowledges it only at a boundary
+with no group open. ``STATUS.SWAP_PENDING`` shows the pending swap either way.
+The commit logic counts the boundaries from the duty estimate that the
+validator checked, and runs the validation again when the latest swap of the
+check passes without the swap. That is the second boundary for a default
+command and the 17th for a GROUP command. The GROUP bit of the executing
+command goes to the validator as ``group_swap``.
 
 The holdoff is set by reset and by any change of ``probe_id_i``. The swap
 releases it only if the probe has not changed since the command's validation
@@ -221,3 +236,25 @@ only the magic, both CRCs, the header counts, the list length and the probe.
      - APB access in the first cycle after reset, state after reset, commit after reset
    * - status and counters
      - sticky bits, ``SUM_SAT_COUNT``, ``FIRING_COUNT``, ``DELAY_RANGE`` and ``TX_FAULT`` status and interrupts, ``IRQ_ENABLE`` masking
+   * - RUN with STOP, RUN while a STOP waits
+     - a write with both bits sends only STOP, a RUN after a STOP and before RUNNING clears is refused and counted, a RUN after RUNNING clears is taken
+   * - GROUP commit
+     - ``STATUS.GROUP_OPEN``, no swap request at three boundaries with a group open, swap at the first boundary after it closes
+   * - compound saturations
+     - ``CMP_SAT_COUNT`` adds every beam of a cycle, ``STICKY.CMP_SAT``, clearing both
+
+``tb_cfg_commit`` drives the commit logic alone with a validator that answers
+after a fixed time. It checks the swap at the first and second boundary, the
+check run again after the second, the boundary just before and just after the
+checked duty estimate, the idle swap, and for the GROUP bit the swap held
+while a group is open, the swap at the 17th boundary, the check run again
+after the 17th, the idle swap and the ``group_swap`` level at each start. It
+also checks that codes 16 and 17 are posted whole.
+
+``tb_seq`` drives the sequencer alone with a list model. Besides the timing
+of RUN, STOP, swaps and the duty wait, it checks the compound position of
+every announcement, ``group_open`` after each announcement and at the next
+boundary, one cut at the boundary of a STOP, a fault, the holdoff, a lost
+bank and a swap with a group open, no cut with no group open or at reset, and
+that a run after a cut starts at entry 0. Both testbenches share their clock,
+watchdog and checks in ``tb_unit_common.svh``.

@@ -286,7 +286,8 @@ block bound, for every alignment of the blocks against the firings. Before a
 pass it also adds the new list's opening windows to the safety unit's live
 estimate (``TX_DUTY_USED``) and to the firing in progress and the next one,
 each counted at twice ``burst_max``. If the swap has not happened when a
-second boundary passes, the commit runs the validation again. A RUN soon
+second boundary passes, or the 17th for a command with the GROUP bit, the
+commit runs the validation again. A RUN soon
 after a STOP waits until a whole duty window has passed since the stop (see
 Firing timeline), so a list that passed never trips DUTY after a RUN.
 

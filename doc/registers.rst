@@ -62,7 +62,7 @@ Control, commit and status
    * - ``0x008``
      - ``CTRL``
      - W
-     - bit 0 RUN, bit 1 STOP (write 1 to request; reads 0). RUN while the holdoff is set or a transmit fault is latched gets PSLVERR. (see Firing timeline for RUN while running and STOP while idle)
+     - bit 0 RUN, bit 1 STOP (write 1 to request; reads 0). A write with both bits set is a STOP. RUN while the holdoff is set, a transmit fault is latched or a STOP waits for its boundary gets PSLVERR. (see Firing timeline for RUN while running and STOP while idle)
    * - ``0x00C``
      - ``STATUS``
      - RO

@@ -7,68 +7,70 @@ module szb_cfg
     parameter type apb_req_t = szb_apb_req_t,
     parameter type apb_rsp_t = szb_apb_rsp_t
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  apb_req_t                 apb_req_i,
-    output apb_rsp_t                 apb_rsp_o,
-    input  logic             [  7:0] probe_id_i,
-    input  szb_safe_limits_t         safe_limits_i,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  apb_req_t                            apb_req_i,
+    output apb_rsp_t                            apb_rsp_o,
+    input  logic             [             7:0] probe_id_i,
+    input  szb_safe_limits_t                    safe_limits_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The time base is part of the unit interface but not needed here
-    input  szb_time_t                time_i,
+    input  szb_time_t                           time_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Sequencer
-    output logic                     run_req_o,
-    output logic                     stop_req_o,
-    output logic                     holdoff_o,
-    output logic                     bank_valid_o,
-    output logic                     active_bank_o,
-    output logic             [ 12:0] list_length_o,
-    input  szb_list_req_t            list_rd_req_i,
-    output szb_list_rsp_t            list_rd_rsp_o,
-    output logic                     swap_req_o,
-    input  logic                     swap_ack_i,
-    input  logic                     boundary_i,
-    input  logic                     seq_idle_i,
-    input  logic                     running_i,
-    input  logic             [ 31:0] firing_count_i,
+    output logic                                run_req_o,
+    output logic                                stop_req_o,
+    output logic                                holdoff_o,
+    output logic                                bank_valid_o,
+    output logic                                active_bank_o,
+    output logic             [            12:0] list_length_o,
+    input  szb_list_req_t                       list_rd_req_i,
+    output szb_list_rsp_t                       list_rd_rsp_o,
+    output logic                                swap_req_o,
+    input  logic                                swap_ack_i,
+    input  logic                                boundary_i,
+    input  logic                                seq_idle_i,
+    input  logic                                running_i,
+    input  logic                                group_open_i,
+    input  logic             [            31:0] firing_count_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The loader needs only the profiles and the bank of the firing
-    input  szb_firing_t              firing_i,
+    input  szb_firing_t                         firing_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output szb_load_t                load_o,
-    output logic                     load_done_o,
+    output szb_load_t                           load_o,
+    output logic                                load_done_o,
     // DMA
-    output szb_fetch_req_t           fetch_req_o,
-    input  logic                     fetch_ack_i,
-    input  logic                     fetch_beat_valid_i,
-    input  logic             [127:0] fetch_beat_data_i,
-    output logic                     fetch_beat_ready_o,
-    input  logic                     fetch_done_i,
-    input  logic                     fetch_error_i,
-    output szb_reg_req_t             dma_reg_req_o,
-    input  szb_reg_rsp_t             dma_reg_rsp_i,
-    output szb_reg_req_t             rx_reg_req_o,
-    input  szb_reg_rsp_t             rx_reg_rsp_i,
+    output szb_fetch_req_t                      fetch_req_o,
+    input  logic                                fetch_ack_i,
+    input  logic                                fetch_beat_valid_i,
+    input  logic             [           127:0] fetch_beat_data_i,
+    output logic                                fetch_beat_ready_o,
+    input  logic                                fetch_done_i,
+    input  logic                                fetch_error_i,
+    output szb_reg_req_t                        dma_reg_req_o,
+    input  szb_reg_rsp_t                        dma_reg_rsp_i,
+    output szb_reg_req_t                        rx_reg_req_o,
+    input  szb_reg_rsp_t                        rx_reg_rsp_i,
     // Status and events
-    input  logic                     rx_locked_i,
-    input  logic                     rx_lane_error_i,
-    input  logic                     delay_range_i,
-    input  logic                     sum_sat_i,
-    input  logic                     dma_idle_i,
-    input  logic                     dma_halted_i,
-    input  logic                     dma_line_done_i,
-    input  logic                     dma_line_drop_i,
-    input  logic                     dma_halt_i,
-    input  logic                     tx_fault_i,
-    output logic                     irq_o,
+    input  logic                                rx_locked_i,
+    input  logic                                rx_lane_error_i,
+    input  logic                                delay_range_i,
+    input  logic                                sum_sat_i,
+    input  logic             [Cfg.NumBeams-1:0] cmp_sat_i,
+    input  logic                                dma_idle_i,
+    input  logic                                dma_halted_i,
+    input  logic                                dma_line_done_i,
+    input  logic                                dma_line_drop_i,
+    input  logic                                dma_halt_i,
+    input  logic                                tx_fault_i,
+    output logic                                irq_o,
     // Transmit safety
-    input  szb_safe_cause_t          tx_cause_i,
-    input  logic                     tx_violation_i,
-    input  logic             [ 23:0] duty_used_i,
-    output logic                     tx_enable_o,
-    output logic                     tx_kick_o,
-    output logic                     tx_clear_o
+    input  szb_safe_cause_t                     tx_cause_i,
+    input  logic                                tx_violation_i,
+    input  logic             [            23:0] duty_used_i,
+    output logic                                tx_enable_o,
+    output logic                                tx_kick_o,
+    output logic                                tx_clear_o
 );
 
   localparam int unsigned ImageAddrWidth = $clog2(Cfg.ImageWords);
@@ -88,6 +90,7 @@ module szb_cfg
   logic push;
   logic fetch_image;
   logic fetch_list;
+  logic group;
   logic [7:0] tag;
   logic [AxiAddrW-1:0] image_addr;
   logic [15:0] image_words;
@@ -97,7 +100,7 @@ module szb_cfg
   logic busy;
   logic waiting;
   logic [7:0] result_tag;
-  logic [3:0] result_code;
+  logic [4:0] result_code;
   logic result_valid;
   logic [7:0] result_count;
   logic commit_done;
@@ -109,10 +112,12 @@ module szb_cfg
   logic bank_valid;
   logic holdoff;
   logic swap_req;
+  logic swap_pending;
 
   // Validator
   logic valid_start;
   logic validating;
+  logic valid_group_swap;
   logic valid_image_req;
   logic [ImageAddrWidth-1:0] valid_image_addr;
   logic valid_list_req;
@@ -208,6 +213,7 @@ module szb_cfg
       .push_o         (push),
       .fetch_image_o  (fetch_image),
       .fetch_list_o   (fetch_list),
+      .group_o        (group),
       .tag_o          (tag),
       .image_addr_o   (image_addr),
       .image_words_o  (image_words),
@@ -216,7 +222,7 @@ module szb_cfg
       .full_i         (full),
       .busy_i         (busy),
       .waiting_i      (waiting),
-      .swap_pending_i (swap_req),
+      .swap_pending_i (swap_pending),
       .result_tag_i   (result_tag),
       .result_code_i  (result_code),
       .result_valid_i (result_valid),
@@ -229,6 +235,7 @@ module szb_cfg
       .holdoff_i      (holdoff),
       .probe_id_i     (probe_id_i),
       .running_i      (running_i),
+      .group_open_i   (group_open_i),
       .firing_count_i (firing_count_i),
       .run_req_o      (run_req),
       .stop_req_o     (stop_req),
@@ -236,6 +243,7 @@ module szb_cfg
       .rx_lane_error_i(rx_lane_error_i),
       .delay_range_i  (delay_range_i),
       .sum_sat_i      (sum_sat_i),
+      .cmp_sat_i      (cmp_sat_i),
       .dma_idle_i     (dma_idle_i),
       .dma_halted_i   (dma_halted_i),
       .dma_line_done_i(dma_line_done_i),
@@ -260,6 +268,7 @@ module szb_cfg
       .push_i            (push),
       .fetch_image_i     (fetch_image),
       .fetch_list_i      (fetch_list),
+      .group_i           (group),
       .tag_i             (tag),
       .image_addr_i      (image_addr),
       .image_words_i     (image_words),
@@ -273,8 +282,10 @@ module szb_cfg
       .seq_idle_i        (seq_idle_i),
       .swap_ack_i        (swap_ack_i),
       .boundary_i        (boundary_i),
+      .group_open_i      (group_open_i),
       .loader_busy_i     (loader_busy),
       .swap_req_o        (swap_req),
+      .swap_pending_o    (swap_pending),
       .active_bank_o     (active_bank),
       .bank_valid_o      (bank_valid),
       .holdoff_o         (holdoff),
@@ -297,6 +308,7 @@ module szb_cfg
       .list_wdata_o      (commit_list_wdata),
       .valid_start_o     (valid_start),
       .validating_o      (validating),
+      .valid_group_swap_o(valid_group_swap),
       .valid_done_i      (valid_done),
       .valid_code_i      (valid_code),
       .result_tag_o      (result_tag),
@@ -314,6 +326,7 @@ module szb_cfg
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (valid_start),
+      .group_swap_i (valid_group_swap),
       .probe_id_i   (probe_id_i),
       .safe_limits_i(safe_limits_i),
       .duty_used_i  (duty_used_i),

@@ -13,6 +13,7 @@ module szb_cfg_commit
     input  logic                                push_i,
     input  logic                                fetch_image_i,
     input  logic                                fetch_list_i,
+    input  logic                                group_i,
     input  logic           [               7:0] tag_i,
     input  logic           [      AxiAddrW-1:0] image_addr_i,
     input  logic           [              15:0] image_words_i,
@@ -27,8 +28,10 @@ module szb_cfg_commit
     input  logic                                seq_idle_i,
     input  logic                                swap_ack_i,
     input  logic                                boundary_i,
+    input  logic                                group_open_i,
     input  logic                                loader_busy_i,
     output logic                                swap_req_o,
+    output logic                                swap_pending_o,
     output logic                                active_bank_o,
     output logic                                bank_valid_o,
     output logic                                holdoff_o,
@@ -54,11 +57,12 @@ module szb_cfg_commit
     // Validator
     output logic                                valid_start_o,
     output logic                                validating_o,
+    output logic                                valid_group_swap_o,
     input  logic                                valid_done_i,
     input  szb_val_code_e                       valid_code_i,
     // Result
     output logic           [               7:0] result_tag_o,
-    output logic           [               3:0] result_code_o,
+    output logic           [               4:0] result_code_o,
     output logic                                result_valid_o,
     output logic           [               7:0] result_count_o,
     output logic                                done_o,
@@ -72,10 +76,16 @@ module szb_cfg_commit
   // The duty estimate behind a validator result is the safety unit's state this many cycles
   // before the result (its output register, the swap total, the swap flag and the result).
   localparam int unsigned DutySampleAge = 4;
+  // The duty check counts the old bank's firings up to the latest swap: the firing in progress
+  // and the next one by default, and up to 15 more of a group with the GROUP bit.
+  localparam int unsigned BoundaryWidth = 5;
+  localparam logic [BoundaryWidth-1:0] LatestSwap = BoundaryWidth'(2);
+  localparam logic [BoundaryWidth-1:0] LatestGroupSwap = BoundaryWidth'(17);
 
   typedef struct packed {
     logic                fetch_image;
     logic                fetch_list;
+    logic                group;
     logic [7:0]          tag;
     logic [AxiAddrW-1:0] image_addr;
     logic [15:0]         image_words;
@@ -134,12 +144,14 @@ module szb_cfg_commit
   logic run_pending_q;
   logic swap;
   logic [DutySampleAge-1:0] boundary_history_q;
-  logic [1:0] sample_boundaries;
-  logic [1:0] boundaries_next;
-  logic [1:0] boundaries_q;
+  logic [BoundaryWidth-1:0] latest_swap;
+  logic [BoundaryWidth-1:0] sample_boundaries;
+  logic [BoundaryWidth-1:0] boundaries_next;
+  logic [BoundaryWidth-1:0] boundaries_q;
+  logic swap_pending;
 
   logic [7:0] result_tag_q;
-  logic [3:0] result_code_q;
+  logic [4:0] result_code_q;
   logic result_valid_q;
   logic [7:0] result_count_q;
   logic done_q;
@@ -150,6 +162,7 @@ module szb_cfg_commit
   assign push_command = '{
           fetch_image: fetch_image_i,
           fetch_list: fetch_list_i,
+          group: group_i,
           tag: tag_i,
           image_addr: image_addr_i,
           image_words: image_words_i,
@@ -267,14 +280,14 @@ module szb_cfg_commit
 
       StLength: state_d = StLengthWait;
 
-      StLengthWait: state_d = (boundaries_next == 2'd2) ? StValidate : StSwap;
+      StLengthWait: state_d = (boundaries_next == latest_swap) ? StValidate : StSwap;
 
-      // Check the duty again when a second boundary passes without the swap
+      // Check the duty again when the latest boundary of the check passes without the swap
       StSwap: begin
         if (swap) begin
           finish  = 1'b1;
           state_d = StIdle;
-        end else if (boundaries_next == 2'd2) begin
+        end else if (boundaries_next == latest_swap) begin
           state_d = StValidate;
         end
       end
@@ -387,10 +400,11 @@ module szb_cfg_commit
   end
 
   assign valid_start_o = (state_q == StValidate);
-  assign validating_o  = (state_q == StValidate) || (state_q == StValidWait);
+  assign validating_o = (state_q == StValidate) || (state_q == StValidWait);
+  assign valid_group_swap_o = exec_q.group;
 
   // Watch the probe
-  assign probe_change  = probe_seen_q && (probe_id_i != probe_q);
+  assign probe_change = probe_seen_q && (probe_id_i != probe_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -413,18 +427,20 @@ module szb_cfg_commit
   end
 
   // Count the sequencer boundaries from the cycle of the duty estimate that the validator
-  // checked. The check covers the firing in progress and one more as old-bank firings, so a
-  // second boundary without the swap sends the command back to the validator.
+  // checked. The check covers the old-bank firings up to its latest swap, so that boundary
+  // passing without the swap sends the command back to the validator.
+  assign latest_swap = exec_q.group ? LatestGroupSwap : LatestSwap;
+
   always_comb begin
-    sample_boundaries = 2'(boundary_i);
+    sample_boundaries = BoundaryWidth'(boundary_i);
     for (int age = 0; age < DutySampleAge; age++) begin
-      if (boundary_history_q[age] && sample_boundaries != 2'd2) begin
+      if (boundary_history_q[age] && sample_boundaries != latest_swap) begin
         sample_boundaries = sample_boundaries + 1'b1;
       end
     end
   end
 
-  assign boundaries_next = (boundary_i && boundaries_q != 2'd2) ? boundaries_q + 1'b1
+  assign boundaries_next = (boundary_i && boundaries_q != latest_swap) ? boundaries_q + 1'b1
       : boundaries_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -443,8 +459,11 @@ module szb_cfg_commit
     end
   end
 
-  // Swap at a boundary, or at once while the sequencer is idle
-  assign swap_req_o = (state_q == StSwap);
+  // Swap at a boundary, or at once while the sequencer is idle. A GROUP command asks only while
+  // no group is open, so its swap never cuts one.
+  assign swap_pending = (state_q == StSwap);
+  assign swap_req_o = swap_pending && !(exec_q.group && group_open_i);
+  assign swap_pending_o = swap_pending;
   assign swap = swap_req_o && (swap_ack_i
       || (seq_idle_i && !run_pending_q && !run_req_i && !loader_busy_i));
 
@@ -547,7 +566,7 @@ module szb_cfg_commit
 
   property p_swap_request_after_pass;
     @(posedge clk_i) disable iff (!rst_ni) $rose(
-        swap_req_o
+        swap_pending
     ) |-> $past(
         valid_done_i && valid_code_i == ValPass, 3
     );
@@ -583,11 +602,18 @@ module szb_cfg_commit
   assert property (@(posedge clk_i) !rst_ni || !swap_req_o || pass_seen_q);
 
   // A swap never follows a check that counted too few old-bank firings
-  property p_swap_within_two_boundaries;
-    @(posedge clk_i) disable iff (!rst_ni) swap |-> boundaries_q != 2'd2;
+  property p_swap_by_latest_boundary;
+    @(posedge clk_i) disable iff (!rst_ni) swap |-> boundaries_q != latest_swap;
   endproperty
-  a_swap_within_two_boundaries :
-  assert property (p_swap_within_two_boundaries);
+  a_swap_by_latest_boundary :
+  assert property (p_swap_by_latest_boundary);
+
+  // A GROUP command never swaps in the middle of a group
+  property p_group_swap_closed;
+    @(posedge clk_i) disable iff (!rst_ni) swap && exec_q.group |-> !group_open_i;
+  endproperty
+  a_group_swap_closed :
+  assert property (p_group_swap_closed);
 
   // An acknowledge answers a pending swap at a boundary
   property p_ack_with_request;

@@ -20,6 +20,7 @@ module szb_cfg_regs
     output logic                                push_o,
     output logic                                fetch_image_o,
     output logic                                fetch_list_o,
+    output logic                                group_o,
     output logic             [             7:0] tag_o,
     output logic             [    AxiAddrW-1:0] image_addr_o,
     output logic             [            15:0] image_words_o,
@@ -30,7 +31,7 @@ module szb_cfg_regs
     input  logic                                waiting_i,
     input  logic                                swap_pending_i,
     input  logic             [             7:0] result_tag_i,
-    input  logic             [             3:0] result_code_i,
+    input  logic             [             4:0] result_code_i,
     input  logic                                result_valid_i,
     input  logic             [             7:0] result_count_i,
     input  logic                                commit_done_i,
@@ -42,6 +43,7 @@ module szb_cfg_regs
     input  logic                                holdoff_i,
     input  logic             [ProbeIdWidth-1:0] probe_id_i,
     input  logic                                running_i,
+    input  logic                                group_open_i,
     input  logic             [            31:0] firing_count_i,
     output logic                                run_req_o,
     output logic                                stop_req_o,
@@ -50,6 +52,7 @@ module szb_cfg_regs
     input  logic                                rx_lane_error_i,
     input  logic                                delay_range_i,
     input  logic                                sum_sat_i,
+    input  logic             [Cfg.NumBeams-1:0] cmp_sat_i,
     input  logic                                dma_idle_i,
     input  logic                                dma_halted_i,
     input  logic                                dma_line_done_i,
@@ -87,6 +90,7 @@ module szb_cfg_regs
   localparam logic [5:0] WordCommitFullCount = 6'h11;
   localparam logic [5:0] WordFiringCount = 6'h14;
   localparam logic [5:0] WordSumSatCount = 6'h15;
+  localparam logic [5:0] WordCmpSatCount = 6'h16;
   localparam logic [5:0] WordTxCtrl = 6'h18;
   localparam logic [5:0] WordTxKick = 6'h19;
   localparam logic [5:0] WordTxClear = 6'h1A;
@@ -100,7 +104,7 @@ module szb_cfg_regs
   localparam logic [31:0] ClearKey = 32'h434C_5246;
 
   localparam int unsigned IrqBits = 9;
-  localparam int unsigned StickyBits = 3;
+  localparam int unsigned StickyBits = 4;
   localparam logic [31:0] BuildValue = {
     8'(Cfg.NumTxProfiles), 4'b0, 4'(Cfg.NumBeams), 8'(Cfg.NumLanes), 8'(Cfg.NumChannels)
   };
@@ -109,6 +113,8 @@ module szb_cfg_regs
   logic [31:0] wdata;
   logic do_write;
   logic do_read;
+  logic ctrl_run;
+  logic ctrl_stop;
   logic run_refused;
   logic commit_refused;
   logic key_refused;
@@ -128,6 +134,11 @@ module szb_cfg_regs
   logic [31:0] refused_count_q;
   logic [31:0] full_count_q;
   logic [31:0] sum_sat_count_q;
+  logic [31:0] cmp_sat_count_q;
+  logic [32:0] cmp_sat_sum;
+  logic [$clog2(Cfg.NumBeams+1)-1:0] cmp_sat_events;
+  logic [StickyBits-1:0] sticky_events;
+  logic stop_waiting_q;
   logic tx_fault_q;
   logic tx_enable_q;
   logic run_q;
@@ -154,12 +165,15 @@ module szb_cfg_regs
       WordCtrl, WordSticky, WordIrqStatus, WordIrqEnable, WordCommit: ;
       WordImageAddrLo, WordImageAddrHi, WordImageWords: ;
       WordListAddrLo, WordListAddrHi, WordListEntries: ;
-      WordRefusedCount, WordCommitFullCount, WordSumSatCount: ;
+      WordRefusedCount, WordCommitFullCount, WordSumSatCount, WordCmpSatCount: ;
       default: known = 1'b0;
     endcase
   end
 
-  assign run_refused = (word_i == WordCtrl) && wdata[0] && (holdoff_i || !bank_valid_i || tx_fault_i);
+  // Take RUN with STOP as a STOP, and refuse RUN while a STOP waits for its boundary
+  assign ctrl_run = (word_i == WordCtrl) && wdata[0] && !wdata[1];
+  assign ctrl_stop = (word_i == WordCtrl) && wdata[1];
+  assign run_refused = ctrl_run && (holdoff_i || !bank_valid_i || tx_fault_i || stop_waiting_q);
   assign commit_refused = (word_i == WordCommit) && full_i;
 
   // Take a key only when it is whole, and a clear only when no violation persists
@@ -173,6 +187,7 @@ module szb_cfg_regs
   assign push_o = do_write && (word_i == WordCommit);
   assign fetch_image_o = wdata[0];
   assign fetch_list_o = wdata[1];
+  assign group_o = wdata[2];
   assign tag_o = wdata[15:8];
   assign image_addr_o = {image_addr_hi_q, image_addr_lo_q};
   assign image_words_o = image_words_q;
@@ -210,9 +225,11 @@ module szb_cfg_regs
       tx_enable_q     <= 1'b0;
       run_q           <= 1'b0;
       stop_q          <= 1'b0;
+      stop_waiting_q  <= 1'b0;
     end else begin
-      run_q  <= do_write && (word_i == WordCtrl) && wdata[0];
-      stop_q <= do_write && (word_i == WordCtrl) && wdata[1];
+      run_q          <= do_write && ctrl_run;
+      stop_q         <= do_write && ctrl_stop;
+      stop_waiting_q <= running_i && (stop_waiting_q || (do_write && ctrl_stop));
       if (do_write) begin
         unique case (word_i)
           WordIrqEnable:
@@ -231,6 +248,8 @@ module szb_cfg_regs
   end
 
   // Set events over clears in the same cycle
+  assign sticky_events = {|cmp_sat_i, rx_lane_error_i, sum_sat_i, delay_range_i};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sticky_q     <= '0;
@@ -240,10 +259,9 @@ module szb_cfg_regs
     end else begin
       tx_fault_q <= tx_fault_i;
       if (do_write && word_i == WordSticky) begin
-        sticky_q <= (sticky_q & ~wdata[StickyBits-1:0])
-            | {rx_lane_error_i, sum_sat_i, delay_range_i};
+        sticky_q <= (sticky_q & ~wdata[StickyBits-1:0]) | sticky_events;
       end else begin
-        sticky_q <= sticky_q | {rx_lane_error_i, sum_sat_i, delay_range_i};
+        sticky_q <= sticky_q | sticky_events;
       end
       if (do_write && word_i == WordIrqStatus) begin
         irq_status_q <= (irq_status_q & ~wdata[IrqBits-1:0]) | irq_events;
@@ -254,12 +272,23 @@ module szb_cfg_regs
     end
   end
 
+  // Add every beam's compound saturation of the cycle
+  always_comb begin
+    cmp_sat_events = '0;
+    for (int beam = 0; beam < Cfg.NumBeams; beam++) begin
+      cmp_sat_events = cmp_sat_events + $bits(cmp_sat_events)'(cmp_sat_i[beam]);
+    end
+  end
+
+  assign cmp_sat_sum = 33'(cmp_sat_count_q) + 33'(cmp_sat_events);
+
   // Count refusals and saturations
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refused_count_q <= '0;
       full_count_q    <= '0;
       sum_sat_count_q <= '0;
+      cmp_sat_count_q <= '0;
     end else begin
       if (do_write && word_i == WordRefusedCount) begin
         refused_count_q <= '0;
@@ -276,6 +305,13 @@ module szb_cfg_regs
       end else if (sum_sat_i && !(&sum_sat_count_q)) begin
         sum_sat_count_q <= sum_sat_count_q + 1'b1;
       end
+      if (do_write && word_i == WordCmpSatCount) begin
+        cmp_sat_count_q <= '0;
+      end else if (cmp_sat_sum[32]) begin
+        cmp_sat_count_q <= '1;
+      end else begin
+        cmp_sat_count_q <= cmp_sat_sum[31:0];
+      end
     end
   end
 
@@ -283,7 +319,8 @@ module szb_cfg_regs
   assign status = {
     8'b0,
     probe_id_i,
-    4'b0,
+    3'b0,
+    group_open_i,
     tx_fault_i,
     sticky_q[0],
     swap_pending_i,
@@ -321,11 +358,12 @@ module szb_cfg_regs
           WordListAddrHi: rdata_q <= 32'(list_addr_hi_q);
           WordListEntries: rdata_q <= 32'(list_entries_q);
           WordCommitResult:
-          rdata_q <= {result_count_i, 7'b0, result_valid_i, 4'b0, result_code_i, result_tag_i};
+          rdata_q <= {result_count_i, 7'b0, result_valid_i, 3'b0, result_code_i, result_tag_i};
           WordRefusedCount: rdata_q <= refused_count_q;
           WordCommitFullCount: rdata_q <= full_count_q;
           WordFiringCount: rdata_q <= firing_count_i;
           WordSumSatCount: rdata_q <= sum_sat_count_q;
+          WordCmpSatCount: rdata_q <= cmp_sat_count_q;
           WordTxCtrl: rdata_q <= 32'(tx_enable_q);
           WordTxStatus: rdata_q <= {22'b0, tx_violation_i, tx_fault_i, 3'b0, tx_cause_i};
           WordTxDutyUsed: rdata_q <= 32'(tx_duty_used_i);
@@ -361,11 +399,11 @@ module szb_cfg_regs
   a_refused_commit :
   assert property (p_refused_commit);
 
-  // RUN never passes under the holdoff or a transmit fault
+  // RUN never passes under the holdoff, a transmit fault or a waiting STOP
   property p_run_not_held;
     @(posedge clk_i) disable iff (!rst_ni) run_q |-> $past(
-        !holdoff_i && bank_valid_i && !tx_fault_i
-    );
+        !holdoff_i && bank_valid_i && !tx_fault_i && !stop_waiting_q
+    ) && !stop_q;
   endproperty
   a_run_not_held :
   assert property (p_run_not_held);

@@ -6,6 +6,9 @@ module szb_valid #(
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
     input  logic                                                   start_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                                   group_swap_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      [                       7:0] probe_id_i,
     input  szb_pkg::szb_safe_limits_t                              safe_limits_i,
     input  logic                      [                      23:0] duty_used_i,

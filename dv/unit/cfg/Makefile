@@ -31,7 +31,7 @@ test-reduced:
 test-commit:
 	mkdir -p $(BUILD)/commit
 	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f \
-		dv/unit/cfg/tb_cfg_commit.sv --top-module tb_cfg_commit --Mdir $(BUILD)/commit -o tb_cfg_commit
+		-Idv/unit/cfg dv/unit/cfg/tb_cfg_commit.sv --top-module tb_cfg_commit --Mdir $(BUILD)/commit -o tb_cfg_commit
 	$(BUILD)/commit/tb_cfg_commit
 
 test-seq:

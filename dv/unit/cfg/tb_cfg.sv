@@ -38,6 +38,7 @@ module tb_cfg;
   localparam logic [17:0] AddrFullCount = 18'h044;
   localparam logic [17:0] AddrFiringCount = 18'h050;
   localparam logic [17:0] AddrSumSat = 18'h054;
+  localparam logic [17:0] AddrCmpSat = 18'h058;
   localparam logic [17:0] AddrTxCtrl = 18'h060;
   localparam logic [17:0] AddrTxKick = 18'h064;
   localparam logic [17:0] AddrTxClear = 18'h068;
@@ -58,6 +59,7 @@ module tb_cfg;
   localparam int StBusy = 7;
   localparam int StWaiting = 8;
   localparam int StSwapPending = 9;
+  localparam int StGroupOpen = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -86,6 +88,8 @@ module tb_cfg;
   logic seq_boundary = 1'b0;
   logic seq_idle = 1'b1;
   logic running = 1'b0;
+  logic group_open = 1'b0;
+  logic [Cfg.NumBeams-1:0] cmp_sat = '0;
   logic [31:0] firing_count = '0;
   szb_firing_t firing = '0;
   szb_load_t load;
@@ -144,6 +148,7 @@ module tb_cfg;
       .boundary_i        (seq_boundary),
       .seq_idle_i        (seq_idle),
       .running_i         (running),
+      .group_open_i      (group_open),
       .firing_count_i    (firing_count),
       .firing_i          (firing),
       .load_o            (load),
@@ -163,6 +168,7 @@ module tb_cfg;
       .rx_lane_error_i   (rx_lane_error),
       .delay_range_i     (delay_range),
       .sum_sat_i         (sum_sat),
+      .cmp_sat_i         (cmp_sat),
       .dma_idle_i        (dma_idle),
       .dma_halted_i      (dma_halted),
       .dma_line_done_i   (dma_line_done),
@@ -821,6 +827,44 @@ module tb_cfg;
           "RUN %0d and STOP %0d pulses", run_pulses, stop_pulses));
 
     // ------------------------------------------------------------------
+    $display("case: RUN with STOP is a STOP, and RUN is refused while a STOP waits");
+    wr(AddrRefused, 32'h0);
+    wr(AddrCtrl, 32'h3);
+    step(2);
+    check(run_pulses == 1 && stop_pulses == 2, $sformatf(
+          "RUN with STOP while idle: RUN %0d and STOP %0d pulses", run_pulses, stop_pulses));
+    running  = 1'b1;
+    seq_idle = 1'b0;
+    wr(AddrCtrl, 32'h1);
+    step(2);
+    check(run_pulses == 2, "RUN while running without a waiting STOP is not refused");
+    wr(AddrCtrl, 32'h2);
+    wr(AddrCtrl, 32'h1, 1);
+    wr(AddrCtrl, 32'h1, 1);
+    wr(AddrCtrl, 32'h3);
+    step(2);
+    check(run_pulses == 2 && stop_pulses == 4, $sformatf(
+          "RUN refused while the STOP waits: RUN %0d and STOP %0d pulses", run_pulses, stop_pulses
+          ));
+    rd_check(AddrRefused, 32'd2);
+    running  = 1'b0;
+    seq_idle = 1'b1;
+    step();
+    wr(AddrCtrl, 32'h1);
+    step(2);
+    check(run_pulses == 3, "RUN taken once the sequencer has stopped");
+    running  = 1'b1;
+    seq_idle = 1'b0;
+    wr(AddrCtrl, 32'h3);
+    running  = 1'b0;
+    seq_idle = 1'b1;
+    step();
+    wr(AddrCtrl, 32'h1);
+    step(2);
+    check(run_pulses == 4 && stop_pulses == 5, "a STOP by RUN with STOP ends with the stop");
+    rd_check(AddrRefused, 32'd2);
+
+    // ------------------------------------------------------------------
     $display("case: image and list fetch in one command, swap only at a boundary");
     seq_idle = 1'b0;
     running  = 1'b1;
@@ -865,6 +909,28 @@ module tb_cfg;
     boundary(1, "boundary after the pass");
     expect_result(8'h23, ValPass, "commit as a line ends");
     rd_check(AddrIrqStatus, 32'h5, 32'h5);
+
+    // ------------------------------------------------------------------
+    $display("case: a GROUP commit swaps at the first boundary with no group open");
+    group_open = 1'b1;
+    wr(AddrCommit, {16'b0, 8'h24, 8'h04});
+    model_fetch(0, 0);
+    wait_status(StSwapPending, 1, "GROUP commit");
+    rd(AddrStatus, status);
+    check(status[StGroupOpen], $sformatf("GROUP_OPEN in status %h", status));
+    boundary(0, "first boundary with the group open");
+    boundary(0, "second boundary with the group open");
+    boundary(0, "third boundary with the group open");
+    rd(AddrStatus, status);
+    check(status[StSwapPending] && status[StBusy], $sformatf(
+          "swap still pending with the group open, status %h", status));
+    group_open = 1'b0;
+    step();
+    rd(AddrStatus, status);
+    check(!status[StGroupOpen], $sformatf("GROUP_OPEN clear in status %h", status));
+    boundary(1, "first boundary with no group open");
+    expect_result(8'h24, ValPass, "GROUP commit");
+    boundary(0, "firing after the GROUP swap");
 
     // ------------------------------------------------------------------
     $display("case: failing commits leave the active bank untouched");
@@ -1138,6 +1204,27 @@ module tb_cfg;
     wr(AddrSumSat, 32'h0);
     rd_check(AddrSumSat, 32'd0);
     tx_fault = 1'b0;
+
+    // ------------------------------------------------------------------
+    $display("case: compound saturations");
+    rd_check(AddrCmpSat, 32'd0);
+    rd_check(AddrSticky, 32'h2);
+    cmp_sat = '1;
+    step();
+    cmp_sat = '0;
+    step();
+    cmp_sat = Cfg.NumBeams'(1);
+    step();
+    cmp_sat = Cfg.NumBeams'(2);
+    step();
+    cmp_sat = '0;
+    rd_check(AddrCmpSat, 32'(Cfg.NumBeams + 2));
+    rd_check(AddrSticky, 32'hA);
+    wr(AddrSticky, 32'h8);
+    rd_check(AddrSticky, 32'h2);
+    wr(AddrCmpSat, 32'h0);
+    rd_check(AddrCmpSat, 32'd0);
+    wr(AddrSticky, 32'h2);
 
     // ------------------------------------------------------------------
     $display("case: transmit safety registers, keys and refusals");

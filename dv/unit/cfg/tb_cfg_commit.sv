@@ -5,10 +5,11 @@ module tb_cfg_commit;
   import szb_pkg::*;
 
   localparam szb_cfg_t Cfg = SzbCfgReduced;
-  localparam int unsigned Watchdog = 20000;
+  localparam int unsigned Watchdog = 40000;
   localparam int unsigned CheckCycles = 12;
 
-  logic clk;
+  `include "tb_unit_common.svh"
+
   logic rst_n;
   logic push;
   logic full;
@@ -18,7 +19,11 @@ module tb_cfg_commit;
   logic swap_ack;
   logic seq_boundary;
   logic loader_busy;
+  logic group;
+  logic group_open;
   logic swap_req;
+  logic swap_pending;
+  logic valid_group_swap;
   logic active_bank;
   logic bank_valid;
   logic holdoff;
@@ -39,7 +44,7 @@ module tb_cfg_commit;
   szb_val_code_e valid_code;
   szb_val_code_e next_code;
   logic [7:0] result_tag;
-  logic [3:0] result_code;
+  logic [4:0] result_code;
   logic result_valid;
   logic [7:0] result_count;
   logic done;
@@ -48,8 +53,7 @@ module tb_cfg_commit;
 
   int starts;
   int pass_boundary_lead;
-  int failures;
-  int cycle;
+  bit group_swap_at_start[$];
 
   szb_cfg_commit #(
       .Cfg(Cfg)
@@ -59,6 +63,7 @@ module tb_cfg_commit;
       .push_i            (push),
       .fetch_image_i     (1'b0),
       .fetch_list_i      (1'b0),
+      .group_i           (group),
       .tag_i             (8'(starts + 8'h40)),
       .image_addr_i      ('0),
       .image_words_i     ('0),
@@ -72,8 +77,10 @@ module tb_cfg_commit;
       .seq_idle_i        (seq_idle),
       .swap_ack_i        (swap_ack),
       .boundary_i        (seq_boundary),
+      .group_open_i      (group_open),
       .loader_busy_i     (loader_busy),
       .swap_req_o        (swap_req),
+      .swap_pending_o    (swap_pending),
       .active_bank_o     (active_bank),
       .bank_valid_o      (bank_valid),
       .holdoff_o         (holdoff),
@@ -96,6 +103,7 @@ module tb_cfg_commit;
       .list_wdata_o      (list_wdata),
       .valid_start_o     (valid_start),
       .validating_o      (validating),
+      .valid_group_swap_o(valid_group_swap),
       .valid_done_i      (valid_done),
       .valid_code_i      (valid_code),
       .result_tag_o      (result_tag),
@@ -107,18 +115,13 @@ module tb_cfg_commit;
       .probe_change_o    (probe_change)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #1 clk = ~clk;
-  end
-
   // Answer every validation start after a fixed time with the planned code, and place a
   // boundary the planned number of cycles before the answer
   always @(posedge clk) begin
-    cycle <= cycle + 1;
     valid_done <= 1'b0;
     if (valid_start) begin
       starts <= starts + 1;
+      group_swap_at_start.push_back(valid_group_swap);
       fork
         begin
           repeat (CheckCycles) @(posedge clk);
@@ -133,14 +136,6 @@ module tb_cfg_commit;
           seq_boundary = 1'b0;
         end
       join_none
-    end
-  end
-
-  // Watch for a cycle limit
-  always @(posedge clk) begin
-    if (cycle > Watchdog) begin
-      $display("FAIL: watchdog after %0d cycles", cycle);
-      $fatal(1);
     end
   end
 
@@ -170,12 +165,13 @@ module tb_cfg_commit;
     while (!swap_req) @(negedge clk);
   endtask
 
-  task automatic expect_true(input bit condition, input string what);
-    if (condition) begin
-      $display("ok   %s", what);
-    end else begin
-      $display("FAIL %s", what);
-      failures++;
+  // Make boundaries that the sequencer acknowledges whenever a swap is requested, and count
+  // the requests seen at them
+  task automatic boundaries(input int count, output int requested);
+    requested = 0;
+    repeat (count) begin
+      if (swap_req) requested++;
+      boundary(1'b1);
     end
   endtask
 
@@ -183,6 +179,8 @@ module tb_cfg_commit;
     logic bank_before;
     rst_n = 1'b0;
     push = 1'b0;
+    group = 1'b0;
+    group_open = 1'b0;
     seq_idle = 1'b0;
     swap_ack = 1'b0;
     seq_boundary = 1'b0;
@@ -192,8 +190,6 @@ module tb_cfg_commit;
     next_code = ValPass;
     starts = 0;
     pass_boundary_lead = -1;
-    failures = 0;
-    cycle = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -204,8 +200,8 @@ module tb_cfg_commit;
     wait_swap_request();
     bank_before = active_bank;
     boundary(1'b1);
-    expect_true(active_bank != bank_before && starts == 1 && result_code == 4'(ValPass),
-                "swap at the first boundary after one check");
+    check(active_bank != bank_before && starts == 1 && result_code == 5'(ValPass),
+          "swap at the first boundary after one check");
 
     // A boundary passes unacknowledged, the swap at the next one still counts as in time
     $display("commit: one boundary passes before the swap");
@@ -213,9 +209,9 @@ module tb_cfg_commit;
     wait_swap_request();
     bank_before = active_bank;
     boundary(1'b0);
-    expect_true(swap_req && starts == 2, "swap still requested after one missed boundary");
+    check(swap_req && starts == 2, "swap still requested after one missed boundary");
     boundary(1'b1);
-    expect_true(active_bank != bank_before && starts == 2, "swap at the second boundary, no check");
+    check(active_bank != bank_before && starts == 2, "swap at the second boundary, no check");
 
     // Two boundaries pass unacknowledged: the check runs again before the swap
     $display("commit: the swap slips past the second boundary");
@@ -224,11 +220,11 @@ module tb_cfg_commit;
     bank_before = active_bank;
     boundary(1'b0);
     boundary(1'b0);
-    expect_true(starts == 4, "validation started again after the slip");
+    check(starts == 4, "validation started again after the slip");
     wait_swap_request();
     boundary(1'b1);
-    expect_true(active_bank != bank_before && starts == 4 && result_code == 4'(ValPass),
-                "swap after the second check");
+    check(active_bank != bank_before && starts == 4 && result_code == 5'(ValPass),
+          "swap after the second check");
 
     // The second check fails on duty: the bank stays and the code is posted
     $display("commit: the second check fails");
@@ -239,8 +235,8 @@ module tb_cfg_commit;
     boundary(1'b0);
     boundary(1'b0);
     repeat (2 * CheckCycles) @(negedge clk);
-    expect_true(active_bank == bank_before && !busy && result_code == 4'(ValDuty) && starts == 6,
-                "DUTY posted and bank kept after a failed second check");
+    check(active_bank == bank_before && !busy && result_code == 5'(ValDuty) && starts == 6,
+          "DUTY posted and bank kept after a failed second check");
     next_code = ValPass;
 
     // A boundary four cycles before the pass follows the checked duty estimate, so one more
@@ -252,12 +248,12 @@ module tb_cfg_commit;
     pass_boundary_lead = -1;
     bank_before = active_bank;
     repeat (40) @(negedge clk);
-    expect_true(swap_req && starts == 7, "swap requested after a boundary in the check");
+    check(swap_req && starts == 7, "swap requested after a boundary in the check");
     boundary(1'b0);
-    expect_true(starts == 8, "validation started again at the second boundary after the estimate");
+    check(starts == 8, "validation started again at the second boundary after the estimate");
     wait_swap_request();
     boundary(1'b1);
-    expect_true(active_bank != bank_before && starts == 8, "swap after the second check");
+    check(active_bank != bank_before && starts == 8, "swap after the second check");
 
     // A boundary five cycles before the pass comes before the checked estimate and does not count
     $display("commit: a boundary five cycles before the pass");
@@ -268,10 +264,9 @@ module tb_cfg_commit;
     bank_before = active_bank;
     repeat (40) @(negedge clk);
     boundary(1'b0);
-    expect_true(swap_req && starts == 9,
-                "swap still requested after one boundary past the estimate");
+    check(swap_req && starts == 9, "swap still requested after one boundary past the estimate");
     boundary(1'b1);
-    expect_true(active_bank != bank_before && starts == 9, "swap at the second boundary, no check");
+    check(active_bank != bank_before && starts == 9, "swap at the second boundary, no check");
 
     // An idle sequencer swaps at once
     $display("commit: idle swap");
@@ -279,15 +274,121 @@ module tb_cfg_commit;
     bank_before = active_bank;
     commit();
     repeat (3 * CheckCycles) @(negedge clk);
-    expect_true(active_bank != bank_before && starts == 10 && !busy, "idle swap after one check");
+    check(active_bank != bank_before && starts == 10 && !busy, "idle swap after one check");
 
-    $display("commit: %0d failures", failures);
-    if (failures != 0) begin
-      $display("FAIL");
-      $fatal(1);
+    // A default command swaps at the first boundary even with a group open there
+    $display("commit: default command with a group open");
+    seq_idle   = 1'b0;
+    group_open = 1'b1;
+    commit();
+    wait_swap_request();
+    bank_before = active_bank;
+    check(group_swap_at_start[$] == 1'b0, "validator told the default swap mode");
+    boundary(1'b1);
+    check(active_bank != bank_before && starts == 11, "swap at the first boundary, group open");
+
+    // A GROUP command waits for the first boundary with no group open
+    $display("commit: GROUP command waits for a closed group");
+    group = 1'b1;
+    commit();
+    group = 1'b0;
+    while (!swap_pending) @(negedge clk);
+    bank_before = active_bank;
+    check(group_swap_at_start[$] == 1'b1, "validator told the GROUP swap mode");
+    check(!swap_req, "no swap request while the group is open");
+    begin
+      int requested;
+      boundaries(5, requested);
+      check(requested == 0 && active_bank == bank_before && swap_pending && starts == 12,
+            "five boundaries with the group open pass without a swap or a check");
+      group_open = 1'b0;
+      @(negedge clk);
+      check(swap_req, "swap requested once the group closes");
+      boundary(1'b1);
+      check(active_bank != bank_before && !busy && result_code == 5'(ValPass) && starts == 12,
+            "swap at the first boundary with no group open");
     end
-    $display("PASS");
-    $finish;
+
+    // The latest swap of a GROUP command is the 17th boundary after the checked estimate
+    $display("commit: GROUP swap at the 17th boundary");
+    group_open = 1'b1;
+    group = 1'b1;
+    commit();
+    group = 1'b0;
+    while (!swap_pending) @(negedge clk);
+    bank_before = active_bank;
+    begin
+      int requested;
+      boundaries(16, requested);
+      check(requested == 0 && starts == 13 && swap_pending,
+            "sixteen boundaries with the group open, no check again");
+      group_open = 1'b0;
+      @(negedge clk);
+      boundaries(1, requested);
+      check(requested == 1 && active_bank != bank_before && starts == 13,
+            "swap at the 17th boundary without a check");
+    end
+
+    $display("commit: GROUP check again after 17 boundaries");
+    group_open = 1'b1;
+    group = 1'b1;
+    commit();
+    group = 1'b0;
+    while (!swap_pending) @(negedge clk);
+    bank_before = active_bank;
+    begin
+      int requested;
+      boundaries(16, requested);
+      check(starts == 14 && swap_pending, "no check again within sixteen boundaries");
+      boundaries(1, requested);
+      check(starts == 15 && requested == 0 && active_bank == bank_before,
+            "validation started again at the 17th boundary without the swap");
+      check(group_swap_at_start[$] == 1'b1, "second check told the GROUP swap mode");
+      while (!swap_pending) @(negedge clk);
+      group_open = 1'b0;
+      @(negedge clk);
+      boundaries(1, requested);
+      check(requested == 1 && active_bank != bank_before && starts == 15,
+            "swap after the second check");
+    end
+
+    // The default command still checks again after two boundaries
+    $display("commit: default check again after two boundaries with a group open");
+    group_open = 1'b1;
+    commit();
+    wait_swap_request();
+    bank_before = active_bank;
+    boundary(1'b0);
+    boundary(1'b0);
+    check(starts == 17 && active_bank == bank_before, "validation started again at the second");
+    wait_swap_request();
+    boundary(1'b1);
+    check(active_bank != bank_before && starts == 17, "swap after the second check");
+    group_open = 1'b0;
+
+    // An idle sequencer has no group open, and a GROUP command swaps at once
+    $display("commit: idle GROUP swap");
+    seq_idle = 1'b1;
+    bank_before = active_bank;
+    group = 1'b1;
+    commit();
+    group = 1'b0;
+    repeat (3 * CheckCycles) @(negedge clk);
+    check(active_bank != bank_before && starts == 18 && !busy, "idle GROUP swap after one check");
+
+    // The result codes of compounding need five bits
+    $display("commit: result codes 16 and 17");
+    next_code = ValBadGroup;
+    commit();
+    repeat (3 * CheckCycles) @(negedge clk);
+    check(!busy && result_code == 5'd16, "BAD_GROUP posted as 16");
+    next_code = ValBadWave;
+    commit();
+    repeat (3 * CheckCycles) @(negedge clk);
+    check(!busy && result_code == 5'd17, "BAD_WAVE posted as 17");
+    next_code = ValPass;
+
+    finish_test("commit");
   end
 
 endmodule
