@@ -1319,9 +1319,14 @@ boundary of the sequencer that acknowledged the swap, or while the sequencer
 is idle in both cycles, and only after a validator pass that came after the
 last validator start. abc pdr proves them without a bound. The concurrent forms
 are ``a_swap_after_pass`` and ``a_swap_request_after_pass`` in
-``szb_cfg_commit`` and ``a_swap_at_boundary`` in ``szb_seq``. The harness does
-not check that a swap comes within two boundaries of the validator's duty
-sample, nor the contents that the swap makes active. The ``dv/unit/cfg`` tests
+``szb_cfg_commit`` and ``a_swap_at_boundary`` in ``szb_seq``. The same proof
+holds two compounding properties. A command with the GROUP bit never swaps
+while the sequencer shows a group open (``a_group_swap_closed``, also in
+``szb_cfg_commit``), and ``group_cut`` comes only with ``group_open`` and a
+boundary (``a_cut_with_group``, in ``szb_seq`` with ``boundary_o``). The cover
+task also reaches a cut. The harness does not check that a swap comes within
+two (or 17) boundaries of the validator's duty sample, nor the contents that
+the swap makes active. The ``dv/unit/cfg`` tests
 and the top-level commit cases cover them.
 
 Line bank
@@ -1421,16 +1426,21 @@ applied to a copy of the repository and never to the product.
      - new text
      - task
      - result
-   * - ``rtl/cfg/szb_cfg_commit.sv`` 259
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 272
      - ``if (valid_code_i == ValPass) begin``
      - ``if (valid_code_i != ValFetchError) begin``
      - ``bank_swap/prove``
      - fails, ``a_swap_after_pass`` in step 9
-   * - ``rtl/seq/szb_seq.sv`` 218
+   * - ``rtl/seq/szb_seq.sv`` 221
      - ``assign swap_ack_o = (state_q == StSwap) && swap_req_i ...``
      - ``assign swap_ack_o = (state_q == StRead) && swap_req_i ...``
      - ``bank_swap/prove``
      - fails, ``a_swap_at_boundary`` in step 15
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 465
+     - ``assign swap_req_o = swap_pending && !(exec_q.group && group_open_i);``
+     - ``assign swap_req_o = swap_pending;``
+     - ``bank_swap/prove``
+     - fails, ``a_group_swap_closed`` in step 24
    * - ``rtl/sum/szb_sum.sv`` 139
      - ``bank_q <= firing_i.bank;``
      - ``bank_q <= !firing_i.bank;``

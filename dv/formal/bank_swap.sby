@@ -1,7 +1,9 @@
 # Property 1: a bank swaps only at a firing boundary after a validator pass.
 # Unbounded proof by abc pdr on szb_cfg_commit and szb_seq, connected as in szb_cfg and
-# szb_top. The cover task reaches an idle swap and swaps at the first and a later
-# boundary of a running sequencer.
+# szb_top. The same proof holds that a GROUP command never swaps with a compound group
+# open and that a cut comes only with an open group at a boundary. The cover task
+# reaches an idle swap, swaps at the first and a later boundary of a running sequencer,
+# and a cut.
 [tasks]
 prove
 cover

@@ -8,6 +8,7 @@ module szb_bank_swap_formal
     input logic                     push_i,
     input logic                     fetch_image_i,
     input logic                     fetch_list_i,
+    input logic                     group_i,
     input logic             [  7:0] tag_i,
     input logic             [ 39:0] image_addr_i,
     input logic             [ 15:0] image_words_i,
@@ -43,7 +44,8 @@ module szb_bank_swap_formal
       AxiDataWidth: 128,
       AxiIdWidth: 4,
       OutBufBeats: 512,
-      ApbAddrWidth: 18
+      ApbAddrWidth: 18,
+      AccDepth: 4096
   };
   localparam int unsigned ImageAddrWidth = $clog2(Cfg.ImageWords);
   localparam int unsigned ListAddrWidth = $clog2(Cfg.ListDepth);
@@ -53,6 +55,8 @@ module szb_bank_swap_formal
   logic busy;
   logic waiting;
   logic swap_req;
+  logic swap_pending;
+  logic valid_group_swap;
   logic active_bank;
   logic bank_valid;
   logic holdoff;
@@ -70,7 +74,7 @@ module szb_bank_swap_formal
   logic valid_start;
   logic validating;
   logic [7:0] result_tag;
-  logic [3:0] result_code;
+  logic [4:0] result_code;
   logic result_valid;
   logic [7:0] result_count;
   logic done;
@@ -88,6 +92,8 @@ module szb_bank_swap_formal
   logic running;
   logic [31:0] firing_count;
   logic [1:0] tx_flags;
+  logic group_open;
+  logic group_cut;
 
   szb_cfg_commit #(
       .Cfg(Cfg)
@@ -97,6 +103,7 @@ module szb_bank_swap_formal
       .push_i            (push_i),
       .fetch_image_i     (fetch_image_i),
       .fetch_list_i      (fetch_list_i),
+      .group_i           (group_i),
       .tag_i             (tag_i),
       .image_addr_i      (image_addr_i),
       .image_words_i     (image_words_i),
@@ -110,8 +117,10 @@ module szb_bank_swap_formal
       .seq_idle_i        (seq_idle),
       .swap_ack_i        (swap_ack),
       .boundary_i        (boundary),
+      .group_open_i      (group_open),
       .loader_busy_i     (loader_busy_i),
       .swap_req_o        (swap_req),
+      .swap_pending_o    (swap_pending),
       .active_bank_o     (active_bank),
       .bank_valid_o      (bank_valid),
       .holdoff_o         (holdoff),
@@ -134,6 +143,7 @@ module szb_bank_swap_formal
       .list_wdata_o      (list_wdata),
       .valid_start_o     (valid_start),
       .validating_o      (validating),
+      .valid_group_swap_o(valid_group_swap),
       .valid_done_i      (valid_done_i),
       .valid_code_i      (valid_code_i),
       .result_tag_o      (result_tag),
@@ -168,7 +178,9 @@ module szb_bank_swap_formal
       .seq_idle_o    (seq_idle),
       .running_o     (running),
       .firing_count_o(firing_count),
-      .tx_flags_o    (tx_flags)
+      .tx_flags_o    (tx_flags),
+      .group_open_o  (group_open),
+      .group_cut_o   (group_cut)
   );
 
   // Start in reset, and hold the limits out of reset (Top-level ports)
@@ -257,6 +269,8 @@ module szb_bank_swap_formal
   logic at_boundary_q;
   logic idle_q;
   logic pass_q;
+  logic group_swap_q;
+  logic group_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -264,10 +278,14 @@ module szb_bank_swap_formal
       at_boundary_q <= 1'b0;
       idle_q        <= 1'b0;
       pass_q        <= 1'b0;
+      group_swap_q  <= 1'b0;
+      group_open_q  <= 1'b0;
     end else begin
       bank_q        <= active_bank;
       at_boundary_q <= boundary && swap_ack;
       idle_q        <= seq_idle;
+      group_swap_q  <= valid_group_swap;
+      group_open_q  <= group_open;
       if (valid_start || active_bank != bank_q) begin
         pass_q <= 1'b0;
       end
@@ -286,6 +304,15 @@ module szb_bank_swap_formal
   a_swap_after_pass :
   assert property (@(posedge clk_i) !rst_ni || active_bank == bank_q || pass_q);
 
+  // A GROUP command never swaps with a group open, and a cut closes an open group at a
+  // boundary
+  a_group_swap_closed :
+  assert property (@(posedge clk_i) !rst_ni || active_bank == bank_q || !group_swap_q ||
+      !group_open_q);
+
+  a_cut_with_group :
+  assert property (@(posedge clk_i) !rst_ni || !group_cut || (group_open && boundary));
+
   // Reach an idle swap, a swap at the first boundary and one at a later boundary
   c_swap_at_boundary :
   cover property (@(posedge clk_i) rst_ni && active_bank != bank_q && at_boundary_q);
@@ -296,5 +323,9 @@ module szb_bank_swap_formal
   c_swap_after_firing :
   cover property (@(posedge clk_i) rst_ni && active_bank != bank_q && at_boundary_q &&
       firing_count != '0);
+
+  // Reach a cut
+  c_group_cut :
+  cover property (@(posedge clk_i) rst_ni && group_cut);
 
 endmodule
