@@ -256,5 +256,17 @@ of RUN, STOP, swaps and the duty wait, it checks the compound position of
 every announcement, ``group_open`` after each announcement and at the next
 boundary, one cut at the boundary of a STOP, a fault, the holdoff, a lost
 bank and a swap with a group open, no cut with no group open or at reset, and
-that a run after a cut starts at entry 0. Both testbenches share their clock,
-watchdog and checks in ``tb_unit_common.svh``.
+that a run after a cut starts at entry 0.
+
+``tb_seq_commit`` connects the sequencer to the commit logic as ``szb_cfg``
+and ``szb_top`` do, with a list model for each bank and a validator that
+passes after a fixed time. A default command that passes in the middle of a
+group swaps at the next boundary and cuts the group there. A GROUP command
+that passes after a first entry swaps at the boundary after the group's last
+entry, and six GROUP commands issued after first, middle and single entries
+swap without a cut and with one check each. The test then checks the whole
+record: boundaries a PRI apart, every firing from the bank active at its
+boundary in list order, entry 0 after each swap, and a cut exactly where a
+swap meets an open group. It ends with a GROUP command that swaps at once
+after a STOP. The three testbenches share their clock, watchdog and checks in
+``tb_unit_common.svh``.

@@ -944,7 +944,7 @@ reported without failing the target.
    * - ``sum_unit``
      - the adder tree, saturation at both ends, gain interpolation, tags and flags, reset in a line and in an overload
    * - ``cfg_unit``
-     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command, RUN with STOP and RUN while a STOP waits, a GROUP commit, compound saturation counts, the commit test with a swap that slips and the GROUP swap mode (swap held while a group is open, the 17th boundary), and the sequencer test (refused RUN, entry order and wrap, swap at a boundary, the duty wait of a RUN after a STOP, stops after a holdoff, a fault or a lost bank, compound positions, ``group_open`` and a cut at each cause)
+     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command, RUN with STOP and RUN while a STOP waits, a GROUP commit, compound saturation counts, the commit test with a swap that slips and the GROUP swap mode (swap held while a group is open, the 17th boundary), and the sequencer test (refused RUN, entry order and wrap, swap at a boundary, the duty wait of a RUN after a STOP, stops after a holdoff, a fault or a lost bank, compound positions, ``group_open`` and a cut at each cause), and the sequencer with the commit logic (a default swap that cuts a group, GROUP swaps that wait for the group's end, no skipped firing)
    * - ``rxin_unit``
      - lane skew and jitter, a dropped group, misplaced ``tlast`` and ``tuser``, overflow, every lane stopped and restarted at another marker phase, DC removal in both modes, saturation counters, map and mask switching at the start frame
    * - ``dma_unit``

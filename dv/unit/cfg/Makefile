@@ -14,9 +14,9 @@ SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f $(VALID_FILES) dv
 VFLAGS = --binary --timing --assert -CFLAGS -O0 -Wno-fatal -Wno-DECLFILENAME -Wno-WIDTH -Wno-UNUSED -O2 \
 	--x-assign unique --x-initial unique -j 2
 
-.PHONY: test test-full test-reduced test-commit test-seq lint clean
+.PHONY: test test-full test-reduced test-commit test-seq test-seq-commit lint clean
 
-test: test-full test-reduced test-commit test-seq
+test: test-full test-reduced test-commit test-seq test-seq-commit
 
 test-full:
 	cd $(ROOT) && verilator $(VFLAGS) $(SOURCES) --top-module tb_cfg \
@@ -39,6 +39,13 @@ test-seq:
 	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/seq/seq.f -Idv/unit/cfg dv/unit/cfg/tb_seq.sv \
 		--top-module tb_seq --Mdir $(BUILD)/seq -o tb_seq
 	$(BUILD)/seq/tb_seq
+
+test-seq-commit:
+	mkdir -p $(BUILD)/seq_commit
+	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f \
+		-f rtl/seq/seq.f -Idv/unit/cfg dv/unit/cfg/tb_seq_commit.sv --top-module tb_seq_commit \
+		--Mdir $(BUILD)/seq_commit -o tb_seq_commit
+	$(BUILD)/seq_commit/tb_seq_commit
 
 # Lint the unit in both builds; the reduced build is linted through a renamed copy
 lint:
