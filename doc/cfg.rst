@@ -203,7 +203,7 @@ only the magic, both CRCs, the header counts, the list length and the probe.
    * - case
      - checks
    * - reset values and refused accesses
-     - ``ID``, ``BUILD``, ``STATUS`` after reset, RUN refused under the holdoff, unlisted addresses, ``REFUSED_COUNT``
+     - ``ID``, ``BUILD``, ``STATUS`` after reset, RUN refused under the holdoff and RUN with STOP taken as a STOP, unlisted addresses, ``REFUSED_COUNT``
    * - window writes and reads
      - partial strobes on both windows, the last image word, the window end of the reduced build, wait states
    * - random window traffic

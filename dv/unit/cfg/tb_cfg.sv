@@ -683,6 +683,10 @@ module tb_cfg;
     check(status[23:16] == probe_id, "probe ID in the status");
     wr(AddrCtrl, 32'h1, 1);
     check(run_pulses == 0, "RUN refused under holdoff");
+    wr(AddrCtrl, 32'h3);
+    step(2);
+    check(run_pulses == 0 && stop_pulses == 1,
+          "RUN with STOP under holdoff is a STOP, not refused");
     wr(18'h048, 32'h0, 1);
     check(last_waits == 4, $sformatf("unlisted register with %0d wait states", last_waits));
     rd(18'h200, value, 1);
@@ -823,7 +827,7 @@ module tb_cfg;
     wr(AddrCtrl, 32'h1);
     wr(AddrCtrl, 32'h2);
     step(2);
-    check(run_pulses == 1 && stop_pulses == 1, $sformatf(
+    check(run_pulses == 1 && stop_pulses == 2, $sformatf(
           "RUN %0d and STOP %0d pulses", run_pulses, stop_pulses));
 
     // ------------------------------------------------------------------
@@ -831,7 +835,7 @@ module tb_cfg;
     wr(AddrRefused, 32'h0);
     wr(AddrCtrl, 32'h3);
     step(2);
-    check(run_pulses == 1 && stop_pulses == 2, $sformatf(
+    check(run_pulses == 1 && stop_pulses == 3, $sformatf(
           "RUN with STOP while idle: RUN %0d and STOP %0d pulses", run_pulses, stop_pulses));
     running  = 1'b1;
     seq_idle = 1'b0;
@@ -843,7 +847,7 @@ module tb_cfg;
     wr(AddrCtrl, 32'h1, 1);
     wr(AddrCtrl, 32'h3);
     step(2);
-    check(run_pulses == 2 && stop_pulses == 4, $sformatf(
+    check(run_pulses == 2 && stop_pulses == 5, $sformatf(
           "RUN refused while the STOP waits: RUN %0d and STOP %0d pulses", run_pulses, stop_pulses
           ));
     rd_check(AddrRefused, 32'd2);
@@ -861,7 +865,7 @@ module tb_cfg;
     step();
     wr(AddrCtrl, 32'h1);
     step(2);
-    check(run_pulses == 4 && stop_pulses == 5, "a STOP by RUN with STOP ends with the stop");
+    check(run_pulses == 4 && stop_pulses == 6, "a STOP by RUN with STOP ends with the stop");
     rd_check(AddrRefused, 32'd2);
 
     // ------------------------------------------------------------------
