@@ -358,11 +358,11 @@ first boundary, and a STOP, the holdoff or a transmit fault cancels the RUN.
 STOP takes effect at the next boundary: no further firing starts, and the
 current firing's lines complete. A STOP while the sequencer is idle does
 nothing. A write with RUN and STOP both set is a STOP, so it stops a running
-sequencer and never starts an idle one. A RUN while ``STATUS.RUNNING`` is set
-is ignored. While a STOP is waiting for its boundary, a RUN is refused with
-PSLVERR and counted in ``REFUSED_COUNT``, so you must wait for RUNNING to
-clear before you write RUN again. A STOP is waiting from the write that
-requests it while RUNNING is set until RUNNING clears.
+sequencer and never starts an idle one. A STOP written while RUNNING is set
+waits for its boundary until RUNNING clears. A RUN in that time is refused
+with PSLVERR and counted in ``REFUSED_COUNT``, so you must wait for RUNNING to
+clear before you write RUN again. Any other RUN while ``STATUS.RUNNING`` is
+set is ignored.
 
 Receive line
 ~~~~~~~~~~~~
