@@ -578,6 +578,7 @@ module tb_seq;
     clear_records();
     pulse_run();
     wait_firings(4);
+    check_run(0, 0, fired - 3, boundaries[0], 4, "RUN after the holdoff starts at entry 0");
     step(100);
     bank_valid = 1'b0;
     expect_stop(1, "lost bank in a middle firing");
