@@ -44,6 +44,7 @@ module szb_sum #(
   localparam int unsigned GainFraction = 12;
   localparam int unsigned RoundedWidth = ScaledWidth - GainFraction;
   localparam logic [LoadAddrWidth-1:0] CountAddr = LoadAddrWidth'(LoadRxBase + RxWordDepth);
+  localparam logic [LoadAddrWidth-1:0] ShiftAddr = LoadAddrWidth'(LoadRxBase + RxWordLatency);
   localparam logic [LoadAddrWidth-1:0] GainAddr = LoadAddrWidth'(LoadRxBase + RxWordGain);
   localparam logic [LoadAddrWidth-1:0] GainLastAddr = GainAddr + LoadAddrWidth'(GainPoints / 2 - 1);
 
@@ -70,6 +71,8 @@ module szb_sum #(
   logic [ProfileIndexWidth-1:0] rx_profile_q;
   logic bank_q;
   logic [DepthWidth-1:0] count_q;
+  szb_cpos_e cpos_q;
+  logic [ShiftWidth-1:0] shift_q;
   logic [GainWidth-1:0] gain_curve_q[GainPoints];
   logic loading_q;
 
@@ -127,6 +130,8 @@ module szb_sum #(
       rx_profile_q <= '0;
       bank_q <= 1'b0;
       count_q <= '0;
+      cpos_q <= PosSingle;
+      shift_q <= '0;
       gain_curve_q <= '{default: '0};
       loading_q <= 1'b0;
     end else begin
@@ -137,12 +142,16 @@ module szb_sum #(
         beam_count_q <= firing_i.beam_count;
         rx_profile_q <= firing_i.rx_profile;
         bank_q <= firing_i.bank;
+        cpos_q <= firing_i.cpos;
         loading_q <= 1'b1;
       end else if (load_done_i) begin
         loading_q <= 1'b0;
       end
       if (load_i.valid && load_i.addr == CountAddr) begin
         count_q <= load_i.data[31:16];
+      end
+      if (load_i.valid && load_i.addr == ShiftAddr) begin
+        shift_q <= load_i.data[RxShiftLsb+:ShiftWidth];
       end
       if (load_i.valid && load_i.addr >= GainAddr && load_i.addr <= GainLastAddr) begin
         gain_curve_q[{gain_word, 1'b0}] <= load_i.data[15:0];
@@ -292,6 +301,9 @@ module szb_sum #(
           beam_q[b].tag.format <= FmtRf;
           beam_q[b].tag.decim <= '0;
           beam_q[b].tag.count <= count_q;
+          beam_q[b].tag.cpos <= cpos_q;
+          beam_q[b].tag.shift <= shift_q;
+          beam_q[b].tag.group_size <= GroupSizeWidth'(1);
           beam_q[b].flags <= '0;
           if (line_last_q) begin
             beam_q[b].flags.rx_error <= rx_error_q;

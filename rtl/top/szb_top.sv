@@ -96,8 +96,15 @@ module szb_top
   logic part_rx_error;
   szb_beam_t [NumBeams-1:0] rf_beam;
   logic rf_sat;
-  szb_beam_t [NumBeams-1:0] beam;
+  szb_beam_t [NumBeams-1:0] iq_beam;
   logic sum_sat;
+
+  // Compounding
+  szb_beam_t [NumBeams-1:0] beam;
+  logic group_cut;
+  logic group_open;
+  logic [NumBeams-1:0] cmp_drop;
+  logic [NumBeams-1:0] cmp_sat;
 
   // Transmit and safety
   logic [NumChannels-1:0][1:0] tx_code;
@@ -156,7 +163,9 @@ module szb_top
       .seq_idle_o    (seq_idle),
       .running_o     (running),
       .firing_count_o(firing_count),
-      .tx_flags_o    (tx_flags)
+      .tx_flags_o    (tx_flags),
+      .group_open_o  (group_open),
+      .group_cut_o   (group_cut)
   );
 
   szb_cfg #(
@@ -203,6 +212,8 @@ module szb_top
       .rx_lane_error_i   (rx_lane_error),
       .delay_range_i     (delay_range),
       .sum_sat_i         (sum_sat),
+      .cmp_sat_i         (cmp_sat),
+      .group_open_i      (group_open),
       .dma_idle_i        (dma_idle),
       .dma_halted_i      (dma_halted),
       .dma_line_done_i   (dma_line_done),
@@ -324,8 +335,20 @@ module szb_top
       .load_done_i(load_done),
       .beam_i     (rf_beam),
       .sat_i      (rf_sat),
-      .beam_o     (beam),
+      .beam_o     (iq_beam),
       .sat_o      (sum_sat)
+  );
+
+  szb_cmp #(
+      .Cfg(Cfg)
+  ) u_cmp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .beam_i     (iq_beam),
+      .group_cut_i(group_cut),
+      .beam_o     (beam),
+      .drop_o     (cmp_drop),
+      .sat_o      (cmp_sat)
   );
 
   szb_dma #(
@@ -336,6 +359,7 @@ module szb_top
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
       .beam_i            (beam),
+      .cmp_drop_i        (cmp_drop),
       .axi_req_o         (axi_req_o),
       .axi_rsp_i         (axi_rsp_i),
       .reg_req_i         (dma_reg_req),

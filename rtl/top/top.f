@@ -9,6 +9,7 @@
 -f rtl/fdly/fdly.f
 -f rtl/sum/sum.f
 -f rtl/iqd/iqd.f
+-f rtl/cmp/cmp.f
 -f rtl/txbf/txbf.f
 -f rtl/safe/safe.f
 -f rtl/dma/dma.f
