@@ -66,6 +66,23 @@ def read_table_rows():
     return list(csv.DictReader(lines, delimiter="\t"))
 
 
+def changed_lines(since):
+    """Lines of rtl/ added or changed since a revision, as (file, line) pairs."""
+    diff = subprocess.run(["git", "diff", "--unified=0", since, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    changed = set()
+    current = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            current = text[6:] if text.startswith("+++ b/") else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and current:
+            first = int(hunk.group(1))
+            count = int(hunk.group(2)) if hunk.group(2) is not None else 1
+            changed.update((current, number) for number in range(first, first + count))
+    return changed
+
+
 def candidate_lines(unit):
     """Logic lines of a unit's RTL that one operator can change."""
     out = []
@@ -113,6 +130,9 @@ def draw(args):
         unit, count, test = unit_spec.split(":")
         count = int(count)
         pool = [c for c in candidate_lines(unit) if (c[0], str(c[1])) not in taken]
+        if args.changed_since:
+            changed = changed_lines(args.changed_since)
+            pool = [c for c in pool if (c[0], c[1]) in changed]
         pool = shuffled(pool, args.seed)
         control = [c for c in pool if c[4] == "control"]
         data = [c for c in pool if c[4] == "data"]
@@ -348,6 +368,8 @@ def main():
     draw_parser.add_argument("--unit", action="append", required=True,
                              help="unit:count:test, for example cdly:3:cdly_unit")
     draw_parser.add_argument("--seed", default="20261220")
+    draw_parser.add_argument("--changed-since", default=None,
+                             help="draw only lines added or changed since this revision")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--unit", action="append")
     run_parser.add_argument("--id", action="append")
