@@ -29,7 +29,8 @@ module szb_burst_limit_formal
       AxiDataWidth: 128,
       AxiIdWidth: 4,
       OutBufBeats: 16,
-      ApbAddrWidth: 18
+      ApbAddrWidth: 18,
+      AccDepth:     16
   };
 
   // The burst check and its output count, a_burst_limit_formal and

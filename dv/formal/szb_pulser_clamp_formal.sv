@@ -29,7 +29,8 @@ module szb_pulser_clamp_formal
       AxiDataWidth: 128,
       AxiIdWidth: 4,
       OutBufBeats: 16,
-      ApbAddrWidth: 18
+      ApbAddrWidth: 18,
+      AccDepth:     16
   };
   localparam int unsigned NumChannels = Cfg.NumChannels;
 

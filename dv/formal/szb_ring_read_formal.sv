@@ -30,7 +30,8 @@ module szb_ring_read_formal
       AxiDataWidth: 128,
       AxiIdWidth: 4,
       OutBufBeats: 16,
-      ApbAddrWidth: 18
+      ApbAddrWidth: 18,
+      AccDepth:     16
   };
   localparam int unsigned NumBeams = Cfg.NumBeams;
   localparam int unsigned MinDistance = WindowTaps;
