@@ -129,6 +129,60 @@ swap counts the old firings of that mode, and swaps a GROUP command only at a
 boundary with ``group_open`` low. ``szb_dgen`` takes the wave words from load
 addresses ``256 + 101`` to ``256 + 104``.
 
+``szb_cmp`` has one pipeline and one accumulator per beam
+(``szb_cmp_beam``). The accumulator is a ``szb_ram_1p`` of ``Cfg.AccDepth``
+words of 40 bits, I in bits 19:0 and Q (or the upper RF half) in bits 39:20.
+A sample moves through the stages below, one per cycle, whatever its line, so
+``CmpLatency`` is 7 cycles for single and compound lines alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle after ``beam_i``
+     - stage
+   * - 1
+     - input register, ``group_cut`` registered beside it
+   * - 2
+     - decode: at a first sample the line's handling is chosen from ``tag.cpos`` and the open group, drops are decided, and the tag is kept with ``group_size`` set
+   * - 3
+     - accumulator read of a middle or last sample, addressed by the sample index
+   * - 4
+     - read data registered (zero for a first line)
+   * - 5
+     - 20-bit sum of each half, written back for a first or middle line
+   * - 6
+     - half of ``2^S`` added
+   * - 7
+     - shift by ``S``, saturation to 16 bits, ``beam_o`` and ``sat_o`` registered
+
+The read in cycle 3 and the write in cycle 5 are two cycles apart, so two
+samples of a beam meet on the one RAM port only if they arrive three cycles
+apart, and the unit asserts that samples of a beam are a frame apart. The tag,
+shift and format of a line are kept in one register each from the line's
+first sample, which is safe because the next line of the beam starts at least
+a frame later. A cut in the same cycle as a first sample is applied before it.
+``drop_o`` pulses once per event from a small backlog, so a cut and a
+discarded line in one cycle give two pulses in consecutive cycles. In an RF
+line only a clip of the low half sets CMP_SAT and pulses ``sat_o``, because
+only that half is written to the host. The validator keeps the lines of a
+group within the accumulator depth, and the unit asserts every accumulator
+address against it.
+
+The full build has four accumulators of 16,384 x 40 bits, which the RAM
+wrapper builds from 16 ``fakeram7_2048x39`` macros each (eight rows of two
+macros, because a word is one bit wider than the macro), 64 in all. The
+reduced build has two accumulators of 4,096 x 40 bits, 8 macros in all. These
+counts come from a Yosys elaboration with ``SZB_ASAP7_MACROS`` defined.
+
+The unit asserts the frame spacing of its input, the group order (a single or
+first line finds no open group and a middle or last line finds one), at most
+16 lines per group, one bank per group, one accumulator read and one write per
+sample on distinct cycles, each at most once per frame and within the depth,
+the fixed latency, and one bank per emitted line. The two group order
+assertions are left out when ``SZB_CMP_ORDER_EXPECTED`` is defined, which only
+the unit test does, because it feeds such lines on purpose and counts them
+against its reference model.
+
 Transmit
 --------
 
