@@ -163,6 +163,9 @@ Drops, halt and restart
    * - write-back response other than OKAY
      - write-back response
      - ``DROP_HALTED``
+   * - a compound group cut or a compound line discarded in ``szb_cmp``
+     - ``cmp_drop_i`` pulse
+     - ``DROP_COMPOUND``
 
 A line that overflows its queue discards its remaining samples and is cut back
 to the beats already issued as bursts. Its other beats leave the queue at once
@@ -183,6 +186,12 @@ empties the pool and clears the fetch and done counts, the halt and the error
 bits. Lines held across a restart are dropped as ``DROP_HALTED`` when they end,
 because their buffers belong to the old ring. You can rebuild the ring and
 write ``RING_PROD`` while the restart waits.
+
+A compound drop never reaches the line path, because ``szb_cmp`` keeps the
+lines of a group to itself. ``cmp_drop_i`` carries one pulse per beam and
+event, and ``DROP_COMPOUND`` adds every bit that is set in a cycle, so two
+beams that lose a group at the same cut count twice. ``line_drop_o`` is high in
+every cycle with a compound drop, beside the other causes.
 
 Setting DRAIN, or clearing ENABLE, stops the prefetch and the start of new
 lines. Lines already started are finished and published. ``idle_o`` (and
@@ -205,7 +214,9 @@ reset with it, because AXI4 cannot cancel a burst in flight.
 Registers
 ---------
 
-The registers follow the specification (Registers, DMA). ``RING_SIZE_LOG2``
+The registers follow the specification (Registers, DMA). Descriptor word 3
+holds ``tag.group_size`` of the line's first sample in bits 4:0, which
+``szb_cmp`` sets to ``K`` for a compound line and to 1 for a single line. ``RING_SIZE_LOG2``
 checks bits 3:0 of a write only, so a write of ``0x21`` is taken as 1, and
 bits 31:4 are ignored. Every access is answered one cycle after the request.
 
@@ -248,6 +259,9 @@ Ports
    * - ``beam_i``
      - in
      - one ``szb_beam_t`` per beam, at most one sample per beam in ten cycles
+   * - ``cmp_drop_i``
+     - in
+     - one bit per beam, a one-cycle pulse per ``DROP_COMPOUND`` event from ``szb_cmp``
    * - ``axi_req_o``, ``axi_rsp_i``
      - out, in
      - AXI4 manager
@@ -303,7 +317,8 @@ configuration and runs it. The testbench contains a sparse AXI4 memory model
 with seeded back-pressure, latency, long stalls and error responses on an
 address range, a host model that keeps the ring filled and checks every
 published descriptor, and line generators that play firings at one sample per
-frame on every beam. The checker computes the expected beats from the samples
+frame on every beam. Every header carries a random group size, which the
+checker expects in descriptor word 3. The checker computes the expected beats from the samples
 it sent and compares header fields, bytes written, count, flags, data and
 padding. It also checks the per-beam order, that no line is published twice or
 from before a reset, that the counters add up to the lines sent in each phase,
@@ -348,6 +363,8 @@ and ``+seed=N`` on the simulation command line gives another traffic pattern.
      - started lines published, later lines ``DROP_HALTED``, IDLE with nothing outstanding
    * - reset in the middle of a burst
      - no line from before the reset is published, first register read after reset, traffic resumes
+   * - compound drops on random beams, up to every beam in one cycle, then a clearing write followed by a drop on every beam
+     - ``DROP_COMPOUND`` equals the drop bits sent, one LINE_DROP cycle per cycle with a drop, and only the later drops after the clear
 
 The run fails as well if the traffic never reaches eight outstanding writes,
 eight outstanding reads, a burst cut at a 4 KB boundary, both formats, both
@@ -368,7 +385,7 @@ does not check BREADY and RREADY during reset. The top-level case
      - PASS
    * - reduced
      - 184
-     - 151
+     - 150
      - PASS
 
 Limitations

@@ -10,6 +10,7 @@ module szb_dma
     input  logic                                       clk_i,
     input  logic                                       rst_ni,
     input  szb_pkg::szb_beam_t      [Cfg.NumBeams-1:0] beam_i,
+    input  logic                    [Cfg.NumBeams-1:0] cmp_drop_i,
     output axi_req_t                                   axi_req_o,
     input  axi_rsp_t                                   axi_rsp_i,
     input  szb_pkg::szb_reg_req_t                      reg_req_i,
@@ -101,6 +102,9 @@ module szb_dma
   logic writer_desc_idle;
   logic writer_idle;
 
+  // Compound groups dropped in this cycle
+  logic [CmpDropWidth-1:0] cmp_drops;
+
   // Reads
   logic [15:0] fetch_count;
   logic desc_error;
@@ -141,8 +145,17 @@ module szb_dma
       .line_drop_i    (line_drop),
       .line_cause_i   (line_cause),
       .wb_drop_i      (wb_drop),
+      .cmp_drops_i    (cmp_drops),
       .published_i    (published)
   );
+
+  // Add the compound drops of every beam
+  always_comb begin
+    cmp_drops = '0;
+    for (int beam = 0; beam < NumBeams; beam++) begin
+      cmp_drops = cmp_drops + CmpDropWidth'(cmp_drop_i[beam]);
+    end
+  end
 
   // Take new lines and descriptors only while running
   assign accept = enable && !drain && !halted && !hold;
@@ -330,7 +343,7 @@ module szb_dma
   assign idle_o = !lines_busy && writer_idle && fetch_idle;
   assign halted_o = halted;
   assign line_done_o = published;
-  assign line_drop_o = line_drop || wb_drop || wb_error;
+  assign line_drop_o = line_drop || wb_drop || wb_error || (cmp_drops != '0);
 
 `ifndef SYNTHESIS
   // Count lines seen at the port and lines published or dropped, per beam. The two

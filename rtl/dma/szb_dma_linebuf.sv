@@ -636,6 +636,7 @@ module szb_dma_linebuf
     desc_o = '0;
     desc_o[AddrWidth-1:0] = rec_buffer_q[desc_beam_i][head].addr;
     desc_o[64+:32] = {13'b0, rec_beats_q[desc_beam_i][head], 4'b0000};
+    desc_o[96+:32] = {27'b0, rec_tag_q[desc_beam_i][head].group_size};
     desc_o[128+:32] = rec_tag_q[desc_beam_i][head].firing;
     desc_o[160+:32] = rec_tag_q[desc_beam_i][head].frame;
     desc_o[192+:32] = {

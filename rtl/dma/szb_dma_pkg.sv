@@ -10,6 +10,9 @@ package szb_dma_pkg;
   localparam int unsigned CauseHalted = 3;
   localparam int unsigned CauseSize = 4;
 
+  // Compound drops of one cycle, one per beam at most
+  localparam int unsigned CmpDropWidth = $clog2(szb_pkg::MaxBeams + 1);
+
   // Per-beam line records (header FIFO)
   localparam int unsigned RecDepth = 4;
   localparam int unsigned RecWidth = $clog2(RecDepth);

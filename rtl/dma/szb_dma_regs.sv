@@ -3,30 +3,31 @@
 module szb_dma_regs
   import szb_dma_pkg::*;
 (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  szb_pkg::szb_reg_req_t                 reg_req_i,
-    output szb_pkg::szb_reg_rsp_t                 reg_rsp_o,
-    output logic                                  enable_o,
-    output logic                                  drain_o,
-    output logic                  [AddrWidth-1:0] ring_base_o,
-    output logic                  [         11:0] ring_mask_o,
-    output logic                  [         15:0] ring_prod_o,
-    output logic                                  hold_o,
-    output logic                                  restart_o,
-    output logic                                  halted_o,
-    output logic                                  halt_o,
-    output logic                                  epoch_o,
-    input  logic                                  idle_i,
-    input  logic                                  restart_ready_i,
-    input  logic                  [         15:0] fetch_count_i,
-    input  logic                  [         15:0] done_count_i,
-    input  logic                                  desc_error_i,
-    input  logic                                  wb_error_i,
-    input  logic                                  line_drop_i,
-    input  logic                  [NumCauses-1:0] line_cause_i,
-    input  logic                                  wb_drop_i,
-    input  logic                                  published_i
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  szb_pkg::szb_reg_req_t                    reg_req_i,
+    output szb_pkg::szb_reg_rsp_t                    reg_rsp_o,
+    output logic                                     enable_o,
+    output logic                                     drain_o,
+    output logic                  [   AddrWidth-1:0] ring_base_o,
+    output logic                  [            11:0] ring_mask_o,
+    output logic                  [            15:0] ring_prod_o,
+    output logic                                     hold_o,
+    output logic                                     restart_o,
+    output logic                                     halted_o,
+    output logic                                     halt_o,
+    output logic                                     epoch_o,
+    input  logic                                     idle_i,
+    input  logic                                     restart_ready_i,
+    input  logic                  [            15:0] fetch_count_i,
+    input  logic                  [            15:0] done_count_i,
+    input  logic                                     desc_error_i,
+    input  logic                                     wb_error_i,
+    input  logic                                     line_drop_i,
+    input  logic                  [   NumCauses-1:0] line_cause_i,
+    input  logic                                     wb_drop_i,
+    input  logic                  [CmpDropWidth-1:0] cmp_drops_i,
+    input  logic                                     published_i
 );
 
   localparam logic [3:0] Region = 4'h1;
@@ -40,6 +41,7 @@ module szb_dma_regs
   localparam logic [7:0] AddrDone = 8'h1C;
   localparam logic [7:0] AddrDropBase = 8'h20;
   localparam logic [7:0] AddrPublished = 8'h34;
+  localparam logic [7:0] AddrDropCompound = 8'h38;
   localparam int unsigned MaxSizeLog2 = 12;
 
   // Control and ring registers
@@ -56,6 +58,7 @@ module szb_dma_regs
   logic epoch_q;
   logic [31:0] drop_count_q[NumCauses];
   logic [31:0] published_q;
+  logic [31:0] drop_compound_q;
 
   // Register access
   logic access;
@@ -69,6 +72,7 @@ module szb_dma_regs
   logic [31:0] rdata_q;
   logic [NumCauses-1:0] clear_drop;
   logic clear_published;
+  logic clear_compound;
   logic [NumCauses-1:0][1:0] drop_step;
 
   assign access = reg_req_i.valid && !ready_q;
@@ -82,6 +86,7 @@ module szb_dma_regs
     refuse = !in_region;
     clear_drop = '0;
     clear_published = 1'b0;
+    clear_compound = 1'b0;
     unique case (offset)
       AddrCtrl: rdata = {30'b0, drain_q, enable_q};
       AddrStatus: begin
@@ -114,6 +119,10 @@ module szb_dma_regs
         rdata = published_q;
         clear_published = write;
       end
+      AddrDropCompound: begin
+        rdata = drop_compound_q;
+        clear_compound = write;
+      end
       default: begin
         refuse = 1'b1;
         for (int cause = 0; cause < NumCauses; cause++) begin
@@ -129,6 +138,7 @@ module szb_dma_regs
       rdata = '0;
       clear_drop = '0;
       clear_published = 1'b0;
+      clear_compound = 1'b0;
     end
   end
 
@@ -232,24 +242,30 @@ module szb_dma_regs
         drop_count_q[cause] <= '0;
       end
       published_q <= '0;
+      drop_compound_q <= '0;
     end else begin
       for (int cause = 0; cause < NumCauses; cause++) begin
         if (clear_drop[cause] && access) begin
           drop_count_q[cause] <= '0;
         end else begin
-          drop_count_q[cause] <= saturate(drop_count_q[cause], drop_step[cause]);
+          drop_count_q[cause] <= saturate(drop_count_q[cause], 3'(drop_step[cause]));
         end
       end
       if (clear_published && access) begin
         published_q <= '0;
       end else begin
-        published_q <= saturate(published_q, 2'(published_i));
+        published_q <= saturate(published_q, 3'(published_i));
+      end
+      if (clear_compound && access) begin
+        drop_compound_q <= '0;
+      end else begin
+        drop_compound_q <= saturate(drop_compound_q, 3'(cmp_drops_i));
       end
     end
   end
 
   // Add a small step without wrapping
-  function automatic logic [31:0] saturate(logic [31:0] count, logic [1:0] step);
+  function automatic logic [31:0] saturate(logic [31:0] count, logic [2:0] step);
     logic [32:0] sum;
     sum = {1'b0, count} + 33'(step);
     return sum[32] ? '1 : sum[31:0];

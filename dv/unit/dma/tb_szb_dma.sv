@@ -33,6 +33,7 @@ module tb_szb_dma;
   localparam logic [11:0] RegDropHalted = 12'h12C;
   localparam logic [11:0] RegDropSize = 12'h130;
   localparam logic [11:0] RegPublished = 12'h134;
+  localparam logic [11:0] RegDropCompound = 12'h138;
 
   // Clock, reset and watchdog
   logic clk = 1'b0;
@@ -105,6 +106,7 @@ module tb_szb_dma;
 
   // Device under test
   szb_beam_t [NumBeams-1:0] beam;
+  logic [NumBeams-1:0] cmp_drop;
   szb_axi_req_t axi_req;
   szb_axi_rsp_t axi_rsp;
   szb_reg_req_t reg_req;
@@ -128,6 +130,7 @@ module tb_szb_dma;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .beam_i            (beam),
+      .cmp_drop_i        (cmp_drop),
       .axi_req_o         (axi_req),
       .axi_rsp_i         (axi_rsp),
       .reg_req_i         (reg_req),
@@ -484,7 +487,10 @@ module tb_szb_dma;
             rx_profile: 8'(gen_range(0, 63)),
             format: iq ? FmtIq : FmtRf,
             decim: 2'(gen_range(0, 3)),
-            count: 16'(counts[b])
+            count: 16'(counts[b]),
+            cpos: PosSingle,
+            shift: 3'(gen_range(0, 4)),
+            group_size: 5'(gen_range(1, 16))
         };
         flags[b] = szb_flags_t'(8'(gen_range(0, 31)));
         line.tag = tags[b];
@@ -616,7 +622,9 @@ module tb_szb_dma;
     if (word[2] != 32'(beats * 16)) begin
       fail($sformatf("bytes written %0d, expected %0d", word[2], beats * 16));
     end
-    if (word[3] != 0) fail("descriptor word 3 not zero");
+    if (word[3] != {27'b0, line.tag.group_size}) begin
+      fail($sformatf("word 3 %h, expected group size %0d", word[3], line.tag.group_size));
+    end
     if (word[5] != line.tag.frame) fail("frame mismatch");
     if (word[6] != {line.tag.decim, line.tag.format, line.tag.rx_profile, 1'b0, line.tag.bank,
                     line.tag.beam, line.tag.line}) begin
@@ -784,7 +792,7 @@ module tb_szb_dma;
   endtask
 
   task automatic clear_counters();
-    for (logic [11:0] addr = RegDropNobuf; addr <= RegPublished; addr += 4) begin
+    for (logic [11:0] addr = RegDropNobuf; addr <= RegDropCompound; addr += 4) begin
       reg_write(addr, '0);
     end
     phase_sent = lines_sent;
@@ -801,6 +809,7 @@ module tb_szb_dma;
     int sent;
     int checked;
     int dropped;
+    logic [31:0] value;
     expected = '{nobuf, overflow, bresp, halted, size};
     for (int i = 0; i < 6; i++) reg_read(RegDropNobuf + 12'(4 * i), count[i]);
     sent = lines_sent - phase_sent;
@@ -816,6 +825,8 @@ module tb_szb_dma;
         fail($sformatf("%s: drop counter %0d is zero, expected some", phase, i));
       end
     end
+    reg_read(RegDropCompound, value);
+    if (value != 0) fail($sformatf("%s: DROP_COMPOUND %0d without compound drops", phase, value));
     if (int'(count[5]) != checked) begin
       fail($sformatf("%s: LINES_PUBLISHED %0d, host checked %0d", phase, count[5], checked));
     end
@@ -911,6 +922,57 @@ module tb_szb_dma;
     join
   endtask
 
+  // Pulse compound drops on random beams and check DROP_COMPOUND and LINE_DROP
+  task automatic compound_drops();
+    int sent_drops;
+    int drop_cycles;
+    int pulses_before;
+    logic [31:0] value;
+    clear_counters();
+    sent_drops = 0;
+    drop_cycles = 0;
+    pulses_before = drop_pulses;
+    for (int step = 0; step < 400; step++) begin
+      logic [NumBeams-1:0] pattern;
+      @(posedge clk);
+      pattern = (step % 4 == 0) ? NumBeams'(gen_range(0, (1 << NumBeams) - 1)) : '0;
+      if (step == 8) pattern = '1;
+      cmp_drop <= pattern;
+      sent_drops += $countones(pattern);
+      if (pattern != '0) drop_cycles++;
+    end
+    @(posedge clk);
+    cmp_drop <= '0;
+    repeat (4) @(posedge clk);
+    reg_read(RegDropCompound, value);
+    if (value != 32'(sent_drops)) begin
+      fail($sformatf("DROP_COMPOUND %0d, expected %0d", value, sent_drops));
+    end
+    if (drop_pulses - pulses_before != drop_cycles) begin
+      fail($sformatf("%0d LINE_DROP pulses for %0d cycles with compound drops",
+                     drop_pulses - pulses_before, drop_cycles));
+    end
+
+    // Clear by a write while drops keep coming, and count only those after the clear
+    fork
+      reg_write(RegDropCompound, 32'h0);
+      begin
+        repeat (2) @(posedge clk);
+        cmp_drop <= '1;
+        @(posedge clk);
+        cmp_drop <= '0;
+      end
+    join
+    repeat (4) @(posedge clk);
+    reg_read(RegDropCompound, value);
+    if (value != 32'(NumBeams)) begin
+      fail($sformatf("DROP_COMPOUND %0d after a clear, expected %0d", value, NumBeams));
+    end
+    $display("[%0d] compound drops: %0d drops in %0d cycles counted, clear checked", cycle,
+             sent_drops, drop_cycles);
+    reg_write(RegDropCompound, 32'h0);
+  endtask
+
   // ------------------------------------------------------------------
   // Test sequence
   // ------------------------------------------------------------------
@@ -931,6 +993,7 @@ module tb_szb_dma;
     end
     $display("tb_szb_dma: seed %0d", seed);
     beam = '0;
+    cmp_drop = '0;
     reg_req = '0;
     fetch_req = '0;
     $display("tb_szb_dma: %0d beams, %0d output buffer beats", NumBeams, Cfg.OutBufBeats);
@@ -1216,6 +1279,9 @@ module tb_szb_dma;
     count_min   = 1;
     count_max   = 300;
     run_phase("after reset", 4, 20, 0, 0, 0, 0, 0);
+
+    // Compound drops of several beams in one cycle, alone and beside line traffic
+    compound_drops();
 
     $display("[%0d] lines sent %0d, published and checked %0d, halts %0d", cycle, lines_sent,
              lines_checked, halt_pulses);
