@@ -31,6 +31,8 @@ module szb_dgen #(
   localparam int unsigned AccumWidth = 28;
   localparam int unsigned StepWidth = 16;
   localparam int unsigned FnumWidth = 8;
+  localparam int unsigned TermWidth = 28;
+  localparam logic [TrigWidth-1:0] TrigOne = TrigWidth'(1) << 30;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -69,14 +71,22 @@ module szb_dgen #(
   logic [     NumBeams-1:0][           23:0] offset_q;
   logic [     NumElems-1:0]                  enable_q;
   logic [WindowEntries-1:0][WeightWidth-1:0] window_q;
+  szb_wave_e                                 wave_kind_q;
+  logic [             15:0]                  wave_angle_q;
+  logic [             15:0]                  source_x_q;
+  logic [             15:0]                  source_z_q;
+  logic [             23:0]                  wave_offset_q;
 
   logic                                      profile_hit;
+  logic                                      wave_hit;
   logic [LoadAddrWidth-1:0]                  profile_word;
   logic                                      window_hit;
   logic                                      position_hit;
 
   assign profile_hit = load_i.valid && load_i.addr >= LoadAddrWidth'(LoadRxBase);
   assign profile_word = load_i.addr - LoadAddrWidth'(LoadRxBase);
+  assign wave_hit     = load_i.valid && load_i.addr >= LoadAddrWidth'(LoadTxBase + TxWordKind)
+                        && load_i.addr <= LoadAddrWidth'(LoadTxBase + TxWordOffset);
   assign window_hit   = load_i.valid && load_i.addr >= LoadAddrWidth'(ImgWindowBase)
                         && load_i.addr < LoadAddrWidth'(ImgWindowBase + WindowEntries / 2);
   assign position_hit = load_i.valid && load_i.addr >= LoadAddrWidth'(ImgPositionBase)
@@ -95,6 +105,11 @@ module szb_dgen #(
       offset_q   <= '0;
       enable_q   <= '0;
       window_q   <= '0;
+      wave_kind_q   <= WaveFocused;
+      wave_angle_q  <= '0;
+      source_x_q    <= '0;
+      source_z_q    <= '0;
+      wave_offset_q <= '0;
     end else begin
       if (profile_hit) begin
         if (profile_word == LoadAddrWidth'(RxWordSpeed)) begin
@@ -130,6 +145,21 @@ module szb_dgen #(
           end
         end
       end
+      if (wave_hit) begin
+        if (load_i.addr == LoadAddrWidth'(LoadTxBase + TxWordKind)) begin
+          wave_kind_q <= szb_wave_e'(load_i.data[1:0]);
+        end
+        if (load_i.addr == LoadAddrWidth'(LoadTxBase + TxWordAngle)) begin
+          wave_angle_q <= load_i.data[15:0];
+        end
+        if (load_i.addr == LoadAddrWidth'(LoadTxBase + TxWordSource)) begin
+          source_x_q <= load_i.data[15:0];
+          source_z_q <= load_i.data[31:16];
+        end
+        if (load_i.addr == LoadAddrWidth'(LoadTxBase + TxWordOffset)) begin
+          wave_offset_q <= load_i.data[23:0];
+        end
+      end
       if (window_hit) begin
         for (int w = 0; w < WindowEntries / 2; w++) begin
           if (load_i.addr == LoadAddrWidth'(ImgWindowBase + w)) begin
@@ -159,6 +189,20 @@ module szb_dgen #(
   logic        [  NumBeams-1:0][FocusWidth-1:0] focus_x;
   logic        [  NumBeams-1:0][FocusWidth-1:0] focus_z;
   logic        [RatioWidth-1:0]                 ratio_q;
+  logic                                         tilt_start_q;
+  logic                                         tilt_done;
+  logic signed [ TrigWidth-1:0]                 tilt_cos;
+  logic signed [ TrigWidth-1:0]                 tilt_sin;
+  logic        [ BeamWidth:0]                   tilt_step_q;
+  logic                                         tilt_done_q;
+  logic        [          15:0]                 tilt_angle;
+  logic        [ TrigWidth-1:0]                 normal_x_q;
+  logic        [ TrigWidth-1:0]                 normal_z_q;
+  logic        [  NumBeams-1:0][ TrigWidth-1:0] slope_q;
+  logic                                         plane;
+  logic        [  NumBeams-1:0]                 wave_done;
+  logic                                         wave_step;
+  logic        [  NumBeams-1:0][ TermWidth-1:0] wave_line;
 
   szb_dgen_recip #(
       .SpeedWidth(16),
@@ -185,6 +229,25 @@ module szb_dgen #(
       .sin_o  (cordic_sin)
   );
 
+  // Plane-wave angles: alpha first, then theta_b - alpha for each beam
+  assign tilt_angle = tilt_step_q == '0 ? wave_angle_q
+                      : angle_q[BeamWidth'(tilt_step_q - 1'b1)] - wave_angle_q;
+
+  szb_dgen_cordic #(
+      .AngleWidth(16),
+      .TrigWidth (TrigWidth)
+  ) u_cordic_tilt (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(tilt_start_q),
+      .angle_i(tilt_angle),
+      .done_o (tilt_done),
+      .cos_o  (tilt_cos),
+      .sin_o  (tilt_sin)
+  );
+
+  assign plane = wave_kind_q == WavePlane;
+
   for (genvar b = 0; b < NumBeams; b++) begin : g_focus
     szb_dgen_focus #(
         .ScaleWidth   (ScaleWidth),
@@ -207,6 +270,29 @@ module szb_dgen #(
         .focus_x_o (focus_x[b]),
         .focus_z_o (focus_z[b])
     );
+
+    // The focused kind takes tau = r, a line of slope one through the origin
+    szb_dgen_wave #(
+        .ScaleWidth   (ScaleWidth),
+        .PositionWidth(16),
+        .DepthWidth   (DepthWidth),
+        .TrigWidth    (TrigWidth),
+        .TermWidth    (TermWidth)
+    ) u_wave (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .init_i    (focus_init_q),
+        .scale_i   (scale),
+        .origin_x_i(origin_x_q[b]),
+        .origin_z_i(origin_z_q[b]),
+        .depth_i   (start_q),
+        .normal_x_i(plane ? normal_x_q : '0),
+        .normal_z_i(plane ? normal_z_q : '0),
+        .slope_i   (plane ? slope_q[b] : TrigOne),
+        .step_i    (wave_step),
+        .done_o    (wave_done[b]),
+        .line_o    (wave_line[b])
+    );
   end
 
   // Line timing
@@ -219,7 +305,8 @@ module szb_dgen #(
 
   // Pass issue
   logic                  issue_valid_q;
-  logic                  issue_first_q;
+  logic                  issue_wave_q;
+  logic                  issue_origin_q;
   logic                  issue_init_q;
   logic                  issue_bank_q;
   logic [ ElemWidth-1:0] issue_elem_q;
@@ -243,6 +330,12 @@ module szb_dgen #(
       trig_done_q    <= 1'b0;
       cos_q          <= '0;
       sin_q          <= '0;
+      tilt_start_q   <= 1'b0;
+      tilt_step_q    <= '0;
+      tilt_done_q    <= 1'b0;
+      normal_x_q     <= '0;
+      normal_z_q     <= '0;
+      slope_q        <= '0;
       focus_init_q   <= 1'b0;
       ratio_q        <= '0;
       base_partial_q <= '0;
@@ -250,7 +343,8 @@ module szb_dgen #(
       base_before_q  <= '0;
       segments_q     <= '0;
       issue_valid_q  <= 1'b0;
-      issue_first_q  <= 1'b0;
+      issue_wave_q   <= 1'b0;
+      issue_origin_q <= 1'b0;
       issue_init_q   <= 1'b0;
       issue_bank_q   <= 1'b0;
       issue_elem_q   <= '0;
@@ -262,6 +356,7 @@ module szb_dgen #(
     end else begin
       recip_start_q  <= 1'b0;
       cordic_start_q <= 1'b0;
+      tilt_start_q   <= 1'b0;
       focus_init_q   <= 1'b0;
 
       // Settle the line base while the profile loads
@@ -271,10 +366,19 @@ module szb_dgen #(
         base_before_q  <= base_q - 1'b1;
       end
 
+      // Follow the wave slot with the pass's elements, and the source slot with a wave slot
+      if (issue_wave_q) begin
+        issue_origin_q <= 1'b0;
+        if (!issue_origin_q) begin
+          issue_wave_q  <= 1'b0;
+          issue_valid_q <= 1'b1;
+          issue_elem_q  <= '0;
+        end
+      end
+
       // Step the element counter of a running pass
       if (issue_valid_q) begin
-        issue_first_q <= 1'b0;
-        issue_elem_q  <= issue_elem_q + 1'b1;
+        issue_elem_q <= issue_elem_q + 1'b1;
         if (issue_last) begin
           issue_valid_q <= 1'b0;
         end
@@ -292,8 +396,11 @@ module szb_dgen #(
             state_q        <= StTrig;
             recip_start_q  <= 1'b1;
             cordic_start_q <= 1'b1;
+            tilt_start_q   <= 1'b1;
             trig_beam_q    <= '0;
             trig_done_q    <= 1'b0;
+            tilt_step_q    <= '0;
+            tilt_done_q    <= 1'b0;
             segments_q     <= (count_q + DepthWidth'(15)) >> 4;
           end
         end
@@ -309,7 +416,21 @@ module szb_dgen #(
               cordic_start_q <= 1'b1;
             end
           end
-          if (trig_done_q && recip_done && !recip_start_q) begin
+          if (tilt_done && !tilt_start_q && !tilt_done_q) begin
+            if (tilt_step_q == '0) begin
+              normal_x_q <= tilt_sin;
+              normal_z_q <= tilt_cos;
+            end else begin
+              slope_q[BeamWidth'(tilt_step_q-1'b1)] <= tilt_cos;
+            end
+            if (tilt_step_q == (BeamWidth + 1)'(NumBeams)) begin
+              tilt_done_q <= 1'b1;
+            end else begin
+              tilt_step_q  <= tilt_step_q + 1'b1;
+              tilt_start_q <= 1'b1;
+            end
+          end
+          if (trig_done_q && tilt_done_q && recip_done && !recip_start_q) begin
             state_q      <= StFocus;
             focus_init_q <= 1'b1;
             ratio_q      <= RatioWidth'(scale) * RatioWidth'(fnum_q);
@@ -317,24 +438,21 @@ module szb_dgen #(
         end
 
         StFocus: begin
-          if (&focus_done && !focus_init_q) begin
-            state_q       <= StPasses;
-            issue_valid_q <= 1'b1;
-            issue_first_q <= 1'b1;
-            issue_init_q  <= 1'b1;
-            issue_bank_q  <= 1'b0;
-            issue_elem_q  <= '0;
-            issue_depth_q <= start_q;
+          if (&focus_done && &wave_done && !focus_init_q) begin
+            state_q        <= StPasses;
+            issue_wave_q   <= 1'b1;
+            issue_origin_q <= 1'b1;
+            issue_init_q   <= 1'b1;
+            issue_bank_q   <= 1'b0;
+            issue_depth_q  <= start_q;
           end
         end
 
         StPasses: begin
           if (issue_last && issue_init_q) begin
-            issue_valid_q <= 1'b1;
-            issue_first_q <= 1'b1;
+            issue_wave_q  <= 1'b1;
             issue_init_q  <= 1'b0;
             issue_bank_q  <= 1'b0;
-            issue_elem_q  <= '0;
             issue_depth_q <= start_q + DepthWidth'(16);
           end
           if (issue_last && !issue_init_q) begin
@@ -348,18 +466,16 @@ module szb_dgen #(
 
         StRun: begin
           if (time_i.slot == '0 && time_i.frame == pass_frame_q && passes_left_q != '0) begin
-            issue_valid_q <= 1'b1;
-            issue_first_q <= 1'b1;
+            issue_wave_q  <= 1'b1;
             issue_init_q  <= 1'b0;
             issue_bank_q  <= pass_bank_q;
-            issue_elem_q  <= '0;
             issue_depth_q <= pass_depth_q;
             passes_left_q <= passes_left_q - 1'b1;
             pass_frame_q  <= pass_frame_q + FrameWidth'(SegmentFrames);
             pass_depth_q  <= pass_depth_q + DepthWidth'(SegmentFrames);
             pass_bank_q   <= !pass_bank_q;
           end
-          if (line_over_q && passes_left_q == '0 && !issue_valid_q && !exact_busy) begin
+          if (line_over_q && passes_left_q == '0 && !issue_valid_q && !issue_wave_q && !exact_busy) begin
             state_q <= StIdle;
           end
         end
@@ -392,7 +508,8 @@ module szb_dgen #(
       .position_addr_i (ElemWidth'(load_i.addr - LoadAddrWidth'(ImgPositionBase))),
       .position_data_i (load_i.data),
       .issue_valid_i   (issue_valid_q),
-      .issue_first_i   (issue_first_q),
+      .issue_wave_i    (issue_wave_q),
+      .issue_origin_i  (issue_origin_q),
       .issue_init_i    (issue_init_q),
       .issue_bank_i    (issue_bank_q),
       .issue_elem_i    (issue_elem_q),
@@ -404,6 +521,11 @@ module szb_dgen #(
       .window_i        (window_q),
       .origin_x_i      (origin_x_q),
       .offset_i        (offset_q),
+      .wave_kind_i     (wave_kind_q),
+      .source_i        ({source_z_q, source_x_q}),
+      .wave_offset_i   (wave_offset_q),
+      .wave_line_i     (wave_line),
+      .wave_step_o     (wave_step),
       .focus_x_i       (focus_x),
       .focus_z_i       (focus_z),
       .focus_step_o    (focus_step),

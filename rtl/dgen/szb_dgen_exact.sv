@@ -19,7 +19,8 @@ module szb_dgen_exact #(
     input  logic [             ElemWidth-1:0]                  position_addr_i,
     input  logic [                      31:0]                  position_data_i,
     input  logic                                               issue_valid_i,
-    input  logic                                               issue_first_i,
+    input  logic                                               issue_wave_i,
+    input  logic                                               issue_origin_i,
     input  logic                                               issue_init_i,
     input  logic                                               issue_bank_i,
     input  logic [             ElemWidth-1:0]                  issue_elem_i,
@@ -31,6 +32,11 @@ module szb_dgen_exact #(
     input  logic [szb_pkg::WindowEntries-1:0][WeightWidth-1:0] window_i,
     input  logic [              NumBeams-1:0][           15:0] origin_x_i,
     input  logic [              NumBeams-1:0][           23:0] offset_i,
+    input  szb_pkg::szb_wave_e                                 wave_kind_i,
+    input  logic [                      31:0]                  source_i,
+    input  logic [                      23:0]                  wave_offset_i,
+    input  logic [              NumBeams-1:0][           27:0] wave_line_i,
+    output logic                                               wave_step_o,
     input  logic [              NumBeams-1:0][ FocusWidth-1:0] focus_x_i,
     input  logic [              NumBeams-1:0][ FocusWidth-1:0] focus_z_i,
     output logic                                               focus_step_o,
@@ -61,6 +67,7 @@ module szb_dgen_exact #(
   // Stage numbers, counted from the issue cycle
   localparam int unsigned StageTerm = 2;
   localparam int unsigned StageSnap = 2;
+  localparam int unsigned StageDiff = 3;
   localparam int unsigned StageSum = 7;
   localparam int unsigned StageRoot = StageSum + 1 + RootWidth;
   localparam int unsigned StageDelay = StageRoot + 3;
@@ -69,9 +76,12 @@ module szb_dgen_exact #(
   localparam int unsigned StageAperture = Latency - ApertureStages;
   localparam int unsigned StageLook = 4 + IndexWidth;
 
+  // A wave slot carries the virtual source instead of an element and takes
+  // the transmit term of its pass; with origin set it takes k |v| instead
   typedef struct packed {
     logic                  valid;
-    logic                  first;
+    logic                  wave;
+    logic                  origin;
     logic                  init;
     logic                  bank;
     logic [ElemWidth-1:0]  elem;
@@ -84,7 +94,8 @@ module szb_dgen_exact #(
   // Carry the pass context beside the data
   assign side_issue = '{
           valid: issue_valid_i,
-          first: issue_first_i,
+          wave: issue_wave_i,
+          origin: issue_origin_i,
           init: issue_init_i,
           bank: issue_bank_i,
           elem: issue_elem_i,
@@ -121,8 +132,8 @@ module szb_dgen_exact #(
 
   logic signed [PosWidth-1:0] element_x;
   logic signed [PosWidth-1:0] element_z;
-  assign element_x = position[15:0];
-  assign element_z = position[31:16];
+  assign element_x = side_q[1].wave ? source_i[15:0] : position[15:0];
+  assign element_z = side_q[1].wave ? source_i[31:16] : position[31:16];
 
   // Multiply k by the element position in two halves
   logic signed [           PosWidth+ScaleLowWidth:0] low_x_q;
@@ -157,7 +168,7 @@ module szb_dgen_exact #(
   logic [NumBeams-1:0][TermWidth-1:0] snap_x_q;
   logic [NumBeams-1:0][TermWidth-1:0] snap_z_q;
 
-  assign focus_step_o = side_q[StageSnap].valid && side_q[StageSnap].first;
+  assign focus_step_o = side_q[StageSnap].wave && !side_q[StageSnap].origin;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -211,6 +222,13 @@ module szb_dgen_exact #(
     logic        [           SquareWidth-1:0] square_z_q;
     logic        [           SquareWidth-1:0] radicand_q;
     logic        [             RootWidth-1:0] root;
+    logic        [             TermWidth-1:0] line_q;
+    logic        [             TermWidth-1:0] source_q;
+    logic        [             TermWidth-1:0] tau_q;
+    // The low four bits of the sum fall below the rounding
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic        [             TermWidth-1:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic        [                      23:0] distance_q;
     logic        [                      23:0] partial_q;
     logic        [                      23:0] delay_q;
@@ -218,10 +236,15 @@ module szb_dgen_exact #(
     logic        [            AccumWidth-1:0] accum_q;
     logic signed [             StepWidth-1:0] step_q;
 
-    // Subtract the element term from the focal point
+    // Subtract the element term from the focal point, or from zero for k |v|
+    logic signed [TermWidth-1:0] from_x;
+    logic signed [TermWidth-1:0] from_z;
+    assign from_x = side_q[StageDiff].origin ? '0 : snap_x_q[b];
+    assign from_z = side_q[StageDiff].origin ? '0 : snap_z_q[b];
+
     always_ff @(posedge clk_i) begin
-      diff_x_q <= snap_x_q[b] - term_x_q;
-      diff_z_q <= snap_z_q[b] - term_z_q;
+      diff_x_q <= from_x - term_x_q;
+      diff_z_q <= from_z - term_z_q;
     end
 
     // Take magnitudes
@@ -254,17 +277,40 @@ module szb_dgen_exact #(
     ) u_sqrt (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .valid_i   (side_q[StageSum+1].valid),
+        .valid_i   (side_q[StageSum+1].valid || side_q[StageSum+1].wave),
         .radicand_i(radicand_q),
         .valid_o   (root_valid[b]),
         .root_o    (root)
     );
 
-    // Round to 8 fraction bits and add the offsets
+    // Take the plane or focused term one stage ahead of the wave slot's root
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        line_q <= '0;
+      end else if (wave_step_o) begin
+        line_q <= wave_line_i[b];
+      end
+    end
+
+    // Keep k |v| less the rounding 8, and the transmit term of the pass
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        source_q <= '0;
+        tau_q    <= '0;
+      end else if (side_q[StageRoot].wave && side_q[StageRoot].origin) begin
+        source_q <= TermWidth'(root) - TermWidth'(8);
+      end else if (side_q[StageRoot].wave) begin
+        tau_q <= wave_kind_i == WaveDiverging ? TermWidth'(root) - source_q : line_q;
+      end
+    end
+
+    // Round once to 8 fraction bits and add both offsets
+    assign total = TermWidth'(root) + tau_q;
+
     always_ff @(posedge clk_i) begin
-      distance_q <= 24'((root + RootWidth'(8)) >> 4);
+      distance_q <= total[TermWidth-1:4];
       partial_q  <= distance_q + offset_i[b][23:0];
-      delay_q    <= partial_q + {1'b0, side_q[StageDelay-1].depth, 7'd0};
+      delay_q    <= partial_q + wave_offset_i;
     end
 
     // Keep the previous exact point for the segment step
@@ -396,6 +442,9 @@ module szb_dgen_exact #(
     assign write_weight_o[b] = weight_q;
   end
 
+  // Step the plane or focused term as the wave slot reads it
+  assign wave_step_o = side_q[StageRoot-1].wave && !side_q[StageRoot-1].origin;
+
   // Drive the write bus
   assign write_valid_o = side_q[Latency].valid;
   assign write_init_o  = side_q[Latency].init;
@@ -405,7 +454,7 @@ module szb_dgen_exact #(
   always_comb begin
     busy_o = 1'b0;
     for (int i = 1; i <= Latency; i++) begin
-      busy_o = busy_o || side_q[i].valid;
+      busy_o = busy_o || side_q[i].valid || side_q[i].wave;
     end
   end
 
@@ -421,10 +470,58 @@ module szb_dgen_exact #(
 
   // Every lane's root stays in step with the pass context
   property p_root_aligned;
-    @(posedge clk_i) disable iff (!rst_ni) root_valid == {NumBeams{side_q[StageRoot].valid}};
+    @(posedge clk_i) disable iff (!rst_ni)
+      root_valid == {NumBeams{side_q[StageRoot].valid || side_q[StageRoot].wave}};
   endproperty
   a_root_aligned :
   assert property (p_root_aligned);
+
+  // A wave slot takes a lane cycle that no element uses
+  property p_wave_alone;
+    @(posedge clk_i) disable iff (!rst_ni) !(issue_valid_i && issue_wave_i);
+  endproperty
+  a_wave_alone :
+  assert property (p_wave_alone);
+
+  property p_origin_wave;
+    @(posedge clk_i) disable iff (!rst_ni) issue_origin_i |-> issue_wave_i;
+  endproperty
+  a_origin_wave :
+  assert property (p_origin_wave);
+
+  // Every pass starts right after its wave slot, and the source slot comes right before one
+  property p_wave_leads;
+    @(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_i && issue_elem_i == '0 |-> $past(issue_wave_i && !issue_origin_i);
+  endproperty
+  a_wave_leads :
+  assert property (p_wave_leads);
+
+  property p_source_first;
+    @(posedge clk_i) disable iff (!rst_ni)
+      issue_wave_i && issue_origin_i |=> issue_wave_i && !issue_origin_i;
+  endproperty
+  a_source_first :
+  assert property (p_source_first);
+
+  // The transmit term changes only between passes: element 0 meets the
+  // distance stage right behind its wave slot, and the others right behind
+  // their predecessor
+  property p_tau_first;
+    @(posedge clk_i) disable iff (!rst_ni)
+      side_q[StageRoot].valid && side_q[StageRoot].elem == '0
+      |-> side_q[StageRoot+1].wave && !side_q[StageRoot+1].origin;
+  endproperty
+  a_tau_first :
+  assert property (p_tau_first);
+
+  property p_tau_held;
+    @(posedge clk_i) disable iff (!rst_ni)
+      side_q[StageRoot].valid && side_q[StageRoot].elem != '0
+      |-> side_q[StageRoot+1].valid && side_q[StageRoot+1].elem == side_q[StageRoot].elem - 1'b1;
+  endproperty
+  a_tau_held :
+  assert property (p_tau_held);
 
   // Loads never meet a pass on the position RAM
   property p_position_port;
@@ -433,14 +530,25 @@ module szb_dgen_exact #(
   a_position_port :
   assert property (p_position_port);
 
-  // Segment steps stay within the geometric bound
+  // Segment steps stay within the geometric bound of the wave kind: the
+  // transmit term grows by 0 to 1 sample per sample of range for a plane wave
+  // and by -1 to 1 for a diverging wave
+  logic signed [StepWidth-1:0] step_low;
+  always_comb begin
+    case (wave_kind_i)
+      WaveFocused: step_low = -StepWidth'(2);
+      WavePlane: step_low = -StepWidth'(2050);
+      default: step_low = -StepWidth'(4098);
+    endcase
+  end
+
   for (genvar b = 0; b < NumBeams; b++) begin : g_step_check
     logic signed [StepWidth-1:0] step;
     assign step = write_step_o[b];
 
     property p_step_range;
       @(posedge clk_i) disable iff (!rst_ni)
-        write_valid_o && !write_init_o |-> step >= -2 && step <= 4098;
+        write_valid_o && !write_init_o |-> step >= step_low && step <= 4098;
     endproperty
     a_step_range :
     assert property (p_step_range);
