@@ -3,11 +3,20 @@
 
 import argparse
 import math
+import os
 import sys
+import types
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))))
+
+from dv.model.szb_dgen_model import DelayGenerator  # noqa: E402
+from dv.model.szb_image import Beam, RxProfile, Wave  # noqa: E402
 
 FS = 42.5e6
 SETUP_FRAMES = 128
 LOAD_RX = 384
+LOAD_TX_WAVE = 256 + 101
+RING = 1024
 WINDOW_BASE = 64
 POSITION_BASE = 128
 PHASE_BITS = 6
@@ -38,6 +47,30 @@ def cordic(theta):
     return x, y
 
 
+FOCUSED, PLANE, DIVERGING = 0, 1, 2
+FOCUSED_WAVE = {"kind": FOCUSED, "angle": 0, "source": (0, 0), "offset": 0}
+
+
+def model_tau(prof, b, m, fx, fz):
+    """Transmit term TAU with 12 fraction bits, from the coherent compounding rules."""
+    wave = prof["wave"]
+    k_scale = (1360 << 32) // prof["speed"]
+    if wave["kind"] == FOCUSED:
+        return 2048 * m
+    if wave["kind"] == PLANE:
+        ca, sa = cordic(wave["angle"])
+        cd, _ = cordic(prof["beams"][b]["angle"] - wave["angle"])
+        ox, oz = prof["beams"][b]["origin"]
+        a_b = (((k_scale * ox) >> 20) * sa + ((k_scale * oz) >> 20) * ca + 2 ** 29) >> 30
+        return a_b + ((m * cd + 2 ** 18) >> 19)
+    xv, zv = wave["source"]
+    vx = (k_scale * xv) >> 20
+    vz = (k_scale * zv) >> 20
+    gx = (fx >> 20) - vx
+    gz = (fz >> 20) - vz
+    return math.isqrt(gx * gx + gz * gz) - math.isqrt(vx * vx + vz * vz)
+
+
 def model_exact(prof, b, e, m):
     k_scale = (1360 << 32) // prof["speed"]
     cos_b, sin_b = cordic(prof["beams"][b]["angle"])
@@ -48,7 +81,8 @@ def model_exact(prof, b, e, m):
     dx = (fx >> 20) - ((k_scale * x) >> 20)
     dz = (fz >> 20) - ((k_scale * z) >> 20)
     root = math.isqrt(dx * dx + dz * dz)
-    return 128 * m + ((root + 8) >> 4) + prof["beams"][b]["t0"]
+    tau = model_tau(prof, b, m, fx, fz)
+    return ((tau + root + 8) >> 4) + prof["beams"][b]["t0"] + prof["wave"]["offset"]
 
 
 def model_weight(prof, nb, b, e, seg_start):
@@ -67,6 +101,18 @@ def model_weight(prof, nb, b, e, seg_start):
     return (prof["window"][idx] if active else 0), active
 
 
+def float_tau(prof, k, fx, fz, r):
+    """Transmit term of the float64 reference, in samples."""
+    wave = prof["wave"]
+    if wave["kind"] == FOCUSED:
+        return r
+    if wave["kind"] == PLANE:
+        alpha = wave["angle"] * 2 * math.pi / 65536
+        return fx * math.sin(alpha) + fz * math.cos(alpha)
+    xv, zv = [k * v * 1e-6 for v in wave["source"]]
+    return math.hypot(fx - xv, fz - zv) - math.hypot(xv, zv)
+
+
 def float_delay(prof, b, e, m):
     k = FS / (prof["speed"] / 32.0)
     theta = prof["beams"][b]["angle"] * 2 * math.pi / 65536
@@ -75,7 +121,54 @@ def float_delay(prof, b, e, m):
     r = m / 2
     fx = k * ox + r * math.sin(theta)
     fz = k * oz + r * math.cos(theta)
-    return r + math.hypot(fx - k * x, fz - k * z) + prof["beams"][b]["t0"] / 256
+    offset = (prof["beams"][b]["t0"] + prof["wave"]["offset"]) / 256
+    return float_tau(prof, k, fx, fz, r) + math.hypot(fx - k * x, fz - k * z) + offset
+
+
+def ring_terms(prof, wave, nb):
+    """Largest newest-sample and oldest-sample terms of the ring bounds, without t_w.
+
+    The bounds are those of the validation specification with the transmit
+    term T = tau - r of the coherent compounding specification, in float64.
+    """
+    k = FS / (prof["speed"] / 32.0)
+    trial = dict(prof, wave=wave)
+    first = prof["start"] / 2
+    last = (prof["start"] + prof["count"] - 1) / 2
+    newest = -math.inf
+    oldest = -math.inf
+    for b in range(nb):
+        beam = prof["beams"][b]
+        theta = beam["angle"] * 2 * math.pi / 65536
+        ux, uz = math.sin(theta), math.cos(theta)
+        ox, oz = [k * v * 1e-6 for v in beam["origin"]]
+        t0 = beam["t0"] / 256
+
+        def transmit(r):
+            fx, fz = ox + r * ux, oz + r * uz
+            return float_tau(trial, k, fx, fz, r) - r
+
+        t_first, t_last = transmit(first), transmit(last)
+        for e in range(len(prof["positions"])):
+            if not prof["enable"][e]:
+                continue
+            ex, ez = [k * v * 1e-6 for v in prof["positions"][e]]
+            oldest = max(oldest, (ex - ox) * ux + (ez - oz) * uz - t0 - t_last + 3)
+            lateral = abs(ex - ox)
+            entry = first if lateral == 0 else max(first, 2 * prof["fnum"] / 16 * lateral + 8)
+            if entry > last:
+                continue
+            fx, fz = ox + entry * ux, oz + entry * uz
+            newest = max(newest, math.hypot(fx - ex, fz - ez) - entry + t0 + t_first + 5)
+    return newest, oldest
+
+
+def ring_offset(prof, wave, nb):
+    """The largest t_w in 1/256 sample that meets both ring bounds, or None."""
+    newest, oldest = ring_terms(prof, wave, nb)
+    high = math.floor(256 * (prof["latency"] - newest))
+    low = math.ceil(256 * (prof["latency"] + oldest - (RING - 1)))
+    return high if high >= low else None
 
 
 def linear_array(n, pitch):
@@ -157,6 +250,51 @@ def profiles(build):
         "count": 64, "latency": 5, "positions": pos, "beams": beams, "window": window,
         "enable": enable, "nb": max(1, nbeams - 1), "edge": None, "single": True,
     })
+    for prof in out:
+        prof["wave"] = FOCUSED_WAVE
+    out += wave_profiles(out[:8])
+    return out
+
+
+def largest_angle(prof):
+    """The plane-wave angle of largest magnitude, at most 8,192, that the ring allows."""
+    for magnitude in range(8192, -1, -1):
+        for angle in (magnitude, -magnitude):
+            wave = {"kind": PLANE, "angle": angle, "source": (0, 0), "offset": 0}
+            if ring_offset(prof, wave, prof["nb"]) is not None:
+                return angle
+    raise ValueError(f"{prof['name']}: the ring allows no plane wave")
+
+
+def wave_profiles(corners):
+    """Plane and diverging waves at every corner of the accuracy sweep."""
+    out = []
+    for corner in corners:
+        nb = corner["nb"]
+        beams = corner["beams"][:nb]
+        steepest = max(beams, key=lambda beam: abs(beam["angle"]))["angle"]
+
+        # Virtual source at the bound, on the side away from the steepest beam,
+        # where the chord of |F - k v| bends most
+        depth = -(-4 * corner["speed"] // 17)
+        z_bound = min(beam["origin"][1] for beam in beams) - depth
+        x_bound = round(math.tan(math.pi / 6) * depth) * (-1 if steepest >= 0 else 1)
+        waves = [(f"plane {angle * 360 / 65536:+.2f} deg", PLANE, angle, (0, 0))
+                 for angle in (0, 2731, -2731, largest_angle(corner))]
+        waves.append(("diverging at the bound", DIVERGING, 0, (x_bound, z_bound)))
+        waves.append(("diverging far", DIVERGING, 0, (9000, -32768)))
+        for label, kind, angle, source in waves:
+            if kind == DIVERGING:
+                for beam in beams:
+                    if 17 * (beam["origin"][1] - source[1]) < 4 * corner["speed"]:
+                        raise ValueError(f"{corner['name']}: source {source} inside the bound")
+            wave = {"kind": kind, "angle": angle, "source": source, "offset": 0}
+            offset = ring_offset(corner, wave, nb)
+            if offset is None:
+                raise ValueError(f"{corner['name']}: the ring allows no {label}")
+            wave["offset"] = offset
+            name = f"{label} {corner['name'][len('corner '):]}"
+            out.append(dict(corner, name=name, wave=wave))
     return out
 
 
@@ -181,6 +319,11 @@ def load_words(prof, n, nbeams):
             rx[16 + e // 32] |= 1 << (e % 32)
     for w in range(64):
         words.append((LOAD_RX + w, rx[w]))
+    wave = prof["wave"]
+    words.append((LOAD_TX_WAVE, wave["kind"]))
+    words.append((LOAD_TX_WAVE + 1, wave["angle"] & 0xFFFF))
+    words.append((LOAD_TX_WAVE + 2, (wave["source"][0] & 0xFFFF) | ((wave["source"][1] & 0xFFFF) << 16)))
+    words.append((LOAD_TX_WAVE + 3, wave["offset"] & 0xFFFFFFFF))
     return words
 
 
@@ -209,6 +352,21 @@ def write_stimulus(build, path):
             f.write(f"D 0 {done_frame}\n")
         f.write(f"E {end}\n")
     print(f"check_dgen: wrote {len(plan)} firings to {path}")
+
+
+def project_taps(prof, n, nbeams):
+    """p, ph, w and D(m) of the project's delay generator model, shape (elements, beams, count)."""
+    image = types.SimpleNamespace(positions_um=prof["positions"], window=prof["window"])
+    beams = [Beam(origin_um=beam["origin"], angle=beam["angle"], t0=beam["t0"])
+             for beam in prof["beams"][:nbeams]]
+    profile = RxProfile(speed=prof["speed"], fnumber=prof["fnum"], start=prof["start"],
+                        count=prof["count"], latency=prof["latency"], beams=beams,
+                        aperture=[e for e in range(n) if prof["enable"][e]])
+    wave = prof["wave"]
+    wave = Wave(kind=wave["kind"], angle=wave["angle"], source_um=wave["source"], t_w=wave["offset"])
+    generator = DelayGenerator(image, profile, prof["nb"], n, slots=nbeams, wave=wave)
+    delay, phase, weight, fine, _ = generator.taps()
+    return delay, phase, weight, fine
 
 
 def read_dump(path, nbeams):
@@ -253,13 +411,18 @@ def check(build, dump):
         segments = (count + 15) // 16
         exact = [[[model_exact(prof, b, e, m0 + 16 * s) for s in range(segments + 1)]
                   for b in range(nbeams)] for e in range(n)]
+        project = project_taps(prof, n, nbeams)
+        project_errors = 0
+        previous = {}
+        falls = 0
         worst_active = 0.0
         worst_inactive = 0.0
         worst_point = 0.0
         active_taps = 0
         checked = 0
         errors = 0
-        print(f"check_dgen: checking '{name}' ({count} depths, {nb} beams)")
+        print(f"check_dgen: checking '{name}' ({count} depths, {nb} beams, "
+              f"t_w {prof['wave']['offset']})")
         frames = [(t_k + lat + m0 - PRIME_FRAMES + i, 1 + i, m0) for i in range(PRIME_FRAMES)]
         frames += [(t_k + lat + m, REC_SAMPLE, m) for m in range(m0, m0 + count)]
         for frame, kind, m in frames:
@@ -298,12 +461,27 @@ def check(build, dump):
                         if errors < 20:
                             failures.append(f"{name}: m={m} e={e} b={b} p,ph=({delay},{phase}) expected ({p},{ph})")
 
+                    # The project's model, bit for bit
+                    index = m - m0
+                    want = tuple(int(v[e, b, index]) for v in project)
+                    if (delay, phase, weight, d_design) != want[:3] + (want[3] % 2 ** 24,):
+                        errors += 1
+                        project_errors += 1
+                        if project_errors < 10:
+                            failures.append(f"{name}: m={m} e={e} b={b} p,ph,w,D=({delay},{phase},"
+                                            f"{weight},{d_design}) project model {want}")
+
                     # Weight by the integer aperture rule
                     w_model, active = model_weight(prof, nb, b, e, m0 + 16 * s)
                     if weight != w_model:
                         errors += 1
                         if errors < 20:
                             failures.append(f"{name}: m={m} e={e} b={b} w={weight} expected {w_model}")
+
+                    # Count depth steps at which an active tap's delay falls
+                    if kind == REC_SAMPLE and active and previous.get((e, b), d_full) > d_full:
+                        falls += 1
+                    previous[(e, b)] = d_full if kind == REC_SAMPLE and active else previous.get((e, b), d_full)
 
                     # Geometry against float64
                     err = abs(d_full / 256 - float_delay(prof, b, e, m))
@@ -358,18 +536,25 @@ def check(build, dump):
         if worst_active > 1 / 16:
             failures.append(f"{name}: active delay error {worst_active:.5f} above 1/16")
             errors += 1
-        summary.append((name, worst_point, worst_active, worst_inactive, checked, errors))
+        summary.append((name, worst_point, worst_active, worst_inactive, checked, errors,
+                        prof["wave"]["kind"]))
         print(f"check_dgen:   exact points {worst_point:.5f}, active taps {worst_active:.5f}, "
               f"inactive taps {worst_inactive:.5f} samples, {checked} taps "
-              f"({active_taps} active), {errors} errors")
+              f"({active_taps} active), {errors} errors, {project_errors} against the project model, "
+              f"{falls} falling active delays")
 
     extra = sorted(set(records) - expected_frames)
     if extra:
         failures.append(f"{len(extra)} records outside the lines, first at frame {extra[0]}")
 
     print("check_dgen: profile                                   exact pt  active   inactive")
-    for name, pt, act, ina, _, _ in summary:
+    for name, pt, act, ina, _, _, _ in summary:
         print(f"check_dgen: {name:40s} {pt:8.5f} {act:8.5f} {ina:9.5f}")
+    print("check_dgen: largest errors per transmit kind, in samples")
+    for kind, label in ((FOCUSED, "focused"), (PLANE, "plane"), (DIVERGING, "diverging")):
+        rows = [row for row in summary if row[6] == kind]
+        print(f"check_dgen: {label:40s} {max(r[1] for r in rows):8.5f} "
+              f"{max(r[2] for r in rows):8.5f} {max(r[3] for r in rows):9.5f} ({len(rows)} profiles)")
     for line in failures[:40]:
         print(f"check_dgen: error: {line}")
     ok = not failures
