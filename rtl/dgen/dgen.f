@@ -1,6 +1,7 @@
 rtl/dgen/szb_sqrt.sv
 rtl/dgen/szb_dgen_recip.sv
 rtl/dgen/szb_dgen_cordic.sv
+rtl/dgen/szb_dgen_load.sv
 rtl/dgen/szb_dgen_focus.sv
 rtl/dgen/szb_dgen_wave.sv
 rtl/dgen/szb_dgen_exact.sv

@@ -60,116 +60,52 @@ module szb_dgen #(
   end
 
   // Capture the load words
-  logic [             15:0]                  speed_q;
-  logic [    FnumWidth-1:0]                  fnum_q;
-  logic [   DepthWidth-1:0]                  start_q;
-  logic [   DepthWidth-1:0]                  count_q;
-  logic [             15:0]                  latency_q;
-  logic [     NumBeams-1:0][           15:0] origin_x_q;
-  logic [     NumBeams-1:0][           15:0] origin_z_q;
-  logic [     NumBeams-1:0][           15:0] angle_q;
-  logic [     NumBeams-1:0][           23:0] offset_q;
-  logic [     NumElems-1:0]                  enable_q;
-  logic [WindowEntries-1:0][WeightWidth-1:0] window_q;
-  szb_wave_e                                 wave_kind_q;
-  logic [             15:0]                  wave_angle_q;
-  logic [             15:0]                  source_x_q;
-  logic [             15:0]                  source_z_q;
-  logic [             23:0]                  wave_offset_q;
+  logic      [             15:0]                  speed;
+  logic      [    FnumWidth-1:0]                  fnum;
+  logic      [   DepthWidth-1:0]                  line_start;
+  logic      [   DepthWidth-1:0]                  line_count;
+  logic      [             15:0]                  latency;
+  logic      [     NumBeams-1:0][           15:0] origin_x;
+  logic      [     NumBeams-1:0][           15:0] origin_z;
+  logic      [     NumBeams-1:0][           15:0] angle;
+  logic      [     NumBeams-1:0][           23:0] offset;
+  logic      [     NumElems-1:0]                  enable;
+  logic      [WindowEntries-1:0][WeightWidth-1:0] window;
+  szb_wave_e                                      wave_kind;
+  logic      [             15:0]                  wave_angle;
+  logic      [             15:0]                  source_x;
+  logic      [             15:0]                  source_z;
+  logic      [             23:0]                  wave_offset;
+  logic                                           position_hit;
 
-  logic                                      profile_hit;
-  logic                                      wave_hit;
-  logic [LoadAddrWidth-1:0]                  profile_word;
-  logic                                      window_hit;
-  logic                                      position_hit;
+  szb_dgen_load #(
+      .NumBeams (NumBeams),
+      .NumElems (NumElems),
+      .FnumWidth(FnumWidth)
+  ) u_load (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (load_i),
+      .speed_o      (speed),
+      .fnum_o       (fnum),
+      .start_o      (line_start),
+      .count_o      (line_count),
+      .latency_o    (latency),
+      .origin_x_o   (origin_x),
+      .origin_z_o   (origin_z),
+      .angle_o      (angle),
+      .offset_o     (offset),
+      .enable_o     (enable),
+      .window_o     (window),
+      .wave_kind_o  (wave_kind),
+      .wave_angle_o (wave_angle),
+      .source_x_o   (source_x),
+      .source_z_o   (source_z),
+      .wave_offset_o(wave_offset)
+  );
 
-  assign profile_hit = load_i.valid && load_i.addr >= LoadAddrWidth'(LoadRxBase);
-  assign profile_word = load_i.addr - LoadAddrWidth'(LoadRxBase);
-  assign wave_hit     = load_i.valid && load_i.addr >= LoadAddrWidth'(LoadTxBase + TxWordKind)
-                        && load_i.addr <= LoadAddrWidth'(LoadTxBase + TxWordOffset);
-  assign window_hit   = load_i.valid && load_i.addr >= LoadAddrWidth'(ImgWindowBase)
-                        && load_i.addr < LoadAddrWidth'(ImgWindowBase + WindowEntries / 2);
   assign position_hit = load_i.valid && load_i.addr >= LoadAddrWidth'(ImgPositionBase)
                         && load_i.addr < LoadAddrWidth'(ImgPositionBase + NumElems);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      speed_q    <= '0;
-      fnum_q     <= '0;
-      start_q    <= '0;
-      count_q    <= '0;
-      latency_q  <= '0;
-      origin_x_q <= '0;
-      origin_z_q <= '0;
-      angle_q    <= '0;
-      offset_q   <= '0;
-      enable_q   <= '0;
-      window_q   <= '0;
-      wave_kind_q   <= WaveFocused;
-      wave_angle_q  <= '0;
-      source_x_q    <= '0;
-      source_z_q    <= '0;
-      wave_offset_q <= '0;
-    end else begin
-      if (profile_hit) begin
-        if (profile_word == LoadAddrWidth'(RxWordSpeed)) begin
-          speed_q <= load_i.data[15:0];
-          fnum_q  <= load_i.data[23:16];
-        end
-        if (profile_word == LoadAddrWidth'(RxWordDepth)) begin
-          start_q <= load_i.data[15:0];
-          count_q <= load_i.data[31:16];
-        end
-        if (profile_word == LoadAddrWidth'(RxWordLatency)) begin
-          latency_q <= load_i.data[15:0];
-        end
-        for (int b = 0; b < NumBeams; b++) begin
-          if (profile_word == LoadAddrWidth'(RxWordBeam + RxWordsPerBeam * b)) begin
-            origin_x_q[b] <= load_i.data[15:0];
-            origin_z_q[b] <= load_i.data[31:16];
-          end
-          if (profile_word == LoadAddrWidth'(RxWordBeam + RxWordsPerBeam * b + 1)) begin
-            angle_q[b] <= load_i.data[15:0];
-          end
-          if (profile_word == LoadAddrWidth'(RxWordBeam + RxWordsPerBeam * b + 2)) begin
-            offset_q[b] <= load_i.data[23:0];
-          end
-        end
-        for (int w = 0; w < (NumElems + 31) / 32; w++) begin
-          if (profile_word == LoadAddrWidth'(RxWordAperture + w)) begin
-            for (int i = 0; i < 32; i++) begin
-              if (32 * w + i < NumElems) begin
-                enable_q[32*w+i] <= load_i.data[i];
-              end
-            end
-          end
-        end
-      end
-      if (wave_hit) begin
-        if (load_i.addr == LoadAddrWidth'(LoadTxBase + TxWordKind)) begin
-          wave_kind_q <= szb_wave_e'(load_i.data[1:0]);
-        end
-        if (load_i.addr == LoadAddrWidth'(LoadTxBase + TxWordAngle)) begin
-          wave_angle_q <= load_i.data[15:0];
-        end
-        if (load_i.addr == LoadAddrWidth'(LoadTxBase + TxWordSource)) begin
-          source_x_q <= load_i.data[15:0];
-          source_z_q <= load_i.data[31:16];
-        end
-        if (load_i.addr == LoadAddrWidth'(LoadTxBase + TxWordOffset)) begin
-          wave_offset_q <= load_i.data[23:0];
-        end
-      end
-      if (window_hit) begin
-        for (int w = 0; w < WindowEntries / 2; w++) begin
-          if (load_i.addr == LoadAddrWidth'(ImgWindowBase + w)) begin
-            window_q[2*w]   <= load_i.data[15:0];
-            window_q[2*w+1] <= load_i.data[31:16];
-          end
-        end
-      end
-    end
-  end
 
   // Setup engines
   logic                                         recip_start_q;
@@ -193,7 +129,7 @@ module szb_dgen #(
   logic                                         tilt_done;
   logic signed [ TrigWidth-1:0]                 tilt_cos;
   logic signed [ TrigWidth-1:0]                 tilt_sin;
-  logic        [ BeamWidth:0]                   tilt_step_q;
+  logic        [   BeamWidth:0]                 tilt_step_q;
   logic                                         tilt_done_q;
   logic        [          15:0]                 tilt_angle;
   logic        [ TrigWidth-1:0]                 normal_x_q;
@@ -211,7 +147,7 @@ module szb_dgen #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .start_i(recip_start_q),
-      .speed_i(speed_q),
+      .speed_i(speed),
       .done_o (recip_done),
       .scale_o(scale)
   );
@@ -223,15 +159,15 @@ module szb_dgen #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .start_i(cordic_start_q),
-      .angle_i(angle_q[trig_beam_q]),
+      .angle_i(angle[trig_beam_q]),
       .done_o (cordic_done),
       .cos_o  (cordic_cos),
       .sin_o  (cordic_sin)
   );
 
   // Plane-wave angles: alpha first, then theta_b - alpha for each beam
-  assign tilt_angle = tilt_step_q == '0 ? wave_angle_q
-                      : angle_q[BeamWidth'(tilt_step_q - 1'b1)] - wave_angle_q;
+  assign tilt_angle = tilt_step_q == '0 ? wave_angle
+                      : angle[BeamWidth'(tilt_step_q - 1'b1)] - wave_angle;
 
   szb_dgen_cordic #(
       .AngleWidth(16),
@@ -246,7 +182,7 @@ module szb_dgen #(
       .sin_o  (tilt_sin)
   );
 
-  assign plane = wave_kind_q == WavePlane;
+  assign plane = wave_kind == WavePlane;
 
   for (genvar b = 0; b < NumBeams; b++) begin : g_focus
     szb_dgen_focus #(
@@ -260,9 +196,9 @@ module szb_dgen #(
         .rst_ni    (rst_ni),
         .init_i    (focus_init_q),
         .scale_i   (scale),
-        .origin_x_i(origin_x_q[b]),
-        .origin_z_i(origin_z_q[b]),
-        .depth_i   (start_q),
+        .origin_x_i(origin_x[b]),
+        .origin_z_i(origin_z[b]),
+        .depth_i   (line_start),
         .sin_i     (sin_q[b]),
         .cos_i     (cos_q[b]),
         .step_i    (focus_step),
@@ -283,9 +219,9 @@ module szb_dgen #(
         .rst_ni    (rst_ni),
         .init_i    (focus_init_q),
         .scale_i   (scale),
-        .origin_x_i(origin_x_q[b]),
-        .origin_z_i(origin_z_q[b]),
-        .depth_i   (start_q),
+        .origin_x_i(origin_x[b]),
+        .origin_z_i(origin_z[b]),
+        .depth_i   (line_start),
         .normal_x_i(plane ? normal_x_q : '0),
         .normal_z_i(plane ? normal_z_q : '0),
         .slope_i   (plane ? slope_q[b] : TrigOne),
@@ -361,8 +297,8 @@ module szb_dgen #(
 
       // Settle the line base while the profile loads
       if (state_q == StLoad || state_q == StTrig) begin
-        base_partial_q <= start_frame_q + FrameWidth'(latency_q);
-        base_q         <= base_partial_q + FrameWidth'(start_q);
+        base_partial_q <= start_frame_q + FrameWidth'(latency);
+        base_q         <= base_partial_q + FrameWidth'(line_start);
         base_before_q  <= base_q - 1'b1;
       end
 
@@ -401,7 +337,7 @@ module szb_dgen #(
             trig_done_q    <= 1'b0;
             tilt_step_q    <= '0;
             tilt_done_q    <= 1'b0;
-            segments_q     <= (count_q + DepthWidth'(15)) >> 4;
+            segments_q     <= (line_count + DepthWidth'(15)) >> 4;
           end
         end
 
@@ -433,7 +369,7 @@ module szb_dgen #(
           if (trig_done_q && tilt_done_q && recip_done && !recip_start_q) begin
             state_q      <= StFocus;
             focus_init_q <= 1'b1;
-            ratio_q      <= RatioWidth'(scale) * RatioWidth'(fnum_q);
+            ratio_q      <= RatioWidth'(scale) * RatioWidth'(fnum);
           end
         end
 
@@ -444,7 +380,7 @@ module szb_dgen #(
             issue_origin_q <= 1'b1;
             issue_init_q   <= 1'b1;
             issue_bank_q   <= 1'b0;
-            issue_depth_q  <= start_q;
+            issue_depth_q  <= line_start;
           end
         end
 
@@ -453,13 +389,13 @@ module szb_dgen #(
             issue_wave_q  <= 1'b1;
             issue_init_q  <= 1'b0;
             issue_bank_q  <= 1'b0;
-            issue_depth_q <= start_q + DepthWidth'(16);
+            issue_depth_q <= line_start + DepthWidth'(16);
           end
           if (issue_last && !issue_init_q) begin
             state_q       <= StRun;
             passes_left_q <= segments_q - 1'b1;
             pass_frame_q  <= base_q - FrameWidth'(2);
-            pass_depth_q  <= start_q + DepthWidth'(32);
+            pass_depth_q  <= line_start + DepthWidth'(32);
             pass_bank_q   <= 1'b1;
           end
         end
@@ -517,13 +453,13 @@ module szb_dgen #(
       .scale_i         (scale),
       .ratio_i         (ratio_q),
       .beam_count_i    (beam_count_q),
-      .enable_i        (enable_q),
-      .window_i        (window_q),
-      .origin_x_i      (origin_x_q),
-      .offset_i        (offset_q),
-      .wave_kind_i     (wave_kind_q),
-      .source_i        ({source_z_q, source_x_q}),
-      .wave_offset_i   (wave_offset_q),
+      .enable_i        (enable),
+      .window_i        (window),
+      .origin_x_i      (origin_x),
+      .offset_i        (offset),
+      .wave_kind_i     (wave_kind),
+      .source_i        ({source_z, source_x}),
+      .wave_offset_i   (wave_offset),
       .wave_line_i     (wave_line),
       .wave_step_o     (wave_step),
       .focus_x_i       (focus_x),
@@ -556,7 +492,7 @@ module szb_dgen #(
   logic signed [   FrameWidth-1:0] count_before;
 
   assign armed        = state_q == StRun;
-  assign count_before = signed'(FrameWidth'(count_q) - 1'b1);
+  assign count_before = signed'(FrameWidth'(line_count) - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -603,12 +539,12 @@ module szb_dgen #(
           kind_next_q <= RecPrime2;
         end else if (armed && (rel_q == -1)) begin
           kind_next_q <= RecPrime3;
-        end else if (armed && !rel_q[FrameWidth-1] && rel_q < signed'(FrameWidth'(count_q))) begin
+        end else if (armed && !rel_q[FrameWidth-1] && rel_q < signed'(FrameWidth'(line_count))) begin
           kind_next_q <= RecSample;
         end else begin
           kind_next_q <= RecIdle;
         end
-        if (armed && !rel_q[FrameWidth-1] && rel_q >= signed'(FrameWidth'(count_q))) begin
+        if (armed && !rel_q[FrameWidth-1] && rel_q >= signed'(FrameWidth'(line_count))) begin
           line_over_q <= 1'b1;
         end
       end
@@ -617,8 +553,8 @@ module szb_dgen #(
       if (time_i.slot == SlotWidth'(2)) begin
         line_next_q.valid  <= kind_next_q != RecIdle;
         line_next_q.first  <= kind_next_q != RecIdle && ahead_q == '0;
-        line_next_q.last   <= kind_next_q != RecIdle && ahead_q == FrameWidth'(count_q) - 1'b1;
-        line_next_q.depth  <= start_q + DepthWidth'(ahead_q);
+        line_next_q.last   <= kind_next_q != RecIdle && ahead_q == FrameWidth'(line_count) - 1'b1;
+        line_next_q.depth  <= line_start + DepthWidth'(ahead_q);
         line_next_q.newest <= base_q + ahead_q;
         load_bank_q        <= ahead_q[4];
         load_zero_q        <= kind_next_q == RecIdle;
@@ -713,6 +649,21 @@ module szb_dgen #(
   endproperty
   a_pass_state :
   assert property (p_pass_state);
+
+  // The transmit constants are in place at every wave slot
+  property p_wave_ready;
+    @(posedge clk_i) disable iff (!rst_ni) issue_wave_q |-> &wave_done && tilt_done_q;
+  endproperty
+  a_wave_ready :
+  assert property (p_wave_ready);
+
+  // A running line's wave slot takes slot 1, and its elements follow from slot 2
+  property p_wave_slot;
+    @(posedge clk_i) disable iff (!rst_ni)
+      issue_wave_q && state_q == StRun |-> time_i.slot == SlotWidth'(1);
+  endproperty
+  a_wave_slot :
+  assert property (p_wave_slot);
 
   // Slot numbers stay inside the frame
   property p_slot_range;

@@ -13,41 +13,41 @@ module szb_dgen_exact #(
     localparam int unsigned WeightWidth = szb_pkg::WeightWidth,
     localparam int unsigned DepthWidth = szb_pkg::DepthWidth
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
-    input  logic                                               position_write_i,
-    input  logic [             ElemWidth-1:0]                  position_addr_i,
-    input  logic [                      31:0]                  position_data_i,
-    input  logic                                               issue_valid_i,
-    input  logic                                               issue_wave_i,
-    input  logic                                               issue_origin_i,
-    input  logic                                               issue_init_i,
-    input  logic                                               issue_bank_i,
-    input  logic [             ElemWidth-1:0]                  issue_elem_i,
-    input  logic [            DepthWidth-1:0]                  issue_depth_i,
-    input  logic [            ScaleWidth-1:0]                  scale_i,
-    input  logic [            RatioWidth-1:0]                  ratio_i,
-    input  logic [                       2:0]                  beam_count_i,
-    input  logic [              NumElems-1:0]                  enable_i,
-    input  logic [szb_pkg::WindowEntries-1:0][WeightWidth-1:0] window_i,
-    input  logic [              NumBeams-1:0][           15:0] origin_x_i,
-    input  logic [              NumBeams-1:0][           23:0] offset_i,
-    input  szb_pkg::szb_wave_e                                 wave_kind_i,
-    input  logic [                      31:0]                  source_i,
-    input  logic [                      23:0]                  wave_offset_i,
-    input  logic [              NumBeams-1:0][           27:0] wave_line_i,
-    output logic                                               wave_step_o,
-    input  logic [              NumBeams-1:0][ FocusWidth-1:0] focus_x_i,
-    input  logic [              NumBeams-1:0][ FocusWidth-1:0] focus_z_i,
-    output logic                                               focus_step_o,
-    output logic                                               busy_o,
-    output logic                                               write_valid_o,
-    output logic                                               write_init_o,
-    output logic                                               write_bank_o,
-    output logic [             ElemWidth-1:0]                  write_elem_o,
-    output logic [              NumBeams-1:0][ AccumWidth-1:0] write_accum_o,
-    output logic [              NumBeams-1:0][  StepWidth-1:0] write_step_o,
-    output logic [              NumBeams-1:0][WeightWidth-1:0] write_weight_o
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  logic                                                             position_write_i,
+    input  logic               [             ElemWidth-1:0]                  position_addr_i,
+    input  logic               [                      31:0]                  position_data_i,
+    input  logic                                                             issue_valid_i,
+    input  logic                                                             issue_wave_i,
+    input  logic                                                             issue_origin_i,
+    input  logic                                                             issue_init_i,
+    input  logic                                                             issue_bank_i,
+    input  logic               [             ElemWidth-1:0]                  issue_elem_i,
+    input  logic               [            DepthWidth-1:0]                  issue_depth_i,
+    input  logic               [            ScaleWidth-1:0]                  scale_i,
+    input  logic               [            RatioWidth-1:0]                  ratio_i,
+    input  logic               [                       2:0]                  beam_count_i,
+    input  logic               [              NumElems-1:0]                  enable_i,
+    input  logic               [szb_pkg::WindowEntries-1:0][WeightWidth-1:0] window_i,
+    input  logic               [              NumBeams-1:0][           15:0] origin_x_i,
+    input  logic               [              NumBeams-1:0][           23:0] offset_i,
+    input  szb_pkg::szb_wave_e                                               wave_kind_i,
+    input  logic               [                      31:0]                  source_i,
+    input  logic               [                      23:0]                  wave_offset_i,
+    input  logic               [              NumBeams-1:0][           27:0] wave_line_i,
+    output logic                                                             wave_step_o,
+    input  logic               [              NumBeams-1:0][ FocusWidth-1:0] focus_x_i,
+    input  logic               [              NumBeams-1:0][ FocusWidth-1:0] focus_z_i,
+    output logic                                                             focus_step_o,
+    output logic                                                             busy_o,
+    output logic                                                             write_valid_o,
+    output logic                                                             write_init_o,
+    output logic                                                             write_bank_o,
+    output logic               [             ElemWidth-1:0]                  write_elem_o,
+    output logic               [              NumBeams-1:0][ AccumWidth-1:0] write_accum_o,
+    output logic               [              NumBeams-1:0][  StepWidth-1:0] write_step_o,
+    output logic               [              NumBeams-1:0][WeightWidth-1:0] write_weight_o
 );
 
   import szb_pkg::*;
@@ -237,8 +237,8 @@ module szb_dgen_exact #(
     logic signed [             StepWidth-1:0] step_q;
 
     // Subtract the element term from the focal point, or from zero for k |v|
-    logic signed [TermWidth-1:0] from_x;
-    logic signed [TermWidth-1:0] from_z;
+    logic signed [             TermWidth-1:0] from_x;
+    logic signed [             TermWidth-1:0] from_z;
     assign from_x = side_q[StageDiff].origin ? '0 : snap_x_q[b];
     assign from_z = side_q[StageDiff].origin ? '0 : snap_z_q[b];
 
@@ -443,7 +443,7 @@ module szb_dgen_exact #(
   end
 
   // Step the plane or focused term as the wave slot reads it
-  assign wave_step_o = side_q[StageRoot-1].wave && !side_q[StageRoot-1].origin;
+  assign wave_step_o   = side_q[StageRoot-1].wave && !side_q[StageRoot-1].origin;
 
   // Drive the write bus
   assign write_valid_o = side_q[Latency].valid;
@@ -491,8 +491,9 @@ module szb_dgen_exact #(
 
   // Every pass starts right after its wave slot, and the source slot comes right before one
   property p_wave_leads;
-    @(posedge clk_i) disable iff (!rst_ni)
-      issue_valid_i && issue_elem_i == '0 |-> $past(issue_wave_i && !issue_origin_i);
+    @(posedge clk_i) disable iff (!rst_ni) issue_valid_i && issue_elem_i == '0 |-> $past(
+        issue_wave_i && !issue_origin_i
+    );
   endproperty
   a_wave_leads :
   assert property (p_wave_leads);
