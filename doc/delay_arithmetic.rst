@@ -134,6 +134,12 @@ exact. The distance is rounded to 8 fraction bits, half up. The focal point
 advances by ``32 * SIN_b`` and ``32 * COS_b`` from one segment to the next,
 which the hardware adds instead of multiplying.
 
+This is the exact point of a focused transmit. For a plane or diverging
+transmit wave, :doc:`compounding` replaces the range ``r`` by the wave's
+transmit term, rounded together with the distance, and adds the wave's time
+offset ``t_w``. For the focused kind its rule gives the exact point above bit
+for bit.
+
 The exact points are computed for ``s = 0`` to ``S``, where
 ``S = (count + 15) // 16`` is the number of segments of the line, so the last
 exact point lies at most 16 depths beyond the last depth of the line.
@@ -217,12 +223,37 @@ Widths
    * - ``R``
      - unsigned 27 bits
      - 12 fraction bits
+   * - ``SA``, ``CA``, ``CD``
+     - signed 32 bits
+     - 30 fraction bits
+   * - ``OX``, ``OZ``
+     - signed 24 bits
+     - 12 fraction bits, because ``|K * ox_b|`` stays below 2^42
+   * - ``OX * SA + OZ * CA``
+     - signed 56 bits
+     - 42 fraction bits
+   * - ``A_b``
+     - signed 24 bits
+     - 12 fraction bits
+   * - ``m * CD``
+     - signed 47 bits
+     - 31 fraction bits
+   * - ``VX``, ``VZ``, ``GX``, ``GZ``
+     - signed 28 bits
+     - 12 fraction bits
+   * - ``V``, ``isqrt(GX * GX + GZ * GZ)``
+     - unsigned 27 bits
+     - 12 fraction bits
+   * - ``TAU``, ``TAU + R + 8``
+     - 28 bits, modulo 2^28
+     - 12 fraction bits, of which bits 27:4 reach ``D``
    * - ``D``
      - 24 bits, modulo 2^24
-     - 8 fraction bits, so bits 31:24 of ``t0_b`` have no effect
+     - 8 fraction bits, so bits 31:24 of ``t0_b`` and ``t_w`` have no effect
    * - ``Delta_s``
      - signed 16 bits
-     - between -2 and 4,098 for every profile
+     - between -2 and 4,098 for a focused transmit, -2,050 and 4,098 for a
+       plane wave, and -4,098 and 4,098 for a diverging wave
    * - ``E``
      - 28 bits, modulo 2^28
      - only ``p`` and ``ph`` are taken from it
@@ -235,8 +266,13 @@ Widths
 
 ``D`` wraps modulo 2^24 and ``E`` modulo 2^28. Because ``p`` is taken modulo
 2^16, the wrap never changes ``p`` or ``ph``, and a model with unbounded
-integers gives the same outputs. ``Delta_s`` is small because the exact delay
-never decreases with depth and grows by at most one sample per depth sample.
+integers gives the same outputs. ``Delta_s`` is small because the receive
+distance changes by at most one sample per sample of range. The transmit term
+grows by one sample per sample of range for a focused transmit, by 0 to 1
+sample for a plane wave and by -1 to 1 sample for a diverging wave. A focused
+delay therefore never decreases with depth, while the delay of a plane or
+diverging wave can, and every delay grows by at most one sample per depth
+sample.
 
 Accuracy
 --------
@@ -270,34 +306,77 @@ The corners that bound the chord error are 1,400 and 1,650 m/s, pitches of
 and between elements, start depths that are not multiples of 16 and F-number
 1.0, including the first segments of the line.
 
-The unit test runs these corners. It compares every tap of every record bit
-for bit with a fixed-point model written from this specification, and with
-the float64 reference. The largest errors over its twelve profiles, in
-samples, are:
+The same targets hold for a plane or diverging transmit wave, against the
+float64 reference of :doc:`compounding`.
+
+The unit test runs these corners with a focused transmit. At each of the
+eight corner profiles it also runs plane waves at 0 and plus or minus 2,731
+units (15 degrees) and at the largest angle that the ring bounds of
+:doc:`compounding` allow for the profile, which is 8,192 units (45 degrees)
+at every corner. It runs diverging waves with the virtual source at the bound
+``17 (oz_b - z_v) = 4 c``, placed 30 degrees to the side opposite the most
+steered beam, and far away at ``(9,000, -32,768)`` micrometres. Each wave
+profile has the largest ``t_w`` that the ring bounds allow. The test compares
+every tap of every record bit for bit with a fixed-point model written from
+this specification and :doc:`compounding`, and with the project's delay
+generator model, and it measures every delay against the float64 reference.
+The largest errors, in samples, are:
 
 .. list-table::
    :header-rows: 1
 
-   * - build and target
+   * - build and transmit
+     - profiles
      - exact points
      - active taps
      - inactive taps
-   * - reduced, ``make -C dv/unit/dgen test``
+   * - reduced, focused
+     - 12
      - 0.00220
      - 0.0234
      - 1.40
-   * - full, ``make -C dv/unit/dgen test-full``
+   * - reduced, plane
+     - 32
+     - 0.00237
+     - 0.0243
+     - 1.31
+   * - reduced, diverging
+     - 16
+     - 0.00260
+     - 0.0332
+     - 1.31
+   * - full, focused
+     - 12
      - 0.00222
      - 0.0236
      - 1.40
+   * - full, plane
+     - 32
+     - 0.00241
+     - 0.0243
+     - 1.31
+   * - full, diverging
+     - 16
+     - 0.00265
+     - 0.0411
+     - 1.33
+
+``make -C dv/unit/dgen test`` measures the reduced rows and
+``make -C dv/unit/dgen test-full`` measures both builds. The largest error of
+a diverging wave comes at the virtual-source bound, where the chords of the
+transmit term and of the receive distance add.
 
 Setup timing
 ------------
 
-The reciprocal, the CORDIC (one beam after the other), the focal points, the
+The reciprocal, two CORDICs, the focal points, the transmit constants, the
 exact points ``D_0`` and ``D_1`` and the weights of segment 0 are computed after
-``load_done``. Segment 0 is in place 459 cycles after ``load_done`` in the
-full build and 171 cycles after it in the reduced build, as
+``load_done``. The steering CORDIC takes the beams one after the other. The
+second CORDIC takes ``alpha`` and then ``theta_b - alpha`` for each beam, so it
+runs one angle longer, for every kind alike. Beside the focal points, each
+beam then forms ``A_b`` and ``m0 * CD`` by serial multiplication in 41 cycles.
+Segment 0 is in place 503 cycles after ``load_done`` in the full build and
+215 cycles after it in the reduced build, for every transmit kind, as
 ``make -C dv/unit/dgen test-full`` reports for every firing.
 
 The first priming record of a line is loaded into the output registers in
@@ -312,8 +391,31 @@ output in slot 0 of frame ``T_k + 1``. An assertion checks in every firing
 that segment 0 is in place before the first priming record is loaded.
 
 After the setup, the exact points ``D_{s+1}`` and the weights of segment
-``s`` are issued one element per cycle, for all beams at once, from slot 1 of
+``s`` are issued one element per cycle, for all beams at once, from slot 2 of
 the frame two frames before segment ``s - 1`` starts. They leave the 39-stage
 pipeline during segment ``s - 1`` into the second of two banks per element and
 beam, so they are in place before segment ``s`` starts and never overwrite the
 bank in use.
+
+Transmit term
+-------------
+
+Each pass of exact points starts with one wave slot in slot 1, ahead of its
+first element. In that cycle every beam's square-root lane takes the virtual
+source instead of an element, so it computes ``isqrt(GX * GX + GZ * GZ)``
+for its beam at the pass's depth with the same multipliers and root. The
+lane's transmit term is latched as the wave slot leaves the root, one cycle
+before the pass's first element arrives there, and is held for the whole
+pass. A diverging wave takes the root less ``V``. The other kinds take
+``A_b + ((m * CD + 2**18) >>> 19)`` from a per-beam accumulator of ``m * CD``
+that steps by ``16 * CD`` per pass. The focused kind uses the same path with
+``A_b = 0`` and ``CD = 2**30``, which gives ``2048 * m`` exactly. Before the
+first pass, one source slot computes ``V`` in the same lanes with the focal
+point replaced by zero.
+
+A pass therefore keeps each lane busy for ``N + 1`` of the 160 cycles of a
+segment: 129 cycles in the full build and 17 in the reduced build. The two
+setup passes and the source slot take ``2 N + 3`` cycles. Assertions check
+that a wave slot never shares a cycle with an element, that each pass's first
+element follows its wave slot, and that the transmit term changes only
+between passes.
