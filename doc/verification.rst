@@ -934,7 +934,7 @@ reported without failing the target.
    * - ``pulser_model_unit``
      - the testbench's pulser model against a legal firing and each kind of violation
    * - ``dgen_unit``
-     - delay accuracy at the DR-01 corners, window weights at the aperture center, edge and beyond (DR-04), a sound speed change between firings, a one-element aperture at depth zero
+     - delay accuracy at the DR-01 corners with a focused transmit, and with plane waves at 0, plus or minus 15 and 45 degrees and diverging waves at the virtual-source bound and far away, bit for bit against two fixed-point models; window weights at the aperture center, edge and beyond (DR-04), a sound speed change between firings, a one-element aperture at depth zero
    * - ``valid_unit``
      - one case per validation code, the phased 45-degree and linear edge profiles (DR-07), each ring bound one sample over, the PRI limit, the duty walk and the duty across a swap at the limit and one over, random lists near the duty bound, the worst-case cycle count
    * - ``cdly_unit``

@@ -118,8 +118,8 @@ about 101 CPU minutes in all. `make test` took 41 min of it, of which about
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| delay error of active taps against float64 geometry | 1/16 sample (0.0625) | 0.0236 samples worst (full build), 0.0234 (reduced) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
-| fixed-point error of the exact points | below 1/256 sample | 0.0022 samples worst | `make test` (`dgen_unit`) |
+| delay error of active taps against float64 geometry | 1/16 sample (0.0625) | focused transmit 0.0236 samples worst (full build) and 0.0234 (reduced), plane waves 0.0243 (both), diverging waves 0.0411 (full) and 0.0332 (reduced) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
+| fixed-point error of the exact points | below 1/256 sample | 0.0027 samples worst (diverging waves, full build) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
 | RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 50.8 dB linear at f_s/4 (101 effective channels), 51.4 dB phased at f_s/4 and 53.0 dB at f_s/8 (111), with the echoes generated in the testbench | `make test` (`top_rf48_*`) |
 | published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
 | 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
