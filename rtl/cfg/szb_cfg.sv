@@ -112,6 +112,7 @@ module szb_cfg
 
   // Validator
   logic valid_start;
+  logic valid_group_swap;
   logic validating;
   logic valid_image_req;
   logic [ImageAddrWidth-1:0] valid_image_addr;
@@ -308,12 +309,17 @@ module szb_cfg
       .probe_change_o    (probe_change)
   );
 
+  // The commit queue does not carry the GROUP bit yet, so every command is validated for the
+  // first-boundary swap.
+  assign valid_group_swap = 1'b0;
+
   szb_valid #(
       .Cfg(Cfg)
   ) u_valid (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (valid_start),
+      .group_swap_i (valid_group_swap),
       .probe_id_i   (probe_id_i),
       .safe_limits_i(safe_limits_i),
       .duty_used_i  (duty_used_i),

@@ -6,6 +6,7 @@ module szb_valid #(
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
     input  logic                                                   start_i,
+    input  logic                                                   group_swap_i,
     input  logic                      [                       7:0] probe_id_i,
     input  szb_pkg::szb_safe_limits_t                              safe_limits_i,
     input  logic                      [                      23:0] duty_used_i,
@@ -279,17 +280,37 @@ module szb_valid #(
       .opening_o   (duty_opening)
   );
 
-  // Add the live estimate and two old-bank firings of up to two bursts each to the opening.
-  // The commit logic counts the sequencer's boundaries from the cycle of the estimate that
-  // this sum holds, so no boundary falls between the sample and the count.
+  // Old-bank firings before the swap, each of up to two bursts: 2, or 17 in group mode
+  logic                 group_swap_q;
+  logic [DutyWidth-1:0] old_firings_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_swap_q  <= 1'b0;
+      old_firings_q <= '0;
+    end else begin
+      if (start_i && state_q == StIdle) begin
+        group_swap_q <= group_swap_i;
+      end
+      if (group_swap_q) begin
+        old_firings_q <= DutyWidth'({safe_limits_i.burst_max, 5'b0}) +
+            DutyWidth'({safe_limits_i.burst_max, 1'b0});
+      end else begin
+        old_firings_q <= DutyWidth'({safe_limits_i.burst_max, 2'b0});
+      end
+    end
+  end
+
+  // Add the live estimate and the old-bank firings to the opening. The commit logic counts
+  // the sequencer's boundaries from the cycle of the estimate that this sum holds, so no
+  // boundary falls between the sample and the count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       swap_total_q <= '0;
       swap_bad_q   <= 1'b0;
       duty_idle_q  <= '0;
     end else begin
-      swap_total_q <= duty_opening + DutyWidth'(duty_used_i) +
-          DutyWidth'({safe_limits_i.burst_max, 2'b0});
+      swap_total_q <= duty_opening + DutyWidth'(duty_used_i) + old_firings_q;
       swap_bad_q <= swap_total_q > DutyWidth'(safe_limits_i.duty_max);
       duty_idle_q <= {duty_idle_q[0], !duty_pending_q && !duty_busy};
     end
@@ -608,7 +629,8 @@ module szb_valid #(
   end
 
   // Lowest failing code
-  logic [15:0] failed;
+  localparam int unsigned NumCodes = 18;
+  logic [NumCodes-1:0] failed;
   szb_val_code_e code;
 
   always_comb begin
@@ -631,9 +653,9 @@ module szb_valid #(
     failed[ValTxLimit] = tx_limit_bad;
     failed[ValDuty] = duty_list_bad || swap_bad_q;
     code = ValPass;
-    for (int c = 15; c >= 1; c--) begin
+    for (int c = NumCodes - 1; c >= 1; c--) begin
       if (failed[c]) begin
-        code = szb_val_code_e'(c);
+        code = szb_val_code_e'(5'(c));
       end
     end
   end

@@ -31,7 +31,7 @@ SETUP_FRAMES = 128
 
 # Safety limits and live duty estimate of a case, unless it sets its own
 LIMITS = dict(burst_max=4000, hv_max=2, block_log2=16, blocks=8, duty_max=(1 << 24) - 1,
-              duty_used=0)
+              duty_used=0, group_swap=0)
 
 # A ring slack below this many samples is too close to call for a conservative check
 AMBIGUOUS = 0.25
@@ -270,7 +270,8 @@ def duty_values(bank, listed, used_tx):
 
     opening = laps + window_sum(0) + boundaries
     playing = max(burst[t] + laps + window_sum(t + 1) for t in range(count)) + boundaries
-    swap = opening + limits["duty_used"] + 4 * limits["burst_max"]
+    old_firings = 17 if limits["group_swap"] else 2
+    swap = opening + limits["duty_used"] + old_firings * 2 * limits["burst_max"]
     return playing, swap
 
 
@@ -720,6 +721,18 @@ def cases(cfg, random_count, duty_count):
     add("duty_list_entry_over", bank, DUTY)
     add("pass_duty_swap_limit", duty_bank(duty_used=24080 - 16196), PASS)
     add("duty_swap_over", duty_bank(duty_used=24080 - 16195), DUTY)
+    # Group mode counts 17 old firings of two bursts each instead of 2
+    bank = duty_bank(duty_max=100000, group_swap=1)
+    bank.finish()
+    used = {e & 0xFF for e in bank.entries}
+    group_used = 100000 - duty_values(bank, bank.entries, used)[1]
+    assert group_used > 0
+    add("pass_duty_group_swap_limit", duty_bank(duty_max=100000, group_swap=1,
+                                                duty_used=group_used), PASS)
+    add("duty_group_swap_over", duty_bank(duty_max=100000, group_swap=1,
+                                          duty_used=group_used + 1), DUTY)
+    add("pass_duty_single_swap_group_over", duty_bank(duty_max=100000, group_swap=0,
+                                                      duty_used=group_used + 1), PASS)
     for name, limits in (("laps", dict(block_log2=22, blocks=15)),
                          ("short", dict(block_log2=4, blocks=1)),
                          ("clip_low", dict(block_log2=1, blocks=2)),
@@ -816,7 +829,8 @@ def main():
             list_path = os.path.join(args.out, f"{name}.list.hex")
             bank.write(image_path, list_path)
             limits = " ".join(str(bank.limits[key]) for key in
-                              ("burst_max", "hv_max", "block_log2", "blocks", "duty_max", "duty_used"))
+                              ("burst_max", "hv_max", "block_log2", "blocks", "duty_max", "duty_used",
+                               "group_swap"))
             handle.write(f"{name} {code} {probe:02x} {image_path} {list_path} {limits}\n")
             print(f"build_images: {args.config} {name} expects code {code}")
     print(f"build_images: {len(built)} cases written to {manifest}")

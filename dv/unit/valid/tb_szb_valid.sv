@@ -15,6 +15,7 @@ module tb_szb_valid;
   logic                             clk;
   logic                             rst_n;
   logic                             start;
+  logic                             group_swap;
   logic             [          7:0] probe_id;
   szb_safe_limits_t                 safe_limits;
   logic             [         23:0] duty_used;
@@ -47,6 +48,7 @@ module tb_szb_valid;
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .start_i      (start),
+      .group_swap_i (group_swap),
       .probe_id_i   (probe_id),
       .safe_limits_i(safe_limits),
       .duty_used_i  (duty_used),
@@ -87,9 +89,11 @@ module tb_szb_valid;
     int blocks;
     int duty_max;
     int used;
+    int group_mode;
 
     rst_n = 1'b0;
     start = 1'b0;
+    group_swap = 1'b0;
     probe_id = '0;
     safe_limits = '0;
     duty_used = '0;
@@ -112,7 +116,7 @@ module tb_szb_valid;
 
     while ($fscanf(
         fd,
-        "%s %d %h %s %s %d %d %d %d %d %d",
+        "%s %d %h %s %s %d %d %d %d %d %d %d",
         name,
         expected,
         probe,
@@ -123,8 +127,9 @@ module tb_szb_valid;
         block_log2,
         blocks,
         duty_max,
-        used
-    ) == 11) begin
+        used,
+        group_mode
+    ) == 12) begin
       $readmemh(image_file, image_mem);
       $readmemh(list_file, list_mem);
       probe_id = 8'(probe);
@@ -136,8 +141,10 @@ module tb_szb_valid;
       duty_used = 24'(used);
       @(negedge clk);
       start = 1'b1;
+      group_swap = group_mode != 0;
       @(negedge clk);
       start  = 1'b0;
+      group_swap = 1'b0;
       cycles = 1;
       while (!done && cycles < Watchdog) begin
         @(negedge clk);
