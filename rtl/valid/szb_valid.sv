@@ -42,8 +42,8 @@ module szb_valid #(
   localparam int unsigned BurstWidth = 20;
   localparam int unsigned DutyWidth = 37;
   localparam int unsigned DelayWords = NumElems / 2;
-  localparam int unsigned TxWaveWords = TxWordControl - TxWordWave;
-  localparam int unsigned TxReadWords = MaskWords + DelayWords + TxWaveWords + 1;
+  localparam int unsigned TxTailWords = TxWordOffset + 1 - TxWordWave;
+  localparam int unsigned TxReadWords = MaskWords + DelayWords + TxTailWords;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -68,62 +68,65 @@ module szb_valid #(
     ReadPosition
   } read_e;
 
-  state_e                               state_q;
+  state_e                                                state_q;
 
   // Image read pipeline
-  logic                                 read_valid_q;
-  read_e                                read_kind_q;
-  logic   [      OffsetWidth-1:0]       read_offset_q;
-  logic   [        BeamWidth-1:0]       read_beam_q;
-  logic   [          TxWidth-1:0]       read_tx_q;
-  logic                                 issue;
-  read_e                                issue_kind;
-  logic   [        AddrWidth-1:0]       issue_addr;
-  logic   [      OffsetWidth-1:0]       issue_offset;
+  logic                                                  read_valid_q;
+  read_e                                                 read_kind_q;
+  logic   [      OffsetWidth-1:0]                        read_offset_q;
+  logic   [        BeamWidth-1:0]                        read_beam_q;
+  logic   [          TxWidth-1:0]                        read_tx_q;
+  logic                                                  issue;
+  read_e                                                 issue_kind;
+  logic   [        AddrWidth-1:0]                        issue_addr;
+  logic   [      OffsetWidth-1:0]                        issue_offset;
 
   // Walk counters
-  logic   [        AddrWidth-1:0]       scan_addr_q;
-  logic   [        WalkWidth-1:0]       word_q;
-  logic   [          TxWidth-1:0]       tx_index_q;
-  logic   [          RxWidth-1:0]       rx_index_q;
-  logic   [        ElemWidth-1:0]       elem_q;
-  logic   [        BeamWidth-1:0]       beam_q;
+  logic   [        AddrWidth-1:0]                        scan_addr_q;
+  logic   [        WalkWidth-1:0]                        word_q;
+  logic   [          TxWidth-1:0]                        tx_index_q;
+  logic   [          RxWidth-1:0]                        rx_index_q;
+  logic   [        ElemWidth-1:0]                        elem_q;
+  logic   [        BeamWidth-1:0]                        beam_q;
 
   // Header
-  logic   [                 31:0]       magic_q;
-  logic   [                  7:0]       probe_q;
-  logic   [                  7:0]       tx_count_q;
-  logic   [                  7:0]       rx_count_q;
-  logic   [                 12:0]       length_q;
-  logic   [                 31:0]       image_crc_word_q;
-  logic   [                 31:0]       list_crc_word_q;
-  logic                                 list_start_q;
+  logic   [                 31:0]                        magic_q;
+  logic   [                  7:0]                        probe_q;
+  logic   [                  7:0]                        tx_count_q;
+  logic   [                  7:0]                        rx_count_q;
+  logic   [                 12:0]                        length_q;
+  logic   [                 31:0]                        image_crc_word_q;
+  logic   [                 31:0]                        list_crc_word_q;
+  logic                                                  list_start_q;
 
   // Probe section
-  logic   [         MaskBits-1:0]       mask_q;
-  logic   [         MaskBits-1:0]       elem_ok_q;
-  logic   [         NumElems-1:0]       channel_seen_q;
+  logic   [         MaskBits-1:0]                        mask_q;
+  logic   [         MaskBits-1:0]                        elem_ok_q;
+  logic   [         NumElems-1:0]                        channel_seen_q;
 
   // Walk control
-  logic                                 last_word;
-  logic                                 work_done;
+  logic                                                  last_word;
+  logic                                                  work_done;
 
   // Failed checks
-  logic                                 map_bad_q;
-  logic                                 masked_q;
-  logic                                 ring_bad_q;
+  logic                                                  map_bad_q;
+  logic                                                  masked_q;
+  logic                                                  ring_bad_q;
 
   // List pass
-  logic                                 pass_list_req;
-  logic   [                 11:0]       pass_list_index;
-  logic                                 list_busy;
-  logic   [                 31:0]       list_crc;
-  logic                                 list_format_bad;
-  logic   [Cfg.NumTxProfiles-1:0]       used_tx;
-  logic   [Cfg.NumRxProfiles-1:0]       used_rx;
-  logic   [Cfg.NumRxProfiles-1:0][ 2:0] list_beams;
-  logic   [Cfg.NumRxProfiles-1:0][19:0] list_pri;
-  logic   [Cfg.NumTxProfiles-1:0][19:0] list_tx_pri;
+  logic                                                  pass_list_req;
+  logic   [                 11:0]                        pass_list_index;
+  logic                                                  list_busy;
+  logic   [                 31:0]                        list_crc;
+  logic                                                  list_format_bad;
+  logic   [Cfg.NumTxProfiles-1:0]                        used_tx;
+  logic   [Cfg.NumRxProfiles-1:0]                        used_rx;
+  logic   [Cfg.NumRxProfiles-1:0][                  2:0] list_beams;
+  logic   [Cfg.NumRxProfiles-1:0][                 19:0] list_pri;
+  logic   [Cfg.NumTxProfiles-1:0][                 19:0] list_tx_pri;
+  logic                                                  list_group_bad;
+  logic   [Cfg.NumRxProfiles-1:0]                        list_grouped;
+  logic   [Cfg.NumRxProfiles-1:0][Cfg.NumTxProfiles-1:0] list_pairs;
 
   szb_valid_list #(
       .Cfg(Cfg)
@@ -144,7 +147,10 @@ module szb_valid #(
       .used_rx_o   (used_rx),
       .beams_o     (list_beams),
       .pri_o       (list_pri),
-      .tx_pri_o    (list_tx_pri)
+      .tx_pri_o    (list_tx_pri),
+      .group_bad_o (list_group_bad),
+      .grouped_o   (list_grouped),
+      .pairs_o     (list_pairs)
   );
 
   // Image CRC with words 4 and 5 taken as zero
@@ -165,19 +171,25 @@ module szb_valid #(
   );
 
   // Receive profile setup and checks
-  logic                               launch;
-  logic                               rx_busy;
-  logic            [    MaskBits-1:0] aperture;
-  szb_valid_prof_t                    geom_profile;
-  szb_valid_beam_t [Cfg.NumBeams-1:0] geom_beams;
-  logic            [             2:0] beam_count;
-  logic            [            19:0] pri_min;
-  logic                               rx_format_bad;
-  logic                               rx_masked;
-  logic                               speed_bad;
-  logic                               fnumber_bad;
-  logic                               pri_bad;
-  logic                               unsupported;
+  logic                                               launch;
+  logic                                               rx_busy;
+  logic            [    MaskBits-1:0]                 aperture;
+  szb_valid_prof_t                                    geom_profile;
+  szb_valid_beam_t [Cfg.NumBeams-1:0]                 geom_beams;
+  logic            [             2:0]                 beam_count;
+  logic            [            19:0]                 pri_min;
+  logic                                               rx_format_bad;
+  logic                                               rx_masked;
+  logic                                               speed_bad;
+  logic                                               fnumber_bad;
+  logic                                               pri_bad;
+  logic                                               unsupported;
+  logic                                               rx_group_bad;
+  logic            [            15:0]                 rx_speed;
+  logic            [            15:0]                 rx_start;
+  logic            [            15:0]                 rx_count;
+  logic signed     [Cfg.NumBeams-1:0][LimitWidth-1:0] wave_oldest;
+  logic signed     [Cfg.NumBeams-1:0][LimitWidth-1:0] wave_newest;
 
   assign launch = state_q == StRxLaunch && !read_valid_q;
   assign beam_count = list_beams[rx_index_q];
@@ -196,6 +208,9 @@ module szb_valid #(
       .beam_count_i (beam_count),
       .pri_min_i    (pri_min),
       .elem_ok_i    (elem_ok_q),
+      .grouped_i    (list_grouped[rx_index_q]),
+      .wave_oldest_i(wave_oldest),
+      .wave_newest_i(wave_newest),
       .busy_o       (rx_busy),
       .aperture_o   (aperture),
       .profile_o    (geom_profile),
@@ -205,7 +220,11 @@ module szb_valid #(
       .speed_bad_o  (speed_bad),
       .fnumber_bad_o(fnumber_bad),
       .pri_bad_o    (pri_bad),
-      .unsupported_o(unsupported)
+      .unsupported_o(unsupported),
+      .group_bad_o  (rx_group_bad),
+      .speed_o      (rx_speed),
+      .start_o      (rx_start),
+      .count_o      (rx_count)
   );
 
   // Transmit profile checks
@@ -233,6 +252,70 @@ module szb_valid #(
       .end_bad_o     (tx_end_bad),
       .burst_o       (tx_burst),
       .burst_peak_o  (tx_burst_peak)
+  );
+
+  // Transmit waves
+  logic wave_busy;
+  logic wave_bad;
+  logic [Cfg.NumTxProfiles-1:0][1:0] wave_kind;
+  logic signed [Cfg.NumTxProfiles-1:0][UnitWidth-1:0] wave_a;
+  logic signed [Cfg.NumTxProfiles-1:0][UnitWidth-1:0] wave_b;
+  logic [Cfg.NumTxProfiles-1:0][SourceWidth-1:0] wave_mag;
+  logic signed [Cfg.NumTxProfiles-1:0][LimitWidth-1:0] wave_offset;
+
+  szb_valid_txwave #(
+      .Cfg(Cfg)
+  ) u_txwave (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (start_i && state_q == StIdle),
+      .word_valid_i  (read_valid_q && read_kind_q == ReadTx),
+      .word_index_i  (read_offset_q[6:0]),
+      .word_profile_i(read_tx_q),
+      .word_i        (img_rdata_i),
+      .busy_o        (wave_busy),
+      .wave_bad_o    (wave_bad),
+      .kind_o        (wave_kind),
+      .a_o           (wave_a),
+      .b_o           (wave_b),
+      .mag_o         (wave_mag),
+      .offset_o      (wave_offset)
+  );
+
+  // Transmit terms of each pair that names the receive profile
+  logic pair_start;
+  logic pair_busy;
+  logic [2:0] pair_beams_done;
+  logic source_bad;
+  logic stream_ready;
+
+  assign pair_start   = state_q == StRxCompute && !rx_busy && !wave_busy;
+  assign stream_ready = 32'(pair_beams_done) > 32'(beam_q);
+
+  szb_valid_pair #(
+      .Cfg(Cfg)
+  ) u_pair (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (start_i && state_q == StIdle),
+      .start_i      (pair_start),
+      .beam_count_i (beam_count),
+      .pairs_i      (list_pairs[rx_index_q]),
+      .kind_i       (wave_kind),
+      .a_i          (wave_a),
+      .b_i          (wave_b),
+      .mag_i        (wave_mag),
+      .offset_i     (wave_offset),
+      .scale_i      (geom_profile.scale),
+      .speed_i      (rx_speed),
+      .depth_start_i(rx_start),
+      .depth_count_i(rx_count),
+      .beams_i      (geom_beams),
+      .busy_o       (pair_busy),
+      .beams_done_o (pair_beams_done),
+      .oldest_o     (wave_oldest),
+      .newest_o     (wave_newest),
+      .source_bad_o (source_bad)
   );
 
   // Duty walk once the burst lengths are known
@@ -311,8 +394,8 @@ module szb_valid #(
       duty_idle_q  <= '0;
     end else begin
       swap_total_q <= duty_opening + DutyWidth'(duty_used_i) + old_firings_q;
-      swap_bad_q <= swap_total_q > DutyWidth'(safe_limits_i.duty_max);
-      duty_idle_q <= {duty_idle_q[0], !duty_pending_q && !duty_busy};
+      swap_bad_q   <= swap_total_q > DutyWidth'(safe_limits_i.duty_max);
+      duty_idle_q  <= {duty_idle_q[0], !duty_pending_q && !duty_busy};
     end
   end
 
@@ -388,7 +471,7 @@ module szb_valid #(
         issue_offset = OffsetWidth'(word_q);
       end
       StRxStream: begin
-        issue        = 1'b1;
+        issue        = stream_ready;
         issue_kind   = ReadPosition;
         issue_addr   = AddrWidth'(ImgPositionBase) + AddrWidth'(elem_q);
         issue_offset = OffsetWidth'(elem_q);
@@ -418,7 +501,8 @@ module szb_valid #(
 
   // Walk through the bank
 
-  assign work_done = !read_valid_q && !geom_busy && !tx_busy && (&duty_idle_q);
+  assign work_done = !read_valid_q && !geom_busy && !tx_busy && !wave_busy && !pair_busy &&
+      (&duty_idle_q);
 
   assign last_word = (state_q == StMap) ? (word_q == WalkWidth'(MapWords - 1)) :
       (state_q == StTx) ? (word_q == WalkWidth'(TxReadWords - 1)) :
@@ -498,13 +582,15 @@ module szb_valid #(
         StRxCompute: begin
           elem_q <= '0;
           beam_q <= '0;
-          if (!rx_busy) begin
+          if (pair_start) begin
             state_q <= (beam_count == '0) ? StRxDrain : StRxStream;
           end
         end
         StRxStream: begin
-          elem_q <= elem_q + 1'b1;
-          if (elem_q == ElemWidth'(NumElems - 1)) begin
+          if (stream_ready) begin
+            elem_q <= elem_q + 1'b1;
+          end
+          if (stream_ready && elem_q == ElemWidth'(NumElems - 1)) begin
             beam_q <= beam_q + 1'b1;
             if (32'(beam_q) + 1 >= 32'(beam_count)) begin
               state_q <= StRxDrain;
@@ -512,7 +598,7 @@ module szb_valid #(
           end
         end
         StRxDrain: begin
-          if (!read_valid_q && !geom_busy) begin
+          if (!read_valid_q && !geom_busy && !pair_busy) begin
             if (rx_index_q == RxWidth'(Cfg.NumRxProfiles - 1)) begin
               state_q <= StFinish;
             end else begin
@@ -652,6 +738,8 @@ module szb_valid #(
     failed[ValUnsupported] = unsupported;
     failed[ValTxLimit] = tx_limit_bad;
     failed[ValDuty] = duty_list_bad || swap_bad_q;
+    failed[ValBadGroup] = list_group_bad || rx_group_bad;
+    failed[ValBadWave] = wave_bad || source_bad;
     code = ValPass;
     for (int c = NumCodes - 1; c >= 1; c--) begin
       if (failed[c]) begin

@@ -3,23 +3,26 @@
 module szb_valid_list #(
     parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               start_i,
-    input  logic [                 12:0]       length_i,
-    input  logic [                  7:0]       tx_count_i,
-    input  logic [                  7:0]       rx_count_i,
-    output logic                               list_req_o,
-    output logic [                 11:0]       list_index_o,
-    input  logic [                 63:0]       list_rdata_i,
-    output logic                               busy_o,
-    output logic [                 31:0]       crc_o,
-    output logic                               format_bad_o,
-    output logic [Cfg.NumTxProfiles-1:0]       used_tx_o,
-    output logic [Cfg.NumRxProfiles-1:0]       used_rx_o,
-    output logic [Cfg.NumRxProfiles-1:0][ 2:0] beams_o,
-    output logic [Cfg.NumRxProfiles-1:0][19:0] pri_o,
-    output logic [Cfg.NumTxProfiles-1:0][19:0] tx_pri_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                start_i,
+    input  logic [                 12:0]                        length_i,
+    input  logic [                  7:0]                        tx_count_i,
+    input  logic [                  7:0]                        rx_count_i,
+    output logic                                                list_req_o,
+    output logic [                 11:0]                        list_index_o,
+    input  logic [                 63:0]                        list_rdata_i,
+    output logic                                                busy_o,
+    output logic [                 31:0]                        crc_o,
+    output logic                                                format_bad_o,
+    output logic [Cfg.NumTxProfiles-1:0]                        used_tx_o,
+    output logic [Cfg.NumRxProfiles-1:0]                        used_rx_o,
+    output logic [Cfg.NumRxProfiles-1:0][                  2:0] beams_o,
+    output logic [Cfg.NumRxProfiles-1:0][                 19:0] pri_o,
+    output logic [Cfg.NumTxProfiles-1:0][                 19:0] tx_pri_o,
+    output logic                                                group_bad_o,
+    output logic [Cfg.NumRxProfiles-1:0]                        grouped_o,
+    output logic [Cfg.NumRxProfiles-1:0][Cfg.NumTxProfiles-1:0] pairs_o
 );
 
   localparam int unsigned MaxEntries = 4096;
@@ -37,7 +40,7 @@ module szb_valid_list #(
   state_e        state_q;
   logic   [12:0] remaining_q;
   logic   [11:0] index_q;
-  // The line index is covered by the CRC only
+  // The reserved bits are covered by the CRC only
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [63:0] entry_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -67,6 +70,36 @@ module szb_valid_list #(
   assign entry_rx_in = 32'(entry_rx) < Cfg.NumRxProfiles;
   assign entry_rx_index = entry_rx[RxWidth-1:0];
   assign entry_tx_index = entry_tx[TxWidth-1:0];
+
+  // Compound group order, size and shared fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  szb_pkg::szb_list_entry_t entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic group_open_q;
+  logic [szb_pkg::GroupSizeWidth-1:0] group_size_q;
+  logic [7:0] group_rx_q;
+  logic [15:0] group_line_q;
+  logic [2:0] group_beams_q;
+  logic continues;
+  logic group_entry_bad;
+
+  assign entry = szb_pkg::szb_list_entry_t'(entry_q);
+  assign continues = entry.cpos inside {szb_pkg::PosMiddle, szb_pkg::PosLast};
+
+  always_comb begin
+    group_entry_bad = 1'b0;
+    if (continues != group_open_q) begin
+      group_entry_bad = 1'b1;
+    end
+    if (continues && (32'(group_size_q) >= szb_pkg::GroupMax || entry.rx_profile != group_rx_q ||
+                      entry.line != group_line_q || entry.beam_count != group_beams_q)) begin
+      group_entry_bad = 1'b1;
+    end
+    // Close the last group before the wrap
+    if (remaining_q == 13'd1 && entry.cpos inside {szb_pkg::PosFirst, szb_pkg::PosMiddle}) begin
+      group_entry_bad = 1'b1;
+    end
+  end
 
   // CRC of word 0 then word 1 of each entry
   logic        crc_valid;
@@ -100,6 +133,12 @@ module szb_valid_list #(
       tx_count_q        <= '0;
       rx_count_q        <= '0;
       format_bad_o      <= 1'b0;
+      group_bad_o       <= 1'b0;
+      group_open_q      <= 1'b0;
+      group_size_q      <= '0;
+      group_rx_q        <= '0;
+      group_line_q      <= '0;
+      group_beams_q     <= '0;
     end else begin
       unique case (state_q)
         StIdle: begin
@@ -111,6 +150,9 @@ module szb_valid_list #(
             tx_count_q   <= tx_count_i;
             rx_count_q   <= rx_count_i;
             format_bad_o <= 1'b0;
+            group_bad_o  <= 1'b0;
+            group_open_q <= 1'b0;
+            group_size_q <= '0;
             state_q      <= (length_i == '0) ? StIdle : StRequest;
           end
         end
@@ -133,6 +175,18 @@ module szb_valid_list #(
               32'(entry_beams) > Cfg.NumBeams) begin
             format_bad_o <= 1'b1;
           end
+          if (group_entry_bad) begin
+            group_bad_o <= 1'b1;
+          end
+          group_open_q <= entry.cpos inside {szb_pkg::PosFirst, szb_pkg::PosMiddle};
+          if (entry.cpos == szb_pkg::PosFirst) begin
+            group_size_q  <= szb_pkg::GroupSizeWidth'(1);
+            group_rx_q    <= entry.rx_profile;
+            group_line_q  <= entry.line;
+            group_beams_q <= entry.beam_count;
+          end else if (continues && !(&group_size_q)) begin
+            group_size_q <= group_size_q + 1'b1;
+          end
           index_q     <= index_q + 12'd1;
           remaining_q <= remaining_q - 13'd1;
           state_q     <= (remaining_q == 13'd1) ? StLast : StRequest;
@@ -154,10 +208,20 @@ module szb_valid_list #(
       beams_o   <= '0;
       pri_o     <= '0;
       tx_pri_o  <= '0;
+      grouped_o <= '0;
+      pairs_o   <= '0;
     end else if (start_i && state_q == StIdle) begin
       used_tx_o <= '0;
       used_rx_o <= '0;
+      grouped_o <= '0;
+      pairs_o   <= '0;
     end else if (pending_q) begin
+      if (entry_tx_in && entry_rx_in) begin
+        pairs_o[entry_rx_index][entry_tx_index] <= 1'b1;
+      end
+      if (entry_rx_in && entry.cpos != szb_pkg::PosSingle) begin
+        grouped_o[entry_rx_index] <= 1'b1;
+      end
       if (entry_tx_in) begin
         used_tx_o[entry_tx_index] <= 1'b1;
         if (!current_tx_used_q || entry_pri < current_tx_pri_q) begin

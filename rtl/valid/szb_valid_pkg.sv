@@ -10,6 +10,7 @@ package szb_valid_pkg;
   localparam int unsigned SampleFrac = 8;
   localparam int unsigned RangeWidth = 22;
   localparam int unsigned LimitWidth = 28;
+  localparam int unsigned SourceWidth = 20;
 
   // Profile constants of the ring check
   typedef struct packed {

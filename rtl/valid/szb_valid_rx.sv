@@ -4,26 +4,33 @@ module szb_valid_rx #(
     parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull,
     localparam int unsigned MaskBits = 32 * ((Cfg.NumChannels + 31) / 32)
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              clear_i,
-    input  logic                                              word_valid_i,
-    input  logic                           [             4:0] word_index_i,
-    input  logic                           [            31:0] word_i,
-    input  logic                                              launch_i,
-    input  logic                           [             2:0] beam_count_i,
-    input  logic                           [            19:0] pri_min_i,
-    input  logic                           [    MaskBits-1:0] elem_ok_i,
-    output logic                                              busy_o,
-    output logic                           [    MaskBits-1:0] aperture_o,
-    output szb_valid_pkg::szb_valid_prof_t                    profile_o,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input logic word_valid_i,
+    input logic [4:0] word_index_i,
+    input logic [31:0] word_i,
+    input logic launch_i,
+    input logic [2:0] beam_count_i,
+    input logic [19:0] pri_min_i,
+    input logic [MaskBits-1:0] elem_ok_i,
+    input logic grouped_i,
+    input logic signed [Cfg.NumBeams-1:0][szb_valid_pkg::LimitWidth-1:0] wave_oldest_i,
+    input logic signed [Cfg.NumBeams-1:0][szb_valid_pkg::LimitWidth-1:0] wave_newest_i,
+    output logic busy_o,
+    output logic [MaskBits-1:0] aperture_o,
+    output szb_valid_pkg::szb_valid_prof_t profile_o,
     output szb_valid_pkg::szb_valid_beam_t [Cfg.NumBeams-1:0] beams_o,
-    output logic                                              format_bad_o,
-    output logic                                              masked_o,
-    output logic                                              speed_bad_o,
-    output logic                                              fnumber_bad_o,
-    output logic                                              pri_bad_o,
-    output logic                                              unsupported_o
+    output logic format_bad_o,
+    output logic masked_o,
+    output logic speed_bad_o,
+    output logic fnumber_bad_o,
+    output logic pri_bad_o,
+    output logic unsupported_o,
+    output logic group_bad_o,
+    output logic [15:0] speed_o,
+    output logic [15:0] start_o,
+    output logic [15:0] count_o
 );
 
   import szb_pkg::*;
@@ -48,6 +55,7 @@ module szb_valid_rx #(
   logic [15:0] count_q;
   logic [15:0] latency_q;
   logic [1:0] format_q;
+  logic [ShiftWidth-1:0] shift_q;
   logic [Cfg.NumBeams-1:0][15:0] origin_x_q;
   logic [Cfg.NumBeams-1:0][15:0] origin_z_q;
   logic [Cfg.NumBeams-1:0][15:0] angle_q;
@@ -65,6 +73,7 @@ module szb_valid_rx #(
       count_q    <= '0;
       latency_q  <= '0;
       format_q   <= '0;
+      shift_q    <= '0;
       origin_x_q <= '0;
       origin_z_q <= '0;
       angle_q    <= '0;
@@ -83,6 +92,7 @@ module szb_valid_rx #(
         5'(RxWordLatency): begin
           latency_q <= word_i[15:0];
           format_q  <= word_i[17:16];
+          shift_q   <= word_i[RxShiftLsb+:ShiftWidth];
         end
         default: ;
       endcase
@@ -172,15 +182,20 @@ module szb_valid_rx #(
     end
   end
 
-  // Beam bounds in 1/256 sample, one cycle behind the clamped offsets. They
-  // load in every cycle and are first read in the stream, many cycles after
-  // the launch, so they have no reset.
+  // Beam bounds in 1/256 sample, one cycle behind the clamped offsets, then less the transmit
+  // terms. They load in every cycle and are first read in the stream, after the transmit terms
+  // of their beam have settled, so they have no reset.
+  logic [Cfg.NumBeams-1:0][LimitWidth-1:0] oldest_base_q;
+  logic [Cfg.NumBeams-1:0][LimitWidth-1:0] newest_own_q;
+
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < Cfg.NumBeams; b++) begin
-      oldest_limit_q[b] <= LimitWidth'(RingLow * 256) - LimitWidth'({latency_q, 8'b0}) +
+      oldest_base_q[b] <= LimitWidth'(RingLow * 256) - LimitWidth'({latency_q, 8'b0}) +
           offset_sat_q[b];
-      newest_base_q[b] <= LimitWidth'({latency_q, 8'b0}) - offset_sat_q[b] -
+      newest_own_q[b] <= LimitWidth'({latency_q, 8'b0}) - offset_sat_q[b] -
           LimitWidth'(RingHigh * 256);
+      oldest_limit_q[b] <= oldest_base_q[b] - wave_oldest_i[b];
+      newest_base_q[b] <= newest_own_q[b] - wave_newest_i[b];
     end
   end
 
@@ -190,6 +205,9 @@ module szb_valid_rx #(
   logic        angle_bad;
 
   assign depth_end   = 17'(start_q) + 17'(count_q);
+  assign speed_o     = speed_q;
+  assign start_o     = start_q;
+  assign count_o     = count_q;
   assign line_frames = 18'(latency_q) + 18'(start_q) + 18'(count_q) + 18'(PriSetup);
 
   always_comb begin
@@ -210,6 +228,7 @@ module szb_valid_rx #(
       fnumber_bad_o <= 1'b0;
       pri_bad_o     <= 1'b0;
       unsupported_o <= 1'b0;
+      group_bad_o   <= 1'b0;
     end else if (clear_i) begin
       format_bad_o  <= 1'b0;
       masked_o      <= 1'b0;
@@ -217,10 +236,14 @@ module szb_valid_rx #(
       fnumber_bad_o <= 1'b0;
       pri_bad_o     <= 1'b0;
       unsupported_o <= 1'b0;
+      group_bad_o   <= 1'b0;
     end else if (launch_i) begin
       if (count_q == '0 || depth_end > 17'(DepthLimit) ||
-          17'(latency_q) + 17'(start_q) < 17'd2) begin
+          17'(latency_q) + 17'(start_q) < 17'd2 || shift_q > ShiftWidth'(ShiftMax)) begin
         format_bad_o <= 1'b1;
+      end
+      if (grouped_i && 32'(count_q) > Cfg.AccDepth) begin
+        group_bad_o <= 1'b1;
       end
       if (|(aperture_o & ~elem_ok_i)) begin
         masked_o <= 1'b1;

@@ -10,8 +10,9 @@ import sys
 import zlib
 
 CONFIGS = {
-    "full": dict(channels=128, beams=4, tx=64, rx=64, image_words=16384, pitch=300),
-    "reduced": dict(channels=16, beams=2, tx=16, rx=16, image_words=4096, pitch=2540),
+    "full": dict(channels=128, beams=4, tx=64, rx=64, image_words=16384, pitch=300, acc_depth=16384),
+    "reduced": dict(channels=16, beams=2, tx=16, rx=16, image_words=4096, pitch=2540,
+                    acc_depth=4096),
 }
 LIST_ENTRIES = 4096
 MAGIC = 0x535A4246
@@ -23,6 +24,14 @@ FILL_LIST = 0xFFFFFFFFFFFFFFFF
 PASS, FETCH_ERROR, BAD_MAGIC, BAD_IMAGE_CRC, BAD_LIST_CRC, BAD_FORMAT = 0, 1, 2, 3, 4, 5
 BAD_MAP, MASKED_ELEMENT, BAD_SPEED, BAD_FNUMBER, RING_RANGE = 6, 7, 8, 9, 10
 BAD_PRI, BAD_PROBE, UNSUPPORTED, TX_LIMIT, DUTY = 11, 12, 13, 14, 15
+BAD_GROUP, BAD_WAVE = 16, 17
+
+# Compound positions and transmit wave kinds
+SINGLE, FIRST, MIDDLE, LAST = 0, 1, 2, 3
+FOCUSED, PLANE, DIVERGING = 0, 1, 2
+GROUP_MAX = 16
+SHIFT_MAX = 4
+ANGLE_MAX = 8192
 
 # Transmit timing of the interface specification
 TX_LATENCY = 8
@@ -100,7 +109,8 @@ class Bank:
     def rx_addr(self, index):
         return self.rx_base + 64 * index
 
-    def set_tx(self, index, enabled, segments=((8, 1), (8, 2)), delays=None, hv=1):
+    def set_tx(self, index, enabled, segments=((8, 1), (8, 2)), delays=None, hv=1, kind=FOCUSED,
+               angle=0, source=(0, 0), offset=0):
         base = self.tx_addr(index)
         for word in range(64):
             self.image[base + word] = ((7 * word) & 0x3FFF) | (((7 * word + 3) & 0x3FFF) << 16)
@@ -118,13 +128,27 @@ class Bank:
             self.image[base + 68 + number // 2] |= \
                 ((duration & 0x3FFF) | ((level & 3) << 14)) << (16 * (number % 2))
         self.image[base + 100] = hv
+        self.set_wave(index, kind, angle, source, offset)
+
+    def set_wave(self, index, kind=FOCUSED, angle=0, source=(0, 0), offset=0):
+        base = self.tx_addr(index)
+        self.image[base + 101] = kind & 3
+        self.image[base + 102] = angle & 0xFFFF
+        self.image[base + 103] = (source[0] & 0xFFFF) | ((source[1] & 0xFFFF) << 16)
+        self.image[base + 104] = offset & 0xFFFFFFFF
+
+    def wave(self, index):
+        base = self.tx_addr(index)
+        source = self.image[base + 103]
+        return (self.image[base + 101] & 3, s16(self.image[base + 102]),
+                (s16(source), s16(source >> 16)), s32(self.image[base + 104]))
 
     def set_rx(self, index, speed=49280, fnumber=16, start=0, count=2000, latency=600, fmt=0,
-               beams=None, aperture=None):
+               beams=None, aperture=None, shift=0):
         base = self.rx_addr(index)
         self.image[base + 0] = speed | (fnumber << 16)
         self.image[base + 1] = start | (count << 16)
-        self.image[base + 2] = latency | (fmt << 16)
+        self.image[base + 2] = latency | (fmt << 16) | ((shift & 7) << 20)
         self.image[base + 3] = 0x01000000
         for b in range(4):
             x, z, angle, t0 = beams[b] if beams is not None and b < len(beams) else (0, 0, 0, 0)
@@ -152,9 +176,9 @@ class Bank:
         self.set_rx_field(index, 6 + 3 * beam, t0)
 
     @staticmethod
-    def entry(tx, rx, pri, beams, line=0):
+    def entry(tx, rx, pri, beams, line=0, cpos=SINGLE):
         return (tx & 0xFF) | ((rx & 0xFF) << 8) | ((line & 0xFFFF) << 16) | \
-            ((pri & 0xFFFFF) << 32) | ((beams & 7) << 52)
+            ((pri & 0xFFFFF) << 32) | ((beams & 7) << 52) | ((cpos & 3) << 55)
 
     # Checksums and files
     def finish(self):
@@ -184,7 +208,40 @@ class Bank:
 
 
 # Reference evaluation of the validation table
-def ring_values(bank, index, beam_count):
+def transmit_term(bank, tx, rx, beam, depth):
+    """Transmit term T = tau - r of a pair and beam at one depth sample, float64."""
+    kind, angle, (xv, zv), _ = bank.wave(tx)
+    speed = (bank.rx_field(rx, 0) & 0xFFFF) / 32.0
+    k = FS_HZ / speed * 1e-6
+    origin = bank.rx_field(rx, 4 + 3 * beam)
+    ox, oz = s16(origin), s16(origin >> 16)
+    theta = s16(bank.rx_field(rx, 5 + 3 * beam)) * 2.0 * math.pi / 65536.0
+    r = depth / 2.0
+    if kind == PLANE:
+        alpha = angle * 2.0 * math.pi / 65536.0
+        return k * (ox * math.sin(alpha) + oz * math.cos(alpha)) + r * (math.cos(theta - alpha) - 1.0)
+    if kind == DIVERGING:
+        return (math.hypot(k * (ox - xv) + r * math.sin(theta), k * (oz - zv) + r * math.cos(theta))
+                - k * math.hypot(xv, zv) - r)
+    return 0.0
+
+
+def wave_extras(bank, rx, beam_count, pair_tx):
+    """Per beam, the largest transmit additions to the oldest and newest bounds, in samples."""
+    start = bank.rx_field(rx, 1) & 0xFFFF
+    count = bank.rx_field(rx, 1) >> 16
+    extras = []
+    for b in range(beam_count):
+        oldest, newest = -math.inf, -math.inf
+        for tx in pair_tx:
+            offset = bank.wave(tx)[3] / 256.0
+            oldest = max(oldest, -offset - transmit_term(bank, tx, rx, b, start + max(count, 1) - 1))
+            newest = max(newest, offset + transmit_term(bank, tx, rx, b, start))
+        extras.append((0.0, 0.0) if not pair_tx else (oldest, newest))
+    return extras
+
+
+def ring_values(bank, index, beam_count, pair_tx=()):
     """Largest values of the oldest-sample and newest-sample bounds of a profile, float64."""
     cfg = bank.cfg
     word0 = bank.rx_field(index, 0)
@@ -198,7 +255,9 @@ def ring_values(bank, index, beam_count):
     oldest_max = -math.inf
     newest_max = -math.inf
     skip_newest_max = -math.inf
+    extras = wave_extras(bank, index, beam_count, pair_tx)
     for b in range(beam_count):
+        oldest_extra, newest_extra = extras[b]
         origin = bank.rx_field(index, 4 + 3 * b)
         ox, oz = s16(origin), s16(origin >> 16)
         theta = s16(bank.rx_field(index, 5 + 3 * b)) * 2.0 * math.pi / 65536.0
@@ -208,12 +267,12 @@ def ring_values(bank, index, beam_count):
             if not aperture[e]:
                 continue
             ex, ez = bank.position(e)
-            oldest = k * ((ex - ox) * ux + (ez - oz) * uz) - t0 + 3.0
+            oldest = k * ((ex - ox) * ux + (ez - oz) * uz) - t0 + 3.0 + oldest_extra
             oldest_max = max(oldest_max, oldest)
             lateral = abs(ex - ox)
             entry = start / 2.0 if lateral == 0 else max(start / 2.0, 2.0 * fnumber * k * lateral + 8.0)
             fx, fz = k * ox + entry * ux, k * oz + entry * uz
-            newest = math.hypot(fx - k * ex, fz - k * ez) - entry + t0 + 5.0
+            newest = math.hypot(fx - k * ex, fz - k * ez) - entry + t0 + 5.0 + newest_extra
             if entry <= last_range:
                 newest_max = max(newest_max, newest)
             elif entry <= last_range + 1.0:
@@ -300,6 +359,9 @@ def evaluate(bank, probe):
     if not 1 <= length <= LIST_ENTRIES:
         failed.add(BAD_FORMAT)
     used_tx, beams_of, pri_of = set(), {}, {}
+    pairs, grouped = {}, set()
+    if group_bad(listed):
+        failed.add(BAD_GROUP)
     for entry in listed:
         tx, rx = entry & 0xFF, (entry >> 8) & 0xFF
         pri, beams = (entry >> 32) & 0xFFFFF, (entry >> 52) & 7
@@ -307,6 +369,10 @@ def evaluate(bank, probe):
             failed.add(BAD_FORMAT)
         if tx < cfg["tx"]:
             used_tx.add(tx)
+        if tx < cfg["tx"] and rx < cfg["rx"]:
+            pairs.setdefault(rx, set()).add(tx)
+        if rx < cfg["rx"] and (entry >> 55) & 3 != SINGLE:
+            grouped.add(rx)
         if rx < cfg["rx"]:
             beams_of[rx] = max(beams_of.get(rx, 0), min(beams, cfg["beams"]))
             pri_of[rx] = min(pri_of.get(rx, 1 << 20), pri)
@@ -326,8 +392,11 @@ def evaluate(bank, probe):
         fnumber = (bank.rx_field(rx, 0) >> 16) & 0xFF
         start, count = bank.rx_field(rx, 1) & 0xFFFF, bank.rx_field(rx, 1) >> 16
         latency, fmt = bank.rx_field(rx, 2) & 0xFFFF, (bank.rx_field(rx, 2) >> 16) & 3
-        if count == 0 or start + count > 16384 or latency + start < 2:
+        shift = (bank.rx_field(rx, 2) >> 20) & 7
+        if count == 0 or start + count > 16384 or latency + start < 2 or shift > SHIFT_MAX:
             failed.add(BAD_FORMAT)
+        if rx in grouped and count > cfg["acc_depth"]:
+            failed.add(BAD_GROUP)
         for e in range(n):
             if (bank.rx_field(rx, 16 + e // 32) >> (e % 32)) & 1 and not element_ok[e]:
                 failed.add(MASKED_ELEMENT)
@@ -335,7 +404,14 @@ def evaluate(bank, probe):
             failed.add(BAD_SPEED)
         if fnumber < 16:
             failed.add(BAD_FNUMBER)
-        oldest, newest, skip_newest = ring_values(bank, rx, beam_count)
+        pair_tx = sorted(pairs.get(rx, ()))
+        oldest, newest, skip_newest = ring_values(bank, rx, beam_count, pair_tx)
+        for tx in pair_tx:
+            kind, _, (_, zv), _ = bank.wave(tx)
+            for b in range(beam_count):
+                oz = s16(bank.rx_field(rx, 4 + 3 * b) >> 16)
+                if kind == DIVERGING and 17 * (oz - zv) < 4 * speed:
+                    failed.add(BAD_WAVE)
         oldest += latency
         if oldest > RING_LAST or newest > latency:
             failed.add(RING_RANGE)
@@ -349,6 +425,10 @@ def evaluate(bank, probe):
         for b in range(beam_count):
             if abs(s16(bank.rx_field(rx, 5 + 3 * b))) > 8192:
                 failed.add(UNSUPPORTED)
+    for tx in used_tx:
+        kind, angle, (_, zv), _ = bank.wave(tx)
+        if kind == 3 or (kind == PLANE and abs(angle) > ANGLE_MAX) or (kind == DIVERGING and zv >= 0):
+            failed.add(BAD_WAVE)
     for tx in used_tx:
         bad, length, burst, hv, end = tx_values(bank, tx)
         if bad or burst > bank.limits["burst_max"] or hv > bank.limits["hv_max"]:
@@ -364,6 +444,25 @@ def evaluate(bank, probe):
     if (img[1] & 0xFF) != probe:
         failed.add(BAD_PROBE)
     return (min(failed) if failed else PASS), failed, ambiguous
+
+
+def group_bad(listed):
+    """Whether the compound positions of the list break the group rules."""
+    open_group = None
+    for index, entry in enumerate(listed):
+        cpos = (entry >> 55) & 3
+        fields = ((entry >> 8) & 0xFF, (entry >> 16) & 0xFFFF, (entry >> 52) & 7)
+        if cpos in (MIDDLE, LAST):
+            if open_group is None or open_group[0] >= GROUP_MAX or open_group[1] != fields:
+                return True
+            open_group = (open_group[0] + 1, fields)
+        elif open_group is not None:
+            return True
+        if cpos == FIRST:
+            open_group = (1, fields)
+        elif cpos == LAST:
+            open_group = None
+    return open_group is not None
 
 
 # Test banks
@@ -429,17 +528,21 @@ def with_t0(bank, t0):
     return bank
 
 
+def listed_tx(bank, rx=0):
+    return sorted({e & 0xFF for e in bank.entries if ((e >> 8) & 0xFF) == rx})
+
+
 def oldest_t0(bank, over):
     """Time offset that puts the oldest bound at 1023 + over samples (to within 1/256)."""
     latency = bank.rx_field(0, 2) & 0xFFFF
-    oldest0, _, _ = ring_values(with_t0(bank, 0), 0, bank.cfg["beams"])
+    oldest0, _, _ = ring_values(with_t0(bank, 0), 0, bank.cfg["beams"], listed_tx(bank))
     return math.ceil((latency + oldest0 - RING_LAST - over) * 256)
 
 
 def newest_t0(bank, over):
     """Time offset that puts the newest bound at L + over samples (to within 1/256)."""
     latency = bank.rx_field(0, 2) & 0xFFFF
-    _, newest0, _ = ring_values(with_t0(bank, 0), 0, bank.cfg["beams"])
+    _, newest0, _ = ring_values(with_t0(bank, 0), 0, bank.cfg["beams"], listed_tx(bank))
     return math.floor((latency - newest0 + over) * 256)
 
 
@@ -454,6 +557,42 @@ def worst_bank(cfg):
                     beams=[(0, 0, (b - 1) * 2000, 64 * b) for b in range(4)])
     bank.entries = [Bank.entry(i % cfg["tx"], i % cfg["rx"], 5000, cfg["beams"], line=i)
                     for i in range(LIST_ENTRIES)]
+    return bank
+
+
+def group_entries(cfg, sizes, rx=0, pri=4000, line=0):
+    """Entries of consecutive groups of the given sizes, a size of 1 being a single line."""
+    entries = []
+    for number, size in enumerate(sizes):
+        for position in range(size):
+            cpos = SINGLE if size == 1 else FIRST if position == 0 else \
+                LAST if position == size - 1 else MIDDLE
+            entries.append(Bank.entry(position % 4, rx, pri, cfg["beams"], line=line + number,
+                                      cpos=cpos))
+    return entries
+
+
+def compound_worst_bank(cfg):
+    """Every transmit profile diverging, every pair used, the whole list in groups of 16."""
+    bank = worst_bank(cfg)
+    tx_count, rx_count = cfg["tx"], cfg["rx"]
+    for t in range(tx_count):
+        bank.set_tx(t, range(cfg["channels"]), kind=DIVERGING,
+                    source=(round((t - tx_count / 2) * 200), -15000), offset=-t)
+    entries = []
+    for index in range(LIST_ENTRIES):
+        group, position = divmod(index, GROUP_MAX)
+        tx = (position + GROUP_MAX * (group // rx_count)) % tx_count
+        cpos = FIRST if position == 0 else LAST if position == GROUP_MAX - 1 else MIDDLE
+        entries.append(Bank.entry(tx, group % rx_count, 5000, cfg["beams"], line=group, cpos=cpos))
+    bank.entries = entries
+    return bank
+
+
+def wave_bank(cfg, maker, kind, angle=0, source=(0, 0), offset=0):
+    """A ring test geometry whose entries use transmit profile 0 with the given wave."""
+    bank = maker(cfg)
+    bank.set_tx(0, range(cfg["channels"]), kind=kind, angle=angle, source=source, offset=offset)
     return bank
 
 
@@ -797,6 +936,124 @@ def cases(cfg, random_count, duty_count):
     add("lowest_speed_probe_iq", bank, BAD_SPEED, probe=PROBE ^ 2)
 
     add("pass_worst_case", worst_bank(cfg), PASS)
+
+    # Compound groups
+    bank = base_bank(cfg)
+    bank.entries = group_entries(cfg, [1, 2, 1, 3, 4]) + bank.entries
+    add("pass_group_mixed", bank, PASS)
+    for name, sizes, expected in (("pass_group_16", [GROUP_MAX], PASS),
+                                  ("group_17", [GROUP_MAX + 1], BAD_GROUP),
+                                  ("pass_group_16_twice", [1, GROUP_MAX, GROUP_MAX, 1], PASS),
+                                  ("group_17_after_16", [GROUP_MAX, GROUP_MAX + 1], BAD_GROUP)):
+        bank = base_bank(cfg)
+        bank.entries = group_entries(cfg, sizes)
+        add(name, bank, expected)
+    for name, index, cpos in (("group_middle_after_single", 1, MIDDLE),
+                              ("group_last_after_single", 0, LAST),
+                              ("group_single_inside", 3, SINGLE),
+                              ("group_first_inside", 3, FIRST)):
+        bank = base_bank(cfg)
+        bank.entries = group_entries(cfg, [1, 4, 1])
+        bank.entries[index] = (bank.entries[index] & ~(3 << 55)) | (cpos << 55)
+        add(name, bank, BAD_GROUP)
+    bank = base_bank(cfg)
+    bank.entries = group_entries(cfg, [3, 2])
+    bank.entries = bank.entries[1:] + bank.entries[:1]
+    add("group_wrap_start", bank, BAD_GROUP)
+    bank = base_bank(cfg)
+    bank.entries = group_entries(cfg, [2, 3])[:-1]
+    add("group_wrap_end", bank, BAD_GROUP)
+    bank = base_bank(cfg)
+    bank.entries = group_entries(cfg, [2, 1, 3])
+    bank.length = 4
+    add("group_wrap_length", bank, BAD_GROUP)
+    for name, field in (("group_two_rx", 8), ("group_two_lines", 16), ("group_two_beam_counts", 52)):
+        bank = base_bank(cfg)
+        bank.entries = group_entries(cfg, [4])
+        width = {8: 0xFF, 16: 0xFFFF, 52: 7}[field]
+        value = (bank.entries[2] >> field) & width
+        value = 1 if field == 52 and cfg["beams"] > 1 else value ^ 1
+        bank.entries[2] = (bank.entries[2] & ~(width << field)) | (value << field)
+        add(name, bank, BAD_GROUP)
+    acc = cfg["acc_depth"]
+    for name, count, expected in (("pass_group_acc_depth", acc, PASS),
+                                  ("group_acc_depth_over", acc + 1, BAD_GROUP)):
+        if acc + 1 > 16384 and expected != PASS:
+            continue
+        bank = base_bank(cfg)
+        bank.set_rx(1, start=0, count=count, latency=600)
+        bank.entries = group_entries(cfg, [2], rx=1, pri=600 + count + 160)
+        add(name, bank, expected)
+    bank = base_bank(cfg)
+    bank.set_rx(1, count=acc + 1 if acc < 16384 else 16384, latency=600)
+    bank.entries = [Bank.entry(0, 1, 600 + 16384 + 160, cfg["beams"])] + group_entries(cfg, [2])
+    add("pass_single_beyond_acc_depth", bank, PASS)
+    for name, shift, expected in (("pass_shift_4", SHIFT_MAX, PASS), ("shift_5", SHIFT_MAX + 1, BAD_FORMAT),
+                                  ("shift_7", 7, BAD_FORMAT)):
+        bank = base_bank(cfg)
+        bank.set_rx(2, shift=shift)
+        add(name, bank, expected)
+
+    # Transmit wave fields
+    for name, wave, expected in (
+            ("wave_kind_3", dict(kind=3), BAD_WAVE),
+            ("pass_plane_angle_limit", dict(kind=PLANE, angle=ANGLE_MAX), PASS),
+            ("pass_plane_angle_limit_negative", dict(kind=PLANE, angle=-ANGLE_MAX), PASS),
+            ("plane_angle_over", dict(kind=PLANE, angle=ANGLE_MAX + 1), BAD_WAVE),
+            ("plane_angle_over_negative", dict(kind=PLANE, angle=-ANGLE_MAX - 1), BAD_WAVE),
+            ("pass_focused_ignores_angle", dict(kind=FOCUSED, angle=20000, source=(5, 7)), PASS),
+            ("pass_diverging_behind", dict(kind=DIVERGING, source=(0, -20000)), PASS)):
+        bank = base_bank(cfg)
+        bank.set_tx(2, range(n), **wave)
+        add(name, bank, expected)
+    bank = base_bank(cfg)
+    bank.set_tx(3, range(n), kind=3)
+    bank.entries = [e for e in bank.entries if (e & 0xFF) != 3]
+    add("pass_wave_unused_bad", bank, PASS)
+    for name, zv, expected in (("diverging_source_on_array", 0, BAD_WAVE),
+                               ("diverging_source_in_front", 1, BAD_WAVE)):
+        bank = base_bank(cfg)
+        for r in range(4):
+            bank.set_rx(r, beams=[(0, 20000, 0, 0)] * 4, latency=1300)
+        bank.entries = [Bank.entry(t % 4, t % 4, 5000, cfg["beams"], line=t) for t in range(8)]
+        bank.set_tx(2, range(n), kind=DIVERGING, source=(0, zv))
+        add(name, bank, expected)
+
+    # Virtual-source bound, 17 (oz - zv) >= 4 c, at a speed where it is met exactly
+    speed = 17 * 2899
+    for name, zv, expected in (("pass_source_bound", -(4 * speed // 17), PASS),
+                               ("source_bound_one_over", -(4 * speed // 17) + 1, BAD_WAVE)):
+        bank = base_bank(cfg)
+        bank.set_rx(1, speed=speed)
+        bank.set_tx(1, range(n), kind=DIVERGING, source=(1000, zv))
+        add(name, bank, expected)
+    for beam_count, expected, name in ((2, BAD_WAVE, "source_bound_second_beam"),
+                                       (1, PASS, "pass_source_bound_beyond_count")):
+        bank = base_bank(cfg)
+        bank.set_rx(1, speed=speed, beams=[(0, 0, 0, 0), (0, -1, 0, 0), (0, 0, 0, 0), (0, 0, 0, 0)])
+        bank.set_tx(1, range(n), kind=DIVERGING, source=(1000, -(4 * speed // 17)))
+        bank.entries = [Bank.entry(1, 1, 4000, beam_count)] + \
+            [e for e in bank.entries if ((e >> 8) & 0xFF) != 1]
+        add(name, bank, expected)
+
+    # Ring bounds with a transmit term, at the bound less a quarter sample and one sample over
+    waves = ((phased_bank, "phased", (("plane", dict(kind=PLANE, angle=7000)),
+                                      ("plane_offset", dict(kind=PLANE, angle=6000, offset=-300)))),
+             (edge_bank, "edge", (("plane", dict(kind=PLANE, angle=1000)),
+                                  ("plane_offset", dict(kind=PLANE, angle=-1500, offset=-300)))))
+    common = (("diverging", dict(kind=DIVERGING, source=(4000, -14000))),
+              ("diverging_offset", dict(kind=DIVERGING, source=(-9000, -30000), offset=700)),
+              ("focused_offset", dict(kind=FOCUSED, offset=-2000)))
+    for maker, shape, own in waves:
+        for label, wave in own + common:
+            for bound, finder in (("oldest", oldest_t0), ("newest", newest_t0)):
+                for over, expected, suffix in ((-0.25, PASS, "quarter"), (1.0, RING_RANGE, "one_over")):
+                    bank = wave_bank(cfg, maker, **wave)
+                    bank = with_t0(bank, finder(bank, over))
+                    tag = "pass_" if expected == PASS else ""
+                    add(f"{tag}wave_{label}_{shape}_{bound}_{suffix}", bank, expected)
+
+    add("pass_compound_worst_case", compound_worst_bank(cfg), PASS)
 
     # Random geometries near the ring bounds, too-close cases drawn again
     rng = random.Random(2026)
