@@ -40,7 +40,6 @@ module szb_valid #(
   localparam int unsigned OffsetWidth = 14;
   localparam int unsigned WalkWidth = 7;
   localparam int unsigned BurstWidth = 20;
-  localparam int unsigned DutyWidth = 37;
   localparam int unsigned DelayWords = NumElems / 2;
   localparam int unsigned TxTailWords = TxWordOffset + 1 - TxWordWave;
   localparam int unsigned TxReadWords = MaskWords + DelayWords + TxTailWords;
@@ -68,65 +67,83 @@ module szb_valid #(
     ReadPosition
   } read_e;
 
-  state_e                                                state_q;
+  state_e                   state_q;
 
   // Image read pipeline
-  logic                                                  read_valid_q;
-  read_e                                                 read_kind_q;
-  logic   [      OffsetWidth-1:0]                        read_offset_q;
-  logic   [        BeamWidth-1:0]                        read_beam_q;
-  logic   [          TxWidth-1:0]                        read_tx_q;
-  logic                                                  issue;
-  read_e                                                 issue_kind;
-  logic   [        AddrWidth-1:0]                        issue_addr;
-  logic   [      OffsetWidth-1:0]                        issue_offset;
+  logic                     read_valid_q;
+  read_e                    read_kind_q;
+  logic   [OffsetWidth-1:0] read_offset_q;
+  logic   [  BeamWidth-1:0] read_beam_q;
+  logic   [    TxWidth-1:0] read_tx_q;
+  logic                     issue;
+  read_e                    issue_kind;
+  logic   [  AddrWidth-1:0] issue_addr;
+  logic   [OffsetWidth-1:0] issue_offset;
 
   // Walk counters
-  logic   [        AddrWidth-1:0]                        scan_addr_q;
-  logic   [        WalkWidth-1:0]                        word_q;
-  logic   [          TxWidth-1:0]                        tx_index_q;
-  logic   [          RxWidth-1:0]                        rx_index_q;
-  logic   [        ElemWidth-1:0]                        elem_q;
-  logic   [        BeamWidth-1:0]                        beam_q;
+  logic   [  AddrWidth-1:0] scan_addr_q;
+  logic   [  WalkWidth-1:0] word_q;
+  logic   [    TxWidth-1:0] tx_index_q;
+  logic   [    RxWidth-1:0] rx_index_q;
+  logic   [  ElemWidth-1:0] elem_q;
+  logic   [  BeamWidth-1:0] beam_q;
 
-  // Header
-  logic   [                 31:0]                        magic_q;
-  logic   [                  7:0]                        probe_q;
-  logic   [                  7:0]                        tx_count_q;
-  logic   [                  7:0]                        rx_count_q;
-  logic   [                 12:0]                        length_q;
-  logic   [                 31:0]                        image_crc_word_q;
-  logic   [                 31:0]                        list_crc_word_q;
-  logic                                                  list_start_q;
+  // Header, mask and map
+  logic   [           31:0] magic_q;
+  logic   [            7:0] probe_q;
+  logic   [            7:0] tx_count_q;
+  logic   [            7:0] rx_count_q;
+  logic   [           12:0] length_q;
+  logic   [           31:0] image_crc_word_q;
+  logic   [           31:0] list_crc_word_q;
+  logic                     list_start_q;
+  logic   [   MaskBits-1:0] elem_ok_q;
+  logic                     map_bad;
 
-  // Probe section
-  logic   [         MaskBits-1:0]                        mask_q;
-  logic   [         MaskBits-1:0]                        elem_ok_q;
-  logic   [         NumElems-1:0]                        channel_seen_q;
+  szb_valid_head #(
+      .Cfg(Cfg)
+  ) u_head (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (start_i && state_q == StIdle),
+      .scan_valid_i    (read_valid_q && read_kind_q == ReadScan),
+      .map_valid_i     (read_valid_q && read_kind_q == ReadMap),
+      .offset_i        (read_offset_q),
+      .word_i          (img_rdata_i),
+      .magic_o         (magic_q),
+      .probe_o         (probe_q),
+      .tx_count_o      (tx_count_q),
+      .rx_count_o      (rx_count_q),
+      .length_o        (length_q),
+      .image_crc_word_o(image_crc_word_q),
+      .list_crc_word_o (list_crc_word_q),
+      .list_start_o    (list_start_q),
+      .elem_ok_o       (elem_ok_q),
+      .map_bad_o       (map_bad)
+  );
 
   // Walk control
-  logic                                                  last_word;
-  logic                                                  work_done;
+  logic                                                last_word;
+  logic                                                work_done;
 
   // Failed checks
-  logic                                                  map_bad_q;
-  logic                                                  masked_q;
-  logic                                                  ring_bad_q;
+  logic                                                masked_q;
+  logic                                                ring_bad_q;
 
   // List pass
-  logic                                                  pass_list_req;
-  logic   [                 11:0]                        pass_list_index;
-  logic                                                  list_busy;
-  logic   [                 31:0]                        list_crc;
-  logic                                                  list_format_bad;
-  logic   [Cfg.NumTxProfiles-1:0]                        used_tx;
-  logic   [Cfg.NumRxProfiles-1:0]                        used_rx;
-  logic   [Cfg.NumRxProfiles-1:0][                  2:0] list_beams;
-  logic   [Cfg.NumRxProfiles-1:0][                 19:0] list_pri;
-  logic   [Cfg.NumTxProfiles-1:0][                 19:0] list_tx_pri;
-  logic                                                  list_group_bad;
-  logic   [Cfg.NumRxProfiles-1:0]                        list_grouped;
-  logic   [Cfg.NumRxProfiles-1:0][Cfg.NumTxProfiles-1:0] list_pairs;
+  logic                                                pass_list_req;
+  logic [                 11:0]                        pass_list_index;
+  logic                                                list_busy;
+  logic [                 31:0]                        list_crc;
+  logic                                                list_format_bad;
+  logic [Cfg.NumTxProfiles-1:0]                        used_tx;
+  logic [Cfg.NumRxProfiles-1:0]                        used_rx;
+  logic [Cfg.NumRxProfiles-1:0][                  2:0] list_beams;
+  logic [Cfg.NumRxProfiles-1:0][                 19:0] list_pri;
+  logic [Cfg.NumTxProfiles-1:0][                 19:0] list_tx_pri;
+  logic                                                list_group_bad;
+  logic [Cfg.NumRxProfiles-1:0]                        list_grouped;
+  logic [Cfg.NumRxProfiles-1:0][Cfg.NumTxProfiles-1:0] list_pairs;
 
   szb_valid_list #(
       .Cfg(Cfg)
@@ -254,18 +271,20 @@ module szb_valid #(
       .burst_peak_o  (tx_burst_peak)
   );
 
-  // Transmit waves
-  logic wave_busy;
+  // Transmit wave checks and the transmit terms of each pair that names the receive profile
+  logic wave_table_busy;
+  logic pair_start;
+  logic pair_busy;
+  logic [2:0] pair_beams_done;
   logic wave_bad;
-  logic [Cfg.NumTxProfiles-1:0][1:0] wave_kind;
-  logic signed [Cfg.NumTxProfiles-1:0][UnitWidth-1:0] wave_a;
-  logic signed [Cfg.NumTxProfiles-1:0][UnitWidth-1:0] wave_b;
-  logic [Cfg.NumTxProfiles-1:0][SourceWidth-1:0] wave_mag;
-  logic signed [Cfg.NumTxProfiles-1:0][LimitWidth-1:0] wave_offset;
+  logic stream_ready;
 
-  szb_valid_txwave #(
+  assign pair_start   = state_q == StRxCompute && !rx_busy && !wave_table_busy;
+  assign stream_ready = 32'(pair_beams_done) > 32'(beam_q);
+
+  szb_valid_wave #(
       .Cfg(Cfg)
-  ) u_txwave (
+  ) u_wave (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .clear_i       (start_i && state_q == StIdle),
@@ -273,49 +292,20 @@ module szb_valid #(
       .word_index_i  (read_offset_q[6:0]),
       .word_profile_i(read_tx_q),
       .word_i        (img_rdata_i),
-      .busy_o        (wave_busy),
-      .wave_bad_o    (wave_bad),
-      .kind_o        (wave_kind),
-      .a_o           (wave_a),
-      .b_o           (wave_b),
-      .mag_o         (wave_mag),
-      .offset_o      (wave_offset)
-  );
-
-  // Transmit terms of each pair that names the receive profile
-  logic pair_start;
-  logic pair_busy;
-  logic [2:0] pair_beams_done;
-  logic source_bad;
-  logic stream_ready;
-
-  assign pair_start   = state_q == StRxCompute && !rx_busy && !wave_busy;
-  assign stream_ready = 32'(pair_beams_done) > 32'(beam_q);
-
-  szb_valid_pair #(
-      .Cfg(Cfg)
-  ) u_pair (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (start_i && state_q == StIdle),
-      .start_i      (pair_start),
-      .beam_count_i (beam_count),
-      .pairs_i      (list_pairs[rx_index_q]),
-      .kind_i       (wave_kind),
-      .a_i          (wave_a),
-      .b_i          (wave_b),
-      .mag_i        (wave_mag),
-      .offset_i     (wave_offset),
-      .scale_i      (geom_profile.scale),
-      .speed_i      (rx_speed),
-      .depth_start_i(rx_start),
-      .depth_count_i(rx_count),
-      .beams_i      (geom_beams),
-      .busy_o       (pair_busy),
-      .beams_done_o (pair_beams_done),
-      .oldest_o     (wave_oldest),
-      .newest_o     (wave_newest),
-      .source_bad_o (source_bad)
+      .pair_start_i  (pair_start),
+      .beam_count_i  (beam_count),
+      .pairs_i       (list_pairs[rx_index_q]),
+      .scale_i       (geom_profile.scale),
+      .speed_i       (rx_speed),
+      .depth_start_i (rx_start),
+      .depth_count_i (rx_count),
+      .beams_i       (geom_beams),
+      .table_busy_o  (wave_table_busy),
+      .pair_busy_o   (pair_busy),
+      .beams_done_o  (pair_beams_done),
+      .oldest_o      (wave_oldest),
+      .newest_o      (wave_newest),
+      .wave_bad_o    (wave_bad)
   );
 
   // Duty walk once the burst lengths are known
@@ -323,9 +313,7 @@ module szb_valid #(
   logic duty_start;
   logic duty_busy;
   logic duty_list_bad;
-  logic [DutyWidth-1:0] duty_opening;
-  logic [DutyWidth-1:0] swap_total_q;
-  logic swap_bad_q;
+  logic swap_bad;
   logic [1:0] duty_idle_q;
   logic duty_list_req;
   logic [11:0] duty_list_index;
@@ -355,47 +343,23 @@ module szb_valid #(
       .block_log2_i(safe_limits_i.duty_block_log2),
       .blocks_i    (safe_limits_i.duty_blocks),
       .duty_max_i  (safe_limits_i.duty_max),
+      .clear_i     (start_i && state_q == StIdle),
+      .group_swap_i(group_swap_i),
+      .burst_max_i (safe_limits_i.burst_max),
+      .duty_used_i (duty_used_i),
       .list_req_o  (duty_list_req),
       .list_index_o(duty_list_index),
       .list_rdata_i(list_rdata_i),
       .busy_o      (duty_busy),
       .list_bad_o  (duty_list_bad),
-      .opening_o   (duty_opening)
+      .swap_bad_o  (swap_bad)
   );
 
-  // Old-bank firings before the swap, each of up to two bursts: 2, or 17 in group mode
-  logic                 group_swap_q;
-  logic [DutyWidth-1:0] old_firings_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_swap_q  <= 1'b0;
-      old_firings_q <= '0;
+      duty_idle_q <= '0;
     end else begin
-      if (start_i && state_q == StIdle) begin
-        group_swap_q <= group_swap_i;
-      end
-      if (group_swap_q) begin
-        old_firings_q <= DutyWidth'({safe_limits_i.burst_max, 5'b0}) +
-            DutyWidth'({safe_limits_i.burst_max, 1'b0});
-      end else begin
-        old_firings_q <= DutyWidth'({safe_limits_i.burst_max, 2'b0});
-      end
-    end
-  end
-
-  // Add the live estimate and the old-bank firings to the opening. The commit logic counts
-  // the sequencer's boundaries from the cycle of the estimate that this sum holds, so no
-  // boundary falls between the sample and the count.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      swap_total_q <= '0;
-      swap_bad_q   <= 1'b0;
-      duty_idle_q  <= '0;
-    end else begin
-      swap_total_q <= duty_opening + DutyWidth'(duty_used_i) + old_firings_q;
-      swap_bad_q   <= swap_total_q > DutyWidth'(safe_limits_i.duty_max);
-      duty_idle_q  <= {duty_idle_q[0], !duty_pending_q && !duty_busy};
+      duty_idle_q <= {duty_idle_q[0], !duty_pending_q && !duty_busy};
     end
   end
 
@@ -501,7 +465,7 @@ module szb_valid #(
 
   // Walk through the bank
 
-  assign work_done = !read_valid_q && !geom_busy && !tx_busy && !wave_busy && !pair_busy &&
+  assign work_done = !read_valid_q && !geom_busy && !tx_busy && !wave_table_busy && !pair_busy &&
       (&duty_idle_q);
 
   assign last_word = (state_q == StMap) ? (word_q == WalkWidth'(MapWords - 1)) :
@@ -617,76 +581,6 @@ module szb_valid #(
     end
   end
 
-  // Capture of the returned words
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      magic_q          <= '0;
-      probe_q          <= '0;
-      tx_count_q       <= '0;
-      rx_count_q       <= '0;
-      length_q         <= '0;
-      image_crc_word_q <= '0;
-      list_crc_word_q  <= '0;
-      list_start_q     <= 1'b0;
-      mask_q           <= '0;
-      elem_ok_q        <= '0;
-      channel_seen_q   <= '0;
-      map_bad_q        <= 1'b0;
-    end else begin
-      list_start_q <= 1'b0;
-      if (start_i && state_q == StIdle) begin
-        channel_seen_q <= '0;
-        map_bad_q      <= 1'b0;
-        elem_ok_q      <= '1;
-      end
-      if (read_valid_q) begin
-        unique case (read_kind_q)
-          ReadScan: begin
-            unique case (read_offset_q)
-              14'd0:   magic_q <= img_rdata_i;
-              14'd1:   probe_q <= img_rdata_i[7:0];
-              14'd2: begin
-                tx_count_q <= img_rdata_i[7:0];
-                rx_count_q <= img_rdata_i[15:8];
-              end
-              14'd3: begin
-                length_q     <= img_rdata_i[12:0];
-                list_start_q <= 1'b1;
-              end
-              14'd4:   image_crc_word_q <= img_rdata_i;
-              14'd5:   list_crc_word_q <= img_rdata_i;
-              default: ;
-            endcase
-            for (int w = 0; w < MaskWords; w++) begin
-              if (read_offset_q == 14'(ImgMaskBase + w)) begin
-                mask_q[32*w+:32] <= img_rdata_i;
-              end
-            end
-          end
-          ReadMap: begin
-            // Check the map and look up each element's mask bit
-            for (int i = 0; i < 4; i++) begin
-              if (32'(img_rdata_i[8*i+:8]) >= NumElems) begin
-                map_bad_q <= 1'b1;
-                elem_ok_q[MaskIndexWidth'({read_offset_q[ElemWidth-3:0], 2'(i)})] <= 1'b0;
-              end else begin
-                elem_ok_q[MaskIndexWidth'({
-                  read_offset_q[ElemWidth-3:0], 2'(i)
-                })] <= mask_q[MaskIndexWidth'(img_rdata_i[8*i+:ElemWidth])];
-              end
-            end
-            channel_seen_q <= channel_seen_q |
-                (NumElems'(32'(img_rdata_i[7:0]) < NumElems) << img_rdata_i[ElemWidth-1:0]) |
-                (NumElems'(32'(img_rdata_i[15:8]) < NumElems) << img_rdata_i[8+:ElemWidth]) |
-                (NumElems'(32'(img_rdata_i[23:16]) < NumElems) << img_rdata_i[16+:ElemWidth]) |
-                (NumElems'(32'(img_rdata_i[31:24]) < NumElems) << img_rdata_i[24+:ElemWidth]);
-          end
-          default: ;
-        endcase
-      end
-    end
-  end
-
   // Checks
   logic tx_masked;
   logic [ElemWidth-1:0] tx_enable_index;
@@ -728,7 +622,7 @@ module szb_valid #(
         tx_count_q == '0 || rx_count_q == '0 ||
         32'(tx_count_q) > Cfg.NumTxProfiles || 32'(rx_count_q) > Cfg.NumRxProfiles ||
         length_q == '0 || length_q > 13'd4096;
-    failed[ValBadMap] = map_bad_q || !(&channel_seen_q);
+    failed[ValBadMap] = map_bad;
     failed[ValMaskedElement] = masked_q || rx_masked;
     failed[ValBadSpeed] = speed_bad;
     failed[ValBadFnumber] = fnumber_bad;
@@ -737,9 +631,9 @@ module szb_valid #(
     failed[ValBadProbe] = probe_q != probe_id_i;
     failed[ValUnsupported] = unsupported;
     failed[ValTxLimit] = tx_limit_bad;
-    failed[ValDuty] = duty_list_bad || swap_bad_q;
+    failed[ValDuty] = duty_list_bad || swap_bad;
     failed[ValBadGroup] = list_group_bad || rx_group_bad;
-    failed[ValBadWave] = wave_bad || source_bad;
+    failed[ValBadWave] = wave_bad;
     code = ValPass;
     for (int c = NumCodes - 1; c >= 1; c--) begin
       if (failed[c]) begin

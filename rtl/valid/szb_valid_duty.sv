@@ -15,12 +15,16 @@ module szb_valid_duty #(
     input  logic [                  7:0]                 block_log2_i,
     input  logic [                  3:0]                 blocks_i,
     input  logic [                 23:0]                 duty_max_i,
+    input  logic                                         clear_i,
+    input  logic                                         group_swap_i,
+    input  logic [                 15:0]                 burst_max_i,
+    input  logic [                 23:0]                 duty_used_i,
     output logic                                         list_req_o,
     output logic [                 11:0]                 list_index_o,
     input  logic [                 63:0]                 list_rdata_i,
     output logic                                         busy_o,
     output logic                                         list_bad_o,
-    output logic [       TotalWidth-1:0]                 opening_o
+    output logic                                         swap_bad_o
 );
 
   import szb_pkg::*;
@@ -403,7 +407,40 @@ module szb_valid_duty #(
   end
 
   assign busy_o = state_q != StIdle;
-  assign opening_o = opening_q;
+
+  // Old-bank firings before the swap, each of up to two bursts: 2, or 17 in group mode
+  logic                  group_swap_q;
+  logic [TotalWidth-1:0] old_firings_q;
+  logic [TotalWidth-1:0] swap_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_swap_q  <= 1'b0;
+      old_firings_q <= '0;
+    end else begin
+      if (clear_i) begin
+        group_swap_q <= group_swap_i;
+      end
+      if (group_swap_q) begin
+        old_firings_q <= TotalWidth'({burst_max_i, 5'b0}) + TotalWidth'({burst_max_i, 1'b0});
+      end else begin
+        old_firings_q <= TotalWidth'({burst_max_i, 2'b0});
+      end
+    end
+  end
+
+  // Add the live estimate and the old-bank firings to the opening. The commit logic counts
+  // the sequencer's boundaries from the cycle of the estimate that this sum holds, so no
+  // boundary falls between the sample and the count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_total_q <= '0;
+      swap_bad_o   <= 1'b0;
+    end else begin
+      swap_total_q <= opening_q + TotalWidth'(duty_used_i) + old_firings_q;
+      swap_bad_o   <= swap_total_q > TotalWidth'(duty_max_i);
+    end
+  end
 
 `ifndef SYNTHESIS
   // Lint counts the disable condition as a synchronous use of the reset

@@ -43,6 +43,8 @@ module szb_valid_pair #(
   localparam int unsigned Split = 11;
   localparam int unsigned ScaleSplit = 13;
   localparam int unsigned SourceFactor = 17;
+  // Margin on the plane and diverging terms, in 1/256 sample, above their arithmetic error
+  localparam int unsigned TermMargin = 8;
 
   // Token fields that travel the whole pipeline
   typedef struct packed {
@@ -254,8 +256,10 @@ module szb_valid_pair #(
     xs_lo_4_q <= wx_3_q * signed'({1'b0, wave_sin_3_q[Split-1:0]});
     zc_hi_4_q <= wz_3_q * (Split + 1)'(wave_cos_3_q >>> Split);
     zc_lo_4_q <= wz_3_q * signed'({1'b0, wave_cos_3_q[Split-1:0]});
-    const_first_4_q <= t3_q.offset - LimitWidth'(v_3_q) - LimitWidth'({t3_q.first, 7'b0});
-    const_final_4_q <= LimitWidth'(v_3_q) + LimitWidth'({t3_q.final_depth, 7'b0}) - t3_q.offset;
+    const_first_4_q <= t3_q.offset - LimitWidth'(v_3_q) -
+        LimitWidth'({t3_q.first, 7'b0}) + LimitWidth'(TermMargin);
+    const_final_4_q <= LimitWidth'(v_3_q) + LimitWidth'({t3_q.final_depth, 7'b0}) - t3_q.offset +
+        LimitWidth'(TermMargin);
   end
 
   // Stage 5: plane products along the wave, slope partials, magnitudes
@@ -300,7 +304,8 @@ module szb_valid_pair #(
   localparam logic signed [46:0] PlaneRound = 47'sd1 <<< 19;
   localparam int unsigned HiWidth = GMagWidth - Split;
   token_t t6_q;
-  logic signed [WWidth-1:0] along_6_q, slope_first_6_q, slope_final_6_q;
+  logic signed [WWidth-1:0] slope_first_6_q, slope_final_6_q;
+  logic signed [LimitWidth-1:0] along_6_q;
   logic [3:0][2*HiWidth-1:0] square_hh_6_q;
   logic [3:0][HiWidth+Split-1:0] square_hl_6_q;
   logic [3:0][2*Split-1:0] square_ll_6_q;
@@ -318,7 +323,7 @@ module szb_valid_pair #(
   end
 
   always_ff @(posedge clk_i) begin
-    along_6_q       <= WWidth'((xs_5_q + zc_5_q + PlaneRound) >>> 20);
+    along_6_q       <= LimitWidth'((xs_5_q + zc_5_q + PlaneRound) >>> 20);
     slope_first_6_q <= range_term(sf_hi_5_q, sf_lo_5_q);
     slope_final_6_q <= range_term(sl_hi_5_q, sl_lo_5_q);
     for (int i = 0; i < 4; i++) begin
@@ -347,8 +352,10 @@ module szb_valid_pair #(
   always_ff @(posedge clk_i) begin
     unique case (t6_q.kind)
       WavePlane: begin
-        newest_7_q <= t6_q.offset + LimitWidth'(along_6_q) + LimitWidth'(slope_first_6_q);
-        oldest_7_q <= -t6_q.offset - LimitWidth'(along_6_q) - LimitWidth'(slope_final_6_q);
+        newest_7_q <= t6_q.offset + along_6_q + LimitWidth'(slope_first_6_q) +
+            LimitWidth'(TermMargin);
+        oldest_7_q <= LimitWidth'(TermMargin) - t6_q.offset - along_6_q -
+            LimitWidth'(slope_final_6_q);
       end
       WaveDiverging: begin
         newest_7_q <= const_first_6_q;

@@ -226,6 +226,73 @@ def transmit_term(bank, tx, rx, beam, depth):
     return 0.0
 
 
+# Fixed-point evaluation of the transmit terms, as the validation specification gives it
+TERM_MARGIN = 8
+CORDIC_ATAN = [round(math.atan(2.0 ** -i) / (2 * math.pi) * 2 ** 32) for i in range(24)]
+
+
+def cordic(angle):
+    """Sine and cosine of a 16-bit angle with 20 fraction bits."""
+    angle = s16(angle)
+    fold = abs(angle) > 16384
+    z = s32((((angle >> 15) & 1) ^ fold) << 31 | (angle & 0x7FFF) << 16)
+    x, y = 40752055, 0
+    for i in range(24):
+        if z >= 0:
+            x, y, z = x - (y >> i), y + (x >> i), z - CORDIC_ATAN[i]
+        else:
+            x, y, z = x + (y >> i), y - (x >> i), z + CORDIC_ATAN[i]
+    sin, cos = (y + 32) >> 6, (x + 32) >> 6
+    return (-sin, -cos) if fold else (sin, cos)
+
+
+def transmit_terms_fixed(bank, tx, rx, beam):
+    """Newest-bound and oldest-bound additions of a pair and beam, in 1/256 sample."""
+    kind, angle, (xv, zv), offset = bank.wave(tx)
+    speed = bank.rx_field(rx, 0) & 0xFFFF
+    scale = ((1360 << 31) // speed + 1) >> 1
+    origin = bank.rx_field(rx, 4 + 3 * beam)
+    ox, oz = s16(origin), s16(origin >> 16)
+    sin, cos = cordic(bank.rx_field(rx, 5 + 3 * beam))
+    start, count = bank.rx_field(rx, 1) & 0xFFFF, bank.rx_field(rx, 1) >> 16
+    first = min(start, 16383)
+    last = first if count == 0 else min(start + count - 1, 16383)
+    offset = min(max(offset, -(1 << 25)), (1 << 25) - 1)
+    diverging = kind == DIVERGING
+    dx, dz = ox - (xv if diverging else 0), oz - (zv if diverging else 0)
+    mag = math.isqrt((xv * xv + zv * zv) << 8) if diverging else 0
+    wx = (scale * dx + (1 << 21)) >> 22
+    wz = (scale * dz + (1 << 21)) >> 22
+    v = (scale * mag + (1 << 25)) >> 26
+
+    def along(depth, unit):
+        return (depth * unit + (1 << 12)) >> 13
+
+    if kind == PLANE:
+        wave_sin, wave_cos = cordic(angle)
+        cd = (cos * wave_cos + sin * wave_sin + (1 << 19)) >> 20
+        a = (wx * wave_sin + wz * wave_cos + (1 << 19)) >> 20
+        return (offset + a + along(first, cd - (1 << 20)) + TERM_MARGIN,
+                TERM_MARGIN - offset - a - along(last, cd - (1 << 20)))
+    if diverging:
+        root_first = math.isqrt((wx + along(first, sin)) ** 2 + (wz + along(first, cos)) ** 2)
+        root_last = math.isqrt((wx + along(last, sin)) ** 2 + (wz + along(last, cos)) ** 2)
+        return (offset - v - 128 * first + root_first + TERM_MARGIN,
+                v + 128 * last - offset - root_last + TERM_MARGIN)
+    return offset, -offset
+
+
+def transmit_error(bank, tx, rx, beam):
+    """Largest difference of the fixed-point additions, less their margin, from float64, in
+    samples."""
+    newest, oldest = (value - TERM_MARGIN for value in transmit_terms_fixed(bank, tx, rx, beam))
+    start, count = bank.rx_field(rx, 1) & 0xFFFF, bank.rx_field(rx, 1) >> 16
+    offset = bank.wave(tx)[3] / 256.0
+    exact_newest = offset + transmit_term(bank, tx, rx, beam, start)
+    exact_oldest = -offset - transmit_term(bank, tx, rx, beam, start + max(count, 1) - 1)
+    return max(abs(newest / 256.0 - exact_newest), abs(oldest / 256.0 - exact_oldest))
+
+
 def wave_extras(bank, rx, beam_count, pair_tx):
     """Per beam, the largest transmit additions to the oldest and newest bounds, in samples."""
     start = bank.rx_field(rx, 1) & 0xFFFF
@@ -618,6 +685,33 @@ def random_ring_bank(cfg, rng):
                 count=count, latency=0, beams=beams, aperture=aperture)
     beam_count = rng.randrange(1, cfg["beams"] + 1)
     oldest, newest, _ = ring_values(bank, 0, beam_count)
+    if rng.random() < 0.5:
+        latency = math.ceil(newest) + rng.randrange(-2, 3)
+    else:
+        latency = math.floor(RING_LAST - oldest) + rng.randrange(-2, 3)
+    latency = min(max(latency, 2), 0xFFFF)
+    bank.set_rx_field(0, 2, latency)
+    bank.entries = [Bank.entry(0, 0, latency + start + count + 160, beam_count)]
+    return bank
+
+
+def random_wave_bank(cfg, rng):
+    """A random geometry and transmit wave with the latency placed near one of the ring bounds."""
+    bank = random_ring_bank(cfg, rng)
+    speed = bank.rx_field(0, 0) & 0xFFFF
+    origin_z = min(s16(bank.rx_field(0, 4 + 3 * b) >> 16) for b in range(cfg["beams"]))
+    if rng.random() < 0.5:
+        wave = dict(kind=PLANE, angle=rng.randrange(-ANGLE_MAX, ANGLE_MAX + 1))
+    else:
+        nearest = origin_z - -(-4 * speed // 17)
+        wave = dict(kind=DIVERGING, source=(rng.randrange(-30000, 30001),
+                                            max(nearest - rng.randrange(0, 20000), -32768)))
+    bank.set_tx(0, range(cfg["channels"]), offset=rng.randrange(-300 * 256, 300 * 256), **wave)
+    entry = bank.entries[0]
+    start, count = bank.rx_field(0, 1) & 0xFFFF, bank.rx_field(0, 1) >> 16
+    beam_count = (entry >> 52) & 7
+    bank.set_rx_field(0, 2, 0)
+    oldest, newest, _ = ring_values(bank, 0, beam_count, [0])
     if rng.random() < 0.5:
         latency = math.ceil(newest) + rng.randrange(-2, 3)
     else:
@@ -1066,6 +1160,34 @@ def cases(cfg, random_count, duty_count):
             continue
         add(f"random_ring_{built}", bank, code)
         built += 1
+
+    # Random geometries and waves near the ring bounds
+    rng = random.Random(2027)
+    built = 0
+    while built < random_count // 2:
+        bank = random_wave_bank(cfg, rng)
+        bank.finish()
+        code, failed, ambiguous = evaluate(bank, PROBE)
+        if ambiguous or not failed <= {RING_RANGE}:
+            continue
+        add(f"random_wave_ring_{built}", bank, code)
+        built += 1
+
+    # Largest difference of the fixed-point transmit terms from float64
+    worst, pairs = 0.0, 0
+    for _, _, _, bank in out:
+        listed = bank.entries[:min(bank.image[3] & 0x1FFF, LIST_ENTRIES)]
+        named = {(e & 0xFF, (e >> 8) & 0xFF, min((e >> 52) & 7, cfg["beams"])) for e in listed}
+        for tx, rx, beams in named:
+            if tx < cfg["tx"] and rx < cfg["rx"] and bank.wave(tx)[0] in (PLANE, DIVERGING):
+                kind, angle, _, _ = bank.wave(tx)
+                for beam in range(beams):
+                    if abs(s16(bank.rx_field(rx, 5 + 3 * beam))) <= ANGLE_MAX and \
+                            (kind != PLANE or abs(angle) <= ANGLE_MAX):
+                        worst = max(worst, transmit_error(bank, tx, rx, beam))
+                        pairs += 1
+    print(f"build_images: transmit terms of {pairs} pairs and beams within {worst * 256:.2f}/256 "
+          f"sample of float64")
     return out
 
 

@@ -68,6 +68,48 @@ module tb_szb_valid;
     forever #1 clk = ~clk;
   end
 
+  // Cycles of each validator state, in the order of its state type, and of the stream
+  // waiting for the transmit terms
+  localparam int unsigned NumStates = 12;
+  localparam int unsigned StateStream = 9;
+  localparam string StateNames[NumStates] = '{
+      "idle",
+      "scan",
+      "scan wait",
+      "map",
+      "transmit",
+      "receive select",
+      "receive head",
+      "launch",
+      "compute",
+      "stream",
+      "drain",
+      "finish"
+  };
+  int state_cycles [NumStates];
+  int stream_waits;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      foreach (state_cycles[i]) state_cycles[i] <= 0;
+      stream_waits <= 0;
+    end else if (busy) begin
+      state_cycles[int'(u_dut.state_q)] <= state_cycles[int'(u_dut.state_q)] + 1;
+      if (int'(u_dut.state_q) == StateStream && !u_dut.stream_ready) begin
+        stream_waits <= stream_waits + 1;
+      end
+    end
+  end
+
+  task automatic report_phases(string name);
+    string line;
+    line = "";
+    for (int i = 1; i < NumStates; i++) begin
+      line = {line, $sformatf(" %s %0d", StateNames[i], state_cycles[i])};
+    end
+    $display("     %s cycles by state:%s, stream waits %0d", name, line, stream_waits);
+  endtask
+
   // Run every case of the manifest
   initial begin
     string manifest;
@@ -143,7 +185,7 @@ module tb_szb_valid;
       start = 1'b1;
       group_swap = group_mode != 0;
       @(negedge clk);
-      start  = 1'b0;
+      start = 1'b0;
       group_swap = 1'b0;
       cycles = 1;
       while (!done && cycles < Watchdog) begin
@@ -162,6 +204,13 @@ module tb_szb_valid;
         $display("FAIL %-28s code %0d expected %0d, %0d cycles", name, code, expected, cycles);
       end else begin
         $display("ok   %-28s code %0d, %0d cycles", name, code, cycles);
+      end
+      if (name.substr(
+              0, 3
+          ) == "pass" && name.len() > 14 && name.substr(
+              name.len() - 10, name.len() - 1
+          ) == "worst_case") begin
+        report_phases(name);
       end
       if (cycles > worst_cycles) begin
         worst_cycles = cycles;

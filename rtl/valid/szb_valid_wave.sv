@@ -1,0 +1,96 @@
+// Transmit wave checks and transmit terms
+
+module szb_valid_wave #(
+    parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull,
+    localparam int unsigned TxWidth = $clog2(Cfg.NumTxProfiles),
+    localparam int unsigned LimitWidth = szb_valid_pkg::LimitWidth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+    input logic word_valid_i,
+    input logic [6:0] word_index_i,
+    input logic [TxWidth-1:0] word_profile_i,
+    input logic [31:0] word_i,
+    input logic pair_start_i,
+    input logic [2:0] beam_count_i,
+    input logic [Cfg.NumTxProfiles-1:0] pairs_i,
+    input logic [szb_valid_pkg::ScaleWidth-1:0] scale_i,
+    input logic [15:0] speed_i,
+    input logic [15:0] depth_start_i,
+    input logic [15:0] depth_count_i,
+    input szb_valid_pkg::szb_valid_beam_t [Cfg.NumBeams-1:0] beams_i,
+    output logic table_busy_o,
+    output logic pair_busy_o,
+    output logic [2:0] beams_done_o,
+    output logic signed [Cfg.NumBeams-1:0][LimitWidth-1:0] oldest_o,
+    output logic signed [Cfg.NumBeams-1:0][LimitWidth-1:0] newest_o,
+    output logic wave_bad_o
+);
+
+  import szb_valid_pkg::*;
+
+  logic wave_bad;
+  logic source_bad;
+  logic [Cfg.NumTxProfiles-1:0][1:0] kind;
+  logic signed [Cfg.NumTxProfiles-1:0][UnitWidth-1:0] wave_a;
+  logic signed [Cfg.NumTxProfiles-1:0][UnitWidth-1:0] wave_b;
+  logic [Cfg.NumTxProfiles-1:0][SourceWidth-1:0] magnitude;
+  logic signed [Cfg.NumTxProfiles-1:0][LimitWidth-1:0] offset;
+
+  szb_valid_txwave #(
+      .Cfg(Cfg)
+  ) u_txwave (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .word_valid_i  (word_valid_i),
+      .word_index_i  (word_index_i),
+      .word_profile_i(word_profile_i),
+      .word_i        (word_i),
+      .busy_o        (table_busy_o),
+      .wave_bad_o    (wave_bad),
+      .kind_o        (kind),
+      .a_o           (wave_a),
+      .b_o           (wave_b),
+      .mag_o         (magnitude),
+      .offset_o      (offset)
+  );
+
+  szb_valid_pair #(
+      .Cfg(Cfg)
+  ) u_pair (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .start_i      (pair_start_i),
+      .beam_count_i (beam_count_i),
+      .pairs_i      (pairs_i),
+      .kind_i       (kind),
+      .a_i          (wave_a),
+      .b_i          (wave_b),
+      .mag_i        (magnitude),
+      .offset_i     (offset),
+      .scale_i      (scale_i),
+      .speed_i      (speed_i),
+      .depth_start_i(depth_start_i),
+      .depth_count_i(depth_count_i),
+      .beams_i      (beams_i),
+      .busy_o       (pair_busy_o),
+      .beams_done_o (beams_done_o),
+      .oldest_o     (oldest_o),
+      .newest_o     (newest_o),
+      .source_bad_o (source_bad)
+  );
+
+  assign wave_bad_o = wave_bad || source_bad;
+
+`ifndef SYNTHESIS
+  // Lint counts the disable condition as a synchronous use of the reset
+  /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pair_start_i |-> !table_busy_o)
+  else $error("szb_valid_wave: transmit terms started before the wave table settled");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
