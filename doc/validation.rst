@@ -2,9 +2,9 @@ Profile validation
 ==================
 
 The validator checks the inactive bank before a swap. It reads the used image
-once and the firing list in four passes (formats, the list's lap, and the head
-and tail of the duty window), keeps no RAM of its own, and reports the lowest
-code among the checks that fail. The codes and their meaning are those of the
+once and the firing list in four passes (formats and compound groups, the
+list's lap, and the head and tail of the duty window), keeps no RAM of its own,
+and reports the lowest code among the checks that fail. The codes and their meaning are those of the
 Validation table in :doc:`image`. This document gives the exact evaluation of
 each check, so that you can model the result bit for bit.
 
@@ -20,6 +20,9 @@ Ports and handshake
    * - ``start_i``
      - in
      - one-cycle pulse that starts a validation, accepted while ``busy_o`` is low
+   * - ``group_swap_i``
+     - in
+     - the GROUP bit of the command, sampled with ``start_i``. It selects the swap boundary that the duty check across a swap assumes
    * - ``probe_id_i``
      - in
      - synchronized probe ID, compared with image word 1 when the result is taken
@@ -47,7 +50,8 @@ Ports and handshake
 
 The bank must not change while ``busy_o`` is high. The validator reads only
 the used image (words 0 to 12,543 in the full build, 0 to 3,327 in the reduced
-build) and list entries 0 to ``min(length, 4096) - 1``.
+build) and list entries 0 to ``min(length, 4096) - 1``. The commit logic drives
+``group_swap_i`` from the command that it validates.
 
 Checks
 ------
@@ -55,9 +59,11 @@ Checks
 A receive or transmit profile is *used* when one of the entries read names it
 and its index is below the build's capacity. The *beam count* of a used
 receive profile is the largest beam count of the entries that name it, taken
-as the build's beam count when an entry asks for more. Unused profiles are not
-checked, and entries of the element map, channel mask, apertures and transmit
-enables beyond the build's channel count are ignored.
+as the build's beam count when an entry asks for more. A *pair* is a transmit
+and a receive profile that one entry read names, both below the build's
+capacity. Unused profiles and pairs are not checked, and entries of the element
+map, channel mask, apertures and transmit enables beyond the build's channel
+count are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +77,7 @@ enables beyond the build's channel count are ignored.
    * - BAD_LIST_CRC
      - word 5 differs from the CRC of entries 0 to ``min(length, 4096) - 1``, which is 0 for a length of 0
    * - BAD_FORMAT
-     - a profile count is 0 or above the capacity, the length is 0 or above 4,096, an entry's transmit or receive index is at or above its count, an entry's beam count is 0 or above the build's, or a used receive profile has ``count = 0``, ``start + count > 16,384`` or ``L + start < 2``
+     - a profile count is 0 or above the capacity, the length is 0 or above 4,096, an entry's transmit or receive index is at or above its count, an entry's beam count is 0 or above the build's, or a used receive profile has ``count = 0``, ``start + count > 16,384``, ``L + start < 2`` or a compound shift above 4
    * - BAD_MAP
      - an element's channel is at or above the channel count, or a channel is named by no element
    * - MASKED_ELEMENT
@@ -81,7 +87,7 @@ enables beyond the build's channel count are ignored.
    * - BAD_FNUMBER
      - a used receive profile's F-number field is below 16
    * - RING_RANGE
-     - the ring bounds below fail for an element and beam of a used receive profile
+     - the ring bounds below, with the transmit term of every pair, fail for an element and beam of a used receive profile
    * - BAD_PRI
      - an entry's PRI is below ``L + start + count + 160`` of its receive profile, or the transmit of its transmit profile ends after the start of the next setup window (see Transmit checks)
    * - BAD_PROBE
@@ -92,6 +98,10 @@ enables beyond the build's channel count are ignored.
      - a used transmit profile has a segment shorter than 8 cycles or with level 3 before its end, a burst longer than ``burst_max`` or an HV level above ``hv_max``
    * - DUTY
      - the list's duty bound as it plays, or the bound across a swap, exceeds ``duty_max`` (see Duty walk)
+   * - BAD_GROUP
+     - the compound positions of the entries read break a group rule, or a group names a receive profile whose ``count`` exceeds the accumulator depth (see Compound groups)
+   * - BAD_WAVE
+     - a used transmit profile has wave kind 3, a plane-wave angle above 8,192 in magnitude or a diverging source with ``z_v >= 0``, or a diverging pair fails the virtual-source bound (see Transmit waves)
 
 The IQ format (1) is accepted with any decimation field (1, 2, 4 or 8). The
 demodulator takes any ``count``, so the validator adds no count rule for it.
@@ -117,6 +127,18 @@ exactly 1,023 (an element on an unsteered beam axis with ``t0 = L - 1020``
 does so at every depth). The newest sample ``p + 4`` must be written before
 the frame that reads it, including the last priming frame, which is
 ``p <= N(m) - 5``.
+
+A transmit wave adds the transmit term of the pair (Ring bounds with a
+transmit term in :doc:`compounding`) to both bounds::
+
+    oldest:  L + k (e - o) . u - t0 - t_w - T_last + 3 <= 1023
+    newest:  |F - k e| - r + t0 + t_w + T_first + 5 <= L
+
+The element part and the pair part are separate sums. The validator therefore
+takes, for each beam, the largest additions over the pairs that name the
+receive profile, ``X_b = max(-t_w - T_last)`` and ``Y_b = max(t_w + T_first)``,
+and checks every element once against them. A focused transmit with ``t_w = 0``
+adds 0 to both bounds.
 
 The newest-sample bound is taken at the range where the element enters the
 aperture::
@@ -162,15 +184,59 @@ and ``start`` clamped to 32,767::
     A      = max(|VX| - 1, 0)                               # 12 fraction bits
     R      = 128 * start                                    if x_e = ox
     R      = min(max(128 * start, ((A * Fq) >> 7) + 2048), 2**22 - 1)   otherwise
-    oldest = PF > 16 * ((1020 - L) * 256 + T)
+    oldest = PF > 16 * ((1020 - L) * 256 + T - X_b)
     skip   = R > 128 * (start + count + 1)
     G      = R - P
-    D      = R + 256 * L - T - 1280
+    D      = R + 256 * L - T - 1280 - Y_b
     newest = not skip and (D < 0 or |G| >= 2**23 or |Q| >= 2**23
                            or G**2 + Q**2 > min(D, 2**23 - 1)**2)
 
 The profile fails RING_RANGE when ``oldest`` or ``newest`` is true for any
-element and beam.
+element and beam. ``X_b`` and ``Y_b`` are the transmit additions below, in
+1/256 sample.
+
+Transmit terms
+~~~~~~~~~~~~~~
+
+For each pair and each beam below the receive profile's beam count, the
+validator evaluates the additions ``Y`` (newest) and ``X`` (oldest) with its own
+pipeline, using ``K``, ``S`` and ``C`` of the receive profile and beam from
+above and ``SA``, ``CA`` = CORDIC(``alpha``) of the transmit profile. ``isqrt``
+rounds down. ``x_v``, ``z_v``, ``ox`` and ``oz`` are in micrometres and ``c``
+in 1/32 m/s::
+
+    M_F  = min(start, 16383)                                  # first depth sample
+    M_L  = min(start + count - 1, 16383)                      # last one, M_F if count = 0
+    W    = t_w clamped to -2**25 .. 2**25 - 1
+    RS(m, w) = (m * w + 2**12) >>> 13                         # m / 2 times a unit value
+
+    # focused (and kind 3)
+    Y = W
+    X = -W
+
+    # plane
+    WX = (K * ox + 2**21) >>> 22                              # 8 fraction bits
+    WZ = (K * oz + 2**21) >>> 22
+    CD = (C * CA + S * SA + 2**19) >>> 20                     # cos(theta - alpha)
+    A  = (WX * SA + WZ * CA + 2**19) >>> 20                   # k o . n
+    Y  = W + A + RS(M_F, CD - 2**20) + 8
+    X  = 8 - W - A - RS(M_L, CD - 2**20)
+
+    # diverging
+    U  = isqrt((x_v**2 + z_v**2) * 2**8)                      # |v| with 4 fraction bits
+    V  = (K * U + 2**25) >>> 26                               # k |v|
+    WX = (K * (ox - x_v) + 2**21) >>> 22
+    WZ = (K * (oz - z_v) + 2**21) >>> 22
+    GF = isqrt((WX + RS(M_F, S))**2 + (WZ + RS(M_F, C))**2)   # |F - k v| at M_F
+    GL = isqrt((WX + RS(M_L, S))**2 + (WZ + RS(M_L, C))**2)
+    Y  = W - V - 128 * M_F + GF + 8
+    X  = V + 128 * M_L - W - GL + 8
+
+``X_b`` and ``Y_b`` are the largest ``X`` and ``Y`` of the beam over the pairs,
+and 0 for a beam that no pair reaches. Every value fits its register for
+steering and plane-wave angles within 8,192 in magnitude. A bank with a larger
+angle fails UNSUPPORTED or BAD_WAVE, and whether it also fails RING_RANGE is
+not specified.
 
 Margins
 ~~~~~~~
@@ -199,6 +265,23 @@ samples, because the newest-sample value falls by at most two samples per
 sample of range. That is one sample plus 0.01 sample at F-number 1.0 and
 plus 0.03 sample at the largest F-number. An element that would enter within
 one sample of range beyond the line end is checked as well.
+
+The focused additions are exact. The plane and diverging additions carry a
+margin of 8/256 sample, which covers the error of their arithmetic. ``WX`` and
+``WZ`` are within 0.5/256 sample of their exact values, ``RS`` adds 0.5/256
+and the CORDIC error of ``S`` and ``C`` (at most 1.4/256 sample at the deepest
+range), and ``CD`` is within ``2.5 * 2**-20``, which is at most 4.9/256 sample
+over a line's range. A plane addition is therefore within 7.3/256 sample of its
+exact value and a diverging one within 5.4/256 sample. A bank that passes
+never exceeds the exact bound of a pair, and the transmit term makes the check
+reject at most 16/256 sample earlier than the exact bound. The newest-sample
+bound also takes ``T_first`` for every element, which rejects early by
+``T_first`` minus the transmit term at the element's entry depth, as
+:doc:`compounding` states. The group, wave field, virtual-source and shift
+checks are exact integer comparisons and carry no margin. Over the pairs and
+beams of the unit test, the additions less their margin lie within
+2.43/256 sample of float64 in the full build and 1.99/256 sample in
+the reduced build, as measured by ``make -C dv/unit/valid test``.
 
 Transmit checks
 ---------------
@@ -229,6 +312,52 @@ An entry that fails this rule is reported as BAD_PRI, because a longer PRI is
 the remedy and the transmit path cuts any transmit at the next setup window.
 The validator compares each profile with the smallest PRI among the entries
 that name it.
+
+Transmit waves
+--------------
+
+The validator reads words 101 to 104 of each used transmit profile after its
+HV level (the transmit wave of :doc:`compounding`). The profile fails BAD_WAVE
+when
+
+* its kind is 3;
+* it is a plane wave with ``alpha`` above 8,192 in magnitude;
+* it is a diverging wave with ``z_v >= 0``.
+
+The angle is checked only for a plane wave and the virtual source only for a
+diverging wave. A profile of kind 3 adds the focused terms to the ring bounds.
+For every pair whose transmit profile is a diverging wave, and every beam
+``b`` below the receive profile's beam count, the validator also requires the
+virtual-source bound, in exact integers::
+
+    17 * (oz_b - z_v) >= 4 * c
+
+and fails BAD_WAVE otherwise. The bound keeps the chord error of the diverging
+term within 1/40 sample, as :doc:`compounding` explains.
+
+Compound groups
+---------------
+
+The list pass follows the compound position of each entry read (word 1, bits
+24:23) with one open group. A first entry opens a group, and a last entry
+closes it. The list fails BAD_GROUP when
+
+* a middle or last entry finds no open group, which includes entry 0;
+* a single or first entry finds a group open;
+* a middle or last entry would make the group longer than 16 entries;
+* a middle or last entry names a receive profile, line index or beam count
+  (the field as written, before it is limited to the build's beam count) other
+  than that of the group's first entry;
+* the last entry read, ``min(length, 4096) - 1``, is a first or middle entry,
+  so that a group would cross the wrap.
+
+A receive profile is *grouped* when an entry with a position other than single
+names it. A grouped used receive profile with ``count`` above the accumulator
+depth (16,384 in the full build, 4,096 in the reduced build) fails BAD_GROUP.
+In the full build that depth is the largest ``count`` that BAD_FORMAT admits,
+so there the rule never fails on its own. A used receive profile with a
+compound shift (word 2, bits 22:20) above 4 fails BAD_FORMAT, whether or not
+it is grouped.
 
 Duty walk
 ---------
@@ -281,27 +410,33 @@ rounding of ``W`` up to whole frames adds at most one frame to the window.
 Duty across a swap
 ------------------
 
-A bank that passes swaps at the next firing boundary, but the firings of the
-old list that transmit until then, and the safety unit's history, count
-together with the new list's opening windows. Before the result is taken, the
-validator therefore also requires::
+A bank that passes swaps at the next firing boundary, or in group mode at the
+first boundary with no compound group open, but the firings of the old list
+that transmit until then, and the safety unit's history, count together with
+the new list's opening windows. Before the result is taken, the validator
+therefore also requires::
 
-    duty_used + 4 * burst_max + O + n Lb + N * peak <= duty_max
+    duty_used + 2 * G * burst_max + O + n Lb + N * peak <= duty_max
+
+where ``G`` is 2 with ``group_swap_i`` clear and 17 with it set.
 
 ``duty_used`` is ``duty_used_i``, the safety unit's live estimate
 ``H + max_c on_c``, sampled two cycles before ``done_o``. ``O`` is the sum of
 the bursts of the new list's entries ``f = 0 .. length - 1`` with
 ``T(f) - T(0) < Wr``. The old bank can still transmit the firing in progress and, when the pass
 falls inside a setup window or in the cycles before a boundary, the firing
-after it. The check does not know their profiles, so it counts each of the two
-as ``2 * burst_max``, a burst that may fall into two blocks. This is
-conservative by up to ``4 * burst_max`` minus the old firings' real bursts.
+after it. In group mode the swap can wait for up to 15 more firings, the rest
+of a group of 16. The check does not know their profiles, so it counts each of
+the ``G`` firings as ``2 * burst_max``, a burst that may fall into two blocks.
+This is conservative by up to ``2 * G * burst_max`` minus the old firings'
+real bursts.
 
-The check names the second boundary after its sample as the latest swap. The
+The check names the second boundary after its sample as the latest swap, or
+the 17th in group mode. The
 commit logic takes the boundaries from the sequencer's ``boundary`` pulse and
 counts them from the cycle of the safety unit state that the sampled estimate
 reflects, four cycles before ``done_o`` (the safety unit's output register and
-three validator registers). When a second one passes without the swap, the
+three validator registers). When that boundary passes without the swap, the
 commit logic does not swap on the old result but runs the validation again,
 which takes a fresh ``duty_used_i``.
 
@@ -319,24 +454,66 @@ Order and time
 
 The validator first streams the used image into the image CRC, capturing the
 header and the channel mask, while it walks the list at one entry per three
-cycles (list CRC, entry format, used profiles, largest beam count and smallest
-PRI per receive and per transmit profile). It then reads the element map and,
-for each used transmit profile, 101 words in the full build (enables, delays,
-waveform, HV level). When the transmit profiles are done the duty walk starts
-on the list port, in parallel with the receive checks. For each used receive
-profile the validator reads words 0 to 15 and the aperture words, runs the
-reciprocal and one CORDIC per beam in parallel and streams one element and
-beam per cycle through a 13-stage ring pipeline.
+cycles (list CRC, entry format, compound groups, used profiles and pairs,
+largest beam count and smallest PRI per receive and per transmit profile). It
+then reads the element map and, for each used transmit profile, 105 words in
+the full build (enables, delays, waveform, HV level and wave). The wave words
+of a plane wave start a CORDIC of its angle, and those of a diverging wave a
+pipelined square root of its source distance, each done before the next
+profile's wave words arrive. When the transmit profiles are done the duty walk
+starts on the list port, in parallel with the receive checks.
+
+For each used receive profile the validator reads words 0 to 15 and the
+aperture words and runs the reciprocal and one CORDIC per beam in parallel.
+It then walks every transmit profile for each beam below the beam count, one
+per cycle, through the 32-stage pipeline of the transmit terms with its two
+23-stage square roots. A transmit profile that no entry pairs with the receive
+profile passes as a bubble, so the walk takes the same time for any list. The
+elements stream one element and beam per cycle through the 13-stage ring
+pipeline, and the stream of a beam starts when that beam's additions are
+final. Only the first beam waits, because the walk of a beam (64 cycles in the
+full build, 16 in the reduced build) is no longer than the stream of the beam
+before it (128 and 16 cycles).
+
+The budget of 65,536 cycles for a full bank and list is the sum of these
+steps. The figures below are those of the case ``pass_compound_worst_case``
+(every transmit profile a diverging wave, every receive profile used, 4,096
+entries in groups of 16 that use every pair, the build's beam count), which
+takes as long as ``pass_worst_case`` with focused transmits.
 
 .. list-table::
    :header-rows: 1
 
-   * - bank
-     - cycles
-   * - full build, 64 transmit and 64 receive profiles used, 4 beams, 128 elements, 4,096 entries
-     - 56,100
-   * - reduced build, 16 and 16 profiles used, 2 beams, 16 elements, 4,096 entries
-     - 25,351
+   * - step
+     - full build
+     - reduced build
+   * - image scan (12,544 and 3,328 words), with the list pass of 3 cycles per entry alongside
+     - 12,546
+     - 12,296
+   * - element map
+     - 32
+     - 4
+   * - transmit profiles, 105 and 46 cycles each
+     - 6,720
+     - 736
+   * - receive profiles: select, head words, launch and reciprocal with the CORDICs
+     - 64 x 52 = 3,328
+     - 16 x 49 = 784
+   * - receive profiles: transmit terms of the first beam
+     - 64 x 96 = 6,144
+     - 16 x 48 = 768
+   * - receive profiles: element stream and drain
+     - 64 x 527 = 33,728
+     - 16 x 47 = 752
+   * - end of the duty walk and the result
+     - 2
+     - 10,071
+   * - total
+     - 62,500
+     - 25,411
 
-Both figures were measured by ``make -C dv/unit/valid test`` (case
-``pass_worst_case``). The limit is 65,536 cycles.
+The duty walk reads the list about three times per entry after the transmit
+profiles. In the full build it ends during the receive checks, and in the
+reduced build the result waits for it. Both totals were measured by
+``make -C dv/unit/valid test``, which prints the cycles of each step for the
+two worst cases. The limit is 65,536 cycles.

@@ -126,7 +126,7 @@ about 101 CPU minutes in all. `make test` took 41 min of it, of which about
 | IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.8 to 68.8 dB at the top, apart from `iq_saturation`, which clips on purpose (6.8 dB) | `make test` (`iqd_unit`, `top_iq_*`) |
 | commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 16 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
 | violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
-| full bank and list validation | 65,536 cycles | 56,100 cycles worst case (full build) | `make test` (`valid_unit`) |
+| full bank and list validation | 65,536 cycles | 62,500 cycles worst case (full build, `pass_compound_worst_case` and `pass_worst_case`) | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 38 drawn rows: 30 killed, 6 proved equivalent (proofs repeated in every run), 2 waived; 5 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
