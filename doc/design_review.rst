@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through the plan and
 reported the faults they could show. The change of the fine delay to eight
-taps was reviewed in the same way, and a second review of the plan raised five
-more cases. The code review table keeps faults found in the RTL and its
+taps was reviewed in the same way, a second review of the plan raised five
+more cases, and the compounding extension raised five. The code review table keeps faults found in the RTL and its
 tests. Each row gives the case, its severity, the fix taken (or the reason for
 none) and the test or run that covers it. Tests are named as in
 ``dv/tests/tests.list``. A test named here that is listed in
@@ -235,6 +235,74 @@ Second review
      - One command carries an image fetch and a list fetch, and validation
        runs after both.
      - ``cfg_unit`` (image and list fetch in one command)
+
+Compounding review
+------------------
+
+The extension for coherent compounding (groups of list entries summed per beam
+in ``szb_cmp``, transmit waves in the transmit profile, the swap mode of a
+commit) was reviewed in the same way, by one reviewer with only the
+requirements and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-16
+     - With the transmit wave in the receive profile and one pixel grid per
+       group, a 128-line linear frame at four beams and eight plane waves
+       needs 256 receive profiles against 64.
+     - high
+     - The wave (kind, angle, virtual source, time offset) is in the transmit
+       profile, and the entries of a group share one receive profile, so a
+       frame needs one receive profile per line position and one transmit
+       profile per wave.
+     - ``top_cmp_plane_linear_full`` (one receive profile per line position,
+       one transmit profile per angle)
+   * - DR-17
+     - With a swap at the first boundary, a pass lands on a group's last
+       firing one time in ``K``, so nearly every commit of a compound list
+       cuts a group, and a host that commits often gets no compound line.
+     - high
+     - The GROUP bit of a commit makes the swap wait for the first boundary
+       with no open group. Without it the swap stays at the first boundary
+       and the cut group is counted.
+     - ``top_cmp_commit_cut``, ``top_cmp_commit_group``,
+       ``top_cmp_commit_repeat``; ``cfg_unit`` (``tb_seq_commit``)
+   * - DR-18
+     - A STOP inside a group followed by a RUN that resumes at the next entry
+       adds new lines to a stale accumulator and publishes a line mixed from
+       two runs.
+     - high
+     - RUN, a swap and a holdoff release start the list at entry 0, which is
+       a single or first entry. ``szb_cmp`` discards and counts a middle or
+       last line that finds no open group, and asserts that it never sees
+       one.
+     - ``top_cmp_stop_run``, ``top_cmp_fault_run``, ``top_cmp_probe_run``;
+       ``cmp_unit`` (middle and last lines with no open group)
+   * - DR-19
+     - Comparing pixel grids per entry and the diverging term at every
+       element's entry depth cost about 82,000 bank reads and 32,768 square
+       roots against 65,536 cycles.
+     - medium
+     - Groups share one receive profile, which is an index compare. The
+       transmit term is taken per (transmit, receive) pair and beam at the
+       line's first and last depth with the validator's own pipelined square
+       root, and the budget is given as the sum of its checks.
+     - ``valid_unit`` (worst-case compound bank with diverging waves, cycles
+       against 65,536)
+   * - DR-20
+     - After a swap from a compound list to a list of singles no group ever
+       starts again, so a cut that waits for the next group is never counted.
+     - low
+     - The sequencer signals the cut at the boundary where it happens, and
+       ``szb_cmp`` counts it there.
+     - ``top_cmp_swap_to_singles``
 
 Code review
 -----------
