@@ -1,5 +1,7 @@
 # Top-level line checker
 
+import dataclasses
+import inspect
 import math
 import os
 from dataclasses import dataclass, field
@@ -17,9 +19,40 @@ from .szb_rx_model import (FLAG_DELAY_RANGE, FLAG_RX_ERROR, FLAG_SUM_SAT, Firing
 from .szb_stimulus import read_stim_hex
 
 DONE_BIT = 1 << 31
-FLAG_NAMES = {0: "RX_ERROR", 1: "DELAY_RANGE", 2: "SUM_SAT", 3: "TX_FAULT", 4: "TX_ABORTED"}
-PREDICTED_FLAGS = FLAG_RX_ERROR | FLAG_DELAY_RANGE | FLAG_SUM_SAT
+FLAG_NAMES = {0: "RX_ERROR", 1: "DELAY_RANGE", 2: "SUM_SAT", 3: "TX_FAULT", 4: "TX_ABORTED", 5: "CMP_SAT"}
+FLAG_CMP_SAT = 1 << 5
+PREDICTED_FLAGS = FLAG_RX_ERROR | FLAG_DELAY_RANGE | FLAG_SUM_SAT | FLAG_CMP_SAT
 MAX_REPORTED = 8
+SINGLE, FIRST, MIDDLE, LAST = range(4)
+POSITION_NAMES = ("single", "first", "middle", "last")
+HALF_MIN = -(1 << 15)
+HALF_MAX = (1 << 15) - 1
+
+
+def compound_position(entry):
+    """Compound position of a list entry, 0 single to 3 last."""
+    for name in ("cpos", "compound", "position"):
+        value = getattr(entry, name, None)
+        if isinstance(value, int):
+            return value & 3
+    return SINGLE
+
+
+def compound_shift(profile):
+    for name in ("shift", "compound_shift"):
+        value = getattr(profile, name, None)
+        if isinstance(value, int):
+            return value
+    return 0
+
+
+def compound_samples(parts, shift):
+    """Compound output of a group's lines (I and Q interleaved, or RF) and the clipped samples."""
+    total = np.sum(np.stack([np.asarray(part, dtype=np.int64) for part in parts]), axis=0)
+    if shift:
+        total = (total + (1 << (shift - 1))) >> shift
+    clipped = (total < HALF_MIN) | (total > HALF_MAX)
+    return np.clip(total, HALF_MIN, HALF_MAX), clipped
 
 
 class RunFormatError(Exception):
@@ -76,6 +109,10 @@ class Line:
     def flags(self):
         return (self.words[7] >> 16) & 0xFF
 
+    @property
+    def group_size(self):
+        return self.words[3] & 0x1F
+
     def samples(self):
         values = []
         for word in self.data:
@@ -90,6 +127,7 @@ class Session:
     lock_afe: int = None
     commits: list = field(default_factory=list)
     lines: list = field(default_factory=list)
+    drops: list = field(default_factory=list)
 
 
 @dataclass
@@ -113,7 +151,7 @@ def parse_run(path):
             try:
                 if pending is not None and kind != "DATA":
                     raise RunFormatError(f"line {number}: LINE without DATA")
-                if kind != "LOCK" and kind in ("COMMIT", "LINE") and session is None:
+                if kind != "LOCK" and kind in ("COMMIT", "LINE", "DROPS") and session is None:
                     raise RunFormatError(f"line {number}: {kind} before the first LOCK")
                 if kind == "LOCK":
                     session = Session(int(fields[1]), int(fields[2]))
@@ -130,6 +168,8 @@ def parse_run(path):
                     pending.data = [int(value, 16) for value in fields[1:]]
                     session.lines.append(pending)
                     pending = None
+                elif kind == "DROPS":
+                    session.drops.append(tuple(int(value) for value in fields[1:4]))
                 elif kind == "COUNTERS":
                     for item in fields[1:]:
                         key, value = item.split("=")
@@ -203,15 +243,31 @@ class Checker:
                 bank_image.append((bank_after, index))
         return bank_image
 
-    def generator(self, image_index, profile_index, beams):
-        key = (image_index, profile_index, beams)
+    def generator(self, image_index, profile_index, beams, transmit=None):
+        key = (image_index, profile_index, beams, transmit)
         if key not in self.generators:
             image = self.case.images[image_index]
             profile = image.rx_profiles[profile_index]
+            options = {}
+            if transmit is not None and "tx" in inspect.signature(DelayGenerator).parameters:
+                options["tx"] = image.tx_profiles[transmit]
             generator = DelayGenerator(image, profile, beams, self.case.build.channels,
-                                       slots=self.case.build.beams)
+                                       slots=self.case.build.beams, **options)
             self.generators[key] = (generator, generator.taps())
         return self.generators[key]
+
+    @staticmethod
+    def transmit_of(record):
+        return record["entry"].tx
+
+    def exact_delay(self, record, profile, settings, depth):
+        """Float64 delay of every element, with the transmit wave of the firing's profile."""
+        image = self.case.images[record["image"]]
+        options = {}
+        if "tx" in inspect.signature(geometry.delay).parameters:
+            options["tx"] = image.tx_profiles[record["entry"].tx]
+        return geometry.delay(profile, image.positions_um, settings, depth, self.case.build.channels,
+                              **options)
 
     # Firing reconstruction
     def firings(self, session, bank_image):
@@ -243,8 +299,16 @@ class Checker:
             candidates = [i for i, entry in enumerate(entries)
                           if entry.line == record["lines"][0].line_index
                           and entry.rx == record["lines"][0].rx_profile]
-            position = candidates[0] if candidates else 0
+            # Firing 1 plays entry 0, so prefer the entry that the list reaches
+            reached = (first_number - 1) % len(entries)
+            position = reached if reached in candidates else (candidates[0] if candidates else 0)
             print(f"check_lines: first firing seen is {first_number}, taken as entry {position}")
+            if position == reached and first_number <= len(entries):
+                frame = record["start"]
+                for step in range(first_number - 1, 0, -1):
+                    frame = (frame - entries[step - 1].pri) & 0xFFFFFFFF
+                    records[step] = {"start": frame, "bank": record["bank"], "lines": [], "inferred": True}
+                    self.place(records, step, bank_image[swap][1], step - 1, frame, record["bank"])
         self.place(records, first_number, bank_image[swap][1], position, record["start"], record["bank"])
 
         for previous_number, number in zip(numbers, numbers[1:]):
@@ -264,50 +328,89 @@ class Checker:
             # Take the first swap point that explains the start frame and the entry
             chosen = None
             for at, option_swap in options:
-                plan = []
-                frame = previous["start"]
-                image_index, position = old_image, old_position
-                bank = previous["bank"]
-                for step in range(previous_number + 1, number + 1):
-                    frame = (frame + self.case.images[image_index].entries[position].pri) & 0xFFFFFFFF
-                    if at is not None and step == at:
-                        image_index, position, bank = bank_image[option_swap][1], 0, record["bank"]
-                    else:
-                        position = (position + 1) % len(self.case.images[image_index].entries)
-                    plan.append((step, image_index, position, frame, bank))
-                entry = self.case.images[plan[-1][1]].entries[plan[-1][2]]
+                plan = self.walk(previous_number, number, previous, at,
+                                 bank_image[option_swap][1] if at is not None else None, record["bank"])
                 if chosen is None:
-                    chosen = (plan, option_swap)
-                if frame == record["start"] and all(line.line_index == entry.line
-                                                    and line.rx_profile == entry.rx
-                                                    for line in record["lines"]):
-                    chosen = (plan, option_swap)
+                    chosen = (plan, option_swap, None)
+                if plan[-1][3] == record["start"] and self.entry_explains(plan[-1], record):
+                    chosen = (plan, option_swap, None)
                     break
-            plan, swap = chosen
+            else:
+                restarted = self.restart_plan(previous_number, number, previous, record, bank_image, swap)
+                if restarted is not None:
+                    chosen = restarted
+            plan, swap, restart = chosen
             for step, image_index, position, frame, bank in plan[:-1]:
                 records[step] = {"start": frame, "bank": bank, "lines": [], "inferred": True}
                 self.place(records, step, image_index, position, frame, bank)
             _, image_index, position, frame, _ = plan[-1]
-            restarted = self.restart_explains(record, previous, image_index, frame)
-            if restarted:
-                # A RUN after a STOP plays the active list from entry 0
-                print(f"check_lines: firing {number} starts at frame {record['start']}, taken as the "
-                      f"first firing after a STOP and RUN, at entry 0")
-                position = 0
+            if restart is not None:
+                # A RUN after a stop plays the active list from entry 0
+                print(f"check_lines: firing {restart} taken as the first firing after a stop and RUN, "
+                      f"at entry 0, firing {number} at entry {position}")
+                records[restart]["restart"] = True
             elif record["start"] != frame:
                 self.fail(f"firing {number}: start frame {record['start']}, expected {frame} "
                           f"from the list's PRIs")
             self.place(records, number, image_index, position, record["start"], record["bank"])
         return records
 
-    def restart_explains(self, record, previous, image_index, frame):
-        """Whether a STOP and RUN of the case explains a firing that starts later than the list says."""
-        if "stop_after_lines" not in self.case.tb or record["start"] == frame:
-            return False
-        if (record["start"] - previous["start"]) & 0xFFFFFFFF <= (frame - previous["start"]) & 0xFFFFFFFF:
-            return False
-        entry = self.case.images[image_index].entries[0]
+    def walk(self, previous_number, number, previous, at, new_image, new_bank):
+        """Firings after a known one along the list, with a swap to a new image at firing at."""
+        plan = []
+        frame = previous["start"]
+        image_index, position, bank = previous["image"], previous["position"], previous["bank"]
+        for step in range(previous_number + 1, number + 1):
+            frame = (frame + self.case.images[image_index].entries[position].pri) & 0xFFFFFFFF
+            if at is not None and step == at:
+                image_index, position, bank = new_image, 0, new_bank
+            else:
+                position = (position + 1) % len(self.case.images[image_index].entries)
+            plan.append((step, image_index, position, frame, bank))
+        return plan
+
+    def entry_explains(self, step, record):
+        entry = self.case.images[step[1]].entries[step[2]]
         return all(line.line_index == entry.line and line.rx_profile == entry.rx for line in record["lines"])
+
+    def restart_plan(self, previous_number, number, previous, record, bank_image, swap):
+        """Latest firing after which a stop and RUN explain a firing's start frame and entry.
+
+        The firings from the RUN on are timed back from the published one, and
+        a swap while stopped takes effect at the RUN.
+        """
+        if not self.stops_allowed():
+            return None
+        new_image = previous["image"]
+        new_swap = swap
+        if record["bank"] != previous["bank"]:
+            new_swap = self.next_swap(bank_image, swap + 1, record["bank"])
+            if new_swap is None:
+                return None
+            new_image = bank_image[new_swap][1]
+        entries = self.case.images[new_image].entries
+        old = self.walk(previous_number, number, previous, None, None, None)
+        for restart in range(number, previous_number, -1):
+            position = (number - restart) % len(entries)
+            if (number - restart) >= len(entries) or not self.entry_explains((number, new_image, position), record):
+                continue
+            frames = [record["start"]]
+            for back in range(position - 1, -1, -1):
+                frames.insert(0, (frames[0] - entries[back].pri) & 0xFFFFFFFF)
+            before = old[restart - previous_number - 2] if restart - 1 > previous_number else \
+                (previous_number, previous["image"], previous["position"], previous["start"], previous["bank"])
+            listed = (before[3] + self.case.images[before[1]].entries[before[2]].pri) & 0xFFFFFFFF
+            if (frames[0] - before[3]) & 0xFFFFFFFF <= (listed - before[3]) & 0xFFFFFFFF:
+                continue
+            plan = old[:restart - previous_number - 1]
+            plan += [(restart + i, new_image, i, frames[i], record["bank"]) for i in range(position + 1)]
+            return plan, new_swap, restart
+        return None
+
+    def stops_allowed(self):
+        """Whether the case stops the sequencer and runs it again."""
+        tb = self.case.tb
+        return "stop_after_lines" in tb or "resume_image" in tb
 
     def next_swap(self, bank_image, first, bank):
         for index in range(first, len(bank_image)):
@@ -356,11 +459,12 @@ class Checker:
         image = self.case.images[record["image"]]
         entry = record["entry"]
         profile = image.rx_profiles[entry.rx]
-        _, (delay, phase, weight, _, _) = self.generator(record["image"], entry.rx, entry.beams)
+        _, (delay, phase, weight, _, _) = self.generator(record["image"], entry.rx, entry.beams,
+                                                         self.transmit_of(record))
         return receive_line(receive, image, profile, record["start"], (delay, phase, weight),
                             self.coefficients, min(entry.beams, self.case.build.beams))
 
-    def check_line(self, line, record, result):
+    def check_line(self, line, record, result, group_size=1):
         image = self.case.images[record["image"]]
         profile = image.rx_profiles[record["entry"].rx]
         label = f"descriptor {line.descriptor} (firing {line.firing}, beam {line.beam})"
@@ -370,7 +474,7 @@ class Checker:
         expected_format = FORMAT_IQ if iq else FORMAT_RF
         header_ok = True
         checks = [
-            (line.words[3] == 0, f"word 3 is {line.words[3]:#x}"),
+            (line.words[3] == group_size, f"word 3 is {line.words[3]:#x}, expected group size {group_size}"),
             (line.words[7] & DONE_BIT, "DONE is clear"),
             (line.count == count, f"count {line.count}, expected {count}"),
             (line.bytes_written == expected_bytes, f"bytes {line.bytes_written}, expected {expected_bytes}"),
@@ -433,18 +537,155 @@ class Checker:
         names = [name for bit, name in FLAG_NAMES.items() if flags >> bit & 1]
         return "+".join(names) if names else "none"
 
+    # Compounding
+    def extend_to(self, records, last):
+        """Infer the firings after the last published line up to FIRING_COUNT along the list."""
+        if not records:
+            return
+        number = max(records)
+        record = records[number]
+        if "image" not in record or last <= number or last - number > 4096:
+            return
+        entries = self.case.images[record["image"]].entries
+        position, frame = record["position"], record["start"]
+        for step in range(number + 1, last + 1):
+            frame = (frame + entries[position].pri) & 0xFFFFFFFF
+            position = (position + 1) % len(entries)
+            records[step] = {"start": frame, "bank": record["bank"], "lines": [], "inferred": True,
+                             "known": True}
+            self.place(records, step, record["image"], position, frame, record["bank"])
+        print(f"check_lines: firings {number + 1} to {last} published no line, inferred from the list "
+              f"up to FIRING_COUNT")
+
+    def compound_walk(self, records, stopped):
+        """Whole groups by their last firing, and the cuts and discards that DROP_COMPOUND counts.
+
+        A group is cut at the boundary of the firing that does not continue it: a
+        single or first entry, a swap, a gap in the firings or a RUN after a stop.
+        The case ends with STOP, which cuts a group still open.
+        """
+        groups, cuts, discards = {}, [], []
+        open_group = None
+        previous = None
+        for number in sorted(records):
+            record = records[number]
+            if "entry" not in record:
+                previous = None
+                continue
+            entry = record["entry"]
+            position = compound_position(entry)
+            broken = previous is None or previous != number - 1 or record.get("restart") \
+                or records[previous]["bank"] != record["bank"] \
+                or records[previous].get("image") != record.get("image")
+            if open_group is not None and (broken or position in (SINGLE, FIRST)):
+                cuts.append((number, open_group["beams"], "cut"))
+                open_group = None
+            if position == FIRST:
+                open_group = {"firings": [number], "beams": entry.beams}
+            elif position in (MIDDLE, LAST):
+                if open_group is None:
+                    discards.append((number, entry.beams, "discard"))
+                else:
+                    open_group["firings"].append(number)
+                    if position == LAST:
+                        groups[number] = open_group["firings"]
+                        open_group = None
+            previous = number
+        if open_group is not None and stopped and records:
+            cuts.append((max(records) + 1, open_group["beams"], "stop"))
+        for number, beams, reason in cuts:
+            print(f"check_lines: compound group cut at the boundary of firing {number} ({reason}), "
+                  f"{beams} counted")
+        return {"groups": groups, "cuts": cuts, "discards": discards}
+
+    @staticmethod
+    def publishes(record, number, walk):
+        position = compound_position(record["entry"])
+        return position == SINGLE or (position == LAST and number in walk["groups"])
+
+    def compound(self, records, group, results):
+        """Expected compound lines of a group, one per beam, on the last firing's result."""
+        last = records[group[-1]]
+        profile = self.case.images[last["image"]].rx_profiles[last["entry"].rx]
+        shift = compound_shift(profile)
+        lines = []
+        for beam, result in enumerate(results[group[-1]]):
+            data, clipped = compound_samples([results[member][beam].data for member in group], shift)
+            flags = 0
+            for member in group:
+                flags |= results[member][beam].flags
+            if is_iq(profile):
+                clipped = clipped[0::2] | clipped[1::2]
+            if clipped.any():
+                flags |= FLAG_CMP_SAT
+            if is_iq(profile):
+                rf = sum(results[member][beam].rf.astype(np.float64) for member in group) / 2.0 ** shift
+            else:
+                rf = data
+            lines.append(dataclasses.replace(result, data=data, flags=flags, rf=rf))
+            lines[-1].cmp_saturations = int(clipped.sum())
+        return lines
+
+    def check_compound_counts(self, session, records, walk, results, counters, receive):
+        """DROP_COMPOUND and CMP_SAT_COUNT at the end, and DROP_COMPOUND after each line."""
+        events = walk["cuts"] + walk["discards"]
+        if not events and not walk["groups"] and not session.drops:
+            return
+        expected_drops = sum(beams for _, beams, _ in events)
+        print(f"check_lines: {len(walk['groups'])} whole compound groups, {len(walk['cuts'])} cut and "
+              f"{len(walk['discards'])} lines discarded, DROP_COMPOUND due {expected_drops}")
+
+        # Compound drops as the host read them after each line
+        by_descriptor = {line.descriptor: line for line in session.lines}
+        for descriptor, value, cycle in session.drops:
+            line = by_descriptor.get(descriptor)
+            if line is None:
+                self.fail(f"DROPS record of descriptor {descriptor} with no line")
+                continue
+            due = sum(beams for number, beams, _ in events if number <= line.firing)
+            if value < due:
+                self.fail(f"DROP_COMPOUND read {value} after descriptor {descriptor} (firing {line.firing}, "
+                          f"cycle {cycle}), the cuts up to that firing give {due}")
+            if value > expected_drops:
+                self.fail(f"DROP_COMPOUND read {value} after descriptor {descriptor}, above the "
+                          f"{expected_drops} of the whole session")
+        if session.drops:
+            print(f"check_lines: DROP_COMPOUND checked after {len(session.drops)} lines")
+        if counters is None:
+            return
+        if "compound" not in counters or "cmp_sat" not in counters:
+            self.fail("COUNTERS record lacks compound or cmp_sat")
+            return
+        if counters["compound"] != expected_drops:
+            self.fail(f"DROP_COMPOUND {counters['compound']} at the end, the model gives {expected_drops}")
+
+        # Saturated compound samples of every whole group, published or dropped
+        saturated = 0
+        for number, group in walk["groups"].items():
+            if all(records[member].get("known") for member in group):
+                for member in group:
+                    if member not in results:
+                        results[member] = self.expected(receive, records[member])
+                saturated += sum(line.cmp_saturations for line in self.compound(records, group, results))
+        unknown = [number for number, group in walk["groups"].items()
+                   if any(results.get(member) is None for member in group)]
+        if unknown:
+            self.fail(f"compound groups ending at firings {unknown[:MAX_REPORTED]} were not modelled, "
+                      f"CMP_SAT_COUNT cannot be predicted")
+        elif counters["cmp_sat"] != saturated:
+            self.fail(f"CMP_SAT_COUNT {counters['cmp_sat']} at the end, the model gives {saturated}")
+        print(f"check_lines: DROP_COMPOUND {counters['compound']} (model {expected_drops}), "
+              f"CMP_SAT_COUNT {counters['cmp_sat']} (model {saturated})")
+
     # Figures of merit
-    def figures(self, receive, records, results):
+    def figures(self, receive, records, results, members):
         stimulus = self.case.stimulus
         per_profile = {}
-        for number, record in sorted(records.items()):
-            if "image" not in record or record["start"] is None or number not in results:
-                continue
+        for number, group in sorted(members.items()):
+            record = records[number]
             image = self.case.images[record["image"]]
             entry = record["entry"]
             profile = image.rx_profiles[entry.rx]
-            generator, (delay, phase, weight, fine, active) = self.generator(record["image"], entry.rx,
-                                                                             entry.beams)
             depth = geometry.depths(profile)
             gain = gain_at(profile.gain, depth).astype(np.float64) / 4096.0
             key = (record["image"], entry.rx)
@@ -452,46 +693,53 @@ class Checker:
                                                  "delay": 0.0, "points": 0.0, "channels": []})
             mapping = image.element_map
             unmasked = set(image.mask)
-            for beam, result in enumerate(results[number]):
-                settings = profile.beams[beam]
-                exact = geometry.delay(profile, image.positions_um, settings, depth,
-                                       self.case.build.channels)
-                error = np.abs(fine[:, beam, :] / 256.0 - exact)
-                if active[:, beam, :].any():
-                    stats["delay"] = max(stats["delay"], float(error[active[:, beam, :]].max()))
-                points = generator.exact_points(beam)[:, :-1]
-                starts = generator.segment_starts()[:-1]
-                exact_points = geometry.delay(profile, image.positions_um, settings, starts,
-                                              self.case.build.channels)
-                stats["points"] = max(stats["points"], float(np.abs(points / 256.0 - exact_points).max()))
 
-                # Float64 delay-and-sum of the analytic echoes
-                taps = weight[:, beam, :] * result.good
+            def signal(element, index):
+                channel = mapping[element]
+                if channel not in unmasked:
+                    return np.zeros_like(index)
+                afe = receive.lock_afe + (index - receive.lock_index)
+                value = stimulus.channel_signal(channel, afe)
+                if not receive.periodic:
+                    value = np.where((afe >= 0) & (afe <= stimulus.length - 1), value, 0.0)
+                return value
 
-                def signal(element, index):
-                    channel = mapping[element]
-                    if channel not in unmasked:
-                        return np.zeros_like(index)
-                    afe = receive.lock_afe + (index - receive.lock_index)
-                    value = stimulus.channel_signal(channel, afe)
-                    if not receive.periodic:
-                        value = np.where((afe >= 0) & (afe <= stimulus.length - 1), value, 0.0)
-                    return value
-
-                stats["iq"] = is_iq(profile)
-                reference = geometry.delay_and_sum(signal, taps, exact, record["start"]) * gain
-                stats["signal"] += float(np.sum(reference ** 2))
-                stats["error"] += float(np.sum((result.rf - reference) ** 2))
+            # Float64 delay-and-sum of every firing of the group, summed
+            scale = 2.0 ** -compound_shift(profile) if len(group) > 1 else 1.0
+            beams = len(results[number])
+            reference = [0.0] * beams
+            for member in group:
+                member_record = records[member]
+                generator, (delay, phase, weight, fine, active) = self.generator(
+                    member_record["image"], entry.rx, entry.beams, self.transmit_of(member_record))
+                for beam, result in enumerate(results[member]):
+                    settings = profile.beams[beam]
+                    exact = self.exact_delay(member_record, profile, settings, depth)
+                    error = np.abs(fine[:, beam, :] / 256.0 - exact)
+                    if active[:, beam, :].any():
+                        stats["delay"] = max(stats["delay"], float(error[active[:, beam, :]].max()))
+                    points = generator.exact_points(beam)[:, :-1]
+                    starts = generator.segment_starts()[:-1]
+                    exact_points = self.exact_delay(member_record, profile, settings, starts)
+                    stats["points"] = max(stats["points"], float(np.abs(points / 256.0 - exact_points).max()))
+                    taps = weight[:, beam, :] * result.good
+                    reference[beam] = reference[beam] + scale * geometry.delay_and_sum(
+                        signal, taps, exact, member_record["start"]) * gain
+                    oldest = result.positions - window_before(self.coefficients.shape[1])
+                    distance = profile.latency + depth[None, :] - oldest
+                    used = result.good & (weight[:, beam, :] != 0)
+                    stats["ring_all"] = max(stats.get("ring_all", 0), int(distance.max()))
+                    if used.any():
+                        stats["ring_active"] = max(stats.get("ring_active", 0), int(distance[used].max()))
+                    last = weight[:, beam, -1].astype(np.float64)
+                    if last.any() and member == number:
+                        stats["channels"].append(last.sum() ** 2 / np.sum(last ** 2))
+            published = self.compound(records, group, results) if len(group) > 1 else results[number]
+            stats["iq"] = is_iq(profile)
+            for beam in range(beams):
+                stats["signal"] += float(np.sum(reference[beam] ** 2))
+                stats["error"] += float(np.sum((published[beam].rf - reference[beam]) ** 2))
                 stats["lines"] += 1
-                oldest = result.positions - window_before(self.coefficients.shape[1])
-                distance = profile.latency + depth[None, :] - oldest
-                used = result.good & (weight[:, beam, :] != 0)
-                stats["ring_all"] = max(stats.get("ring_all", 0), int(distance.max()))
-                if used.any():
-                    stats["ring_active"] = max(stats.get("ring_active", 0), int(distance[used].max()))
-                last = weight[:, beam, -1].astype(np.float64)
-                if last.any():
-                    stats["channels"].append(last.sum() ** 2 / np.sum(last ** 2))
         return per_profile
 
     def report_figures(self, per_profile):
@@ -569,6 +817,8 @@ class Checker:
     def check_session(self, session, counters):
         bank_image = self.banks(session)
         records = self.firings(session, bank_image)
+        if counters is not None and "firing" in counters:
+            self.extend_to(records, counters["firing"])
         for record in records.values():
             record["known"] = "image" in record and record["start"] is not None
         zeroed = self.lane_faults()
@@ -593,22 +843,45 @@ class Checker:
                 self.fail(f"descriptor {line.descriptor} published where {expected_number} was due")
             expected_number = line.descriptor + 1
 
-        # Expected data per firing
+        # Compound groups, cuts and the lines that the list publishes
+        walk = self.compound_walk(records, counters is not None)
+
+        # Expected data per firing, and per compound group at its last firing
         results = {}
+        members = {}
         checked = passed = 0
         for number, record in sorted(records.items()):
             if not record["known"] or not record["lines"]:
                 continue
-            results[number] = self.expected(receive, record)
+            position = compound_position(record["entry"])
+            if position in (FIRST, MIDDLE):
+                self.fail(f"firing {number}: {len(record['lines'])} lines published from a "
+                          f"{POSITION_NAMES[position]} entry of a compound group")
+                continue
+            if position == LAST and number not in walk["groups"]:
+                self.fail(f"firing {number}: compound line published, but its group was cut or is "
+                          f"incomplete")
+                continue
+            group = walk["groups"].get(number, [number])
+            for member in group:
+                if member not in results and records[member]["known"]:
+                    results[member] = self.expected(receive, records[member])
+            if any(member not in results for member in group):
+                self.fail(f"firing {number}: a firing of its group is unknown")
+                continue
+            members[number] = group
+            published = self.compound(records, group, results) if len(group) > 1 else results[number]
             for line in record["lines"]:
                 checked += 1
-                if line.beam < len(results[number]) and self.check_line(line, record, results[number][line.beam]):
+                if line.beam < len(published) and self.check_line(line, record, published[line.beam],
+                                                                  len(group)):
                     passed += 1
             for beam, result in enumerate(results[number]):
                 if result.interp_overflows:
                     self.fail(f"firing {number} beam {beam}: model interpolator overflow "
                               f"({result.interp_overflows} taps), the specification says none can occur")
         print(f"check_lines: {passed} of {checked} lines match the model")
+        self.check_compound_counts(session, records, walk, results, counters, receive)
         if self.case.model.get("identical_lines"):
             self.check_identical(session)
         last_afe = max((receive.lock_afe + record["start"] - receive.lock_index
@@ -620,8 +893,8 @@ class Checker:
                   f"{self.case.stimulus.length} stimulus samples, which the AFE model sends as zero")
 
         if counters is not None:
-            self.check_completeness(session, records, counters)
-        self.report_figures(self.figures(receive, records, results))
+            self.check_completeness(session, records, counters, walk)
+        self.report_figures(self.figures(receive, records, results, members))
 
     def check_identical(self, session):
         """Lines of one line index, profile, bank and beam carry the same data in every firing."""
@@ -641,11 +914,11 @@ class Checker:
         print(f"check_lines: {sum(len(lines) for lines in compared)} lines of {len(compared)} line "
               f"and beam pairs compared across firings for identical data")
 
-    def check_completeness(self, session, records, counters):
+    def check_completeness(self, session, records, counters, walk):
         policy = self.case.model.get("lines", {})
         missing = []
         for number, record in sorted(records.items()):
-            if "entry" not in record:
+            if "entry" not in record or not self.publishes(record, number, walk):
                 continue
             seen = {line.beam for line in record["lines"]}
             for beam in range(record["entry"].beams):

@@ -500,7 +500,7 @@ def model_run(case, out_dir, lock_index=5000, lock_afe=128, first_start=7000, co
             w6 = entry.line | beam << 16 | bank << 18 | entry.rx << 20 | (profile.fmt & 1) << 28 \
                 | profile.decimation << 30
             w7 = output_count(profile) | flags << 16 | 1 << 31
-            words = [0x1000 * descriptor, 0, len(padded) * 2, 0, number, start, w6, w7]
+            words = [0x1000 * descriptor, 0, len(padded) * 2, 1, number, start, w6, w7]
             if corrupt == "frame" and descriptor == 2:
                 words[5] += 1
             lines.append(f"LINE {descriptor} " + " ".join(f"{w:08x}" for w in words))

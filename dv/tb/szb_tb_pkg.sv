@@ -22,6 +22,7 @@ package szb_tb_pkg;
   localparam logic [17:0] RegCommitFullCount = 18'h00044;
   localparam logic [17:0] RegFiringCount = 18'h00050;
   localparam logic [17:0] RegSumSatCount = 18'h00054;
+  localparam logic [17:0] RegCmpSatCount = 18'h00058;
 
   // Transmit and safety registers
   localparam logic [17:0] RegTxCtrl = 18'h00060;
@@ -48,6 +49,7 @@ package szb_tb_pkg;
   localparam logic [17:0] RegDropHalted = 18'h0012C;
   localparam logic [17:0] RegDropSize = 18'h00130;
   localparam logic [17:0] RegLinesPublished = 18'h00134;
+  localparam logic [17:0] RegDropCompound = 18'h00138;
 
   // Receiver registers
   localparam logic [17:0] RegRxCtrl = 18'h00800;
@@ -76,6 +78,7 @@ package szb_tb_pkg;
   localparam int unsigned StatusCommitBusy = 7;
   localparam int unsigned StatusCommitWaiting = 8;
   localparam int unsigned StatusSwapPending = 9;
+  localparam int unsigned StatusGroupOpen = 12;
   localparam int unsigned IrqCommitDone = 0;
   localparam int unsigned IrqCommitFail = 1;
   localparam int unsigned IrqLineDone = 2;
@@ -88,6 +91,7 @@ package szb_tb_pkg;
   localparam int unsigned IrqBits = 9;
   localparam int unsigned CommitFetchImage = 0;
   localparam int unsigned CommitFetchList = 1;
+  localparam int unsigned CommitGroup = 2;
   localparam int unsigned ResultValid = 16;
   localparam int unsigned DmaEnable = 0;
   localparam int unsigned DmaDrain = 1;

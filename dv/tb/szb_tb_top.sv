@@ -317,6 +317,11 @@ module szb_tb_top;
   bit queue_reject;
   bit commit_watch;
   string reset_mode;
+  bit commit_group;
+  int unsigned commit_repeat;
+  int unsigned commit_every;
+  bit drop_watch;
+  int resume_image;
   int commits_fd;
 
   // Host state
@@ -332,7 +337,7 @@ module szb_tb_top;
   int unsigned commit_open_index;
   int unsigned image_tag[MaxImages];
   logic [7:0] commit_count_before;
-  bit commit2_done;
+  int unsigned commits_running;
   bit stop_done;
   bit reset_done;
   bit stall_done;
@@ -530,7 +535,8 @@ module szb_tb_top;
       tb_error($sformatf("descriptor %0d: %0d bytes above capacity %0d", number, desc[2],
                          buf_bytes));
     end
-    if (desc[3] != 0 || desc[6][19] != 0 || desc[7][30:21] != 0) begin
+    if (desc[3][31:5] != 0 || desc[3][4:0] == 0 || desc[3][4:0] > 16 || desc[6][19] != 0 ||
+        desc[7][30:22] != 0) begin
       tb_error($sformatf("descriptor %0d: reserved bits set (%h %h %h)", number, desc[3], desc[6],
                          desc[7]));
     end
@@ -562,6 +568,11 @@ module szb_tb_top;
       text = {text, $sformatf(" %08h", u_mem.read32(buffer + 40'(4 * i)))};
     end
     $fdisplay(lines_fd, "%s", text);
+    if (drop_watch) begin
+      logic [31:0] drops;
+      u_apb.read(RegDropCompound, drops);
+      $fdisplay(lines_fd, "DROPS %0d %0d %0d", number, drops, cycle);
+    end
     if (with_block.exists(buffer)) begin
       with_block.delete(buffer);
       free_buffers.push_back(buffer);
@@ -672,7 +683,8 @@ module szb_tb_top;
     commit_count_before = result[31:24];
     commit_open_tag = image_tag[index] & 8'hFF;
     commit_open_index = index;
-    u_apb.write_status(RegCommit, {16'h0, 8'(commit_open_tag), 6'h0, fetch, fetch}, refused);
+    u_apb.write_status(RegCommit, {16'h0, 8'(commit_open_tag), 5'h0, commit_group, fetch, fetch},
+                       refused);
     if (refused) tb_error($sformatf("COMMIT of tag %0d refused", commit_open_tag));
     commit_open = !refused;
     commits_issued++;
@@ -1029,6 +1041,8 @@ module szb_tb_top;
     logic [31:0] done;
     logic [31:0] firing;
     logic [31:0] lane_errors;
+    logic [31:0] compound;
+    logic [31:0] cmp_sat;
     int unsigned expected;
     u_apb.read(RegDropNobuf, nobuf);
     u_apb.read(RegDropOverflow, overflow);
@@ -1038,8 +1052,10 @@ module szb_tb_top;
     u_apb.read(RegLinesPublished, lines);
     u_apb.read(RegRingDone, done);
     u_apb.read(RegFiringCount, firing);
-    $fdisplay(lines_fd, "COUNTERS nobuf=%0d overflow=%0d bresp=%0d halted=%0d size=%0d published=%0d",
-              nobuf, overflow, bresp, halted, size, lines);
+    u_apb.read(RegDropCompound, compound);
+    u_apb.read(RegCmpSatCount, cmp_sat);
+    $fdisplay(lines_fd, "COUNTERS nobuf=%0d overflow=%0d bresp=%0d halted=%0d size=%0d published=%0d compound=%0d cmp_sat=%0d firing=%0d",
+              nobuf, overflow, bresp, halted, size, lines, compound, cmp_sat, firing);
     tb_info($sformatf("counters: nobuf %0d overflow %0d bresp %0d halted %0d size %0d published %0d",
                       nobuf, overflow, bresp, halted, size, lines));
     if (lines != published_epoch) begin
@@ -1568,6 +1584,29 @@ module szb_tb_top;
     tb_info($sformatf("%s fault cleared and transmit disabled", force_fault));
   endtask
 
+  // Run again after a fault or a holdoff stopped the sequencer
+  // A non-negative index first commits that image, which a probe change needs.
+  task automatic resume_run(int index);
+    logic [31:0] value;
+    wait_stopped();
+    running = 0;
+    if (index >= 0) begin
+      prepare_commit(index, load_mode == "fetch");
+      issue_commit(index, load_mode == "fetch");
+      wait_commit();
+      u_apb.read(RegStatus, value);
+      if (value[StatusHoldoff]) tb_error($sformatf("holdoff still set after the commit, STATUS %h", value));
+    end
+    if (tx_enable) begin
+      u_apb.write(RegTxCtrl, 32'h1 << TxEnable);
+      kicking = kick_period != 0;
+    end
+    u_apb.write(RegCtrl, 32'h1 << CtrlRun);
+    running = 1;
+    last_line_cycle = cycle;
+    tb_info("RUN written after the stop");
+  endtask
+
   // Bring the block up and run one session until the line target
   task automatic run_session(bit first_time);
     bit finished;
@@ -1614,11 +1653,13 @@ module szb_tb_top;
       @(posedge clk);
       service();
 
-      if (!commit2_done && num_images > 1 && !expect_halt &&
-          ((commit2_after_lines != 0 && published >= commit2_after_lines) ||
-           (commit2_cycle != 0 && cycle >= commit2_cycle))) begin
-        commit2_done = 1;
-        prepare_commit(1, fetch);
+      if (commits_running < commit_repeat && num_images > commits_running + 1 && !expect_halt &&
+          !commit_open &&
+          ((commit2_after_lines != 0 &&
+            published >= commit2_after_lines + commits_running * commit_every) ||
+           (commit2_cycle != 0 && commits_running == 0 && cycle >= commit2_cycle))) begin
+        commits_running++;
+        prepare_commit(commits_running, fetch);
         if (commit2_on_line_end) begin
           u_mem.watch_hit = 0;
           u_mem.watch_enable = 1;
@@ -1632,7 +1673,7 @@ module szb_tb_top;
         end
         if (sync_hv != 0) wait_sync();
         if (queue_reject) reject_and_queue();
-        else issue_commit(1, fetch);
+        else issue_commit(commits_running, fetch);
         if (sync_hv != 0) log_pending();
       end
       if (commit_open && watch_on) watch_commit(finished);
@@ -1667,7 +1708,8 @@ module szb_tb_top;
       if (!tx_event_done && force_after_lines != 0 && published >= force_after_lines) begin
         tx_event_done = 1;
         forced_fault();
-        break;
+        if (resume_image == -2) break;
+        resume_run(resume_image);
       end
 
       if (!tx_event_done && watchdog_after_lines != 0 && published >= watchdog_after_lines) begin
@@ -1678,7 +1720,8 @@ module szb_tb_top;
       if (!tx_event_done && probe_after_lines != 0 && published >= probe_after_lines) begin
         tx_event_done = 1;
         probe_change();
-        break;
+        if (resume_image == -2) break;
+        resume_run(resume_image);
       end
 
       if (halt_seen && halt_recover) begin
@@ -1755,6 +1798,11 @@ module szb_tb_top;
     queue_reject = arg_int("queue_reject", 0) != 0;
     commit_watch = arg_int("commit_watch", 1) != 0;
     reset_mode = arg_str("reset_mode", "write");
+    commit_group = arg_int("commit_group", 0) != 0;
+    commit_repeat = arg_int("commit_repeat", 1);
+    commit_every = arg_int("commit_every", 0);
+    drop_watch = arg_int("drop_watch", 0) != 0;
+    resume_image = arg_int("resume_image", -2);
     tx_event_done = 0;
     last_line_cycle = 0;
     dumped = 0;
@@ -1774,7 +1822,7 @@ module szb_tb_top;
     published_epoch = 0;
     commits_issued = 0;
     commit_open = 0;
-    commit2_done = 0;
+    commits_running = 0;
     stop_done = 0;
     reset_done = 0;
     stall_done = 0;
