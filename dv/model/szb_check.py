@@ -1,7 +1,6 @@
 # Top-level line checker
 
 import dataclasses
-import inspect
 import math
 import os
 from dataclasses import dataclass, field
@@ -12,7 +11,7 @@ from . import szb_geometry as geometry
 from .build_case import load_case
 from .szb_afe_log import afe_samples
 from .szb_dgen_model import DelayGenerator
-from .szb_image import read_image_hex
+from .szb_image import FIRST, LAST, MIDDLE, SINGLE, read_image_hex
 from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, demodulate_float, is_iq, output_count
 from .szb_rx_model import (FLAG_DELAY_RANGE, FLAG_RX_ERROR, FLAG_SUM_SAT, Firing, ReceiveInput,
                            gain_at, interpolator_bias, load_coefficients, receive_line, window_before)
@@ -23,27 +22,17 @@ FLAG_NAMES = {0: "RX_ERROR", 1: "DELAY_RANGE", 2: "SUM_SAT", 3: "TX_FAULT", 4: "
 FLAG_CMP_SAT = 1 << 5
 PREDICTED_FLAGS = FLAG_RX_ERROR | FLAG_DELAY_RANGE | FLAG_SUM_SAT | FLAG_CMP_SAT
 MAX_REPORTED = 8
-SINGLE, FIRST, MIDDLE, LAST = range(4)
 POSITION_NAMES = ("single", "first", "middle", "last")
 HALF_MIN = -(1 << 15)
 HALF_MAX = (1 << 15) - 1
 
 
 def compound_position(entry):
-    """Compound position of a list entry, 0 single to 3 last."""
-    for name in ("cpos", "compound", "position"):
-        value = getattr(entry, name, None)
-        if isinstance(value, int):
-            return value & 3
-    return SINGLE
+    return entry.position & 3
 
 
 def compound_shift(profile):
-    for name in ("shift", "compound_shift"):
-        value = getattr(profile, name, None)
-        if isinstance(value, int):
-            return value
-    return 0
+    return profile.shift
 
 
 def compound_samples(parts, shift):
@@ -248,11 +237,9 @@ class Checker:
         if key not in self.generators:
             image = self.case.images[image_index]
             profile = image.rx_profiles[profile_index]
-            options = {}
-            if transmit is not None and "tx" in inspect.signature(DelayGenerator).parameters:
-                options["tx"] = image.tx_profiles[transmit]
+            wave = image.tx_profiles[transmit].wave if transmit is not None else None
             generator = DelayGenerator(image, profile, beams, self.case.build.channels,
-                                       slots=self.case.build.beams, **options)
+                                       slots=self.case.build.beams, wave=wave)
             self.generators[key] = (generator, generator.taps())
         return self.generators[key]
 
@@ -263,11 +250,8 @@ class Checker:
     def exact_delay(self, record, profile, settings, depth):
         """Float64 delay of every element, with the transmit wave of the firing's profile."""
         image = self.case.images[record["image"]]
-        options = {}
-        if "tx" in inspect.signature(geometry.delay).parameters:
-            options["tx"] = image.tx_profiles[record["entry"].tx]
         return geometry.delay(profile, image.positions_um, settings, depth, self.case.build.channels,
-                              **options)
+                              wave=image.tx_profiles[record["entry"].tx].wave)
 
     # Firing reconstruction
     def firings(self, session, bank_image):
