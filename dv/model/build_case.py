@@ -15,7 +15,8 @@ if __package__ in (None, ""):
 
 from . import szb_geometry as geometry
 from .szb_dgen_model import DelayGenerator
-from .szb_image import (BUILDS, Beam, Entry, Image, RxProfile, TxProfile, angle_units, encode_image,
+from .szb_image import (BUILDS, DIVERGING, FIRST, FOCUSED, LAST, MIDDLE, PLANE, SINGLE, Beam, Entry,
+                        Image, RxProfile, TxProfile, Wave, angle_units, encode_image,
                         fnumber_units, gain_curve, hann_window, linear_positions, rect_window,
                         speed_units, write_image_hex, write_list_hex)
 from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, design_fir
@@ -29,6 +30,7 @@ RING_LAST = 1023
 WINDOW_BEFORE = 3
 WINDOW_AFTER = 4
 MARKER_PERIOD = 64
+POSITIONS = {"single": SINGLE, "first": FIRST, "middle": MIDDLE, "last": LAST}
 
 
 @dataclass
@@ -95,6 +97,12 @@ def make_tx_profile(spec, elements):
     if segments is not None:
         profile.segments = [tuple(segment) for segment in segments]
     profile.hv_level = spec.get("hv", 0)
+    wave = spec.get("wave")
+    if wave is not None:
+        kind = {"focused": FOCUSED, "plane": PLANE, "diverging": DIVERGING}.get(wave.get("kind"), wave.get("kind"))
+        profile.wave = Wave(kind=int(kind), angle=angle_units(wave.get("angle_deg", 0.0)),
+                            source_um=tuple(wave.get("source_um", (0, 0))),
+                            t_w=int(round(wave.get("t_w", 0.0) * 256)))
     return profile
 
 
@@ -107,6 +115,7 @@ def make_rx_profile(spec, positions, elements, build, beams_used):
     profile.count = spec.get("count", 256)
     profile.fmt = {"rf": FORMAT_RF, "iq": FORMAT_IQ}.get(spec.get("format", 0), spec.get("format", 0))
     profile.decimation = spec.get("decimation", 0)
+    profile.shift = spec.get("shift", 0)
     if "nco_frequency" in spec:
         profile.nco = int(round(spec["nco_frequency"] * 2 ** 32)) & 0xFFFFFFFF
     fir = spec.get("fir")
@@ -275,10 +284,18 @@ def load_case(path):
                 pri = -(-pri // step) * step
             elif pri == "min":
                 pri = profile.latency + profile.start + profile.count + PRI_MARGIN
+            # A group names the transmit profile of each firing, first to last
+            group = item.get("group")
+            if group is not None:
+                order = [FIRST] + [MIDDLE] * (len(group) - 2) + [LAST]
+                firings = list(zip(group, order))
+            else:
+                firings = [(item.get("tx", 0), POSITIONS[item.get("position", "single")])]
             for _ in range(item.get("repeat", 1)):
-                image.entries.append(Entry(tx=item.get("tx", 0), rx=item.get("rx", 0),
-                                           line=item.get("line", 0), pri=int(pri),
-                                           beams=item.get("beams", 1)))
+                for transmit, position in firings:
+                    image.entries.append(Entry(tx=transmit, rx=item.get("rx", 0),
+                                               line=item.get("line", 0), pri=int(pri),
+                                               beams=item.get("beams", 1), position=position))
         case.images.append(image)
         case.words.append(encode_image(image))
         case.tags.append(image_spec.get("tag", len(case.tags) + 1))

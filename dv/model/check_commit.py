@@ -8,6 +8,7 @@ if __package__ in (None, ""):
     __package__ = "dv.model"
 
 from .szb_check import RunFormatError, parse_run
+from .szb_image import FIRST, MIDDLE
 from .szb_verdict import RunVerdict, read_records, run_checker
 
 SLOTS = 10
@@ -67,6 +68,7 @@ class CommitChecker(RunVerdict):
     def __init__(self, case_path, run_dir):
         super().__init__(case_path, run_dir)
         self.figures = []
+        self.group_mode = bool(int(self.case.tb.get("commit_group", 0)))
 
     def session_records(self, session):
         bank_image = self.lines.banks(session)
@@ -158,8 +160,31 @@ class CommitChecker(RunVerdict):
         else:
             first_boundary = "unknown"
         pass_to_swap = swap_high - pass_high
+
+        # Group open at the swap, and in GROUP mode every boundary passed over
+        def group_open(number):
+            record = records.get(number - 1)
+            return record is not None and "entry" in record and record["entry"].position in (FIRST, MIDDLE)
+
+        cut = group_open(first)
+        passed_over = []
+        if self.group_mode:
+            number = first - 1
+            while number > after and number in records and boundary(number)[0] > pass_high:
+                passed_over.insert(0, number)
+                number -= 1
+            if cut:
+                self.fail(f"tag {tag}: GROUP commit swapped at the boundary of firing {first} with a "
+                          f"group open")
+            free = [number for number in passed_over if not group_open(number)]
+            if free:
+                self.fail(f"tag {tag}: GROUP commit passed over the group-free boundary of firing "
+                          f"{free[0]} and swapped at that of firing {first}")
+            if len(passed_over) > 15:
+                self.fail(f"tag {tag}: GROUP commit swapped {len(passed_over) + 1} boundaries after the pass")
         return {"tag": tag, "pass_to_swap": pass_to_swap, "first_boundary": first_boundary,
-                "pri": pri, "skipped": skipped, "firing": first,
+                "pri": pri, "skipped": skipped, "firing": first, "cut": cut,
+                "waited": len(passed_over),
                 "resolution": (pass_high - pass_low) + (swap_high - swap_low)}
 
     def run(self):
@@ -226,8 +251,12 @@ class CommitChecker(RunVerdict):
                 print(f"commit: case={self.case.name} tag={figure['tag']} "
                       f"pass_to_swap={figure['pass_to_swap']} first_boundary={figure['first_boundary']} "
                       f"pri={figure['pri']} mixed_lines={figure['mixed']} skipped={figure['skipped']} "
-                      f"swap_firing={figure['firing']} resolution={figure['resolution']}", flush=True)
-                if figure["first_boundary"] != "yes":
+                      f"swap_firing={figure['firing']} resolution={figure['resolution']} "
+                      f"mode={'group' if self.group_mode else 'first'} group_cut={'yes' if figure['cut'] else 'no'} "
+                      f"boundaries_waited={figure['waited']}", flush=True)
+                if self.group_mode:
+                    pass
+                elif figure["first_boundary"] != "yes":
                     self.fail(f"tag {figure['tag']}: the swap was not shown to come at the first boundary "
                               f"after the pass ({figure['first_boundary']})")
                 if figure["mixed"]:
@@ -235,6 +264,16 @@ class CommitChecker(RunVerdict):
                 if figure["skipped"]:
                     self.fail(f"tag {figure['tag']}: {figure['skipped']} skipped firings")
                 self.figures.append(figure)
+        # A case that is meant to cut a group or to wait for one must do so
+        wanted = self.case.model.get("commit", {})
+        if self.figures and wanted.get("cut") == "required" and not any(f["cut"] for f in self.figures):
+            self.fail("the case needs a commit that cuts an open group, no swap came with a group open")
+        if self.figures and wanted.get("waited") == "required" and not any(f["waited"] for f in self.figures):
+            self.fail("the case needs a GROUP commit that passes mid-group, every swap came at the first "
+                      "boundary")
+        if wanted.get("passes") and len(self.figures) < wanted["passes"]:
+            self.fail(f"{len(self.figures)} commits passed and swapped while running, the case needs "
+                      f"{wanted['passes']}")
         if self.figures:
             worst = max(self.figures, key=lambda figure: figure["pass_to_swap"] / figure["pri"])
             print(f"commit: case={self.case.name} worst pass_to_swap={worst['pass_to_swap']} "

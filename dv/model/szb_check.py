@@ -355,6 +355,8 @@ class Checker:
 
     def entry_explains(self, step, record):
         entry = self.case.images[step[1]].entries[step[2]]
+        if record["lines"] and compound_position(entry) in (FIRST, MIDDLE):
+            return False
         return all(line.line_index == entry.line and line.rx_profile == entry.rx for line in record["lines"])
 
     def restart_plan(self, previous_number, number, previous, record, bank_image, swap):
@@ -635,6 +637,14 @@ class Checker:
                           f"{expected_drops} of the whole session")
         if session.drops:
             print(f"check_lines: DROP_COMPOUND checked after {len(session.drops)} lines")
+
+        # A case that is meant to cut a group in its run, or to cut none, must do so
+        wanted = self.case.model.get("compound", {}).get("cuts")
+        running_cuts = [cut for cut in walk["cuts"] if cut[2] != "stop"]
+        if wanted == "required" and not running_cuts:
+            self.fail("the case needs a group cut while running, the firings show none")
+        if wanted == "none" and running_cuts:
+            self.fail(f"the case expects no group cut while running, the firings show {len(running_cuts)}")
         if counters is None:
             return
         if "compound" not in counters or "cmp_sat" not in counters:
