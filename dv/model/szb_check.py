@@ -10,6 +10,7 @@ import numpy as np
 from . import szb_geometry as geometry
 from .build_case import load_case
 from .szb_afe_log import afe_samples
+from .szb_cmp_model import FLAG_CMP_SAT, compound_samples
 from .szb_dgen_model import DelayGenerator
 from .szb_image import FIRST, LAST, MIDDLE, SINGLE, read_image_hex
 from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, demodulate_float, is_iq, output_count
@@ -19,12 +20,9 @@ from .szb_stimulus import read_stim_hex
 
 DONE_BIT = 1 << 31
 FLAG_NAMES = {0: "RX_ERROR", 1: "DELAY_RANGE", 2: "SUM_SAT", 3: "TX_FAULT", 4: "TX_ABORTED", 5: "CMP_SAT"}
-FLAG_CMP_SAT = 1 << 5
 PREDICTED_FLAGS = FLAG_RX_ERROR | FLAG_DELAY_RANGE | FLAG_SUM_SAT | FLAG_CMP_SAT
 MAX_REPORTED = 8
 POSITION_NAMES = ("single", "first", "middle", "last")
-HALF_MIN = -(1 << 15)
-HALF_MAX = (1 << 15) - 1
 
 
 def compound_position(entry):
@@ -34,14 +32,6 @@ def compound_position(entry):
 def compound_shift(profile):
     return profile.shift
 
-
-def compound_samples(parts, shift):
-    """Compound output of a group's lines (I and Q interleaved, or RF) and the clipped samples."""
-    total = np.sum(np.stack([np.asarray(part, dtype=np.int64) for part in parts]), axis=0)
-    if shift:
-        total = (total + (1 << (shift - 1))) >> shift
-    clipped = (total < HALF_MIN) | (total > HALF_MAX)
-    return np.clip(total, HALF_MIN, HALF_MAX), clipped
 
 
 class RunFormatError(Exception):
@@ -596,12 +586,11 @@ class Checker:
         shift = compound_shift(profile)
         lines = []
         for beam, result in enumerate(results[group[-1]]):
-            data, clipped = compound_samples([results[member][beam].data for member in group], shift)
+            data, clipped = compound_samples([results[member][beam].data for member in group], shift,
+                                             is_iq(profile))
             flags = 0
             for member in group:
                 flags |= results[member][beam].flags
-            if is_iq(profile):
-                clipped = clipped[0::2] | clipped[1::2]
             if clipped.any():
                 flags |= FLAG_CMP_SAT
             if is_iq(profile):

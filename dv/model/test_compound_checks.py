@@ -10,7 +10,8 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspa
 
 from dv.model.build_case import load_case, write_case  # noqa: E402
 from dv.model.check_commit import CommitChecker  # noqa: E402
-from dv.model.szb_check import Checker, compound_samples  # noqa: E402
+from dv.model.szb_check import Checker  # noqa: E402
+from dv.model.szb_cmp_model import compound_samples  # noqa: E402
 from dv.model.szb_image import FIRST, LAST, MIDDLE, SINGLE  # noqa: E402
 from dv.model.szb_iqd_model import output_count  # noqa: E402
 from dv.model.szb_rx_model import Firing, ReceiveInput, load_coefficients  # noqa: E402
@@ -56,6 +57,7 @@ def ideal_run(case, out_dir, firings, stopped_open=True, corrupt=None, lock_inde
     commits = [f"RELEASE {RELEASE}"]
     descriptor = 0
     drops = 0
+    saturated = 0
     open_group = []
     previous = None
     for number, start, image_index, entry in firings:
@@ -86,10 +88,15 @@ def ideal_run(case, out_dir, firings, stopped_open=True, corrupt=None, lock_inde
         if corrupt == "publish_middle" and entry.position == LAST:
             group = group[-1:]
         for beam in range(entry.beams):
-            data, _ = compound_samples([member[4][beam].data for member in group], profile.shift)
+            shift = profile.shift if entry.position == LAST else 0
+            data, clipped = compound_samples([member[4][beam].data for member in group], shift,
+                                             profile.fmt == 1)
             flags = 0
             for member in group:
                 flags |= member[4][beam].flags
+            if clipped.any():
+                flags |= 1 << 5
+                saturated += int(clipped.sum())
             size = len(group) if entry.position == LAST else 1
             if corrupt == "sample" and descriptor == 1:
                 data = data.copy()
@@ -115,7 +122,7 @@ def ideal_run(case, out_dir, firings, stopped_open=True, corrupt=None, lock_inde
     if corrupt == "count":
         drops += 1
     lines.append(f"COUNTERS nobuf=0 overflow=0 bresp=0 halted=0 size=0 published={descriptor} "
-                 f"compound={drops} cmp_sat=0 firing={firings[-1][0]}")
+                 f"compound={drops} cmp_sat={saturated} firing={firings[-1][0]}")
     lines.append("END")
     commits.append("END 0")
     os.makedirs(out_dir, exist_ok=True)
@@ -186,6 +193,17 @@ def test_compound_swap_modes():
         ideal_run(case, folder, firings, pass_before=2.5)
         checker = CommitChecker(case_path, folder)
         assert checker.run() == 0, checker.errors
+
+
+def test_compound_saturation_and_singles_after_a_swap():
+    # Clipped compound samples, and single lines of another list after a cut
+    for name, total, swap_at in (("cmp_interleave", 26, None), ("cmp_swap_to_singles", 14, 7)):
+        case_path = os.path.join(CASES, f"{name}.json")
+        case = load_case(case_path)
+        with tempfile.TemporaryDirectory() as folder:
+            ideal_run(case, folder, plan_firings(case, total, swap_at=swap_at))
+            code, errors = verdict(case_path, folder)
+            assert code == 0, (name, errors)
 
 
 def main():
