@@ -493,6 +493,11 @@ class Checker:
             self.fail(f"{label}: flags {self.flag_text(seen_flags)}, expected "
                       f"{self.flag_text(expected_flags)}")
             data_ok = False
+        forbidden = [name for bit, name in FLAG_NAMES.items()
+                     if name in self.case.model.get("forbid_flags", []) and seen_flags >> bit & 1]
+        if forbidden:
+            self.fail(f"{label}: flags {'+'.join(forbidden)}, which the case forbids")
+            data_ok = False
         if seen_flags & ~PREDICTED_FLAGS and not self.case.model.get("transmit_flags", False):
             self.fail(f"{label}: unexpected flags {self.flag_text(seen_flags & ~PREDICTED_FLAGS)}")
             data_ok = False
