@@ -981,6 +981,8 @@ reported without failing the target.
      - the committed random cases against their generator and seeds
    * - ``top_random_*``
      - the seeded random cases, lines and pulser trace checked against the model
+   * - ``compound_check_selftest``
+     - the compound line, count and swap-mode checks on runs that the model writes, each with its failing variants
 
 The transmit cases run with ``run_tx_case.py``, which adds the pulser check
 to the line check.
@@ -1250,6 +1252,108 @@ commits of ``commit_reject_queued`` (BAD_SPEED), ``ring_limit`` and
 ``one_element_min_latency`` (RING_RANGE), ``tx_duty_limit`` (DUTY) and
 ``tx_end_limit`` (BAD_PRI) and ``duty_across_swap`` (DUTY across a swap)
 left the active bank in place.
+
+Compounding cases
+~~~~~~~~~~~~~~~~~
+
+The compounding cases (``cmp_*``) play lists with compound groups and check
+every published line against the model. The checker rebuilds the firings from
+the list as for any case, infers the first and middle firings of a group,
+which publish nothing, from the PRIs, and extends the firings after the last
+published line up to ``FIRING_COUNT``. A line is expected only for a single
+entry, with ``K = 1``, and for the last entry of a whole group, with the
+group size in descriptor word 3, the tag of the last firing, the OR of the
+flags of the group's lines and CMP_SAT when a half was clipped. Its data are
+the model's compound of the group's lines, bit for bit. A line published for
+a first or middle entry, or for the last entry of a cut group, fails the
+check.
+
+A group is cut at the boundary of a firing that does not continue it: a
+single or first entry, a swap, a RUN after a stop or a gap in the firing
+numbers. The case ends with STOP, which cuts a group still open. Each cut
+counts once per beam in ``DROP_COMPOUND``. The testbench reads
+``DROP_COMPOUND`` after every line with ``drop_watch``, and the checker
+requires it to hold at least every cut up to that line's firing, so a count
+that comes later than its boundary fails. At the end ``DROP_COMPOUND`` and
+``CMP_SAT_COUNT`` must equal the model's counts. The RF figure of a compound
+line is taken against the sum of the float64 delay-and-sums of its firings,
+each with its own transmit wave, divided by ``2^S``.
+
+The testbench options of these cases are in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - option
+     - effect
+   * - ``commit_group``
+     - sets the GROUP bit of every ``COMMIT`` write
+   * - ``commit_repeat``, ``commit_every``
+     - writes images 1 to ``commit_repeat`` while running, the first after ``commit2_after_lines`` lines and each next one ``commit_every`` lines later, once the previous one has ended
+   * - ``drop_watch``
+     - reads ``DROP_COMPOUND`` after every line and logs a ``DROPS`` record
+   * - ``resume_image``
+     - after a forced fault or a probe change, waits for the stop, commits that image if it is not negative, enables transmit and writes RUN again
+
+The commit check takes the swap mode from ``commit_group``. With GROUP clear
+the swap must come at the first boundary after the pass, as for any case, and
+the check prints whether a group was open there and was cut. With GROUP set
+no group may be open at the swap boundary, and every boundary between the
+pass and the swap must have had a group open, at most 15 of them. A case can
+require a cut or a wait, so that it cannot pass without exercising its
+corner. ``compound_check_selftest`` runs both checkers on runs that the model
+writes itself, with a swap, a stop and RUN, clipped compounds and singles
+after a cut, and on the same runs with a wrong sample, group size, published
+middle line, late count and final count, each of which must fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - build
+     - what it exercises
+   * - ``cmp_plane_linear_full``
+     - full
+     - five plane waves from -8 to 8 degrees on the 128-element linear array, four beams, one receive profile per line position (RF at line 0, IQ at line 1) and one transmit profile per angle (DR-16), RF error against the compounded float64 delay-and-sum
+   * - ``cmp_diverging_phased_full``
+     - full
+     - three virtual sources 15 mm behind a 64-element phased array, two steered beams, IQ at decimation 4 over 13,312 samples
+   * - ``cmp_k16_iq_full``
+     - full
+     - ``K = 16`` plane waves, IQ at decimation 1, 16,383 samples and four beams, no dropped line
+   * - ``cmp_interleave``
+     - reduced
+     - groups of 3 and 4 between B-mode lines and a four-firing Doppler IQ ensemble, one group clipped with ``S = 0`` (CMP_SAT and ``CMP_SAT_COUNT``)
+   * - ``cmp_commit_cut``
+     - reduced
+     - a commit with GROUP clear passing mid-group, the group cut and counted at the first boundary (DR-17)
+   * - ``cmp_commit_group``
+     - reduced
+     - the same commit with GROUP set, the swap at the first boundary with no group open (DR-17)
+   * - ``cmp_commit_repeat``
+     - reduced
+     - three GROUP commits while running, with no group cut and every compound line published
+   * - ``cmp_swap_to_singles``
+     - reduced
+     - a swap from a compound list to a list of singles, the cut counted by the first line after the swap (DR-20)
+   * - ``cmp_stop_run``
+     - reduced
+     - STOP in mid-group and RUN, the cut group counted once and the next group whole (DR-18)
+   * - ``cmp_fault_run``
+     - reduced
+     - a forced BURST fault in mid-group, clear and RUN (DR-18)
+   * - ``cmp_probe_run``
+     - reduced
+     - a probe change in a burst in mid-group, a commit for the new probe and RUN (DR-18)
+   * - ``cmp_host_stall``
+     - reduced
+     - AXI4 writes stalled for 50,000 cycles during compound lines, lines dropped whole and counted
+   * - ``cmp_reset_mid_group``
+     - reduced
+     - reset in mid-group, an access in the first cycle after it, and a second session with whole groups
+   * - ``cmp_plane_max_latency``
+     - reduced
+     - plane waves at ``L = 1,015``, the largest latency that the validator accepts for the pair, bit-exact with no DELAY_RANGE, then ``L = 1,016`` rejected with RING_RANGE
 
 Proofs of the bank and line properties
 --------------------------------------
