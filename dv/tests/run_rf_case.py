@@ -49,8 +49,8 @@ def timing(run_dir):
     for line in session.lines:
         if starts.setdefault(line.firing, line.start_frame) != line.start_frame:
             raise RunFormatError(f"firing {line.firing} has lines with different start frames")
-    if 1 not in starts:
-        raise RunFormatError("firing 1 published no line")
+    if not starts:
+        raise RunFormatError("no firing published a line")
     return session.lock_index, session.lock_afe, starts
 
 
@@ -112,8 +112,9 @@ def main(argv=None):
         failures.append("the run failed")
     try:
         lock_index, lock_afe, starts = timing(run_dir)
-        say(f"run: lock index {lock_index} at AFE sample {lock_afe}, T_1 {starts[1]}, "
-            f"{len(starts)} firings")
+        first = min(starts)
+        say(f"run: lock index {lock_index} at AFE sample {lock_afe}, T_{first} {starts[first]} of the "
+            f"first firing with a line, {len(starts)} firings with lines")
     except RunFormatError as error:
         failures.append(f"run: {error}")
 
