@@ -187,6 +187,29 @@ class CommitChecker(RunVerdict):
                 "waited": len(passed_over),
                 "resolution": (pass_high - pass_low) + (swap_high - swap_low)}
 
+    def drops_at_swaps(self, session, records, passed):
+        """DROP_COMPOUND read after the first line at or after each swap holds the cut of that swap."""
+        if not session.drops or not passed:
+            return
+        walk = self.lines.compound_walk(records, False)
+        events = walk["cuts"] + walk["discards"]
+        firing_of = {line.descriptor: line.firing for line in session.lines}
+        for figure in passed:
+            due = sum(beams for number, beams, _ in events if number <= figure["firing"])
+            reads = [(firing_of[descriptor], value) for descriptor, value, _ in session.drops
+                     if firing_of.get(descriptor, -1) >= figure["firing"]]
+            if not reads:
+                self.fail(f"tag {figure['tag']}: no DROP_COMPOUND read after a line of the swap firing "
+                          f"{figure['firing']} or later")
+                continue
+            firing, value = reads[0]
+            figure["drops"] = value
+            say(f"tag {figure['tag']}: DROP_COMPOUND {value} after the first line from firing {firing}, "
+                f"{due} due by the swap")
+            if value < due:
+                self.fail(f"tag {figure['tag']}: DROP_COMPOUND {value} after the swap, the cuts up to the "
+                          f"swap give {due}")
+
     def run(self):
         commits_path = os.path.join(self.run_dir, "commits.txt")
         lines_path = os.path.join(self.run_dir, "lines.txt")
@@ -238,6 +261,9 @@ class CommitChecker(RunVerdict):
                     continue
                 after = figure["firing"]
                 passed.append(figure)
+
+            # Compound drops counted by the first line after each swap
+            self.drops_at_swaps(session, records, passed)
 
             # Lines of one firing that disagree, and old-bank lines after each swap
             mixed_in_firings = self.mixed_lines(records)

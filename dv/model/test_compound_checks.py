@@ -206,6 +206,22 @@ def test_compound_saturation_and_singles_after_a_swap():
             assert code == 0, (name, errors)
 
 
+def test_count_at_a_swap_to_singles():
+    # The cut of a swap to a list of singles must be counted by the first line after it
+    case_path = os.path.join(CASES, "cmp_swap_to_singles.json")
+    case = load_case(case_path)
+    with tempfile.TemporaryDirectory() as folder:
+        firings = plan_firings(case, 14, swap_at=7)
+        ideal_run(case, folder, firings)
+        checker = CommitChecker(case_path, folder)
+        assert checker.run() == 0, checker.errors
+        assert checker.figures[0]["cut"] and checker.figures[0]["drops"] == 2
+        ideal_run(case, folder, firings, corrupt="late_count")
+        checker = CommitChecker(case_path, folder)
+        assert checker.run() == 1
+        assert any("after the swap" in error for error in checker.errors), checker.errors
+
+
 def main():
     for name, function in sorted(globals().items()):
         if name.startswith("test_") and callable(function):
