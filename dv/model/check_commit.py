@@ -68,7 +68,6 @@ class CommitChecker(RunVerdict):
     def __init__(self, case_path, run_dir):
         super().__init__(case_path, run_dir)
         self.figures = []
-        self.group_mode = bool(int(self.case.tb.get("commit_group", 0)))
 
     def session_records(self, session):
         bank_image = self.lines.banks(session)
@@ -168,7 +167,8 @@ class CommitChecker(RunVerdict):
 
         cut = group_open(first)
         passed_over = []
-        if self.group_mode:
+        group_mode = self.group_mode(tag)
+        if group_mode:
             number = first - 1
             while number > after and number in records and boundary(number)[0] > pass_high:
                 passed_over.insert(0, number)
@@ -184,8 +184,12 @@ class CommitChecker(RunVerdict):
                 self.fail(f"tag {tag}: GROUP commit swapped {len(passed_over) + 1} boundaries after the pass")
         return {"tag": tag, "pass_to_swap": pass_to_swap, "first_boundary": first_boundary,
                 "pri": pri, "skipped": skipped, "firing": first, "cut": cut,
-                "waited": len(passed_over),
+                "waited": len(passed_over), "group": group_mode,
                 "resolution": (pass_high - pass_low) + (swap_high - swap_low)}
+
+    def group_mode(self, tag):
+        """GROUP bit of the commit of an image, found by its tag."""
+        return any(self.case.groups[index] for index, image_tag in enumerate(self.case.tags) if image_tag == tag)
 
     def drops_at_swaps(self, session, records, passed):
         """DROP_COMPOUND read after the first line at or after each swap holds the cut of that swap."""
@@ -278,9 +282,9 @@ class CommitChecker(RunVerdict):
                       f"pass_to_swap={figure['pass_to_swap']} first_boundary={figure['first_boundary']} "
                       f"pri={figure['pri']} mixed_lines={figure['mixed']} skipped={figure['skipped']} "
                       f"swap_firing={figure['firing']} resolution={figure['resolution']} "
-                      f"mode={'group' if self.group_mode else 'first'} group_cut={'yes' if figure['cut'] else 'no'} "
+                      f"mode={'group' if figure['group'] else 'first'} group_cut={'yes' if figure['cut'] else 'no'} "
                       f"boundaries_waited={figure['waited']}", flush=True)
-                if self.group_mode:
+                if figure["group"]:
                     pass
                 elif figure["first_boundary"] != "yes":
                     self.fail(f"tag {figure['tag']}: the swap was not shown to come at the first boundary "

@@ -317,7 +317,7 @@ module szb_tb_top;
   bit queue_reject;
   bit commit_watch;
   string reset_mode;
-  bit commit_group;
+  bit image_group[MaxImages];
   int unsigned commit_repeat;
   int unsigned commit_every;
   bit drop_watch;
@@ -683,7 +683,7 @@ module szb_tb_top;
     commit_count_before = result[31:24];
     commit_open_tag = image_tag[index] & 8'hFF;
     commit_open_index = index;
-    u_apb.write_status(RegCommit, {16'h0, 8'(commit_open_tag), 5'h0, commit_group, fetch, fetch},
+    u_apb.write_status(RegCommit, {16'h0, 8'(commit_open_tag), 5'h0, image_group[index], fetch, fetch},
                        refused);
     if (refused) tb_error($sformatf("COMMIT of tag %0d refused", commit_open_tag));
     commit_open = !refused;
@@ -1798,7 +1798,6 @@ module szb_tb_top;
     queue_reject = arg_int("queue_reject", 0) != 0;
     commit_watch = arg_int("commit_watch", 1) != 0;
     reset_mode = arg_str("reset_mode", "write");
-    commit_group = arg_int("commit_group", 0) != 0;
     commit_repeat = arg_int("commit_repeat", 1);
     commit_every = arg_int("commit_every", 0);
     drop_watch = arg_int("drop_watch", 0) != 0;
@@ -1815,6 +1814,7 @@ module szb_tb_top;
       expect_code_given[i] = $test$plusargs(name);
       expect_code[i] = arg_int(name, 0);
       image_tag[i] = arg_int($sformatf("tag%0d", i), i + 1);
+      image_group[i] = arg_int($sformatf("group%0d", i), 0) != 0;
     end
     next_desc = 0;
     produced = 0;
