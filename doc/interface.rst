@@ -357,10 +357,12 @@ first boundary, and a STOP, the holdoff or a transmit fault cancels the RUN.
 
 STOP takes effect at the next boundary: no further firing starts, and the
 current firing's lines complete. A STOP while the sequencer is idle does
-nothing. A RUN while ``STATUS.RUNNING`` is set is ignored, also when a STOP is
-waiting for its boundary, so you must wait for RUNNING to clear before you
-write RUN again. A write with both bits set therefore starts an idle
-sequencer and stops a running one.
+nothing. A write with RUN and STOP both set is a STOP, so it stops a running
+sequencer and never starts an idle one. A STOP written while RUNNING is set
+waits for its boundary until RUNNING clears. A RUN in that time is refused
+with PSLVERR and counted in ``REFUSED_COUNT``, so you must wait for RUNNING to
+clear before you write RUN again. Any other RUN while ``STATUS.RUNNING`` is
+set is ignored.
 
 Receive line
 ~~~~~~~~~~~~
