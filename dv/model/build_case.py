@@ -420,7 +420,7 @@ def load_case(path):
         for item in list_spec:
             rx = item.get("rx", 0)
             beams_by_profile[rx] = max(beams_by_profile.get(rx, 1), item.get("beams", 1))
-            transmits_by_profile.setdefault(rx, set()).add(item.get("tx", 0))
+            transmits_by_profile.setdefault(rx, set()).update(item.get("group", [item.get("tx", 0)]))
         image = Image(build=build, probe_id=image_spec.get("probe_id", probe_id),
                       element_map=list(element_map), mask=list(mask), positions_um=positions)
         image.window = hann_window() if image_spec.get("window", "hann") == "hann" else rect_window()
@@ -445,12 +445,20 @@ def load_case(path):
                 pri = -(-pri // step) * step
             elif pri == "min":
                 pri = profile.latency + profile.start + profile.count + PRI_MARGIN
-            for _ in range(item.get("repeat", 1)):
+            # A group names the transmit profile of each firing, first to last
+            group = item.get("group")
+            if group is not None:
+                order = [FIRST] + [MIDDLE] * (len(group) - 2) + [LAST]
+                firings = list(zip(group, order))
+            else:
                 position = item.get("position", SINGLE)
                 position = POSITIONS[position] if isinstance(position, str) else int(position)
-                image.entries.append(Entry(tx=item.get("tx", 0), rx=item.get("rx", 0),
-                                           line=item.get("line", 0), pri=int(pri),
-                                           beams=item.get("beams", 1), position=position))
+                firings = [(item.get("tx", 0), position)]
+            for _ in range(item.get("repeat", 1)):
+                for transmit, position in firings:
+                    image.entries.append(Entry(tx=transmit, rx=item.get("rx", 0),
+                                               line=item.get("line", 0), pri=int(pri),
+                                               beams=item.get("beams", 1), position=position))
         case.images.append(image)
         case.words.append(encode_image(image))
         case.tags.append(image_spec.get("tag", len(case.tags) + 1))
