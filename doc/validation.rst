@@ -156,9 +156,9 @@ Fixed-point evaluation
 
 The validator evaluates both bounds in integers, in the rotated frame of the
 beam, where ``|F - k e|^2 = (r - p)^2 + q^2`` with ``p = v . u``,
-``q = v x u`` and ``v = k (e - o)``. No square root is taken. ``>>>`` is an
-arithmetic shift. Offsets carry 12 fraction bits of a sample and the other
-values 8, unless stated otherwise.
+``q = v x u`` and ``v = k (e - o)``. The element terms take no square root.
+``>>>`` is an arithmetic shift. Offsets carry 12 fraction bits of a sample and
+the other values 8, unless stated otherwise.
 
 The scale and the direction are computed once per profile and beam::
 
@@ -237,6 +237,11 @@ and 0 for a beam that no pair reaches. Every value fits its register for
 steering and plane-wave angles within 8,192 in magnitude. A bank with a larger
 angle fails UNSUPPORTED or BAD_WAVE, and whether it also fails RING_RANGE is
 not specified.
+
+``make -C dv/unit/valid test`` runs the pipeline of the transmit terms on 3,000
+random pairs and beams, with random transmit profiles that the walk must skip,
+and compares ``X``, ``Y`` and the virtual-source bound with this evaluation
+bit for bit.
 
 Margins
 ~~~~~~~

@@ -42,7 +42,7 @@ module szb_valid_pair #(
   localparam int unsigned RootWidth = GWidth;
   localparam int unsigned Split = 11;
   localparam int unsigned ScaleSplit = 13;
-  localparam int unsigned SourceFactor = 17;
+  localparam logic signed [21:0] SourceFactor = 22'sd17;
   // Margin on the plane and diverging terms, in 1/256 sample, above their arithmetic error
   localparam int unsigned TermMargin = 8;
 
@@ -165,7 +165,7 @@ module szb_valid_pair #(
       t2_q <= t1_q;
       // The virtual-source bound, 17 (oz - zv) >= 4 c
       source_near_2_q <= t1_q.kind == WaveDiverging &&
-          source_gap_1_q * 22'(SourceFactor) < 22'(signed'({4'b0, speed_i, 2'b0}));
+          source_gap_1_q * SourceFactor < 22'(signed'({4'b0, speed_i, 2'b0}));
     end
   end
 

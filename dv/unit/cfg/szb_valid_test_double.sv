@@ -14,7 +14,8 @@ module szb_valid
     input  logic                                          start_i,
     input  logic             [                       7:0] probe_id_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // The limits and the duty estimate are not checked by the double
+    // The swap mode, the limits and the duty estimate are not checked by the double
+    input  logic                                          group_swap_i,
     input  szb_safe_limits_t                              safe_limits_i,
     input  logic             [                      23:0] duty_used_i,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -10,9 +10,13 @@ VFLAGS := --binary --timing --assert -CFLAGS -O0 -Wall -Wno-fatal -O2 -Wno-DECLF
 
 .PHONY: test lint clean
 
-test: $(BUILD)/full/Vtb_szb_valid $(BUILD)/reduced/Vtb_szb_valid $(BUILD)/math/Vtb_szb_valid_math
+test: $(BUILD)/full/Vtb_szb_valid $(BUILD)/reduced/Vtb_szb_valid $(BUILD)/math/Vtb_szb_valid_math \
+	$(BUILD)/pair/Vtb_szb_valid_pair
 	@echo "valid: running the scale and direction test"
 	$(BUILD)/math/Vtb_szb_valid_math
+	@echo "valid: running the transmit term test"
+	$(PYTHON) build_images.py --config reduced --out $(BUILD)/pair --pair-vectors 3000
+	$(BUILD)/pair/Vtb_szb_valid_pair +vectors=$(BUILD)/pair/pair_vectors.txt
 	@echo "valid: building images"
 	$(PYTHON) build_images.py --config full --out $(BUILD)/cases_full
 	$(PYTHON) build_images.py --config reduced --out $(BUILD)/cases_reduced
@@ -33,6 +37,11 @@ $(BUILD)/math/Vtb_szb_valid_math: $(SOURCES) tb_szb_valid_math.sv
 	@mkdir -p $(BUILD)/math
 	$(VERILATOR) --binary --timing --assert -CFLAGS -O0 -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 --top-module tb_szb_valid_math \
 	  -Mdir $(BUILD)/math $(SOURCES) tb_szb_valid_math.sv
+
+$(BUILD)/pair/Vtb_szb_valid_pair: $(SOURCES) tb_szb_valid_pair.sv
+	@mkdir -p $(BUILD)/pair
+	$(VERILATOR) --binary --timing --assert -CFLAGS -O0 -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 --top-module tb_szb_valid_pair \
+	  -Mdir $(BUILD)/pair $(SOURCES) tb_szb_valid_pair.sv
 
 lint:
 	@for reduced in 0 1; do \

@@ -246,19 +246,17 @@ def cordic(angle):
     return (-sin, -cos) if fold else (sin, cos)
 
 
-def transmit_terms_fixed(bank, tx, rx, beam):
-    """Newest-bound and oldest-bound additions of a pair and beam, in 1/256 sample."""
-    kind, angle, (xv, zv), offset = bank.wave(tx)
-    speed = bank.rx_field(rx, 0) & 0xFFFF
+def pair_model(kind, angle, source, offset, speed, origin, sin, cos, start, count):
+    """Newest-bound and oldest-bound additions of one pair and beam, in 1/256 sample, and
+    whether the pair fails the virtual-source bound."""
+    xv, zv = source
+    ox, oz = origin
     scale = ((1360 << 31) // speed + 1) >> 1
-    origin = bank.rx_field(rx, 4 + 3 * beam)
-    ox, oz = s16(origin), s16(origin >> 16)
-    sin, cos = cordic(bank.rx_field(rx, 5 + 3 * beam))
-    start, count = bank.rx_field(rx, 1) & 0xFFFF, bank.rx_field(rx, 1) >> 16
     first = min(start, 16383)
     last = first if count == 0 else min(start + count - 1, 16383)
     offset = min(max(offset, -(1 << 25)), (1 << 25) - 1)
     diverging = kind == DIVERGING
+    near = diverging and 17 * (oz - zv) < 4 * speed
     dx, dz = ox - (xv if diverging else 0), oz - (zv if diverging else 0)
     mag = math.isqrt((xv * xv + zv * zv) << 8) if diverging else 0
     wx = (scale * dx + (1 << 21)) >> 22
@@ -273,13 +271,60 @@ def transmit_terms_fixed(bank, tx, rx, beam):
         cd = (cos * wave_cos + sin * wave_sin + (1 << 19)) >> 20
         a = (wx * wave_sin + wz * wave_cos + (1 << 19)) >> 20
         return (offset + a + along(first, cd - (1 << 20)) + TERM_MARGIN,
-                TERM_MARGIN - offset - a - along(last, cd - (1 << 20)))
+                TERM_MARGIN - offset - a - along(last, cd - (1 << 20)), near)
     if diverging:
         root_first = math.isqrt((wx + along(first, sin)) ** 2 + (wz + along(first, cos)) ** 2)
         root_last = math.isqrt((wx + along(last, sin)) ** 2 + (wz + along(last, cos)) ** 2)
         return (offset - v - 128 * first + root_first + TERM_MARGIN,
-                v + 128 * last - offset - root_last + TERM_MARGIN)
-    return offset, -offset
+                v + 128 * last - offset - root_last + TERM_MARGIN, near)
+    return offset, -offset, near
+
+
+def transmit_terms_fixed(bank, tx, rx, beam):
+    """Newest-bound and oldest-bound additions of a pair and beam, in 1/256 sample."""
+    kind, angle, source, offset = bank.wave(tx)
+    origin = bank.rx_field(rx, 4 + 3 * beam)
+    sin, cos = cordic(bank.rx_field(rx, 5 + 3 * beam))
+    depth = bank.rx_field(rx, 1)
+    newest, oldest, _ = pair_model(kind if kind != 3 else FOCUSED, angle, source, offset,
+                                   bank.rx_field(rx, 0) & 0xFFFF, (s16(origin), s16(origin >> 16)),
+                                   sin, cos, depth & 0xFFFF, depth >> 16)
+    return newest, oldest
+
+
+def pair_vectors(path, count, seed):
+    """Random pairs and beams with their additions, for the transmit term pipeline test."""
+    rng = random.Random(seed)
+    with open(path, "w") as handle:
+        for number in range(count):
+            kind = rng.choice([FOCUSED, PLANE, DIVERGING, DIVERGING])
+            speed = rng.randrange(44800, 52801)
+            origin = (rng.randrange(-32768, 32768), rng.randrange(-32768, 32768))
+            theta = rng.randrange(-ANGLE_MAX, ANGLE_MAX + 1)
+            angle = rng.randrange(-ANGLE_MAX, ANGLE_MAX + 1)
+            source = (rng.randrange(-32768, 32768), rng.randrange(-32768, 32768))
+            if number % 5 == 0:
+                # Near the virtual-source bound
+                source = (source[0], max(origin[1] - -(-4 * speed // 17) + rng.randrange(-2, 3),
+                                         -32768))
+            offset = rng.choice([rng.randrange(-(1 << 31), 1 << 31), rng.randrange(-99999, 99999)])
+            start = rng.choice([0, rng.randrange(0, 16384), rng.randrange(0, 65536)])
+            depth_count = rng.choice([0, 1, rng.randrange(1, 16385 - min(start, 16384))
+                                      if start < 16384 else 1, rng.randrange(0, 65536)])
+            sin, cos = cordic(theta)
+            newest, oldest, near = pair_model(kind, angle, source, offset, speed, origin, sin, cos,
+                                              start, depth_count)
+            if kind == PLANE:
+                table_a, table_b = cordic(angle)
+            else:
+                table_a, table_b = source
+            mag = math.isqrt((source[0] ** 2 + source[1] ** 2) << 8)
+            fields = [kind, table_a & 0x3FFFFF, table_b & 0x3FFFFF, mag, offset & 0xFFFFFFFF,
+                      ((1360 << 31) // speed + 1) >> 1, speed, start, depth_count, origin[0] & 0xFFFF,
+                      origin[1] & 0xFFFF, sin & 0x3FFFFF, cos & 0x3FFFFF, newest & 0xFFFFFFF,
+                      oldest & 0xFFFFFFF, int(near)]
+            handle.write(" ".join(f"{f:x}" for f in fields) + "\n")
+    print(f"build_images: {count} transmit term vectors written to {path}")
 
 
 def transmit_error(bank, tx, rx, beam):
@@ -1121,6 +1166,10 @@ def cases(cfg, random_count, duty_count):
         bank.set_rx(1, speed=speed)
         bank.set_tx(1, range(n), kind=DIVERGING, source=(1000, zv))
         add(name, bank, expected)
+    bank = base_bank(cfg)
+    bank.set_rx(1, beams=[(0, -5000, 0, 0)] * 4, latency=700)
+    bank.set_tx(1, range(n), kind=DIVERGING, source=(0, -1000))
+    add("source_in_front_of_beam_origin", bank, BAD_WAVE)
     for beam_count, expected, name in ((2, BAD_WAVE, "source_bound_second_beam"),
                                        (1, PASS, "pass_source_bound_beyond_count")):
         bank = base_bank(cfg)
@@ -1197,8 +1246,14 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--random", type=int, default=60, help="random ring cases")
     parser.add_argument("--random-duty", type=int, default=12, help="random duty cases")
+    parser.add_argument("--pair-vectors", type=int, default=0,
+                        help="write this many transmit term vectors instead of the cases")
     args = parser.parse_args()
     cfg = CONFIGS[args.config]
+    if args.pair_vectors:
+        os.makedirs(args.out, exist_ok=True)
+        pair_vectors(os.path.join(args.out, "pair_vectors.txt"), args.pair_vectors, 1961)
+        return
     os.makedirs(args.out, exist_ok=True)
     built = cases(cfg, args.random, args.random_duty)
     manifest = os.path.join(args.out, "cases.txt")
