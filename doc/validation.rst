@@ -246,9 +246,9 @@ bit for bit.
 Margins
 ~~~~~~~
 
-Neither bound carries a margin. The oldest-sample bound decides whether a
-delay of exactly 1,023 samples is legal, so its arithmetic is kept finer than
-the rounding of the delay itself. ``PF`` is within 0.8/256 sample of
+The element terms of neither bound carry a margin. The oldest-sample bound
+decides whether a delay of exactly 1,023 samples is legal, so its arithmetic
+is kept finer than the rounding of the delay itself. ``PF`` is within 0.8/256 sample of
 ``256 k (e - o) . u``: the offsets are rounded to 1/8,192 sample, the CORDIC
 error is at most 0.002 sample for offsets up to 2,800 samples, and ``PF`` is
 rounded down. The delay generator keeps its exact points within 1/256 sample
@@ -279,7 +279,11 @@ range), and ``CD`` is within ``2.5 * 2**-20``, which is at most 4.9/256 sample
 over a line's range. A plane addition is therefore within 7.3/256 sample of its
 exact value and a diverging one within 5.4/256 sample. A bank that passes
 never exceeds the exact bound of a pair, and the transmit term makes the check
-reject at most 16/256 sample earlier than the exact bound. The newest-sample
+reject at most 16/256 sample earlier than the exact bound. The delay
+generator's interpolation of the diverging term lies up to 1/40 sample above
+it (Accuracy and the virtual-source bound in :doc:`compounding`). That moves
+the oldest sample away from its bound, and the full sample of the
+newest-sample bound covers it. The newest-sample
 bound also takes ``T_first`` for every element, which rejects early by
 ``T_first`` minus the transmit term at the element's entry depth, as
 :doc:`compounding` states. The group, wave field, virtual-source and shift
