@@ -244,6 +244,18 @@ out of memory and was started again from its global route.
 
 ## Known issues
 
+- The validator with the compounding checks was synthesized and timed alone
+  (`make synth SYNTH_TOP=szb_valid`, 35 min on the shared machine): 241,300
+  cells and 28,064 flops, worst setup slack +571.2 ps at the slow corner
+  before placement, none of its ten worst paths in the new units. The
+  `szb_cfg` row of the synthesis table predates these checks. The transmit
+  term pipeline (71,993 cells), its wave table (39,436 cells, 7,364 flops)
+  and the pair bitmap of the list pass are held in flops, not in RAMs behind
+  the wrapper.
+- `szb_cfg` drives the validator's `group_swap_i` with 0 until the commit
+  queue carries the GROUP bit, so every command is validated for the
+  first-boundary swap. The unit test covers the group-mode duty bound.
+
 - The units laid out and the gate-level netlist were cut from, or are, the
   reduced netlist synthesized before the coarse-delay control copies, which
   missed 425 MHz before placement by 1,066.3 ps on the ring write path that
