@@ -936,7 +936,7 @@ reported without failing the target.
    * - ``dgen_unit``
      - delay accuracy at the DR-01 corners with a focused transmit, and with plane waves at 0, plus or minus 15 and 45 degrees and diverging waves at the virtual-source bound and far away, bit for bit against two fixed-point models; window weights at the aperture center, edge and beyond (DR-04), a sound speed change between firings, a one-element aperture at depth zero
    * - ``valid_unit``
-     - one case per validation code, the phased 45-degree and linear edge profiles (DR-07), each ring bound one sample over, the PRI limit, the duty walk and the duty across a swap at the limit and one over in both swap modes, random lists near the duty bound, compound groups of 16 and 17, across the wrap and mixing receive profiles, line indices or beam counts, the accumulator depth, the compound shift at 4 and 5, the wave fields at their limits, the virtual-source bound exactly met and one micrometre over, plane, diverging and offset waves a quarter sample inside and one sample over each ring bound, random geometries and waves near the ring bounds, the transmit term pipeline against the fixed-point evaluation on 3,000 random pairs, the worst-case cycle count with and without compound groups (DR-19)
+     - one case per validation code, the phased 45-degree and linear edge profiles (DR-07), each ring bound one sample over, the PRI limit, the duty walk and the duty across a swap at the limit and one over in both swap modes, random lists near the duty bound, compound groups of 16 and 17, across the wrap and mixing receive profiles, line indices or beam counts, random group lists with one position changed, the accumulator depth, the compound shift at 4 and 5, the wave fields at their limits, the virtual-source bound exactly met and one micrometre over, plane, diverging and offset waves a quarter sample inside and one sample over each ring bound, random geometries and waves near the ring bounds, the transmit term pipeline against the fixed-point evaluation on 3,000 random pairs, the worst-case cycle count with and without compound groups (DR-19)
    * - ``cdly_unit``
      - ring distance 1,023 on active taps, the guard on active and inactive taps, priming, advances of two, steps back and jumps, reset in a line
    * - ``fdly_unit``

@@ -1210,6 +1210,20 @@ def cases(cfg, random_count, duty_count):
         add(f"random_ring_{built}", bank, code)
         built += 1
 
+    # Random lists of groups, most of them well formed, a few with one entry changed
+    rng = random.Random(2028)
+    for number in range(random_count // 3):
+        sizes = [rng.choice([1, 1, 2, 3, rng.randrange(2, GROUP_MAX + 1)])
+                 for _ in range(rng.randrange(1, 30))]
+        bank = base_bank(cfg)
+        bank.entries = group_entries(cfg, sizes, rx=rng.randrange(4), line=rng.randrange(1000))
+        if rng.random() < 0.6:
+            index = rng.randrange(len(bank.entries))
+            bank.entries[index] = (bank.entries[index] & ~(3 << 55)) | (rng.randrange(4) << 55)
+        bank.finish()
+        code, _, _ = evaluate(bank, PROBE)
+        add(f"random_group_{number}", bank, code)
+
     # Random geometries and waves near the ring bounds
     rng = random.Random(2027)
     built = 0
