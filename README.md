@@ -27,16 +27,17 @@ SystemVerilog.
                                                    waveforms    code, watchdog, clamp
 ```
 
-## Release 1.0
+## Contents
 
 Release 1.0 contains the whole receive path (lanes to published lines, four
 beams per firing, RF or IQ), the transmit path with the safety limiter, the
 double-banked profiles with the validator, the commit queue and the firing
 sequencer, the APB4 registers with the C header `sw/szb_regs.h`, the AXI4 DMA,
 the specification in `doc/`, the Python reference model and the testbenches,
-six SymbiYosys proofs and the mutant table. The known issues below are part of
-the release. Not in this release: coherent plane-wave and diverging-wave
-compounding, the 256-channel build that cascades partial sums between two
+six SymbiYosys proofs and the mutant table. Since then the block has gained
+coherent plane-wave and diverging-wave compounding across firings
+(`doc/compounding.rst`). The known issues below are part of the block. Not
+yet built: the 256-channel build that cascades partial sums between two
 chips, coded excitation with pulse compression, per-region sound-speed
 correction, and dead-element detection with aperture re-weighting.
 
@@ -68,6 +69,15 @@ correction, and dead-element detection with aperture re-weighting.
   transmit limits, transmit end and list duty, also across a swap), a
   two-command commit queue with image and list fetch in one command, and a swap
   only at a firing boundary.
+- Coherent compounding: plane-wave and diverging-wave transmit profiles,
+  whose transmit term the delay generator adds to every receive delay;
+  compound groups of 2 to 16 list entries that share a receive profile and
+  are summed per beam in `szb_cmp` (one accumulator RAM per beam, rounding by
+  a profile shift, saturation flagged and counted) into one published line
+  with its group size in the descriptor; groups cut by STOP, a fault, the
+  holdoff or a swap counted once per beam in `DROP_COMPOUND`; a GROUP bit per
+  commit that makes the swap wait for a boundary with no open group; the
+  validator's group, wave, virtual-source and per-pair ring checks.
 - A 128-bit AXI4 DMA that publishes whole RF or IQ lines through a descriptor
   ring and drops and counts a line that it cannot write whole.
 - A testbench with behavioral models of the AFEs (point-target echoes
