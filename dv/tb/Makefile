@@ -39,12 +39,16 @@ endif
 
 VERILATOR ?= verilator
 BUILD_JOBS ?= 2
+# Optimization of the largest generated files, see compile.mk
+OPT_LARGE ?= -O0
 VFLAGS    := --binary --timing --assert -j $(BUILD_JOBS) --top-module szb_tb_top \
              --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style \
-             --timescale 1ps/1ps -O2 --Mdir $(OUT)/obj -o ../szb_tb $(GLS_FLAGS)
+             --timescale 1ps/1ps -O2 --Mdir $(OUT)/obj -o ../szb_tb $(GLS_FLAGS) \
+             -MAKEFLAGS "-f $(ROOT)/dv/tb/compile.mk OPT_LARGE=$(OPT_LARGE)"
 
 SOURCES   := $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.f $(ROOT)/dv/tb/*.sv) $(ROOT)/dv/tb/tb.f \
+             $(ROOT)/dv/tb/compile.mk \
              $(SZB_GLS_NETLIST) $(if $(SZB_GLS_NETLIST),$(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/gls/gls.f)))
 
 .PHONY: all clean
@@ -59,10 +63,12 @@ $(OUT)/szb_tb: $(SOURCES) $(OUT)/dut.txt
 	  2>&1 | tee $(OUT)/build.log; test $${PIPESTATUS[0]} -eq 0
 	@echo "built $(OUT)/szb_tb"
 
-# Rebuild when the choice of top changes
+# Rebuild when the choice of top or of verilator changes, the latter
+# because the coverage wrapper of scripts/coverage.py instruments the build
+VERILATOR_PATH := $(shell command -v $(VERILATOR))
 $(OUT)/dut.txt: FORCE
 	@mkdir -p $(OUT)
-	@echo "$(DUT_NAME)" | cmp -s - $@ || echo "$(DUT_NAME)" > $@
+	@echo "$(DUT_NAME) $(VERILATOR_PATH) $(OPT_LARGE)" | cmp -s - $@ || echo "$(DUT_NAME) $(VERILATOR_PATH) $(OPT_LARGE)" > $@
 
 FORCE:
 

@@ -1,0 +1,14 @@
+# Optimization of the largest generated files
+
+# Verilator inlines every task of the host software into its initial process,
+# which comes out as one coroutine of over 100,000 lines in a file of its own.
+# Optimizing it takes most of the build, while the simulation spends its time
+# in the RTL, so files above LARGE_FILE_KB are compiled at OPT_LARGE.
+LARGE_FILE_KB ?= 4096
+OPT_LARGE ?= -O0
+
+LARGE_OBJS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' -size +$(LARGE_FILE_KB)k))
+$(LARGE_OBJS): OPT_FAST = $(OPT_LARGE)
+
+# The precompiled header was built at OPT_FAST, so these files read the header itself
+$(LARGE_OBJS): VK_PCH_I_FAST =
