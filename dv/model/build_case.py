@@ -15,9 +15,10 @@ if __package__ in (None, ""):
 
 from . import szb_geometry as geometry
 from .szb_dgen_model import DelayGenerator
-from .szb_image import (BUILDS, Beam, Entry, Image, RxProfile, TxProfile, angle_units, encode_image,
-                        fnumber_units, gain_curve, hann_window, linear_positions, rect_window,
-                        speed_units, write_image_hex, write_list_hex)
+from .szb_image import (BUILDS, MAGIC, Beam, Entry, Image, RxProfile, TxProfile, angle_units,
+                        crc32_words, encode_image, fnumber_units, gain_curve, hann_window,
+                        linear_positions, list_words, rect_window, speed_units, write_image_hex,
+                        write_list_hex)
 from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, design_fir
 from .szb_ring_bounds import ring_range_fails
 from .szb_stimulus import Stimulus, write_geometry
@@ -42,6 +43,8 @@ class Case:
     tags: list = field(default_factory=list)
     expect_codes: list = field(default_factory=list)
     live_duty: list = field(default_factory=list)
+    corruptions: list = field(default_factory=list)
+    probe_id: int = 1
     stimulus: Stimulus = None
 
 
@@ -236,6 +239,59 @@ def expected_code(image, build, probe_id, limits=None, duty_used=0):
     return min(codes) if codes else 0
 
 
+# Faults of the table that a host can commit
+FETCH_ERROR = 1
+BAD_MAGIC = 2
+BAD_IMAGE_CRC = 3
+BAD_LIST_CRC = 4
+CORRUPTIONS = ("fetch", "magic", "image_crc", "list_crc")
+
+
+def image_probe(image_spec, build, element_map, mask, probe_id):
+    """Element map, channel mask and probe ID of one image, where it gives its own."""
+    if "map" in image_spec:
+        element_map = probe_map(build, {"map": image_spec["map"]})
+    if "mask" in image_spec:
+        mask = element_list(image_spec["mask"], build.channels)
+    return list(element_map), list(mask), image_spec.get("probe_id", probe_id)
+
+
+def corrupt_words(words, kind):
+    """Image words with the magic word or one of the checksums spoiled."""
+    if kind not in CORRUPTIONS:
+        raise ValueError(f"unknown corruption {kind}, expected one of {', '.join(CORRUPTIONS)}")
+    words = words.copy()
+    index = {"magic": 0, "image_crc": 4, "list_crc": 5}.get(kind)
+    if index is not None:
+        words[index] ^= 0x0000_0100
+    return words
+
+
+def table_code(words, entries, corruption):
+    """Lowest code of the commit checks on the table words, 0 when they pass.
+
+    A fetch that gets an error response ends with FETCH_ERROR before any check.
+    Otherwise the magic word and both checksums are checked as the bank image
+    specification defines them.
+    """
+    if corruption == "fetch":
+        return FETCH_ERROR
+    image_crc = [int(word) for word in words]
+    image_crc[4] = image_crc[5] = 0
+    if int(words[0]) != MAGIC:
+        return BAD_MAGIC
+    if int(words[4]) != crc32_words(image_crc):
+        return BAD_IMAGE_CRC
+    if int(words[5]) != crc32_words(list_words(entries)):
+        return BAD_LIST_CRC
+    return 0
+
+
+def lowest_code(*codes):
+    failing = [code for code in codes if code]
+    return min(failing) if failing else 0
+
+
 # Whole case
 def load_case(path):
     with open(path) as handle:
@@ -248,6 +304,7 @@ def load_case(path):
     element_map = probe_map(build, probe)
     mask = element_list(probe.get("mask", "all"), build.channels)
     probe_id = probe.get("probe_id", 1)
+    case.probe_id = probe_id
 
     for image_spec in model["images"]:
         list_spec = image_spec["list"]
@@ -255,8 +312,10 @@ def load_case(path):
         for item in list_spec:
             rx = item.get("rx", 0)
             beams_by_profile[rx] = max(beams_by_profile.get(rx, 1), item.get("beams", 1))
-        image = Image(build=build, probe_id=image_spec.get("probe_id", probe_id),
-                      element_map=list(element_map), mask=list(mask), positions_um=positions)
+        image_map, image_mask, image_probe_id = image_probe(image_spec, build, element_map, mask,
+                                                            probe_id)
+        image = Image(build=build, probe_id=image_probe_id, element_map=image_map,
+                      mask=image_mask, positions_um=positions)
         image.window = hann_window() if image_spec.get("window", "hann") == "hann" else rect_window()
         for index, rx_spec in enumerate(image_spec["rx_profiles"]):
             image.rx_profiles.append(make_rx_profile(rx_spec, positions, elements, build,
@@ -280,7 +339,12 @@ def load_case(path):
                                            line=item.get("line", 0), pri=int(pri),
                                            beams=item.get("beams", 1)))
         case.images.append(image)
-        case.words.append(encode_image(image))
+        corruption = image_spec.get("corrupt")
+        words = encode_image(image)
+        if corruption is not None:
+            words = corrupt_words(words, corruption)
+        case.corruptions.append(corruption)
+        case.words.append(words)
         case.tags.append(image_spec.get("tag", len(case.tags) + 1))
         code = image_spec.get("expect_code", 0)
         case.expect_codes.append(code)
@@ -334,6 +398,9 @@ def write_case(case, out_dir):
     geometry_path = os.path.abspath(os.path.join(out_dir, "afe_geometry.txt"))
     write_geometry(geometry_path, case.stimulus)
     plusargs += [f"+afe_geometry={geometry_path}", f"+images={len(case.images)}"]
+    # The host memory answers the table fetch of such an image with an error
+    plusargs += [f"+fetch_error_image={index}" for index, kind in enumerate(case.corruptions)
+                 if kind == "fetch"]
     # Echoes follow the transmits, so a case transmits unless it says otherwise
     if "tx_enable" not in case.tb:
         plusargs.append("+tx_enable=1")
@@ -345,7 +412,14 @@ def write_case(case, out_dir):
 def describe(case):
     for index, image in enumerate(case.images):
         limits = Limits.from_tb(case.tb)
-        code = expected_code(image, case.build, image.probe_id, limits)
+        # The block checks every image against the probe ID on its port, that of the case
+        table = table_code(case.words[index], image.entries, case.corruptions[index])
+        code = lowest_code(table, expected_code(image, case.build, case.probe_id, limits))
+        if case.corruptions[index] == "fetch":
+            print(f"build_case: image {index} is fetched with an error response, code {table}")
+        elif case.corruptions[index]:
+            print(f"build_case: image {index} has a corrupted {case.corruptions[index]}, code {table} "
+                  f"from the table checks")
         print(f"build_case: image {index} tag {case.tags[index]}: {len(image.rx_profiles)} receive "
               f"profiles, {len(image.entries)} entries, model validator code {code}, "
               f"expected {case.expect_codes[index]}")
@@ -353,7 +427,8 @@ def describe(case):
         if case.live_duty[index]:
             # A commit written while running is checked on the live duty estimate,
             # which only the run gives, so check_pulser decides its code
-            live_code = expected_code(image, case.build, image.probe_id, limits, limits.duty_max)
+            live_code = lowest_code(table, expected_code(image, case.build, case.probe_id, limits,
+                                                         limits.duty_max))
             print(f"build_case:   committed on the live duty estimate: code {code} with none, "
                   f"{live_code} with a full one, decided from the run")
         for number, profile in enumerate(image.rx_profiles):

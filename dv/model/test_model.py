@@ -14,7 +14,7 @@ if __package__ in (None, ""):
     __package__ = "dv.model"
 
 from . import szb_geometry as geometry
-from .build_case import load_case, write_case
+from .build_case import corrupt_words, load_case, table_code, write_case
 from .szb_check import Checker
 from .szb_dgen_model import DelayGenerator, cordic, isqrt, speed_scale
 from .szb_image import (FULL, REDUCED, Beam, Entry, Image, RxProfile, TxProfile, crc32_words,
@@ -29,6 +29,8 @@ from .szb_stimulus import Stimulus, read_stim_hex, write_stim_hex
 
 REPO_ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CASES = os.path.join(REPO_ROOT, "dv", "tests", "cases")
+# A word of the image outside the header, covered by the image CRC
+BODY_WORD = 8
 
 
 # CRC
@@ -50,6 +52,21 @@ def test_image_crc_excludes_checksum_words():
     for entry in image.entries:
         entries.extend(entry.words())
     assert words[5] == crc32_words(entries)
+
+
+def test_table_codes_of_corrupted_images():
+    image = sample_image(REDUCED)
+    words = encode_image(image)
+    assert table_code(words, image.entries, None) == 0
+    assert table_code(corrupt_words(words, "magic"), image.entries, "magic") == 2
+    assert table_code(corrupt_words(words, "image_crc"), image.entries, "image_crc") == 3
+    assert table_code(corrupt_words(words, "list_crc"), image.entries, "list_crc") == 4
+    assert table_code(words, image.entries, "fetch") == 1
+    assert table_code(words, image.entries[:1], None) == 4
+    changed = words.copy()
+    changed[BODY_WORD] ^= 1
+    assert table_code(changed, image.entries, None) == 3
+    assert (corrupt_words(words, "list_crc") != words).sum() == 1
 
 
 # Image layout

@@ -58,6 +58,12 @@ module szb_axi_mem
   logic [39:0] error_low;
   logic [39:0] error_high;
   int unsigned error_descriptor;
+  int unsigned error_descriptor_fetch;
+  int unsigned error_data_write;
+
+  // Table fetch answered with errors, set by the host
+  logic [39:0] fetch_error_low;
+  logic [39:0] fetch_error_high;
 
   // Ring region, set by the host
   logic [39:0] ring_low;
@@ -77,6 +83,8 @@ module szb_axi_mem
   bresp_t b_queue[$];
   read_t ar_queue[$];
   int unsigned descriptor_writes;
+  int unsigned descriptor_reads;
+  int unsigned data_writes;
   int unsigned write_bursts;
   int unsigned read_bursts;
   int unsigned error_responses;
@@ -151,6 +159,17 @@ module szb_axi_mem
     return addr < error_high && addr + beats * BeatBytes > error_low;
   endfunction
 
+  // Answer every read of one table with SLVERR, until cleared with an empty range
+  function automatic void set_fetch_error(logic [39:0] low, logic [39:0] high);
+    fetch_error_low = low;
+    fetch_error_high = high;
+    tb_info($sformatf("host memory: error responses on reads from %h to %h", low, high));
+  endfunction
+
+  function automatic bit in_fetch_error_range(logic [39:0] addr, int unsigned beats);
+    return addr < fetch_error_high && addr + beats * BeatBytes > fetch_error_low;
+  endfunction
+
   initial begin
     int unsigned seed;
     seed = arg_int("seed", 1);
@@ -169,12 +188,18 @@ module szb_axi_mem
     error_low = 40'(arg_hex("error_low", 0));
     error_high = 40'(arg_hex("error_high", 0));
     error_descriptor = arg_int("error_descriptor", 0);
+    error_descriptor_fetch = arg_int("error_descriptor_fetch", 0);
+    error_data_write = arg_int("error_data_write", 0);
+    fetch_error_low = '0;
+    fetch_error_high = '0;
     ring_low = '0;
     ring_high = '0;
     watch_enable = 0;
     watch_hit = 0;
     cycle = 0;
     descriptor_writes = 0;
+    descriptor_reads = 0;
+    data_writes = 0;
     write_bursts = 0;
     read_bursts = 0;
     error_responses = 0;
@@ -216,6 +241,12 @@ module szb_axi_mem
             burst.resp = RespSlverr;
             tb_info($sformatf("host memory: error response on descriptor write %0d",
                               descriptor_writes));
+          end
+        end else begin
+          data_writes++;
+          if (data_writes == error_data_write) begin
+            burst.resp = RespSlverr;
+            tb_info($sformatf("host memory: error response on data write burst %0d", data_writes));
           end
         end
         aw_queue.push_back(burst);
@@ -282,8 +313,16 @@ module szb_axi_mem
         read.burst.beats = int'(axi_req_i.ar.len) + 1;
         read.burst.done = 0;
         read.burst.id = axi_req_i.ar.id;
-        read.burst.resp = in_error_range(read.burst.addr, read.burst.beats) ? RespSlverr : RespOkay;
-        read.burst.descriptor = 0;
+        read.burst.resp = in_error_range(read.burst.addr, read.burst.beats) ||
+                          in_fetch_error_range(read.burst.addr, read.burst.beats) ? RespSlverr : RespOkay;
+        read.burst.descriptor = read.burst.addr >= ring_low && read.burst.addr < ring_high;
+        if (read.burst.descriptor) begin
+          descriptor_reads++;
+          if (descriptor_reads == error_descriptor_fetch) begin
+            read.burst.resp = RespSlverr;
+            tb_info($sformatf("host memory: error response on descriptor fetch %0d", descriptor_reads));
+          end
+        end
         if (read.burst.resp != RespOkay) error_responses++;
         read.due = cycle + rng.range(r_latency_min, r_latency_max);
         ar_queue.push_back(read);

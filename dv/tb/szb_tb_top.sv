@@ -291,6 +291,7 @@ module szb_tb_top;
   bit halt_recover;
   int unsigned halt_image;
   bit expect_halt;
+  int fetch_error_image;
   bit drain_reset;
   bit check_total;
   int unsigned beams_per_firing;
@@ -441,20 +442,25 @@ module szb_tb_top;
     reached = 1;
   endtask
 
+  // Serve the host for one cycle of a wait that began at start, and fail it when too long
+  task automatic wait_step(longint unsigned start, string what, output bit late);
+    @(posedge clk);
+    service();
+    late = cycle - start > IdleTimeout;
+    if (late) tb_error(what);
+  endtask
+
   // Wait for the HV rise of the next firing, collecting lines meanwhile
   task automatic wait_firing(string purpose, output bit seen);
     longint unsigned last_rise;
     longint unsigned start;
+    bit late;
     seen = 0;
     last_rise = hv_rise_cycle;
     start = cycle;
     while (hv_rise_cycle == last_rise) begin
-      @(posedge clk);
-      service();
-      if (cycle - start > IdleTimeout) begin
-        tb_error($sformatf("no firing seen %s", purpose));
-        return;
-      end
+      wait_step(start, $sformatf("no firing seen %s", purpose), late);
+      if (late) return;
     end
     seen = 1;
   endtask
@@ -645,6 +651,9 @@ module szb_tb_top;
     list_addr = ListHostBase + TableStride * 40'(index);
     image_words[index] = u_mem.load_hex(image_path[index], image_addr, 32);
     list_entries[index] = u_mem.load_hex(list_path[index], list_addr, 64);
+    if (int'(index) == fetch_error_image) begin
+      u_mem.set_fetch_error(image_addr, image_addr + 40'(4 * image_words[index]));
+    end
     tb_info($sformatf("image %0d in host memory, %0d words and %0d entries", index,
                       image_words[index], list_entries[index]));
     u_apb.write(RegCommitImageAddrLo, image_addr[31:0]);
@@ -1114,7 +1123,58 @@ module szb_tb_top;
     if (value != 0) tb_error($sformatf("TX_CTRL reads %h before the first write", value));
     u_apb.read(RegTxStatus, value);
     if (value != 0) tb_error($sformatf("TX_STATUS reads %h before any transmit", value));
+
+    // Clear with no fault latched, which does nothing
+    u_apb.write(RegTxClear, TxClearKey);
+    u_apb.read(RegTxStatus, value);
+    if (value != 0) tb_error($sformatf("TX_STATUS reads %h after a clear with no fault", value));
   endtask
+
+  // Read RX_STATUS through an injected lane fault and expect the lanes to show it
+  // The reads start 16 samples before the fault and end 256 samples after it,
+  // longer than the two marker periods that a resynchronization or a
+  // realignment may take.
+  initial begin
+    int unsigned period;
+    string expect_state;
+    longint unsigned first;
+    longint unsigned last;
+    logic [31:0] value;
+    logic [31:0] previous;
+    bit unlocked_seen;
+    bit out_of_sync_seen;
+    period = arg_int("rx_status_watch", 0);
+    expect_state = arg_str("rx_status_expect", "");
+    if (period != 0) begin
+      wait (u_afe.started);
+      first = u_afe.base_cycle + longint'(szb_pkg::SlotsPerFrame) * longint'(u_afe.fault_sample - 16);
+      last = u_afe.base_cycle +
+             longint'(szb_pkg::SlotsPerFrame) * longint'(u_afe.fault_sample + u_afe.fault_len + 256);
+      while (u_afe.cycle < first) @(posedge clk);
+      tb_info($sformatf("reading RX_STATUS every %0d cycles around the lane fault", period));
+      unlocked_seen = 0;
+      out_of_sync_seen = 0;
+      previous = 32'hFFFF_FFFF;
+      while (u_afe.cycle < last) begin
+        u_apb.read(RegRxStatus, value);
+        if (value != previous) tb_info($sformatf("RX_STATUS %h", value));
+        previous = value;
+        if (!value[RxLocked]) unlocked_seen = 1;
+        else if (value[31:16] != 16'((1 << Cfg.NumLanes) - 1)) out_of_sync_seen = 1;
+        repeat (period) @(posedge clk);
+      end
+
+      // Check what the fault must show
+      case (expect_state)
+        "unlocked": if (!unlocked_seen) tb_error("RX_STATUS never showed the receiver unlocked");
+        "out_of_sync": begin
+          if (!out_of_sync_seen) tb_error("RX_STATUS never showed a lane out of sync");
+          if (unlocked_seen) tb_error("RX_STATUS showed the receiver unlocked for a fault of one lane");
+        end
+        default: tb_error($sformatf("rx_status_expect %s unknown", expect_state));
+      endcase
+    end
+  end
 
   // Kick the watchdog while the scenario asks for it
   initial begin
@@ -1128,22 +1188,15 @@ module szb_tb_top;
   // Wait for the start of a burst, so that the firing's line is still in progress
   task automatic wait_burst();
     longint unsigned start;
+    bit late;
     start = cycle;
     while (pulser_any) begin
-      @(posedge clk);
-      service();
-      if (cycle - start > IdleTimeout) begin
-        tb_error("pulser outputs never return to clamp");
-        return;
-      end
+      wait_step(start, "pulser outputs never return to clamp", late);
+      if (late) return;
     end
     while (!pulser_any) begin
-      @(posedge clk);
-      service();
-      if (cycle - start > IdleTimeout) begin
-        tb_error("no burst on any pulser output");
-        return;
-      end
+      wait_step(start, "no burst on any pulser output", late);
+      if (late) return;
     end
   endtask
 
@@ -1340,16 +1393,13 @@ module szb_tb_top;
     longint unsigned seen;
     longint unsigned start;
     longint unsigned target;
+    bit late;
     seen = hv_rise_cycle;
     start = cycle;
     while (hv_rise_cycle == seen || hv_rise_level != 2'(sync_hv) ||
            hv_rise_before == 2'(sync_hv)) begin
-      @(posedge clk);
-      service();
-      if (cycle - start > IdleTimeout) begin
-        tb_error($sformatf("no firing with HV level %0d", sync_hv));
-        return;
-      end
+      wait_step(start, $sformatf("no firing with HV level %0d", sync_hv), late);
+      if (late) return;
     end
     target = hv_rise_cycle + sync_offset - commit_cycles;
     tb_info($sformatf("HV level %0d at cycle %0d, commit due at cycle %0d", sync_hv,
@@ -1429,6 +1479,7 @@ module szb_tb_top;
     bit seen;
     bit cut_error;
     bit cut_done;
+    bit late;
 
     // Start a table fetch at a firing start, so that it overlaps the burst and the line writes
     wait_firing("before the reset", seen);
@@ -1436,12 +1487,8 @@ module szb_tb_top;
     issue_commit(0, 1);
     start = cycle;
     while (!(pulser_any && u_mem.read_outstanding() != 0 && u_mem.write_outstanding() != 0)) begin
-      @(posedge clk);
-      service();
-      if (cycle - start > IdleTimeout) begin
-        tb_error("no moment with a burst, a table fetch and line writes in flight");
-        break;
-      end
+      wait_step(start, "no moment with a burst, a table fetch and line writes in flight", late);
+      if (late) break;
     end
     tb_info($sformatf("in flight at cycle %0d: %0d pulser outputs driving, %0d reads and %0d writes open in host memory",
                       cycle, $countones(pulser), u_mem.read_outstanding(), u_mem.write_outstanding()));
@@ -1731,7 +1778,9 @@ module szb_tb_top;
     stall_length = arg_int("stall_length", 0);
     halt_recover = arg_int("halt_recover", 0) != 0;
     halt_image = arg_int("halt_image", 1);
-    expect_halt = arg_int("error_descriptor", 0) != 0 || arg_hex("error_high", 0) != 0;
+    expect_halt = arg_int("error_descriptor", 0) != 0 || arg_int("error_descriptor_fetch", 0) != 0 ||
+                  arg_hex("error_high", 0) != 0;
+    fetch_error_image = arg_int("fetch_error_image", -1);
     drain_reset = arg_int("drain_reset", 0) != 0;
     check_total = arg_int("check_total", 0) != 0;
     beams_per_firing = arg_int("beams_per_firing", 1);
