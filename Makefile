@@ -15,9 +15,20 @@ lint:
 tb-reduced tb-full: tb-%:
 	$(MAKE) -C dv/tb BUILD=$* OUT=$(CURDIR)/build/test/tb_$* BUILD_JOBS=$(BUILD_JOBS)
 
+# COVERAGE=1 builds and runs every test with coverage, for make coverage
+COVERAGE ?= 0
+COVERAGE_DIR := build/coverage
+ifeq ($(COVERAGE),1)
+COVERAGE_PATH := PATH="$(CURDIR)/$(COVERAGE_DIR)/bin:$$PATH"
+COVERAGE_ARGS := --coverage $(COVERAGE_DIR)
+endif
+
 test:
-	$(MAKE) -j2 tb-reduced tb-full
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+ifeq ($(COVERAGE),1)
+	$(PYTHON) scripts/coverage.py --prepare --out $(COVERAGE_DIR)
+endif
+	$(COVERAGE_PATH) $(MAKE) -j2 tb-reduced tb-full
+	$(COVERAGE_PATH) $(PYTHON) dv/run_tests.py --jobs $(JOBS) $(COVERAGE_ARGS)
 
 elab:
 	bash scripts/elab.sh
@@ -29,13 +40,16 @@ formal:
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
-# Coverage of the test list, or of the tests named in COVERAGE_TESTS, outside CI
+# Coverage of the last make test COVERAGE=1 (COVERAGE_FROM=test), or of a run of
+# its own of the test list or of the tests named in COVERAGE_TESTS
 COVERAGE_TESTS ?=
 COVERAGE_JOBS ?= 3
+COVERAGE_FROM ?=
 
 .PHONY: coverage
 coverage:
-	$(PYTHON) scripts/coverage.py --jobs $(COVERAGE_JOBS) $(COVERAGE_TESTS)
+	$(PYTHON) scripts/coverage.py --jobs $(COVERAGE_JOBS) --out $(COVERAGE_DIR) \
+	  $(if $(filter test,$(COVERAGE_FROM)),--from-test) $(COVERAGE_TESTS)
 
 # Synthesize the full build, or one unit, and time it at the slow corner
 SYNTH_TOP ?= szb_top

@@ -3,8 +3,10 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import pathlib
+import re
 import signal
 import subprocess
 import sys
@@ -37,14 +39,32 @@ def read_known(path):
     return known
 
 
-def run_one(name, command, log_dir, timeout):
+def start_order(test):
+    """Unit tests and full-build cases first, because they take longest and
+    would otherwise leave the other jobs idle at the end of the run."""
+    match = re.search(r"(\S+\.json)", test[1])
+    if not match:
+        return 0
+    try:
+        build = json.loads((ROOT / match.group(1)).read_text()).get("build")
+    except (OSError, ValueError):
+        return 0
+    return 0 if build == "full" else 1
+
+
+def run_one(name, command, log_dir, timeout, coverage=None):
     log_path = log_dir / f"{name}.log"
     # Unit builds go to build/test/<name>, and Verilator makes only the last level
     (ROOT / "build" / "test" / name.removesuffix("_unit")).mkdir(parents=True, exist_ok=True)
+    env = None
+    if coverage is not None:
+        # Put the coverage wrapper of verilator first, and name the data files after the test
+        env = dict(os.environ, SZB_COVERAGE_TEST=name,
+                   PATH=f"{coverage / 'bin'}{os.pathsep}{os.environ['PATH']}")
     start = time.monotonic()
     with log_path.open("w") as log:
         # Start each test in its own process group, so a time-out stops the simulation too
-        process = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=log,
+        process = subprocess.Popen(command, shell=True, cwd=ROOT, env=env, stdout=log,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         code, cpu = wait_with_usage(process, timeout)
         if code is None:
@@ -77,6 +97,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--log-dir", default="build/test_logs")
+    parser.add_argument("--coverage", metavar="DIR",
+                        help="run every test with the coverage wrapper that scripts/coverage.py --prepare "
+                             "wrote to DIR, and list the verdicts in DIR/tests.txt")
     parser.add_argument("filter", nargs="*")
     args = parser.parse_args()
 
@@ -90,13 +113,21 @@ def main():
     log_dir = ROOT / args.log_dir
     log_dir.mkdir(parents=True, exist_ok=True)
 
+    coverage = None
+    if args.coverage:
+        coverage = (ROOT / args.coverage).resolve()
+        if not (coverage / "bin" / "verilator").exists():
+            print(f"test: no coverage wrapper in {args.coverage}, run scripts/coverage.py --prepare")
+            return 1
+        print(f"test: measuring coverage into {args.coverage}", flush=True)
+
     print(f"test: running {len(tests)} tests with {args.jobs} jobs", flush=True)
     passed, failed, xfailed, xpassed = [], [], [], []
     cpu_total = 0.0
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, name, command, log_dir, args.timeout)
-                   for name, command in tests]
+        futures = [pool.submit(run_one, name, command, log_dir, args.timeout, coverage)
+                   for name, command in sorted(tests, key=start_order)]
         for future in concurrent.futures.as_completed(futures):
             name, code, seconds, cpu, log_path = future.result()
             cpu_total += cpu
@@ -112,6 +143,9 @@ def main():
             else:
                 failed.append(name)
                 verdict = "FAIL"
+            if coverage is not None:
+                with (coverage / "tests.txt").open("a") as stamp:
+                    stamp.write(f"{name} {'PASS' if code == 0 else 'FAIL'}\n")
             print(f"test: {name}: {verdict} ({seconds:.0f} s, {cpu:.0f} s CPU, "
                   f"log {log_path.relative_to(ROOT)})", flush=True)
             if code != 0 and name not in known:

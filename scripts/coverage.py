@@ -9,6 +9,7 @@ import functools
 import os
 import pathlib
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -22,26 +23,32 @@ from dv.run_tests import read_known, read_list, wait_with_usage  # noqa: E402
 UNITS = ["rxin", "cdly", "dgen", "fdly", "sum", "iqd", "txbf", "safe", "seq", "cfg", "valid",
          "dma", "prim", "top"]
 TARGET = 90.0
-FLAGS = ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+LINE_FLAGS = ["--coverage-line", "--coverage-user"]
+TOGGLE_FLAGS = ["--coverage-toggle"]
+# The full top-level testbench counts covergroups only, because its line
+# instrumentation does not build within the time of a CI run
+FULL_FLAGS = ["--coverage-user"]
 
 # Verilator on the path of every test, so that the test list runs unchanged.
 # It adds the coverage flags to each build and puts a launcher in place of the
 # executable that names a data file of its own for every run.
 SHIM = r'''#!/usr/bin/env python3
 import os, subprocess, sys
-real, data, flags = {real!r}, {data!r}, {flags!r}
+real, data, flags, full_flags = {real!r}, {data!r}, {flags!r}, {full_flags!r}
 args = sys.argv[1:]
 if "--lint-only" in args or not {{"--binary", "--exe"}} & set(args):
     os.execv(real, [real] + args)
-code = subprocess.call([real] + flags + args)
-if code:
-    sys.exit(code)
 def value(names, default):
     for index, arg in enumerate(args[:-1]):
         if arg in names:
             return args[index + 1]
     return default
 top = value(("--top-module", "--top"), None)
+if top == "szb_tb_top" and "+define+SZB_REDUCED" not in args:
+    flags = full_flags
+code = subprocess.call([real] + flags + args)
+if code:
+    sys.exit(code)
 if top is None:
     sys.exit("coverage: verilator call without a top module, executable unknown")
 exe = os.path.abspath(os.path.join(value(("--Mdir", "-Mdir"), "obj_dir"), value(("-o",), "V" + top)))
@@ -61,7 +68,7 @@ def say(message):
     print(f"coverage: {message}", flush=True)
 
 
-def write_shim(out):
+def write_shim(out, toggle=False, full_lines=False):
     real = None
     for folder in os.environ["PATH"].split(os.pathsep):
         candidate = pathlib.Path(folder) / "verilator"
@@ -76,7 +83,10 @@ def write_shim(out):
     config = out / "bin" / "testbench.vlt"
     config.write_text('`verilator_config\ncoverage_off -file "*dv/*"\ncoverage_off -file "tb_*"\n')
     shim = out / "bin" / "verilator"
-    shim.write_text(SHIM.format(real=real, data=str(out / "data"), flags=FLAGS + [str(config)]))
+    flags = LINE_FLAGS + (TOGGLE_FLAGS if toggle else [])
+    full_flags = flags if full_lines else FULL_FLAGS
+    shim.write_text(SHIM.format(real=real, data=str(out / "data"), flags=flags + [str(config)],
+                                full_flags=full_flags + [str(config)]))
     shim.chmod(0o755)
 
 
@@ -131,7 +141,7 @@ def run_tests(args, out):
     for name, _ in simulated:
         for stale in (out / "data").glob(f"{name}.*.dat"):
             stale.unlink()
-    write_shim(out)
+    write_shim(out, args.toggle, args.full_lines)
 
     # Build the testbenches first, in parallel with the unit tests
     builds = sorted({json_build(command) for _, command in simulated if "run_" in command} - {None})
@@ -156,6 +166,35 @@ def run_tests(args, out):
                 f"{(out / 'logs' / (name + '.log')).relative_to(ROOT)})")
     say(f"builds and tests took {time.monotonic() - started:.0f} s, {cpu_total:.0f} s CPU in all")
     return [name for name, _ in simulated], failed
+
+
+def tests_of_make_test(args, out):
+    """Tests of the list that make test ran with coverage, and those that failed there."""
+    stamp = out / "tests.txt"
+    if not stamp.exists():
+        raise SystemExit(f"coverage: {stamp.relative_to(ROOT)} is missing, run make test COVERAGE=1 first")
+    ran = {}
+    for line in stamp.read_text().splitlines():
+        name, _, verdict = line.partition(" ")
+        ran[name] = verdict
+    tests = read_list(ROOT / args.list)
+    if args.filter:
+        tests = [t for t in tests if any(f in t[0] for f in args.filter)]
+    known = read_known(ROOT / args.known)
+    names, failed = [], []
+    for name, command in tests:
+        if "build/test" not in command:
+            say(f"{name}: not measured, it builds no RTL")
+            continue
+        names.append(name)
+        if name not in ran:
+            say(f"{name}: not run by make test")
+            failed.append(name)
+        elif ran[name] != "PASS" and name not in known:
+            say(f"{name}: failed in make test")
+            failed.append(name)
+    say(f"reporting the data of make test for {len(names)} tests")
+    return names, failed
 
 
 def json_build(command):
@@ -390,22 +429,37 @@ def main():
                         help="lock file held around the build of the full testbench")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and report the data of the last run")
+    parser.add_argument("--prepare", action="store_true",
+                        help="write the verilator wrapper and clear the data, for make test COVERAGE=1")
+    parser.add_argument("--from-test", action="store_true",
+                        help="report the data of make test COVERAGE=1, checking that every test left some")
+    parser.add_argument("--toggle", action="store_true", help="count toggles too")
+    parser.add_argument("--full-lines", action="store_true",
+                        help="count lines and branches of the full top-level testbench too")
     parser.add_argument("--bins", action="store_true", help="print every covergroup bin")
     parser.add_argument("--missed", action="store_true", help="print every line and branch not hit")
     args = parser.parse_args()
     out = (ROOT / args.out).resolve()
     started = time.monotonic()
 
-    if args.report_only:
+    if args.prepare:
+        shutil.rmtree(out / "data", ignore_errors=True)
+        (out / "tests.txt").unlink(missing_ok=True)
+        write_shim(out, args.toggle, args.full_lines)
+        say(f"wrapper written to {(out / 'bin').relative_to(ROOT)}, data cleared")
+        return 0
+    if args.from_test:
+        names, failed = tests_of_make_test(args, out)
+    elif args.report_only:
         names = sorted({f.name.split(".")[0] for f in (out / "data").glob("*.dat")})
         failed = []
     else:
         names, failed = run_tests(args, out)
     missing, below, unexplained = report(args, out, names)
     say(f"done in {time.monotonic() - started:.0f} s: {len(failed)} tests failed, "
-        f"{len(missing)} without data, {len(below)} units below target, "
+        f"{len(missing)} without data, {len(below)} units below target without a reason, "
         f"{unexplained} bins not hit without a reason")
-    return 1 if failed or missing else 0
+    return 1 if failed or missing or below or unexplained else 0
 
 
 if __name__ == "__main__":
