@@ -84,7 +84,9 @@ module tb_szb_cdly;
   int position_of[NumChannels][NumBeams][MaxCount];
   bit error_frame[int];
 
-  int errors = 0;
+  localparam string UnitName = "cdly";
+  localparam int UnitErrorsShown = 20;
+  `include "szb_unit_check.svh"
   int checks = 0;
   int windows_seen = 0;
   int cycle = 0;
@@ -251,8 +253,8 @@ module tb_szb_cdly;
     if (win_line.depth != DepthWidth'(line_first + record_index)
         || win_line.first != (record_index == 0)
         || win_line.last != (record_index == line_count - 1)) begin
-      errors++;
-      $display("ERROR frame %0d: line record mismatch at depth %0d", cycle / 10, record_index);
+      check_fail($sformatf("frame %0d: line record mismatch at depth %0d",
+                           cycle / 10, record_index));
     end
     for (int e = 0; e < NumChannels; e++) begin
       for (int b = 0; b < NumBeams; b++) begin
@@ -280,34 +282,26 @@ module tb_szb_cdly;
           logic [SampleWidth-1:0] expected;
           expected = sample_of(e, line_start_frame + position - WindowLag + k);
           if (win[e][b].samples[k] != expected) begin
-            errors++;
-            if (errors < 20) begin
-              $display("ERROR depth %0d e %0d b %0d k %0d: got %0d expected %0d (p %0d q %0d)",
-                       record_index, e, b, k, win[e][b].samples[k], expected,
-                       delay_of[e][b][record_index], position);
-            end
+            check_fail($sformatf("depth %0d e %0d b %0d k %0d: got %0d expected %0d (p %0d q %0d)",
+                                 record_index, e, b, k, win[e][b].samples[k], expected,
+                                 delay_of[e][b][record_index], position));
           end
         end
         if (win[e][b].weight != WeightWidth'(weight)
             || win[e][b].phase != PhaseWidth'(phase_of[e][b][record_index])) begin
-          errors++;
-          if (errors < 20) begin
-            $display("ERROR depth %0d e %0d b %0d: weight %0d phase %0d, expected %0d %0d",
-                     record_index, e, b, win[e][b].weight, win[e][b].phase, weight,
-                     phase_of[e][b][record_index]);
-          end
+          check_fail($sformatf("depth %0d e %0d b %0d: weight %0d phase %0d, expected %0d %0d",
+                               record_index, e, b, win[e][b].weight, win[e][b].phase, weight,
+                               phase_of[e][b][record_index]));
         end
       end
     end
     if (clamped_inactive && range_expected == '0) quiet_windows++;
     if (win_delay_range != range_expected || delay_range != (range_expected != '0)) begin
-      errors++;
-      $display("ERROR depth %0d: delay range %b pulse %b, expected %b", record_index,
-               win_delay_range, delay_range, range_expected);
+      check_fail($sformatf("depth %0d: delay range %b pulse %b, expected %b",
+                           record_index, win_delay_range, delay_range, range_expected));
     end
     if (record_index == line_count - 1 && win_rx_error != rx_error_expected) begin
-      errors++;
-      $display("ERROR: rx error %b, expected %b", win_rx_error, rx_error_expected);
+      check_fail($sformatf("rx error %b, expected %b", win_rx_error, rx_error_expected));
     end
   endtask
 
@@ -354,27 +348,23 @@ module tb_szb_cdly;
         // Check the window of the previous record
         if (slot == 0 && window_due) begin
           if (!win_valid) begin
-            errors++;
-            $display("ERROR frame %0d: window missing", frame);
+            check_fail($sformatf("frame %0d: window missing", frame));
           end else begin
             check_window(output_index, rx_error_expected);
             held = win;
             windows_seen++;
           end
         end else if (win_valid) begin
-          errors++;
-          $display("ERROR frame %0d slot %0d: unexpected window", frame, slot);
+          check_fail($sformatf("frame %0d slot %0d: unexpected window", frame, slot));
         end
         if (slot == 9 && window_due && !(reset_at >= 0 && output_index == reset_at - 1)) begin
           if (win != held) begin
-            errors++;
-            $display("ERROR frame %0d: window not held for the frame", frame);
+            check_fail($sformatf("frame %0d: window not held for the frame", frame));
           end
         end
         cycle++;
         if (cycle > TimeoutCycles) begin
-          $display("FAIL: watchdog after %0d cycles", cycle);
-          $fatal(1);
+          check_abort($sformatf("watchdog after %0d cycles", cycle));
         end
       end
       frame++;
@@ -436,18 +426,10 @@ module tb_szb_cdly;
     if (active_bad == 0 || active_above == 0 || active_below == 0 || inactive_clamped == 0
         || clamped_low == 0 || clamped_high == 0 || quiet_windows == 0 || oldest_good == 0 || newest_good == 0
         || went_back == 0 || jumped == 0 || advanced_two == 0 || leaped_after_priming == 0) begin
-      errors++;
-      $display("ERROR: a guard case was not reached");
+      check_fail("a guard case was not reached");
     end
-    if (errors == 0 && checks > 0) begin
-      $display("%0d windows checked", windows_seen);
-      $display("PASS");
-      $finish;
-    end else begin
-      $display("%0d windows checked, %0d errors", windows_seen, errors);
-      $display("FAIL");
-      $fatal(1);
-    end
+    $display("%0d windows seen", windows_seen);
+    check_verdict(checks);
   end
 
 endmodule

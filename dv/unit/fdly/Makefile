@@ -3,7 +3,7 @@
 REPO_ROOT ?= $(abspath ../../..)
 BUILD_DIR ?= $(REPO_ROOT)/build/slice/fdly
 VERILATOR ?= verilator
-VFLAGS = --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS = +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
          --top-module tb_szb_fdly -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/fdly/fdly.f
 
 .PHONY: test test_full test_reduced coef_check clean

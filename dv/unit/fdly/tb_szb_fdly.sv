@@ -70,7 +70,9 @@ module tb_szb_fdly;
   always @(posedge clk) edges++;
 
   expect_t expected[$];
-  int errors = 0;
+  localparam string UnitName = "fdly";
+  localparam int UnitErrorsShown = 20;
+  `include "szb_unit_check.svh"
   int windows = 0;
   int partials = 0;
   int dropped = 0;
@@ -117,8 +119,7 @@ module tb_szb_fdly;
     if (y < interp_low) interp_low = int'(y);
     if (y > interp_high) interp_high = int'(y);
     if (y < -32768 || y > 32767) begin
-      errors++;
-      $display("ERROR: interpolated sample %0d outside 16 bits at phase %0d", y, tap.phase);
+      check_fail($sformatf("interpolated sample %0d outside 16 bits at phase %0d", y, tap.phase));
     end
     if (tap.weight != '0) phase_hits[tap.phase]++;
     v = y * longint'(tap.weight);
@@ -238,22 +239,19 @@ module tb_szb_fdly;
     if (rst_n && part_valid) begin
       expect_t item;
       if (expected.size() == 0) begin
-        errors++;
-        $display("ERROR cycle %0d: partial without a window", cycle);
+        check_fail($sformatf("cycle %0d: partial without a window", cycle));
       end else begin
         item = expected.pop_front();
         partials++;
         if (item.zero) zero_frames++;
         if (latency < 0) latency = edges - item.sent;
         if (edges - item.sent != FdlyLatency) begin
-          errors++;
-          $display("ERROR cycle %0d: latency %0d, specified %0d", cycle, edges - item.sent,
-                   FdlyLatency);
+          check_fail($sformatf("cycle %0d: latency %0d, specified %0d",
+                               cycle, edges - item.sent, FdlyLatency));
         end
         if (part_line != item.line || part_delay_range != item.range
             || part_rx_error != item.rx_error) begin
-          errors++;
-          $display("ERROR cycle %0d: line record or flags mismatch", cycle);
+          check_fail($sformatf("cycle %0d: line record or flags mismatch", cycle));
         end
         for (int s = 0; s < NumSlices; s++) begin
           for (int b = 0; b < NumBeams; b++) begin
@@ -262,16 +260,12 @@ module tb_szb_fdly;
             got = part_sum[s][b];
             got_value = got;
             if (item.zero && got_value != 0) begin
-              errors++;
-              $display("ERROR partial %0d slice %0d beam %0d: %0d with every weight zero",
-                       partials, s, b, got_value);
+              check_fail($sformatf("partial %0d slice %0d beam %0d: %0d with every weight zero",
+                                   partials, s, b, got_value));
             end
             if (got_value != item.part[s][b]) begin
-              errors++;
-              if (errors < 20) begin
-                $display("ERROR partial %0d slice %0d beam %0d: got %0d expected %0d", partials, s,
-                         b, got_value, item.part[s][b]);
-              end
+              check_fail($sformatf("partial %0d slice %0d beam %0d: got %0d expected %0d",
+                                   partials, s, b, got_value, item.part[s][b]));
             end
           end
         end
@@ -294,21 +288,18 @@ module tb_szb_fdly;
       string path;
       int file;
       if (!$value$plusargs("coef_file=%s", path)) begin
-        $display("FAIL: no +coef_file given");
-        $fatal(1);
+        check_abort("no +coef_file given");
       end
       file = $fopen(path, "r");
       if (file == 0) begin
-        $display("FAIL: cannot read %s", path);
-        $fatal(1);
+        check_abort($sformatf("cannot read %s", path));
       end
       $fclose(file);
       coef_table = '{default: 'x};
       $readmemh(path, coef_table);
       for (int i = 0; i < Phases * Taps; i++) begin
         if ($isunknown(coef_table[i])) begin
-          $display("FAIL: %s ends before entry %0d", path, i);
-          $fatal(1);
+          check_abort($sformatf("%s ends before entry %0d", path, i));
         end
       end
       $display("loaded %0d phases of %0d taps from %s", Phases, Taps, path);
@@ -339,8 +330,7 @@ module tb_szb_fdly;
         if ((frame == ResetFrame || frame == ResetFrame + 1) && slot == 6) rst_n = 1'b1;
         cycle++;
         if (cycle > TimeoutCycles) begin
-          $display("FAIL: watchdog after %0d cycles", cycle);
-          $fatal(1);
+          check_abort($sformatf("watchdog after %0d cycles", cycle));
         end
       end
     end
@@ -354,8 +344,7 @@ module tb_szb_fdly;
              interp_high);
     $display("%0d partials with every weight zero", zero_frames);
     if (partials + dropped != windows || expected.size() != 0 || dropped == 0) begin
-      errors++;
-      $display("ERROR: %0d partials for %0d windows", partials, windows);
+      check_fail($sformatf("%0d partials for %0d windows", partials, windows));
     end
 
     // Check that every phase and stimulus was exercised
@@ -369,28 +358,19 @@ module tb_szb_fdly;
     end
     for (int p = 0; p < Phases; p++) begin
       if (phase_hits[p] < 100) begin
-        errors++;
-        $display("ERROR: phase %0d checked only %0d times with a nonzero weight", p, phase_hits[p]);
+        check_fail($sformatf("phase %0d checked only %0d times with a nonzero weight",
+                             p, phase_hits[p]));
       end
     end
     for (int style = 0; style < Styles; style++) begin
       if (style_frames[style] == 0) begin
-        errors++;
-        $display("ERROR: stimulus style %0d never sent", style);
+        check_fail($sformatf("stimulus style %0d never sent", style));
       end
     end
     if (zero_frames == 0) begin
-      errors++;
-      $display("ERROR: no partial with every weight zero was checked");
+      check_fail("no partial with every weight zero was checked");
     end
-    if (errors == 0 && partials > 0) begin
-      $display("PASS");
-      $finish;
-    end else begin
-      $display("%0d errors", errors);
-      $display("FAIL");
-      $fatal(1);
-    end
+    check_verdict(partials);
   end
 
 endmodule

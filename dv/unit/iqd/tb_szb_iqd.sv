@@ -39,6 +39,9 @@ module tb_szb_iqd;
 
   always #1 clk = ~clk;
 
+  localparam string UnitName = "iqd tb";
+  localparam int UnitErrorsShown = 20;
+  `include "szb_unit_check.svh"
   int cycle = 0;
   int stim_file;
   int out_file;
@@ -61,8 +64,7 @@ module tb_szb_iqd;
     if (sat_out) $fdisplay(out_file, "s %0d", cycle + 1);
     cycle++;
     if (cycle > TimeoutCycles) begin
-      $display("FAIL: watchdog after %0d cycles", cycle);
-      $fatal(1);
+      check_abort($sformatf("watchdog after %0d cycles", cycle));
     end
   endtask
 
@@ -94,14 +96,12 @@ module tb_szb_iqd;
     int commands = 0;
 
     if (!$value$plusargs("stim=%s", stim_name) || !$value$plusargs("out=%s", out_name)) begin
-      $display("FAIL: +stim= and +out= are needed");
-      $fatal(1);
+      check_abort("+stim= and +out= are needed");
     end
     stim_file = $fopen(stim_name, "r");
     out_file  = $fopen(out_name, "w");
     if (stim_file == 0 || out_file == 0) begin
-      $display("FAIL: cannot open %s or %s", stim_name, out_name);
-      $fatal(1);
+      check_abort($sformatf("cannot open %s or %s", stim_name, out_name));
     end
     clear_inputs();
     tag   = '0;
@@ -110,8 +110,7 @@ module tb_szb_iqd;
     forever begin
       fields = $fscanf(stim_file, "%s", command);
       if (fields != 1) begin
-        $display("FAIL: stimulus ends without an end command");
-        $fatal(1);
+        check_abort("stimulus ends without an end command");
       end
       commands++;
       if (commands % 20000 == 0) $display("iqd tb: %0d commands, cycle %0d", commands, cycle);
@@ -188,8 +187,7 @@ module tb_szb_iqd;
               sample[3]
           );
           if (fields != 9) begin
-            $display("FAIL: bad sample command %0d", commands);
-            $fatal(1);
+            check_abort($sformatf("bad sample command %0d", commands));
           end
           tick();
           clear_inputs();
@@ -216,8 +214,7 @@ module tb_szb_iqd;
           $finish;
         end
         default: begin
-          $display("FAIL: unknown command '%s'", command);
-          $fatal(1);
+          check_abort($sformatf("unknown command '%s'", command));
         end
       endcase
     end

@@ -3,7 +3,7 @@
 REPO_ROOT ?= $(abspath ../../..)
 BUILD ?= $(REPO_ROOT)/build/pulser
 VERILATOR ?= verilator
-VFLAGS = --binary --timing --assert -CFLAGS -O0 -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS = +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 -j 2 -Wno-fatal -Wno-lint -Wno-style \
          --top-module tb_szb_pulser_model -f rtl/pkg/pkg.f
 
 .PHONY: test clean

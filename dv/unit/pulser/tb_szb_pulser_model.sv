@@ -15,7 +15,10 @@ module tb_szb_pulser_model;
   logic transmit;
   longint unsigned transmit_cycle;
   longint unsigned cycle;
-  int unsigned failures;
+  int unsigned checks;
+  localparam string UnitName = "tb_szb_pulser_model";
+  localparam int UnitErrorsShown = 20;
+  `include "szb_unit_check.svh"
 
   szb_pulser_model #(
       .NumChannels(NumChannels)
@@ -51,10 +54,10 @@ module tb_szb_pulser_model;
   endtask
 
   task automatic expect_count(string step, int unsigned baseline, int unsigned added);
+    checks++;
     if (u_model.violations != baseline + added) begin
-      failures++;
-      $display("tb_szb_pulser_model: ERROR %s: %0d violations, expected %0d", step,
-               u_model.violations - baseline, added);
+      check_fail($sformatf("%s: %0d violations, expected %0d",
+                           step, u_model.violations - baseline, added));
     end else begin
       $display("tb_szb_pulser_model: %s: %0d violations as expected", step, added);
     end
@@ -63,7 +66,7 @@ module tb_szb_pulser_model;
   initial begin
     int unsigned baseline;
     longint unsigned first;
-    failures = 0;
+    checks = 0;
     pulser = '0;
     hv_sel = '0;
     limits = '0;
@@ -83,9 +86,7 @@ module tb_szb_pulser_model;
     first = cycle;
     drive({2'b10, 2'b01, 2'b00, 2'b01}, 2'd2, 1);
     if (level[0] != 3 || level[1] != 0 || level[2] != 3 || level[3] != -3) begin
-      failures++;
-      $display("tb_szb_pulser_model: ERROR levels %0d %0d %0d %0d", level[0], level[1], level[2],
-               level[3]);
+      check_fail($sformatf("levels %0d %0d %0d %0d", level[0], level[1], level[2], level[3]));
     end
     drive({NumChannels{2'b01}}, 2'd2, 8);
     drive('0, 2'd2, 1);
@@ -93,9 +94,8 @@ module tb_szb_pulser_model;
     expect_count("legal firing", baseline, 0);
     // A pin set after edge N, as a register at edge N sets it, has cycle N
     if (u_model.transmits != 1 || transmit_cycle != first - 1) begin
-      failures++;
-      $display("tb_szb_pulser_model: ERROR %0d transmits, cycle %0d, first pulse at %0d",
-               u_model.transmits, transmit_cycle, first - 1);
+      check_fail($sformatf("%0d transmits, cycle %0d, first pulse at %0d",
+                           u_model.transmits, transmit_cycle, first - 1));
     end
 
     // Code 11 on one channel
@@ -164,10 +164,7 @@ module tb_szb_pulser_model;
     drive('0, 2'd0, Quiet);
     expect_count("a burst cut by reset", baseline, 0);
 
-    if (failures == 0) $display("tb_szb_pulser_model: PASS");
-    else $display("tb_szb_pulser_model: FAIL (%0d)", failures);
-    if (failures != 0) $fatal(1, "pulser model test failed");
-    $finish;
+    check_verdict(checks);
   end
 
 endmodule

@@ -4,7 +4,7 @@ SHELL := /bin/bash
 ROOT := $(abspath ../../..)
 BUILD := $(ROOT)/build/rxin
 FILES := -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/rxin/rxin.f
-VFLAGS := --binary --timing --assert -O2 -Wno-lint -Wno-style -Wno-fatal --x-assign unique --x-initial unique
+VFLAGS := +incdir+dv/unit --binary --timing --assert -O2 -Wno-lint -Wno-style -Wno-fatal --x-assign unique --x-initial unique
 CONFIGS := full reduced
 reduced_PARAM := -GReduced=1
 full_PARAM := -GReduced=0
@@ -22,7 +22,7 @@ sim-full sim-reduced: sim-%:
 	  || (tail -30 $(BUILD)/$*/build.log; echo "[rxin] FAIL: $* build"; exit 1)
 	cd $(BUILD)/$* && ./obj/tb_rxin +verilator+seed+1 +verilator+rand+reset+2 2>&1 | tee sim.log; \
 	  status=$${PIPESTATUS[0]}; \
-	  grep -q "PASS (" sim.log && [ $$status -eq 0 ] \
+	  grep -q "rxin: PASS," sim.log && [ $$status -eq 0 ] \
 	  || (echo "[rxin] FAIL: $* simulation (exit $$status)"; exit 1)
 
 # Verilator and slang lint of both builds

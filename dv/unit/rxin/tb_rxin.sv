@@ -59,7 +59,7 @@ module tb_rxin #(
     cycle <= cycle + 1;
     if (cycle > MaxCycles) begin
       $display("[tb_rxin] watchdog expired at cycle %0d", cycle);
-      $fatal(1, "FAIL tb_rxin watchdog");
+      check_abort("watchdog");
     end
   end
 
@@ -99,8 +99,12 @@ module tb_rxin #(
       .reg_rsp_o    (reg_rsp)
   );
 
+  localparam string UnitName = "rxin";
+  localparam int UnitErrorsShown = 30;
+  `include "szb_unit_check.svh"
+  int vectors_checked = 0;
+
   // Hash stimulus values
-  int failures = 0;
 
   function automatic int unsigned mix(int unsigned v);
     v = v ^ (v >> 16);
@@ -135,11 +139,6 @@ module tb_rxin #(
   function automatic int sext14(logic [SampleWidth-1:0] v);
     return int'(signed'(v));
   endfunction
-
-  task automatic fail(string msg);
-    failures++;
-    if (failures <= 30) $display("[tb_rxin] ERROR %s", msg);
-  endtask
 
   // Keep lane driver state
   int drv_next_a[NumLanes];
@@ -214,7 +213,7 @@ module tb_rxin #(
             drv_runahead[lane] = 1'b0;
             record_fault(lane, drv_next_a[lane], "overflow");
           end else begin
-            fail($sformatf("lane %0d lost a word outside the overflow case", lane));
+            check_fail($sformatf("lane %0d lost a word outside the overflow case", lane));
           end
         end
 
@@ -420,12 +419,12 @@ module tb_rxin #(
     if (rst_n && elem_valid) begin
       int n;
       n = int'(elem_index);
-      if (time_base.slot != 0) fail($sformatf("elem_valid in slot %0d", time_base.slot));
+      if (time_base.slot != 0) check_fail($sformatf("elem_valid in slot %0d", time_base.slot));
       if (elem_index != time_base.frame) begin
-        fail($sformatf("elem_index %0d in frame %0d", elem_index, time_base.frame));
+        check_fail($sformatf("elem_index %0d in frame %0d", elem_index, time_base.frame));
       end
       if (first_index >= 0 && n != first_index + captured) begin
-        fail($sformatf("vector %0d out of sequence", n));
+        check_fail($sformatf("vector %0d out of sequence", n));
       end
       if (first_index < 0) first_index = n;
       if (n < MaxFrames) begin
@@ -439,7 +438,7 @@ module tb_rxin #(
     end
     if (rst_n && time_base.slot == 1 && time_base.frame > 2 && time_base.frame < MaxFrames &&
         !vec_seen[time_base.frame]) begin
-      fail($sformatf("no vector in frame %0d", time_base.frame));
+      check_fail($sformatf("no vector in frame %0d", time_base.frame));
       vec_seen[time_base.frame] = 1'b1;
     end
     if (rst_n && lane_error) error_pulses++;
@@ -456,7 +455,7 @@ module tb_rxin #(
       $display("[tb_rxin] cycle %0d: locked_o rises %0d cycles after the last second group", cycle,
                cycle - latest);
       if (cycle - latest < 3 || cycle - latest > 14) begin
-        fail($sformatf("lock %0d cycles after every lane held two groups", cycle - latest));
+        check_fail($sformatf("lock %0d cycles after every lane held two groups", cycle - latest));
       end
     end
     if (rst_n) locked_last = locked;
@@ -471,7 +470,7 @@ module tb_rxin #(
     do begin
       @(posedge clk);
       wait_cycles++;
-      if (wait_cycles > 50) $fatal(1, "FAIL register bus hung at 0x%03x", addr);
+      if (wait_cycles > 50) check_abort($sformatf("register bus hung at 0x%03x", addr));
     end while (!reg_rsp.ready);
     rdata = reg_rsp.rdata;
     error = reg_rsp.error;
@@ -483,20 +482,20 @@ module tb_rxin #(
     logic [31:0] rdata;
     bit error;
     reg_access(1'b1, addr, wdata, rdata, error);
-    if (error) fail($sformatf("write to 0x%03x answered with an error", addr));
+    if (error) check_fail($sformatf("write to 0x%03x answered with an error", addr));
   endtask
 
   task automatic reg_read(logic [11:0] addr, output logic [31:0] rdata);
     bit error;
     reg_access(1'b0, addr, '0, rdata, error);
-    if (error) fail($sformatf("read of 0x%03x answered with an error", addr));
+    if (error) check_fail($sformatf("read of 0x%03x answered with an error", addr));
   endtask
 
   task automatic expect_refused(bit write, logic [11:0] addr);
     logic [31:0] rdata;
     bit error;
     reg_access(write, addr, 32'hFFFF_FFFF, rdata, error);
-    if (!error) fail($sformatf("access to 0x%03x (write %0d) not refused", addr, write));
+    if (!error) check_fail($sformatf("access to 0x%03x (write %0d) not refused", addr, write));
   endtask
 
   // Describe epochs between stops
@@ -534,7 +533,7 @@ module tb_rxin #(
     do begin
       reg_read(AddrStatus, status);
       polls++;
-      if (polls > 400) $fatal(1, "FAIL no lock in epoch %0d", e);
+      if (polls > 400) check_abort($sformatf("no lock in epoch %0d", e));
     end while (!status[0]);
     reg_read(AddrLockIndex, index);
     ep_lock_index[e] = int'(index);
@@ -546,7 +545,7 @@ module tb_rxin #(
     repeat (30) @(posedge clk);
     reg_read(AddrStatus, status);
     if (status[31:16] != 16'((1 << NumLanes) - 1)) begin
-      fail($sformatf("lanes in sync 0x%04x after lock", status[31:16]));
+      check_fail($sformatf("lanes in sync 0x%04x after lock", status[31:16]));
     end
   endtask
 
@@ -568,7 +567,7 @@ module tb_rxin #(
     $display("[tb_rxin] cycle %0d: lanes stop after AFE sample %0d", cycle, ep_a_last[e]);
     wait_frames(20);
     reg_read(AddrStatus, status);
-    if (status[0] || status[31:16] != 0) fail($sformatf("status 0x%08x after stop", status));
+    if (status[0] || status[31:16] != 0) check_fail($sformatf("status 0x%08x after stop", status));
     for (int channel = 0; channel < NumChannels; channel++) begin
       reg_read(AddrSat + 12'(4 * channel), value);
       ep_sat_read[e][channel] = int'(value);
@@ -750,21 +749,21 @@ module tb_rxin #(
         if (e < 0 || a > ep_a_last[e]) begin
           lane_zero[lane] = 1'b1;
           if (!zero_ok[lane])
-            fail($sformatf("vector %0d lane %0d not zero while stopped", n, lane));
+            check_fail($sformatf("vector %0d lane %0d not zero while stopped", n, lane));
         end else if (f >= 0 && fault_exact[f]) begin
           // Expect the filler of a dropped group, and nothing else
           lane_zero[lane] = 1'b1;
           fault_zeroed[f]++;
           if (normal_ok[lane] && zero_ok[lane]) ambiguous = 1'b1;
           if (!zero_ok[lane]) begin
-            fail($sformatf("vector %0d lane %0d not zero for its %s", n, lane, fault_kind[f]));
+            check_fail($sformatf("vector %0d lane %0d not zero for its %s", n, lane, fault_kind[f]));
           end
         end else if (a > ep_a_last[e] - StopWindow && !normal_ok[lane]) begin
           // Accept a lane that stops a few samples early, as it finds the
           // missing groups and resynchronizes before the last ones pop
           lane_zero[lane] = 1'b1;
           if (!zero_ok[lane]) begin
-            fail($sformatf("vector %0d lane %0d neither aligned nor zero at the stop", n, lane));
+            check_fail($sformatf("vector %0d lane %0d neither aligned nor zero at the stop", n, lane));
           end
         end else if (f >= 0) begin
           if (normal_ok[lane] && zero_ok[lane]) ambiguous = 1'b1;
@@ -772,14 +771,14 @@ module tb_rxin #(
             lane_zero[lane] = 1'b1;
             fault_zeroed[f]++;
             if (!zero_ok[lane]) begin
-              fail(
+              check_fail(
                   $sformatf(
                   "vector %0d lane %0d (%s window) neither aligned nor zero", n, lane, fault_kind[f]
                   ));
             end
           end
         end else if (!normal_ok[lane]) begin
-          fail($sformatf("vector %0d lane %0d (AFE sample %0d, config %0d) wrong", n, lane, a, k));
+          check_fail($sformatf("vector %0d lane %0d (AFE sample %0d, config %0d) wrong", n, lane, a, k));
         end
         any_zero |= lane_zero[lane];
       end
@@ -787,11 +786,11 @@ module tb_rxin #(
       // Expect the error bit through the first marker period after each lock
       settling = (e >= 0) && (n < ep_lock_index[e] + 64);
       if (settling && !vec_error[n]) begin
-        fail($sformatf("vector %0d within a marker period of the lock without error bit", n));
+        check_fail($sformatf("vector %0d within a marker period of the lock without error bit", n));
       end
-      if (any_zero && !vec_error[n]) fail($sformatf("vector %0d zeroed without error bit", n));
+      if (any_zero && !vec_error[n]) check_fail($sformatf("vector %0d zeroed without error bit", n));
       if (!any_zero && vec_error[n] && !ambiguous && !settling) begin
-        fail($sformatf("vector %0d error bit set", n));
+        check_fail($sformatf("vector %0d error bit set", n));
       end
       if (any_zero) zeroed_vectors++;
 
@@ -813,7 +812,8 @@ module tb_rxin #(
       compare_epoch_reads(last_epoch);
     end
     $display("[tb_rxin] checked %0d vectors, %0d with zeroed lanes", checked, zeroed_vectors);
-    if (checked < 2000) fail($sformatf("only %0d vectors checked", checked));
+    vectors_checked += checked;
+    if (checked < 2000) check_fail($sformatf("only %0d vectors checked", checked));
   endtask
 
   task automatic compare_epoch_reads(int e);
@@ -827,7 +827,7 @@ module tb_rxin #(
       saturations += model_sat[channel];
       if (ep_sat_read[e][channel] != model_sat[channel]) begin
         mismatches++;
-        fail($sformatf(
+        check_fail($sformatf(
              "epoch %0d RX_SAT[%0d] %0d, model %0d",
              e,
              channel,
@@ -837,7 +837,7 @@ module tb_rxin #(
       end
       if (ep_dc_read[e][channel] != est_integer) begin
         mismatches++;
-        fail($sformatf(
+        check_fail($sformatf(
              "epoch %0d RX_DC[%0d] 0x%04x, model 0x%04x",
              e,
              channel,
@@ -848,7 +848,7 @@ module tb_rxin #(
     end
     $display("[tb_rxin] epoch %0d: %0d full-scale samples counted, %0d register mismatches", e,
              saturations, mismatches);
-    if (saturations == 0) fail($sformatf("epoch %0d saw no full-scale sample", e));
+    if (saturations == 0) check_fail($sformatf("epoch %0d saw no full-scale sample", e));
   endtask
 
   // Run the test sequence
@@ -866,7 +866,7 @@ module tb_rxin #(
     end
     $display("[tb_rxin] %s build, %0d lanes, %0d channels", BuildName, NumLanes, NumChannels);
     repeat (5) @(posedge clk);
-    if (lane_rsp != '0) fail("tready high in reset");
+    if (lane_rsp != '0) check_fail("tready high in reset");
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
@@ -879,14 +879,14 @@ module tb_rxin #(
     expect_refused(1'b0, 12'hE00);
     if (NumChannels < 128) expect_refused(1'b0, AddrDc + 12'(4 * NumChannels));
     reg_read(AddrStatus, value);
-    if (value != 0) fail($sformatf("RX_STATUS 0x%08x before lock", value));
+    if (value != 0) check_fail($sformatf("RX_STATUS 0x%08x before lock", value));
 
     // Run epoch 0, frozen, with faults
     program_epoch(0, 1'b0, 0);
     reg_read(AddrCtrl, value);
-    if (value != 32'h0) fail($sformatf("RX_CTRL reads 0x%08x", value));
+    if (value != 32'h0) check_fail($sformatf("RX_CTRL reads 0x%08x", value));
     reg_read(AddrDc + 12'(4 * (NumChannels - 1)), value);
-    if (value != (ep_dc_init[0][NumChannels-1] & 16'h3FFF)) fail("RX_DC readback");
+    if (value != (ep_dc_init[0][NumChannels-1] & 16'h3FFF)) check_fail("RX_DC readback");
     a_base = 1000 + int'(mix(7) % 64);
     start_lanes(a_base, 20);
     wait_lock(0, a_base);
@@ -900,7 +900,7 @@ module tb_rxin #(
     reg_read(AddrStatus, value);
     $display("[tb_rxin] cycle %0d: RX_STATUS 0x%08x during resynchronization", cycle, value);
     if (!value[0] || value[16+1%NumLanes] || value[31:16] == 0) begin
-      fail($sformatf("RX_STATUS 0x%08x while lane %0d resynchronizes", value, 1 % NumLanes));
+      check_fail($sformatf("RX_STATUS 0x%08x while lane %0d resynchronizes", value, 1 % NumLanes));
     end
     wait_frames(150);
     drv_user_a[2%NumLanes] = current_a() + 10;
@@ -931,7 +931,7 @@ module tb_rxin #(
       while (fault_count < 11) @(posedge clk);
       wait_frames(260);
     end
-    if (fault_count != 11) fail($sformatf("%0d faults injected, 11 planned", fault_count));
+    if (fault_count != 11) check_fail($sformatf("%0d faults injected, 11 planned", fault_count));
     stop_lanes(0);
 
     // Run tracking epochs after stops
@@ -939,11 +939,11 @@ module tb_rxin #(
       int shifts[3] = '{3, 0, 9};
       program_epoch(e, 1'b1, shifts[e-1]);
       reg_read(AddrCtrl, value);
-      if (value != {24'd0, 4'(shifts[e-1]), 4'd1}) fail($sformatf("RX_CTRL reads 0x%08x", value));
+      if (value != {24'd0, 4'(shifts[e-1]), 4'd1}) check_fail($sformatf("RX_CTRL reads 0x%08x", value));
       a_base = drv_stop_a + 3000 * e + int'(mix(e) % 64);
       start_lanes(a_base, 20);
       wait_lock(e, a_base);
-      if (ep_lock_index[e] == ep_lock_index[e-1]) fail("RX_LOCK_INDEX not updated");
+      if (ep_lock_index[e] == ep_lock_index[e-1]) check_fail("RX_LOCK_INDEX not updated");
       epoch_count = e + 1;
       if (shifts[e-1] == 0) begin
         write_dc_under_traffic(e);
@@ -970,9 +970,9 @@ module tb_rxin #(
     $display("[tb_rxin] RX_SAT[0] %0d and RX_SAT[%0d] %0d after %0d full-scale samples",
              ep_sat_read[4][0], NumChannels - 1, ep_sat_read[4][NumChannels-1],
              ep_a_last[4] - ep_a_lock[4] + 1);
-    if (ep_a_last[4] - ep_a_lock[4] + 1 <= 65535) fail("full-scale run too short");
+    if (ep_a_last[4] - ep_a_lock[4] + 1 <= 65535) check_fail("full-scale run too short");
     if (ep_sat_read[4][0] != 65535 || ep_sat_read[4][NumChannels-1] != 65535) begin
-      fail("saturation counter did not stop at 65535");
+      check_fail("saturation counter did not stop at 65535");
     end
 
     // Check lane error count and pulses
@@ -984,19 +984,19 @@ module tb_rxin #(
     $display("[tb_rxin] LANE_ERROR_COUNT %0d, expected %0d to %0d, %0d pulse cycles", value,
              expected_events, expected_events + 5 * NumLanes, error_pulses);
     if (value < expected_events || value > expected_events + 5 * NumLanes) begin
-      fail("LANE_ERROR_COUNT");
+      check_fail("LANE_ERROR_COUNT");
     end
-    if (error_pulses < fault_count + 5 || error_pulses > value) fail("lane_error pulses");
+    if (error_pulses < fault_count + 5 || error_pulses > value) check_fail("lane_error pulses");
     reg_write(AddrLaneErrorCount, 32'd0);
     reg_read(AddrLaneErrorCount, value);
-    if (value != 0) fail("LANE_ERROR_COUNT not cleared");
+    if (value != 0) check_fail("LANE_ERROR_COUNT not cleared");
 
     // Check vectors against the model
     check_vectors();
     for (int f = 0; f < fault_count; f++) begin
       $display("[tb_rxin] %s on lane %0d: lane zeroed in %0d vectors", fault_kind[f],
                fault_lane[f], fault_zeroed[f]);
-      if (fault_zeroed[f] == 0) fail($sformatf("%s caused no resynchronization", fault_kind[f]));
+      if (fault_zeroed[f] == 0) check_fail($sformatf("%s caused no resynchronization", fault_kind[f]));
     end
     for (int w = 0; w < dc_write_count; w++) begin
       // Accept a write whose first use gave the same value either way
@@ -1004,7 +1004,7 @@ module tb_rxin #(
         $display("[tb_rxin] RX_DC[%0d] write in frame %0d not distinguishable from tracking",
                  dc_write_channel[w], dc_write_frame[w]);
       end else if (dc_write_uses[w] != 1) begin
-        fail($sformatf(
+        check_fail($sformatf(
              "RX_DC[%0d] write in frame %0d used by %0d vectors",
              dc_write_channel[w],
              dc_write_frame[w],
@@ -1012,17 +1012,12 @@ module tb_rxin #(
              ));
       end
     end
-    if (dc_write_count == 0) fail("no RX_DC write under traffic");
-    if (lock_rises != 5) fail($sformatf("%0d alignments, 5 expected", lock_rises));
-    if (cfg_count < 4) fail("fewer than four firings");
+    if (dc_write_count == 0) check_fail("no RX_DC write under traffic");
+    if (lock_rises != 5) check_fail($sformatf("%0d alignments, 5 expected", lock_rises));
+    if (cfg_count < 4) check_fail("fewer than four firings");
 
-    if (failures == 0) begin
-      $display("[tb_rxin] PASS (%s build)", BuildName);
-      $finish;
-    end else begin
-      $display("[tb_rxin] FAIL (%s build), %0d errors", BuildName, failures);
-      $fatal(1, "FAIL tb_rxin");
-    end
+    $display("[tb_rxin] %s build", BuildName);
+    check_verdict(vectors_checked);
   end
 
 endmodule

@@ -66,7 +66,9 @@ module tb_szb_safe;
   logic [1:0] m_hv_sel;
   int unsigned m_duty_used;
 
-  int errors = 0;
+  localparam string UnitName = "safe";
+  localparam int UnitErrorsShown = 10;
+  `include "szb_unit_check.svh"
   int cycles = 0;
   int watchdog_cycles = 0;
   int pulses = 0;
@@ -200,12 +202,11 @@ module tb_szb_safe;
   task automatic compare();
     if (pulser !== m_pulser || hv_sel !== m_hv_sel || fault !== m_fault || cause !== m_cause
         || violation !== m_violation || duty_used !== 24'(m_duty_used)) begin
-      errors++;
-      if (errors <= 10) begin
-        $display(
-            "safe: MISMATCH at output cycle %0d: fault %b/%b cause %b/%b violation %b/%b hv %0d/%0d duty_used %0d/%0d pulser %s",
-            m_u - 1, fault, m_fault, cause, m_cause, violation, m_violation, hv_sel, m_hv_sel,
-            duty_used, m_duty_used, (pulser === m_pulser) ? "match" : "differs");
+      check_fail($sformatf(
+          "at output cycle %0d: fault %b/%b cause %b/%b violation %b/%b hv %0d/%0d duty_used %0d/%0d pulser %s",
+          m_u - 1, fault, m_fault, cause, m_cause, violation, m_violation, hv_sel, m_hv_sel,
+          duty_used, m_duty_used, (pulser === m_pulser) ? "match" : "differs"));
+      if (errors <= UnitErrorsShown) begin
         for (int c = 0; c < NumChannels; c++) begin
           if (pulser[c] !== m_pulser[c]) begin
             $display("safe:   channel %0d drives %b, expected %b (burst %0d, on %0d)", c,
@@ -241,8 +242,7 @@ module tb_szb_safe;
     rst_n = 1'b0;
     #1;
     if (pulser !== '0 || hv_sel !== '0 || fault !== 1'b0) begin
-      errors++;
-      $display("safe: MISMATCH outputs not clamped during reset");
+      check_fail("outputs not clamped during reset");
     end
     repeat (hold) @(negedge clk);
     model_reset();
@@ -294,9 +294,8 @@ module tb_szb_safe;
   task automatic measure_clamp(string name, int unsigned first_bad);
     int latency = -1;
     if (m_u - 1 != first_bad) begin
-      errors++;
-      $display("safe: MISMATCH %s was expected at output cycle %0d, the model is at %0d", name,
-               first_bad, m_u - 1);
+      check_fail($sformatf("%s was expected at output cycle %0d, the model is at %0d",
+                           name, first_bad, m_u - 1));
     end
     if (pulser === '0 && hv_sel === '0) latency = 0;
     for (int i = 1; i <= ClampLimit && latency < 0; i++) begin
@@ -304,15 +303,13 @@ module tb_szb_safe;
       if (pulser === '0 && hv_sel === '0) latency = i;
     end
     if (latency < 0) begin
-      errors++;
-      $display("safe: FAIL %s: outputs not at clamp within %0d cycles", name, ClampLimit);
+      check_fail($sformatf("%s: outputs not at clamp within %0d cycles", name, ClampLimit));
     end else begin
       $display("safe: %s: every output at clamp %0d cycles after the violating cycle (limit %0d)",
                name, latency, ClampLimit);
     end
     if (!fault || !cause_bit(name)) begin
-      errors++;
-      $display("safe: FAIL %s: fault %b cause %b after the violation", name, fault, cause);
+      check_fail($sformatf("%s: fault %b cause %b after the violation", name, fault, cause));
     end
   endtask
 
@@ -333,8 +330,7 @@ module tb_szb_safe;
     step();
     step();
     if (!fault) begin
-      errors++;
-      $display("safe: FAIL %s: clear taken while the violation persists", name);
+      check_fail($sformatf("%s: clear taken while the violation persists", name));
     end
     set_idle();
     kick = 1'b1;
@@ -343,8 +339,7 @@ module tb_szb_safe;
     step();
     step();
     if (fault || cause != '0) begin
-      errors++;
-      $display("safe: FAIL %s: clear refused after the violation ended", name);
+      check_fail($sformatf("%s: clear refused after the violation ended", name));
     end else begin
       $display("safe: %s: clear refused while the violation persisted, taken after it", name);
     end
@@ -455,9 +450,8 @@ module tb_szb_safe;
     holdoff = 1'b1;
     step();
     if (pulser !== '0 || fault) begin
-      errors++;
-      $display("safe: FAIL holdoff: outputs %s, fault %b", (pulser === '0) ? "clamped" : "driven",
-               fault);
+      check_fail($sformatf("holdoff: outputs %s, fault %b",
+                           (pulser === '0) ? "clamped" : "driven", fault));
     end else begin
       $display("safe: holdoff: every output at clamp one cycle after the holdoff, no fault");
     end
@@ -477,13 +471,11 @@ module tb_szb_safe;
     firing_start = 1'b1;
     step();
     if (pulser !== '0) begin
-      errors++;
-      $display("safe: FAIL first cycle after reset drove a pulse");
+      check_fail("first cycle after reset drove a pulse");
     end
     repeat (4) step();
     if (pulser === '0 || fault) begin
-      errors++;
-      $display("safe: FAIL no pulse after reset (fault %b)", fault);
+      check_fail($sformatf("no pulse after reset (fault %b)", fault));
     end else begin
       $display("safe: reset in mid-burst clamped at once; first cycle after reset handled");
     end
@@ -523,27 +515,20 @@ module tb_szb_safe;
     $display("safe: clears refused %0d, accepted %0d", clears_refused, clears_accepted);
     for (int i = 0; i < 5; i++) begin
       if (cause_seen[i] == 0) begin
-        errors++;
-        $display("safe: FAIL cause bit %0d never exercised", i);
+        check_fail($sformatf("cause bit %0d never exercised", i));
       end
     end
     if (clears_refused == 0 || clears_accepted == 0) begin
-      errors++;
-      $display("safe: FAIL clear refusal or acceptance never exercised");
+      check_fail("clear refusal or acceptance never exercised");
     end
-    if (errors == 0) begin
-      $display("safe: PASS");
-    end else begin
-      $fatal(1, "safe: FAIL with %0d errors", errors);
-    end
-    $finish;
+    check_verdict(cycles);
   end
 
   // Stop a run that hangs
   always @(posedge clk) begin
     watchdog_cycles++;
     if (watchdog_cycles > WatchdogCycles) begin
-      $fatal(1, "safe: FAIL cycle watchdog expired");
+      check_abort("cycle watchdog expired");
     end
   end
 

@@ -59,7 +59,9 @@ module tb_szb_sum;
   always #1 clk = ~clk;
 
   expect_t expected[$];
-  int errors = 0;
+  localparam string UnitName = "sum";
+  localparam int UnitErrorsShown = 20;
+  `include "szb_unit_check.svh"
   int samples = 0;
   int seed = 11;
   int cycle = 0;
@@ -115,8 +117,7 @@ module tb_szb_sum;
     if (time_base.slot == 0) time_base.frame++;
     cycle++;
     if (cycle > TimeoutCycles) begin
-      $display("FAIL: watchdog after %0d cycles", cycle);
-      $fatal(1);
+      check_abort($sformatf("watchdog after %0d cycles", cycle));
     end
   endtask
 
@@ -285,38 +286,32 @@ module tb_szb_sum;
       if (valid != '0) begin
         expect_t item;
         if (expected.size() == 0) begin
-          errors++;
-          $display("ERROR cycle %0d: sample without a partial", cycle);
+          check_fail($sformatf("cycle %0d: sample without a partial", cycle));
         end else begin
           item = expected.pop_front();
           samples++;
           if (valid != item.valid) begin
-            errors++;
-            $display("ERROR sample %0d: beams valid %b, expected %b", samples, valid, item.valid);
+            check_fail($sformatf("sample %0d: beams valid %b, expected %b",
+                                 samples, valid, item.valid));
           end
           for (int b = 0; b < NumBeams; b++) begin
             if (!item.valid[b]) continue;
             if (beam[b].data[RfWidth-1:0] != item.rf[b] || beam[b].first != item.first
                 || beam[b].last != item.last) begin
-              errors++;
-              if (errors < 20) begin
-                $display("ERROR sample %0d beam %0d: rf %0d first %b last %b, expected %0d %b %b",
-                         samples, b, $signed(beam[b].data[RfWidth-1:0]), beam[b].first,
-                         beam[b].last, $signed(item.rf[b]), item.first, item.last);
-              end
+              check_fail($sformatf("sample %0d beam %0d: rf %0d first %b last %b, expected %0d %b %b",
+                                   samples, b, $signed(beam[b].data[RfWidth-1:0]), beam[b].first,
+                                   beam[b].last, $signed(item.rf[b]), item.first, item.last));
             end
             if (item.last && beam[b].flags != item.flags[b]) begin
-              errors++;
-              $display("ERROR sample %0d beam %0d: flags %b, expected %b", samples, b,
-                       beam[b].flags, item.flags[b]);
+              check_fail($sformatf("sample %0d beam %0d: flags %b, expected %b",
+                                   samples, b, beam[b].flags, item.flags[b]));
             end
             if (item.first && (beam[b].tag.firing != firing_number
                 || beam[b].tag.frame != start_frame || beam[b].tag.line != line_index
                 || beam[b].tag.beam != 2'(b) || beam[b].tag.bank != bank
                 || beam[b].tag.rx_profile != rx_profile || beam[b].tag.format != FmtRf
                 || beam[b].tag.decim != 2'd0 || beam[b].tag.count != DepthWidth'(line_count))) begin
-              errors++;
-              $display("ERROR sample %0d beam %0d: tag mismatch", samples, b);
+              check_fail($sformatf("sample %0d beam %0d: tag mismatch", samples, b));
             end
           end
         end
@@ -372,26 +367,16 @@ module tb_szb_sum;
     $display("%0d saturation pulses, %0d expected; %0d samples on the last breakpoint", sat_pulses,
              sat_expected, last_breakpoint);
     if (sat_pulses != sat_expected) begin
-      errors++;
-      $display("ERROR: saturation pulse count");
+      check_fail("saturation pulse count");
     end
     $display("%0d samples dropped by the reset", dropped);
     if (expected.size() != 0 || dropped != 2) begin
-      errors++;
-      $display("ERROR: %0d samples missing", expected.size());
+      check_fail($sformatf("%0d samples missing", expected.size()));
     end
     if (sum_high == 0 || sum_low == 0 || rf_high == 0 || rf_low == 0 || last_breakpoint == 0) begin
-      errors++;
-      $display("ERROR: a saturation or breakpoint case was not reached");
+      check_fail("a saturation or breakpoint case was not reached");
     end
-    if (errors == 0 && samples > 0) begin
-      $display("PASS");
-      $finish;
-    end else begin
-      $display("%0d errors", errors);
-      $display("FAIL");
-      $fatal(1);
-    end
+    check_verdict(samples);
   end
 
 endmodule

@@ -3,7 +3,7 @@
 REPO_ROOT ?= $(abspath ../../..)
 BUILD ?= $(REPO_ROOT)/build/txbf
 VERILATOR ?= verilator
-VFLAGS = --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS = +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
          --top-module tb_szb_txbf -f rtl/pkg/pkg.f -f rtl/txbf/txbf.f
 
 .PHONY: test test_full test_reduced clean

@@ -65,7 +65,9 @@ module tb_szb_txbf;
   int expected_level;
   bit have_firing = 0;
 
-  int errors = 0;
+  localparam string UnitName = "txbf";
+  localparam int UnitErrorsShown = 10;
+  `include "szb_unit_check.svh"
   int checked = 0;
   int pulse_cycles = 0;
   int firings = 0;
@@ -146,20 +148,14 @@ module tb_szb_txbf;
     if (rst_n) begin
       for (int c = 0; c < NumChannels; c++) begin
         if (int'(code[c]) != expected_code(c, cycle + 1)) begin
-          errors++;
-          if (errors <= 10) begin
-            $display("txbf: MISMATCH channel %0d request for cycle %0d is %b, expected %0d", c,
-                     cycle + 1, code[c], expected_code(c, cycle + 1));
-          end
+          check_fail($sformatf("channel %0d request for cycle %0d is %b, expected %0d",
+                               c, cycle + 1, code[c], expected_code(c, cycle + 1)));
         end
         if (code[c] == PulsePos || code[c] == PulseNeg) pulse_cycles++;
       end
       if (int'(hv) != expected_hv(cycle + 1)) begin
-        errors++;
-        if (errors <= 10) begin
-          $display("txbf: MISMATCH HV request for cycle %0d is %0d, expected %0d", cycle + 1, hv,
-                   expected_hv(cycle + 1));
-        end
+        check_fail($sformatf("HV request for cycle %0d is %0d, expected %0d",
+                             cycle + 1, hv, expected_hv(cycle + 1)));
       end
       checked++;
     end
@@ -269,22 +265,16 @@ module tb_szb_txbf;
     $display("txbf: %0d firings, %0d cycles checked, %0d channel pulse cycles", firings, checked,
              pulse_cycles);
     if (pulse_cycles == 0) begin
-      errors++;
-      $display("txbf: FAIL no pulse was played");
+      check_fail("no pulse was played");
     end
-    if (errors == 0) begin
-      $display("txbf: PASS");
-    end else begin
-      $fatal(1, "txbf: FAIL with %0d errors", errors);
-    end
-    $finish;
+    check_verdict(checked);
   end
 
   // Stop a run that hangs
   always @(posedge clk) begin
     watchdog_cycles++;
     if (watchdog_cycles > WatchdogCycles) begin
-      $fatal(1, "txbf: FAIL cycle watchdog expired");
+      check_abort("cycle watchdog expired");
     end
   end
 
