@@ -39,9 +39,10 @@ endif
 
 VERILATOR ?= verilator
 BUILD_JOBS ?= 2
-# Optimization of the largest generated files, see compile.mk
+# Optimization of the largest generated files, see compile.mk. The files are
+# not grouped, because a group would hide a large file from that rule.
 OPT_LARGE ?= -O0
-VFLAGS    := --binary --timing --assert -j $(BUILD_JOBS) --top-module szb_tb_top \
+VFLAGS    := --binary --timing --assert -j $(BUILD_JOBS) --top-module szb_tb_top --output-groups 0 \
              --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style \
              --timescale 1ps/1ps -O2 --Mdir $(OUT)/obj -o ../szb_tb $(GLS_FLAGS) \
