@@ -18,8 +18,8 @@ You run everything from the repository root through these targets:
      - ``scripts/lint.sh``: Verilator ``-Wall`` and slang on ``szb_top`` and ``szb_top_reduced``, with ``SYNCASYNCNET`` as the one waiver
      - yes
    * - ``make test``
-     - both top-level testbenches, then every test of ``dv/tests/tests.list`` through ``dv/run_tests.py``, ``JOBS`` at a time (4 by default), with one log per test in ``build/test_logs``
-     - yes
+     - both top-level testbenches, then every test of ``dv/tests/tests.list`` through ``dv/run_tests.py``, ``JOBS`` at a time (4 by default), with one log per test in ``build/test_logs``, and with ``COVERAGE=1`` every build instrumented for coverage
+     - yes, with ``COVERAGE=1``
    * - ``make elab``
      - ``scripts/elab.sh``: Yosys ``read_slang`` of both tops, then ``hierarchy -check``, no latch after ``proc``, and ``check -assert`` after ``flatten``
      - yes
@@ -31,12 +31,12 @@ You run everything from the repository root through these targets:
      - yes
    * - ``make coverage``
      - ``scripts/coverage.py``, see Coverage
-     - no
+     - yes, with ``COVERAGE_FROM=test``
    * - ``make gls``
      - ``dv/gls/gls.sh``, see Gate-level simulation
      - no
 
-``.ci/run`` installs what it needs and runs the five CI targets with
+``.ci/run`` installs what it needs and runs the six CI targets with
 ``JOBS`` set to half the cores, and to two on four cores or fewer. To run some
 tests of the list, give ``dv/run_tests.py`` parts of their names, for example
 ``python3 dv/run_tests.py top_tx``. A test gets 1,800 s before it is stopped
@@ -104,6 +104,16 @@ on the live estimate at the pass, which the builder takes as 0. An image
 marked ``"duty_used": "live"`` is committed while running, and its code is
 decided by the pulser check from the model's estimate in the run, so the
 builder accepts either its code with no estimate or its code with a full one.
+
+An image can give its own element map, channel mask and probe ID (``map``,
+``mask`` and ``probe_id``), which the builder checks against the probe ID of
+the case, the one that the testbench puts on ``probe_id_i``. An image with
+``corrupt`` set is written with a fault that a host can commit: ``magic``,
+``image_crc`` or ``list_crc`` flips bit 8 of word 0, 4 or 5, and ``fetch``
+makes the host-memory model answer the image's table fetch with SLVERR. The
+builder then expects the lowest code of the table checks (FETCH_ERROR,
+BAD_MAGIC, BAD_IMAGE_CRC and BAD_LIST_CRC, in the bank image specification)
+and of the validator checks.
 
 The builder writes no samples. ``afe_geometry.txt`` holds the echo geometry
 that the AFE model of the testbench generates its samples from (see AFE and
@@ -243,12 +253,20 @@ line formats that the cases above leave out:
      - a second image steered to 50 degrees, rejected with UNSUPPORTED, its commit written as a line ends
    * - ``commit_reject_segment``
      - a second image with a 4-cycle transmit segment, rejected with TX_LIMIT
+   * - ``commit_reject_magic``, ``commit_reject_image_crc``, ``commit_reject_list_crc``
+     - a second image with its magic word, image CRC or list CRC corrupted, committed with fetch while running and rejected with BAD_MAGIC, BAD_IMAGE_CRC or BAD_LIST_CRC, then a third image queued behind it that passes and swaps at its first boundary
+   * - ``commit_reject_map``, ``commit_reject_mask``, ``commit_reject_probe``
+     - the same with a second image whose element map maps two elements to channel 0 (BAD_MAP), whose mask leaves out an element of its aperture (MASKED_ELEMENT) or whose probe ID is 2 (BAD_PROBE)
+   * - ``commit_reject_fetch``
+     - the same with the table fetch of the second image answered with SLVERR (FETCH_ERROR)
+   * - ``host_stall_full_frame``
+     - a linear frame of 128 lines at a depth of 64 samples, two beams, with AXI4 writes stalled for 330,240 cycles (129 PRIs) after the fourth line, every firing's lines published whole or counted once, no lane error, then 40 lines published after the stall
    * - ``ring_range_entry_bound``
      - a second image whose short line lies at the entry-range bound, rejected with RING_RANGE
    * - ``commit_line_end_long_pri``
      - the commit of ``commit_line_end`` with a PRI of 2,048 frames
    * - ``lane_tlast_before_run``, ``lane_tuser_before_run``, ``lane_stop_before_run``, ``lane_overflow_before_run``
-     - a misplaced ``tlast`` or ``tuser`` on lane 1, every lane stopped for 20 samples, or lane 1 sending regardless of ``tready`` for 64 samples, from AFE sample 300 before RUN, then every line checked and accounted for
+     - a misplaced ``tlast`` or ``tuser`` on lane 1, every lane stopped for 20 samples, or lane 1 sending regardless of ``tready`` for 64 samples, from AFE sample 300 before RUN, then every line checked and accounted for. ``RX_STATUS`` must show lane 1 out of sync in ``lane_tlast_before_run`` and the receiver unlocked in ``lane_stop_before_run``
    * - ``format_ensemble_mix``
      - RF and IQ ensembles of 2, 3, 4, 5, 9 and 17 firings, then one and two beams of RF and of IQ at every decimation, 95 lines
    * - ``drop_size_short_buffer``
@@ -596,7 +614,10 @@ marker in the ``LOCK`` record is the latest first marked group accepted on
 any lane since the last reset.
 
 The host-memory model pairs W beats with AW bursts in order and writes memory
-only for bursts that get an OKAY response. A reset of the block also resets
+only for bursts that get an OKAY response. It answers with SLVERR on an address
+range, on the Nth descriptor write-back, descriptor fetch or data write burst,
+and on every read of one image's table, which the host software sets when it
+places that image. A reset of the block also resets
 the model, which drops every burst in flight. A table fetch reads the image as
 consecutive little-endian words and each list entry as word 0 followed by
 word 1.
@@ -616,6 +637,9 @@ Checks without a model
 * Registers after reset: ID, BUILD, STATUS, RING_DONE, LINES_PUBLISHED and
   DMA_STATUS, the refusals of RUN in holdoff, of unlisted addresses and of a
   window access beyond the image RAM, REFUSED_COUNT, and a strobed write.
+* Transmit registers before the first transmit: TX_LIMITS, TX_DUTY_MAX,
+  TX_WATCHDOG_TIMEOUT, TX_CTRL and TX_STATUS, and a clear key written to
+  TX_CLEAR with no fault latched, which must leave TX_STATUS at zero.
 * Every published descriptor: the buffer address given, bytes written equal
   to the sample count times the sample size rounded up to 16, zero padding,
   zero reserved bits, and no firing and beam published twice.
@@ -673,6 +697,15 @@ The ``tb`` section of a case holds plusargs of the testbench.
    * - ``error_low``, ``error_high``, ``error_descriptor``
      - off
      - SLVERR for an address range (hex), or for the Nth descriptor write-back
+   * - ``error_descriptor_fetch``, ``error_data_write``
+     - off
+     - SLVERR for the Nth descriptor fetch, or for the Nth data write burst
+   * - ``fetch_error_image``
+     - off
+     - SLVERR for every read of that image's table in host memory
+   * - ``rx_status_watch``, ``rx_status_expect``
+     - off
+     - read ``RX_STATUS`` every that many cycles from 16 samples before the lane fault to 256 samples after it, and require a lane ``out_of_sync`` (with the receiver locked throughout) or the receiver ``unlocked``
    * - ``commit2_after_lines``, ``commit2_cycle``
      - off
      - commit the second image while running
@@ -774,6 +807,10 @@ Testbench cases
      - minimum PRI with slow host responses across a bank swap, every header checked against its data
    * - ``tb_descriptor_error``
      - an error response on a descriptor write-back, then a fetch-and-commit while halted and a restart
+   * - ``tb_descriptor_fetch_error``
+     - the same with an error response on the third descriptor fetch
+   * - ``tb_data_write_error``
+     - an error response on the fifth data write burst, its line dropped whole and counted as DROP_BRESP
    * - ``tb_drain_reset``
      - STOP, drain and DMA IDLE with nothing outstanding in host memory, then a planned reset
    * - ``tb_reset_ports``
@@ -920,7 +957,12 @@ Test plan
 
 ``make test`` runs every test of ``dv/tests/tests.list``. The unit testbenches
 are self-checking against models of their own, written from this
-specification. The top-level cases are checked against the reference model.
+specification. The testbenches of ``cdly``, ``fdly``, ``sum``, ``rxin``,
+``iqd``, ``safe``, ``txbf`` and the pulser model count their errors and give
+their verdict through ``dv/unit/szb_unit_check.svh``, which passes a run only
+when it checked something and counted no error. The testbenches of ``dgen``,
+``valid``, ``cfg`` and ``dma`` keep verdict code of their own. The top-level
+cases are checked against the reference model.
 A test in ``dv/tests/known_failures.txt`` still runs, and its failure is
 reported without failing the target.
 
@@ -1637,25 +1679,37 @@ note beside the table (Mutants) gives the outcome of every row.
 Coverage
 --------
 
-``make coverage`` runs ``scripts/coverage.py`` outside CI. It builds every
-Verilator testbench of ``dv/tests/tests.list`` again with line, toggle and
-covergroup coverage in ``build/coverage``, runs the tests, merges their data
-files with ``verilator_coverage`` in parallel groups, writes
-``build/coverage/merged.info`` and prints a table per RTL unit and the
-covergroup bins. To run a subset, name tests by part of their name, for
-example::
+Coverage is measured on the runs of ``make test``, so CI runs the test list
+once. ``make test COVERAGE=1`` first runs ``scripts/coverage.py --prepare``,
+which puts a ``verilator`` of its own first on the path in
+``build/coverage/bin``. That wrapper adds the coverage options to every
+Verilator build of the tests and gives every run its own data file in
+``build/coverage/data``, so the test list and the unit Makefiles run
+unchanged. The reduced top-level testbench and the unit testbenches count
+lines, branches and covergroups. The full top-level testbench counts
+covergroups only, because its line instrumentation does not build in the time
+of a CI run (an earlier attempt had not finished after 48 minutes). The
+full-build cases therefore add covergroup bins but no line or branch figures.
+Testbench code counts no lines but keeps its covergroups. Toggles are counted
+only with ``--toggle``. ``dv/run_tests.py`` writes the verdict of every test
+to ``build/coverage/tests.txt``.
+
+``make coverage COVERAGE_FROM=test`` then reports the data that
+``make test COVERAGE=1`` left. It fails when a simulated test of the list was
+not run, failed or left no data file, when a unit is below 90% of its lines
+or branches without a reason, when a covergroup bin is neither hit nor
+excluded with a reason, or when a line of a data file cannot be parsed. Tests
+that build no RTL are not measured, and the report names them.
+
+Without ``COVERAGE_FROM=test``, ``make coverage`` builds and runs the tests
+itself in ``build/coverage`` and reports them in the same way. To run a
+subset, name tests by part of their name, for example::
 
     make coverage COVERAGE_TESTS="safe_unit top_tx"
 
-The script puts a ``verilator`` of its own first on the path, which adds the
-coverage options to every build and gives every run its own data file, so the
-test list and the unit Makefiles run unchanged. Testbench code counts no lines
-or toggles but keeps its covergroups. Tests that build no RTL are skipped.
 When ``COVERAGE_BIG_LOCK`` names a lock file, the build of the full top-level
-testbench waits for it. A selected test that fails or leaves no data file
-fails the target, and so does a line of a data file that the script cannot
-parse. The data of tests that were not selected is kept, so runs of subsets
-add up. Remove ``build/coverage`` for a fresh start.
+testbench waits for it. The data of tests that were not selected is kept, so
+runs of subsets add up. Remove ``build/coverage`` for a fresh start.
 
 Lines and branches count once per source position, summed over every
 instance, both builds and every test. A source line counts as covered when
@@ -1676,8 +1730,8 @@ nothing:
      - recovery arm that only a corrupted state register reaches, because every state is named
    * - the arctangent table of ``szb_dgen_cordic.sv``, and ``if`` arms that return from a function (``szb_fifo.sv``, ``szb_dma_pool.sv``, ``szb_txbf_group.sv``, ``szb_valid_rx.sv``)
      - Verilator 5.052 does not count these points, so they read 0 although they run
-   * - covergroup bins: the 16-bit descriptor count wrap, four crosses of ``cg_commit`` that cannot occur, seven validator codes that no top-level case can produce, three beams
-     - each with its reason in the file (the unit tests that reach the codes are named there)
+   * - covergroup bins: the 16-bit descriptor count wrap, four crosses of ``cg_commit`` that cannot occur, three beams
+     - each with its reason in the file
 
 Covergroups
 ~~~~~~~~~~~

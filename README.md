@@ -91,14 +91,17 @@ The test command is
 make lint test elab formal mutants
 ```
 
+and `.ci/run` runs it with `make test COVERAGE=1` followed by
+`make coverage COVERAGE_FROM=test`.
+
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full (`szb_top`) and reduced (`szb_top_reduced`) builds |
-| `make test` | builds both top-level testbenches, then every test of `dv/tests/tests.list`: the model self-tests, the unit testbenches and the top-level cases, each checked against the Python model (lines bit-exact against the samples that the AFE model sent, pulser outputs cycle by cycle, commit timing at the registers) |
+| `make test` | builds both top-level testbenches, then every test of `dv/tests/tests.list`: the model self-tests, the unit testbenches and the top-level cases, each checked against the Python model (lines bit-exact against the samples that the AFE model sent, pulser outputs cycle by cycle, commit timing at the registers); with `COVERAGE=1` every build is instrumented for coverage |
 | `make elab` | Yosys `read_slang` on both builds; fails on a latch, a combinational loop or an undriven or multiply driven net |
 | `make formal` | the SymbiYosys tasks of `dv/formal`, one file per property; a failed, undecided or timed-out task fails it |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests named beside them, and the equivalence proofs of the rows proved equivalent, repeated with eqy and SymbiYosys |
-| `make coverage` | Verilator line, branch, toggle and covergroup coverage of the test list, merged with `verilator_coverage`, with a table per unit (`COVERAGE_TESTS` selects tests); outside CI |
+| `make coverage` | Verilator line, branch and covergroup coverage, merged with `verilator_coverage`, with a table per unit; `COVERAGE_FROM=test` reports what `make test COVERAGE=1` measured, otherwise it runs the list itself (`COVERAGE_TESTS` selects tests); fails on a unit below 90% of lines or branches or a bin neither hit nor excluded |
 | `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (repeated blocks mapped once), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; outside CI |
 | `make pnr` | the reduced top synthesized with its units kept, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc`, then setup and hold at both corners, area, wire length, DRC count and power per unit, summarized by `syn/pnr_report.py`; outside CI |
 | `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator through the case runner with its lines checked bit-exact against the model; outside CI |
@@ -123,6 +126,7 @@ about 101 CPU minutes in all. `make test` took 41 min of it, of which about
 | RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 50.8 dB linear at f_s/4 (101 effective channels), 51.4 dB phased at f_s/4 and 53.0 dB at f_s/8 (111), with the echoes generated in the testbench | `make test` (`top_rf48_*`) |
 | published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
 | 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
+| host write stall for a whole frame | every line written whole or counted as dropped, no receive sample lost, recovery when the host resumes | a 128-line frame stalled for 330,240 cycles (129 PRIs): 250 lines dropped whole and counted as DROP_OVERFLOW, published and dropped lines equal to the firings, 0 lane errors, and the line target of 40 published lines reached after the stall, every line bit-exact | `make test` (`top_host_stall_full_frame`) |
 | IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.8 to 68.8 dB at the top, apart from `iq_saturation`, which clips on purpose (6.8 dB) | `make test` (`iqd_unit`, `top_iq_*`) |
 | commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 16 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
 | violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
@@ -268,21 +272,18 @@ out of memory and was started again from its global route.
   of the testbench around that 470,000-cell netlist was still in Verilator's
   own elaboration after 64 min of CPU time and 4.5 GB when this release was
   made, so no published line has been compared on a netlist.
-- `make coverage` has not measured the eight full-build cases, because the
-  instrumented full testbench did not finish compiling in 48 minutes on the
-  shared machine, so the four-beam bins of `cg_format` are not hit. On the
-  unit tests and the reduced cases every unit meets 90% of lines and
-  branches. Eleven covergroup bins are not hit and have no reason: a
-  TX_CLEAR with no fault latched, a lane out of sync and a realignment seen in
-  `RX_STATUS`, a data write error (DROP_BRESP), a descriptor fetch error, and
-  the six four-beam format bins. The figures were taken on the RTL before the
-  coarse-delay control copies, and `ring_range_entry_bound` and the cases
-  added since (the random cases and the duty cases across a swap) were not
-  measured.
-- The longest host write stall of a case is one whole frame of a short list:
-  `host_stall_frame` stalls for 50,000 cycles, longer than one pass of its
-  four-entry list (40,960 cycles), and `random_stall_4409` for 153,100
-  cycles. No case stalls for a frame of a hundred lines or more.
+- The full-build cases are measured for their covergroup bins only, not for
+  lines and branches, because the line instrumentation of the full testbench
+  did not build within 48 minutes in an earlier attempt, far beyond the time
+  of a CI run. The line and branch figures come from the unit tests and the
+  reduced cases.
+- The exclusion of the three-beam bins of `cg_format` gives as its reason
+  that no case plays three beams. That is a limit of the case list, not of
+  the design, which plays three beams in the full build.
+- The host software of the top-level testbench is compiled at -O0, because
+  Verilator inlines all of its tasks into one coroutine of over 100,000 lines
+  whose optimization took most of each testbench build. The RTL is still
+  compiled at -Os.
 - The checks of `check_commit` and `check_pulser` know the firings from the
   published lines and the list. Where a write stall drops the lines of the
   first firings after a swap, the list alone cannot tell which of them
