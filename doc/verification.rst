@@ -1781,13 +1781,11 @@ release of reset, so that the commits and ensembles are classified in its
 Results
 ~~~~~~~
 
-The figures below come from one coverage run of the RTL at commit
-``61111da``, the commit before the coarse-delay control copies. The run
-measured the twelve unit tests, in which ``cfg_unit`` now includes the
-sequencer test ``tb_seq``. It also measured the 42 reduced top-level cases of
-``dv/tests/tests.list`` at that commit and 12 reduced cases added to the list
-since. The report merged 79 data files and applied the exclusions above.
-Toggles are given for information and have no target.
+The figures below come from ``make coverage COVERAGE_FROM=test`` in a run of
+``.ci/run`` on a clean clone. It reported the data of the 94 tests of the list
+that build RTL, 107 data files in all: the unit tests, the reduced cases with
+lines, branches and covergroups, and the nine full-build cases with
+covergroups only. Toggles were not counted.
 
 .. list-table::
    :header-rows: 1
@@ -1795,260 +1793,95 @@ Toggles are given for information and have no target.
    * - unit
      - lines
      - branches
-     - toggles
    * - ``rxin``
      - 160 of 160 (100.0%)
      - 105 of 106 (99.1%)
-     - 10,905 of 11,264 (96.8%)
    * - ``cdly``
-     - 93 of 93 (100.0%)
-     - 52 of 52 (100.0%)
-     - 3,874 of 4,104 (94.4%)
+     - 132 of 132 (100.0%)
+     - 66 of 66 (100.0%)
    * - ``dgen``
      - 204 of 204 (100.0%)
      - 126 of 126 (100.0%)
-     - 17,985 of 19,632 (91.6%)
    * - ``fdly``
      - 23 of 23 (100.0%)
      - 44 of 44 (100.0%)
-     - 4,897 of 4,996 (98.0%)
    * - ``sum``
      - 38 of 38 (100.0%)
      - 42 of 42 (100.0%)
-     - 4,616 of 4,840 (95.4%)
    * - ``iqd``
      - 78 of 78 (100.0%)
      - 94 of 94 (100.0%)
-     - 5,361 of 5,536 (96.8%)
    * - ``txbf``
      - 96 of 96 (100.0%)
      - 38 of 38 (100.0%)
-     - 4,687 of 4,926 (95.1%)
    * - ``safe``
      - 54 of 56 (96.4%)
      - 32 of 32 (100.0%)
-     - 5,246 of 5,356 (97.9%)
    * - ``seq``
      - 36 of 36 (100.0%)
      - 26 of 26 (100.0%)
-     - 1,055 of 1,396 (75.6%)
    * - ``cfg``
      - 267 of 276 (96.7%)
      - 149 of 154 (96.8%)
-     - 9,751 of 10,802 (90.3%)
    * - ``valid``
      - 412 of 413 (99.8%)
      - 274 of 280 (97.9%)
-     - 15,649 of 16,352 (95.7%)
    * - ``dma``
      - 306 of 306 (100.0%)
      - 217 of 222 (97.7%)
-     - 13,071 of 15,914 (82.1%)
    * - ``prim``
      - 19 of 19 (100.0%)
      - 18 of 18 (100.0%)
-     - 2,701 of 2,728 (99.0%)
    * - ``top``
      - no line points
      - no branch points
-     - 2,823 of 3,316 (85.1%)
 
 Every unit with line and branch points meets the target of 90% of lines and
 of branches. ``top`` has no line or branch points, so the report marks it as
-not measured and gives only its toggles.
+not measured.
 
-The run did not measure the eight full-build cases, because the instrumented
-full testbench was still not built when the first run was stopped after 48
-minutes. Nor did it measure ``top_ring_range_entry_bound``, which was added
-with the 12 measured cases but failed in both attempts and left no data file.
-The cases added after the run were not measured either. These are the seeded
-random cases ``top_random_*``, ``top_duty_across_swap`` and
-``top_duty_across_swap_pass``. The measured RTL predates the coarse-delay
-control copies, the only RTL change since ``61111da``, so the ``cdly`` row
-describes the coarse delay without them.
+The covergroups hit 109 of their 118 bins. The nine bins not hit are all
+excluded with the reasons above: the 16-bit descriptor count wrap, the four
+crosses of ``cg_commit`` that cannot occur, and IQ at decimation 1, 2, 4 and
+8 with three beams. The reason of the last four, that no case plays three
+beams, is a limit of the case list rather than of the design.
+``full128_linear`` plays three beams of RF, so ``cp_beams.three`` is hit and
+its rule matches nothing.
 
-The lines and branches that were not hit are listed below as the log gives
-them. The source files in the table have not changed since ``61111da``, so
-the line numbers also hold for the current tree.
+Seven validator codes and eleven other bins that earlier runs did not hit are
+reached as follows:
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
-     - file
-     - not hit
-   * - ``cfg``
-     - ``szb_cfg_commit.sv``
-     - the ``if`` branch at 171, the ``if`` and ``else`` branches at 172, the
-       ``if`` branch at 247, the ``?:`` then-branch at 270, and the lines of
-       the ``if`` arm at 213 and of the ``else`` arm at 231
-   * - ``cfg``
-     - ``szb_cfg_regs.sv``
-     - lines 318 to 322, the reads of ``COMMIT_IMAGE_ADDR_HI``,
-       ``COMMIT_IMAGE_WORDS``, ``COMMIT_LIST_ADDR_LO``,
-       ``COMMIT_LIST_ADDR_HI`` and ``COMMIT_LIST_ENTRIES``
-   * - ``dma``
-     - ``szb_dma_linebuf.sv``
-     - the ``if`` branch at 164, the ``else`` branches at 321 and 462, and
-       the ``?:`` else-branch at 581
-   * - ``dma``
-     - ``szb_dma_regs.sv``
-     - the ``?:`` then-branch at 255, the saturating arm of ``saturate``
-   * - ``rxin``
-     - ``szb_rxin_regs.sv``
-     - the ``else`` branch at 204
-   * - ``safe``
-     - ``szb_safe.sv``
-     - the lines of the ``if`` arm at 266, which saturates the live duty
-       estimate (two lines)
-   * - ``valid``
-     - ``szb_valid.sv``
-     - the ``?:`` then-branch at 481
-   * - ``valid``
-     - ``szb_valid_duty.sv``
-     - the ``?:`` then-branch at 297 and the ``if`` branch at 391
-   * - ``valid``
-     - ``szb_valid_geom.sv``
-     - the ``?:`` else-branch at 127 and the ``?:`` then-branch at 280
-   * - ``valid``
-     - ``szb_valid_list.sv``
-     - the ``else`` branch at 167
-   * - ``valid``
-     - ``szb_valid_rx.sv``
-     - the line of the ``elsif`` arm at 156
-
-Neither the log nor the exclusion file gives a reason for any of these
-points, so for each the reason is not established. The exclusion file does
-exclude the ``if`` lines of ``offset_clamped`` in ``szb_valid_rx.sv``, because
-Verilator 5.052 never counts an ``if`` arm that returns from a function, but
-the point at 156 keeps a line that this rule does not match.
-
-The covergroups hit 89 of their 118 bins:
-
-.. list-table::
-   :header-rows: 1
-
-   * - covergroup
-     - bins hit
-   * - ``cg_commit``
-     - 19 of 23
-   * - ``cg_result``
-     - 9 of 16
-   * - ``cg_fault``
-     - 5 of 5
-   * - ``cg_clear``
-     - 3 of 4
-   * - ``cg_format``
-     - 17 of 29
-   * - ``cg_drop``
-     - 4 of 5
-   * - ``cg_ring``
-     - 2 of 4
-   * - ``cg_lane``
-     - 7 of 9
-   * - ``cg_ensemble``
-     - 23 of 23
-
-Of the 29 bins not hit, 18 have a reason in the exclusion file, which the log
-prints beside each:
-
-.. list-table::
-   :header-rows: 1
-
-   * - bins not hit
-     - reason in the exclusion file
-   * - ``cg_ring.cp_event.count_wrap``
-     - the 16-bit descriptor count wraps after 65,536 lines, far more than
-       any case publishes
-   * - ``cg_commit.x_position_swap``, ``idle_x_first`` and ``idle_x_later``
-     - cannot occur, because a write classed ``idle`` comes before the first
-       firing of its epoch, so no firing precedes it and its swap is classed
-       ``none``
-   * - ``cg_commit.x_position_swap``, ``after_last_firing_x_first`` and
-       ``after_last_firing_x_later``
-     - cannot occur, because no firing starts after a write classed
-       ``after_last_firing``, so it has no boundary to swap at and its swap
-       is classed ``none``
-   * - ``cg_result.cp_code``, ``bad_magic``, ``bad_image_crc`` and
-       ``bad_list_crc``
-     - the case builder writes only well-formed images, so no top-level case
-       corrupts the magic word, the image CRC or the list CRC (``cfg_unit``
-       expects all three codes)
-   * - ``cg_result.cp_code.bad_probe``
-     - the case builder predicts every image against its own probe ID, so it
-       cannot expect BAD_PROBE for a second image (``cfg_unit`` expects
-       BAD_PROBE)
-   * - ``cg_result.cp_code.fetch_error``
-     - the testbench skips the second commit when a read error range is set,
-       so no top-level case fails a fetch (``cfg_unit`` expects FETCH_ERROR)
-   * - ``cg_result.cp_code``, ``bad_map`` and ``masked_element``
-     - the element map and the channel mask are set per case, not per image,
-       so an image that fails on them leaves no passing image to run the
-       case (``valid_unit`` expects both codes)
-   * - ``cg_format.cp_beams.three`` and the five crosses
-       ``cg_format.x_shape_beams.*_x_three``
-     - no case plays three beams, and only the full build has more than two
-
-The other eleven bins have no reason in the exclusion file, and the log
-marks them as not hit with no reason listed:
-
-.. list-table::
-   :header-rows: 1
-
-   * - bins not hit
-     - event
-     - reason
+   * - bins
+     - reached by
+   * - ``cg_result.cp_code``: ``fetch_error``, ``bad_magic``, ``bad_image_crc``, ``bad_list_crc``, ``bad_map``, ``masked_element``, ``bad_probe``
+     - ``commit_reject_fetch``, ``commit_reject_magic``, ``commit_reject_image_crc``, ``commit_reject_list_crc``, ``commit_reject_map``, ``commit_reject_mask``, ``commit_reject_probe``
    * - ``cg_clear.cp_outcome.no_fault``
-     - a ``TX_CLEAR`` with no fault latched
-     - not established
-   * - ``cg_lane.cp_event.lane_out_of_sync`` and
-       ``cg_lane.cp_event.realigned``
-     - a lane out of sync and a realignment, seen in ``RX_STATUS``
-     - not established
+     - the clear written with no fault latched before the first transmit of every transmitting case
+   * - ``cg_lane.cp_event.lane_out_of_sync`` and ``cg_lane.cp_event.realigned``
+     - the ``RX_STATUS`` reads of ``lane_tlast_before_run`` and ``lane_stop_before_run``
    * - ``cg_drop.cp_reason.bresp``
-     - ``DROP_BRESP``
-     - not established
+     - ``tb_data_write_error``
    * - ``cg_ring.cp_event.fetch_error``
-     - a descriptor fetch error
-     - not established
-   * - ``cg_format.cp_beams.four`` and the five crosses
-       ``cg_format.x_shape_beams.*_x_four``
-     - a firing with four beams, in RF and in IQ at decimation 1, 2, 4 and 8
-     - only the full build has more than two beams, and its cases were not
-       measured
+     - ``tb_descriptor_fetch_error``
+   * - ``cg_format.cp_beams.four`` and the five crosses ``cg_format.x_shape_beams.*_x_four``
+     - the full-build cases, ``full128_linear`` for RF and ``iq_decimation_full`` for IQ
+
+The report of this run did not list the lines and branches that were not hit
+(``--missed`` was not given), so their positions and reasons are not
+established here.
 
 Run time
 ~~~~~~~~
 
-``make coverage`` is not part of ``.ci/run``. The run above was made on a
-machine at a load average of 25 to 30, in the following steps:
-
-.. list-table::
-   :header-rows: 1
-
-   * - step
-     - command
-     - time
-   * - unit tests and the first 11 reduced cases
-     - ``python3 scripts/coverage.py --out build/coverage-run --jobs 3
-       --build-jobs 3 --big-lock <lock file>``
-     - The instrumented reduced testbench took 1,824 s of wall time and
-       1,533 s of CPU time to build. The run was stopped after 48 minutes,
-       before the full testbench was built.
-   * - the 31 remaining reduced cases of that time
-     - the same script with ``--list`` naming them
-     - The cases took 383 s of wall time and 557 s of CPU time.
-   * - report
-     - ``python3 scripts/coverage.py --report-only --out build/coverage-run
-       --jobs 3 --missed --bins``
-     - The report took 66 s, 60 s of it to merge the 79 data files.
-
-The 12 added cases ran afterwards in smaller batches of the same script. The
-first two steps used about 4,800 s of CPU time over 57 tests and builds. That
-is more than an hour of CPU time even without the full-build cases, whose
-testbench was not built within the 48 minutes of the first step. This is why
-coverage stays outside ``.ci/run``, and you run it with ``make coverage`` when
-you need it.
+In that run of ``.ci/run``, ``make test COVERAGE=1`` took 3,168 s of wall time
+on a machine whose other six cores ran other builds (load average 13 to 19).
+The 97 tests took 1,482 s of it and 2,416 s of CPU time, and the two
+instrumented testbench builds the other 1,686 s.
+``make coverage COVERAGE_FROM=test`` took 9 s, 7 s of it to merge the 107 data
+files.
 
 Gate-level simulation
 ---------------------
