@@ -948,9 +948,11 @@ reported without failing the target.
    * - ``rxin_unit``
      - lane skew and jitter, a dropped group, misplaced ``tlast`` and ``tuser``, overflow, every lane stopped and restarted at another marker phase, DC removal in both modes, saturation counters, map and mask switching at the start frame
    * - ``dma_unit``
-     - host back-pressure and stalls, queue overflow, no free buffer, small buffers, BRESP errors, descriptor errors with table fetch and restart (DR-10), drain and reset in traffic (DR-11)
+     - host back-pressure and stalls, queue overflow, no free buffer, small buffers, BRESP errors, descriptor errors with table fetch and restart (DR-10), drain and reset in traffic (DR-11), the group size in descriptor word 3, compound drops of several beams in one cycle
    * - ``iqd_unit``
      - RF bypass and IQ at every decimation against its own model, an impulse and a step, the NCO phase, saturation, latency and the error against float64
+   * - ``cmp_unit``
+     - the compounding rules against a reference in the testbench: random groups of 2 to 16 lines with singles between them, every shift, IQ and RF, saturation of both halves, cuts, lines that break the group order, the fixed latency of every sample, reset inside a line and between the lines of a group with a line in the first cycle after it, four beams of IQ at full line length and one sample per frame with 16 lines per group, from random initial state
    * - ``safe_unit``
      - random requests against its own model, each violation with every channel pulsing, clamp time, holdoff, clears, reset in a burst
    * - ``txbf_unit``
@@ -1241,7 +1243,8 @@ Proofs of the bank and line properties
 Three files of ``dv/formal`` prove that a bank swaps only at a firing boundary
 after a validator pass (``bank_swap``), that no line carries two bank tags
 (``line_bank``) and that every line is written whole or counted as dropped
-(``line_whole``). ``make formal`` runs them with the other proofs, and you run
+(``line_whole``). The last two include ``szb_cmp``, so they cover compound
+lines and cut groups. ``make formal`` runs them with the other proofs, and you run
 one file with ``python3 scripts/formal.py line_whole``. Each harness
 instantiates the units unchanged in a small configuration built from
 ``szb_cfg_t``, drives their other ports from free inputs, and states each
@@ -1270,32 +1273,59 @@ top-level tests.
    * - ``line_bank/chain``
      - bounded, 40 cycles
      - PASS
-     - 63.2 s
-     - 23 s
+     - 58.3 s
+     - 28 s
    * - ``line_bank/chain_cover``
      - cover, 40 cycles
      - PASS
-     - 26.8 s
-     - 9 s
+     - 26.1 s
+     - 11 s
+   * - ``line_bank/cmp``
+     - abc pdr, unbounded
+     - PASS
+     - 28.2 s
+     - 12 s
+   * - ``line_bank/cmp_cover``
+     - cover, 30 cycles
+     - PASS
+     - 21.0 s
+     - 8 s
    * - ``line_bank/dma``
      - bounded, 20 cycles
      - PASS
-     - 46.1 s
-     - 17 s
-   * - ``line_whole/bmc``
-     - bounded, 20 cycles
-     - PASS
-     - 107.9 s
-     - 39 s
-   * - ``line_whole/cover``
+     - 54.9 s
+     - 24 s
+   * - ``line_bank/dma_cover``
      - cover, 20 cycles
      - PASS
-     - 93.4 s
-     - 34 s
+     - 50.7 s
+     - 21 s
+   * - ``line_whole/cmp``
+     - abc pdr, unbounded
+     - PASS
+     - 22.5 s
+     - 8 s
+   * - ``line_whole/cmp_cover``
+     - cover, 30 cycles
+     - PASS
+     - 42.6 s
+     - 18 s
+   * - ``line_whole/bmc``
+     - bounded, 21 cycles
+     - PASS
+     - 168.4 s
+     - 79 s
+   * - ``line_whole/cover``
+     - cover, 21 cycles
+     - PASS
+     - 187.7 s
+     - 100 s
 
 The wall times were measured on a machine whose eight cores were shared with
 about 40 other processes. The CPU times are those that SymbiYosys reports for
-the task.
+the task. The ``line_bank`` and ``line_whole`` rows were measured again with
+``python3 scripts/formal.py line_bank line_whole --jobs 2`` when those proofs
+came to include ``szb_cmp``, at a load of about 21 on the eight cores.
 
 Bank swap
 ~~~~~~~~~
@@ -1327,10 +1357,12 @@ and the top-level commit cases cover them.
 Line bank
 ~~~~~~~~~
 
-The path from the firing announcement to the descriptor is proved in two parts
-joined by one interface invariant: at the output of ``szb_iqd`` the first
+The path from the firing announcement to the descriptor is proved in three
+parts joined by interface invariants. At the output of ``szb_iqd`` the first
 sample of a line carries the bank of the last firing announcement, and every
-later sample of the line carries the same bank.
+later sample of the line carries the same bank. At the output of ``szb_cmp``
+every sample of a line carries one bank, which for a compound line is the bank
+of every firing of its group.
 
 The ``chain`` task states the invariant on ``szb_sum`` and ``szb_iqd`` with two
 beams and two slices. The firing announcement, the load bus, the partial sums
@@ -1339,7 +1371,7 @@ chosen freely on a beam chosen freely is followed at the demodulator output.
 The assumptions follow the receive chain:
 
 * a partial comes at most once per frame and never while the profile loads;
-* a line starts after the previous one ended;
+* a line starts after the previous one ended, and a firing has one line;
 * a firing is announced only when no line is in the summation or the
   demodulator, because a line is complete before the next boundary (Line
   output in the specification).
@@ -1355,16 +1387,55 @@ carries the bank of the last firing) and of ``szb_iqd`` (every sample of a line
 carries the bank of its first sample), in ``make -C dv/unit/iqd test`` and the
 top-level IQ cases.
 
+The ``cmp`` task states the second invariant on ``szb_cmp`` with two beams and
+an accumulator of two entries (``szb_line_cmp_formal``). The samples with
+every tag field and the cut are free. It assumes the first invariant in the
+form that matters here, together with the sequencer's rule that a swap inside
+a group cuts it: the bank of a beam's lines changes only where no group is
+open. A reference of the compounding rules in the harness decides, per beam,
+which lines are published and which firings form each compound line, and
+delays that decision by the unit's latency. The assertions say that a sample
+leaves the unit exactly when the reference publishes it, with the bank of its
+line's last firing, and that every firing of a compound line has that bank.
+abc pdr proves them without a bound. The cover task reaches the end of a compound
+IQ line of bank 1 in step 19. The concurrent forms are ``a_group_bank`` and
+``a_out_bank`` in ``szb_cmp_beam``.
+
 The ``dma`` task uses the line output harness with ``LINE_BANK`` defined. It
 assumes the invariant at the port of ``szb_dma`` and asserts that the
 descriptor written back for the chosen line carries the bank of its first
-sample, within the bound of the line output proof. Its concurrent form is
-``a_bank_kept`` in ``szb_dma_linebuf``.
+sample. The bound is 20 cycles, which holds the first publication, and the
+``dma_cover`` task reaches the descriptor of an IQ line of bank 1 within it. Its concurrent form is ``a_bank_kept`` in ``szb_dma_linebuf``.
 
 Line output
 ~~~~~~~~~~~
 
-``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 4-beat
+The property is proved in two parts joined at the port between ``szb_cmp`` and
+``szb_dma``, where a compound line is an ordinary line whose header carries
+its group size.
+
+The ``cmp`` task of ``line_whole`` uses the harness of the ``cmp`` task of
+``line_bank`` without ``LINE_BANK``. Its assumptions are the frame spacing and
+framing of each beam's lines, and a cut only between lines. The reference of
+the compounding rules counts, per beam, the drops that the rules owe: a cut
+group, a group cut by a single or first line, and a discarded middle or last
+line, with the cut of a boundary applied before a line that starts in the same
+cycle. The assertions say that:
+
+* every sample of a published line, single or compound, leaves the unit after
+  the fixed latency with its first and last marks, and no other sample leaves,
+  so a line is published whole;
+* ``drop_o`` never pulses without a drop owed, so no drop is counted twice;
+* every owed drop has been counted within three cycles of its cause.
+
+abc pdr proves them without a bound. The cover task reaches a cut group's
+count in step 5, two counts owed at once (a cut and a discarded line in one
+cycle) in step 13 and the end of a compound line of three firings in step 29. The
+concurrent forms are ``a_fixed_latency``, ``a_pending_bound`` and the group
+order assertions in ``szb_cmp_beam`` and the line accounting of the unit
+test.
+
+``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 2-beat
 output buffer and no table fetch. It enables the writer and gives two
 descriptors through the register bus. The samples with every header field,
 AWREADY, WREADY, ARREADY, the B and R responses and the descriptor contents are
@@ -1387,23 +1458,32 @@ responses at the AXI port, and asserts that:
   the last response;
 * a drop comes only after every issued burst has its response, and no burst
   follows the decision;
-* the descriptor gives the bytes and samples written and sets DONE;
+* the descriptor gives the bytes written, the group size of the line's header
+  in word 3, and the samples written, and sets DONE;
 * the line is resolved by exactly one event, and it is resolved whenever the
   unit is idle;
 * a drop names exactly one cause, and each drop counter and
   ``LINES_PUBLISHED`` hold exactly their events;
+* ``DROP_COMPOUND`` holds exactly the compound drops of ``cmp_drop_i``, which
+  is free, and each of them raises LINE_DROP;
 * lines resolved never pass lines started, and equal them when the unit is
   idle.
 
 The shortest path from reset to a published line takes 19 cycles: ENABLE and
 RING_PROD are written, one descriptor is fetched, a one-beat line is written
-and answered, and its descriptor is written back and answered. The cover task
-reaches it, and a drop at the first sample, a drop for an error response and a
-failed write-back, within the bound of 20 cycles. The proof therefore covers
-every interleaving of the first lines up to their publication or drop. Longer
-lines, several beams, queue overflow, drain, halt and restart, and long write
-stalls lie beyond the bound. A run with two beams did not reach 20 cycles in
-the time budget. They are left to ``make -C dv/unit/dma test``, whose
+and answered, and its descriptor is written back and answered. The bound of 21
+cycles is the smallest at which the cover task reaches a drop of every cause.
+It reaches a compound drop in step 2, DROP_NOBUF in 3, DROP_HALTED and
+DROP_SIZE in 9, DROP_BRESP in 18, a published RF line, a published IQ line, a
+published line of a 16-firing group and a failed write-back in 19, and
+DROP_OVERFLOW in 20, when a line overflows its 2-beat queue. The output buffer
+has 2 beats rather than 4 so that the overflow falls within the bound, and
+with 4 beats it is reached only in step 28, where the bounded proof had not
+passed step 26 after 7 minutes on the shared machine. The proof therefore covers every
+interleaving of the first lines up to their publication or drop of any cause.
+Longer lines, several beams, drain, halt and restart, and long write stalls lie
+beyond the bound. A run with two beams did not reach 20 cycles in the time
+budget. Steps count cycles from reset, which is step 0. They are left to ``make -C dv/unit/dma test``, whose
 accounting assertions (``a_never_twice``, ``a_all_resolved``,
 ``a_publish_whole`` and ``a_event_exclusive``) are the concurrent forms.
 
@@ -1436,7 +1516,7 @@ applied to a copy of the repository and never to the product.
      - ``bank_q <= !firing_i.bank;``
      - ``line_bank/chain``
      - fails, ``a_first_bank`` in step 12
-   * - ``rtl/dma/szb_dma_linebuf.sv`` 646
+   * - ``rtl/dma/szb_dma_linebuf.sv`` 647
      - ``rec_tag_q[desc_beam_i][head].bank,``
      - ``rec_tag_q[desc_beam_i][rec_index(tail_q[desc_beam_i] - 1'b1)].bank,``
      - ``line_bank/dma``
@@ -1446,6 +1526,26 @@ applied to a copy of the repository and never to the product.
      - ``end else if (1'b0) begin``
      - ``line_whole/bmc``
      - fails, ``a_queue_whole`` in step 18
+   * - ``rtl/dma/szb_dma_linebuf.sv`` 639
+     - ``desc_o[96+:32] = {27'b0, rec_tag_q[desc_beam_i][head].group_size};``
+     - ``desc_o[96+:32] = '0;``
+     - ``line_whole/bmc``
+     - fails, ``a_desc_fields`` in step 16
+   * - ``rtl/cmp/szb_cmp_beam.sv`` 103
+     - ``assign open_now = open_q && !cut_q;``
+     - ``assign open_now = open_q;``
+     - ``line_whole/cmp``
+     - fails, ``a_counted_once`` in step 6
+   * - ``rtl/cmp/szb_cmp_beam.sv`` 103
+     - ``assign open_now = open_q && !cut_q;``
+     - ``assign open_now = open_q;``
+     - ``line_bank/cmp``
+     - fails, ``a_published_only`` and ``a_group_bank`` in step 19
+   * - ``rtl/cmp/szb_cmp_beam.sv`` 340
+     - ``if (round_q.first) begin``
+     - ``if (round_q.last) begin``
+     - ``line_bank/cmp``
+     - fails, ``a_line_bank`` in step 9
 
 Proofs of the safety and ring properties
 ----------------------------------------

@@ -34,7 +34,8 @@ module szb_line_bank_formal
       AxiDataWidth: 128,
       AxiIdWidth: 4,
       OutBufBeats: 16,
-      ApbAddrWidth: 18
+      ApbAddrWidth: 18,
+      AccDepth: 16
   };
   localparam int unsigned BeamWidth = (NumBeams > 1) ? $clog2(NumBeams) : 1;
   localparam int unsigned GapWidth = $clog2(SlotsPerFrame);
@@ -86,23 +87,30 @@ module szb_line_bank_formal
   always_comb assume (rst_ni == started_q);
 
   // Frame the partials and the load
-  // A partial comes at most once per frame and never while the firing's profile loads, and
-  // a line starts after the last one ended (Internal interfaces). The load bus streams only
+  // A partial comes at most once per frame and never while the firing's profile loads, a
+  // line starts after the last one ended, and a firing has one line (Internal interfaces). The load bus streams only
   // between the firing and load_done (Firing and load bus).
   logic loading_q;
   logic part_open_q;
+  logic line_taken_q;
   logic [GapWidth-1:0] gap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loading_q   <= 1'b0;
-      part_open_q <= 1'b0;
-      gap_q       <= '0;
+      loading_q    <= 1'b0;
+      part_open_q  <= 1'b0;
+      line_taken_q <= 1'b0;
+      gap_q        <= '0;
     end else begin
       if (firing_i.valid) begin
         loading_q <= 1'b1;
       end else if (load_done_i) begin
         loading_q <= 1'b0;
+      end
+      if (firing_i.valid) begin
+        line_taken_q <= 1'b0;
+      end else if (part_valid_i && part_line_i.first) begin
+        line_taken_q <= 1'b1;
       end
       if (part_valid_i) begin
         part_open_q <= !part_line_i.last;
@@ -118,6 +126,7 @@ module szb_line_bank_formal
       if (part_valid_i) begin
         assume (gap_q == '0 && !loading_q && !firing_i.valid);
         assume (part_line_i.first == !part_open_q);
+        assume (!part_line_i.first || !line_taken_q);
       end
       if (load_i.valid || load_done_i) assume (loading_q && !firing_i.valid);
     end

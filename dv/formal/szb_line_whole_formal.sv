@@ -5,13 +5,14 @@ module szb_line_whole_formal
 #(
     parameter int unsigned SampleGap = 1,
     parameter int unsigned NumBeams = 1,
-    parameter int unsigned OutBufBeats = 4,
+    parameter int unsigned OutBufBeats = 2,
     parameter int unsigned RingProd = 2
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
     input szb_pkg::szb_beam_t    [NumBeams-1:0] beam_i,
     input szb_pkg::szb_axi_rsp_t                axi_rsp_i,
+    input logic                  [NumBeams-1:0] cmp_drop_i,
     input logic                                 pick_i
 );
 
@@ -28,7 +29,8 @@ module szb_line_whole_formal
       AxiDataWidth: 128,
       AxiIdWidth: 4,
       OutBufBeats: OutBufBeats,
-      ApbAddrWidth: 18
+      ApbAddrWidth: 18,
+      AccDepth: 16
   };
   localparam int unsigned BeamWidth = (NumBeams > 1) ? $clog2(NumBeams) : 1;
   localparam int unsigned CountWidth = 8;
@@ -54,6 +56,7 @@ module szb_line_whole_formal
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .beam_i            (beam_i),
+      .cmp_drop_i        (cmp_drop_i),
       .axi_req_o         (axi_req),
       .axi_rsp_i         (axi_rsp_i),
       .reg_req_i         (reg_req),
@@ -225,9 +228,17 @@ module szb_line_whole_formal
   // Counter totals expected from the events, cleared by a host write
   localparam logic [11:0] AddrDropBase = 12'h120;
   localparam logic [11:0] AddrPublished = 12'h134;
+  localparam logic [11:0] AddrDropCompound = 12'h138;
   logic reg_access;
   logic [31:0] drop_expect_q[NumCauses];
   logic [31:0] published_expect_q;
+  logic [31:0] compound_expect_q;
+  logic [2:0] compound_step;
+
+  always_comb begin
+    compound_step = '0;
+    for (int beam = 0; beam < NumBeams; beam++) compound_step = compound_step + 3'(cmp_drop_i[beam]);
+  end
 
   assign reg_access = reg_req.valid && reg_req.write && !reg_rsp.ready;
 
@@ -235,6 +246,7 @@ module szb_line_whole_formal
     if (!rst_ni) begin
       for (int cause = 0; cause < NumCauses; cause++) drop_expect_q[cause] <= '0;
       published_expect_q <= '0;
+      compound_expect_q <= '0;
     end else begin
       for (int cause = 0; cause < NumCauses; cause++) begin
         if (reg_access && reg_req.addr == AddrDropBase + 12'(4 * cause)) begin
@@ -252,6 +264,11 @@ module szb_line_whole_formal
         published_expect_q <= '0;
       end else begin
         published_expect_q <= published_expect_q + 32'(u_dma.published);
+      end
+      if (reg_access && reg_req.addr == AddrDropCompound) begin
+        compound_expect_q <= '0;
+      end else begin
+        compound_expect_q <= compound_expect_q + 32'(compound_step);
       end
     end
   end
@@ -276,6 +293,7 @@ module szb_line_whole_formal
   logic [RecWidth-1:0] tr_rec_q;
   logic tr_iq_q;
   logic tr_bank_q;
+  logic [szb_pkg::GroupSizeWidth-1:0] tr_group_q;
   logic [15:0] tr_count_q;
   logic [15:0] tr_samples_q;
   logic tr_open_q;
@@ -336,6 +354,7 @@ module szb_line_whole_formal
       tr_rec_q <= '0;
       tr_iq_q <= 1'b0;
       tr_bank_q <= 1'b0;
+      tr_group_q <= '0;
       tr_count_q <= '0;
       tr_samples_q <= '0;
       tr_open_q <= 1'b0;
@@ -349,6 +368,7 @@ module szb_line_whole_formal
         tr_q <= TrStaged;
         tr_iq_q <= (sel_beam.tag.format == szb_pkg::FmtIq);
         tr_bank_q <= sel_beam.tag.bank;
+        tr_group_q <= sel_beam.tag.group_size;
         tr_count_q <= sel_beam.tag.count;
       end
       if (sel_sample) begin
@@ -414,6 +434,14 @@ module szb_line_whole_formal
   a_published_counted :
   assert property (@(posedge clk_i) !rst_ni || u_dma.u_regs.published_q == published_expect_q);
 
+  // Every compound drop of every beam is counted in DROP_COMPOUND and raises LINE_DROP
+  a_compound_counted :
+  assert property (@(posedge clk_i) !rst_ni ||
+      u_dma.u_regs.drop_compound_q == compound_expect_q);
+
+  a_compound_raised :
+  assert property (@(posedge clk_i) !rst_ni || cmp_drop_i == '0 || line_drop);
+
   // The chosen line is resolved once, by exactly one event, before the unit is idle
   a_one_event :
   assert property (@(posedge clk_i) !rst_ni || tr_events_q <= 3'd1);
@@ -442,10 +470,11 @@ module szb_line_whole_formal
   assert property (@(posedge clk_i) !rst_ni || !(tr_q inside {TrQueued, TrWriteBack}) ||
       !(aw_data_tr || b_data_tr));
 
-  // The descriptor gives the bytes and samples written and sets DONE
+  // The descriptor gives the bytes written, the group size, the samples written and DONE
   a_desc_fields :
   assert property (@(posedge clk_i) !rst_ni || !desc_emit_tr ||
       (u_dma.desc[64+:32] == {13'b0, tr_beats_q, 4'b0000} &&
+      u_dma.desc[96+:32] == {27'b0, tr_group_q} &&
       u_dma.desc[224+:16] == tr_written && u_dma.desc[255]));
 
   // Reach a published line, a drop at the first sample, a drop for an error response
@@ -461,6 +490,23 @@ module szb_line_whole_formal
 
   c_write_back_error :
   cover property (@(posedge clk_i) rst_ni && b_desc_tr && axi_rsp_i.b.resp != szb_pkg::AxiRespOkay);
+
+  // Reach a drop of each cause, a compound drop and a published IQ line
+  for (genvar cause = 0; cause < NumCauses; cause++) begin : g_cause_cover
+    c_cause :
+    cover property (@(posedge clk_i) rst_ni && u_dma.line_drop && u_dma.line_cause[cause]);
+  end
+
+  c_drop_compound :
+  cover property (@(posedge clk_i) rst_ni && cmp_drop_i != '0 && line_drop);
+
+  c_published_compound :
+  cover property (@(posedge clk_i) rst_ni && b_desc_tr && axi_rsp_i.b.resp ==
+      szb_pkg::AxiRespOkay && tr_group_q == 5'd16);
+
+  c_published_iq :
+  cover property (@(posedge clk_i) rst_ni && b_desc_tr && axi_rsp_i.b.resp ==
+      szb_pkg::AxiRespOkay && tr_iq_q);
 `else
   // Property 2, DMA side. Interface invariant from the demodulator: every sample of a line
   // carries the bank of the line's first sample.
@@ -490,6 +536,9 @@ module szb_line_whole_formal
 
   c_desc_bank :
   cover property (@(posedge clk_i) rst_ni && desc_emit_tr && tr_bank_q);
+
+  c_desc_bank_iq :
+  cover property (@(posedge clk_i) rst_ni && desc_emit_tr && tr_bank_q && tr_iq_q);
 `endif
 
 endmodule

@@ -136,16 +136,20 @@ about 101 CPU minutes in all. `make test` took 41 min of it, of which about
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times were taken
 from `make formal JOBS=2` in the two-core run of `.ci/run` above (73 s for all
-twelve tasks, proofs and covers).
+twelve tasks, proofs and covers). The `line_bank` and `line_whole` rows, which
+now include `szb_cmp`, were timed with `python3 scripts/formal.py line_bank
+line_whole --jobs 2` on the shared machine at a load of about 21 on eight
+cores, not in CI, and their cover tasks took 26.1 s, 21.0 s and 50.7 s, and
+42.6 s and 187.7 s.
 
 | property | task | harness | method and depth | time |
 |---|---|---|---|---|
 | a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 2.4 s |
-| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_dma` from its input | bounded, 40 cycles (an RF line; IQ lines lie beyond the bound) and 20 cycles (to the descriptor) | 14.5 s and 13.7 s |
+| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | bounded, 40 cycles (an RF line; IQ lines lie beyond the bound), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 58.3 s, 28.2 s and 54.9 s (shared machine) |
 | no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 9.7 s |
 | burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 1.5 s |
 | a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 21.6 s |
-| every line is written whole or counted as dropped | `line_whole` | `szb_dma`, one beam, 4-beat buffer, two descriptors | bounded, 20 cycles (first publication at 19) | 23.2 s |
+| every line is written whole or counted as dropped | `line_whole` | `szb_cmp` (two beams, two accumulator entries), then `szb_dma` (one beam, 2-beat buffer, two descriptors) | unbounded for `szb_cmp` (abc pdr; a compound line and a cut group's count reached), and 21 cycles for `szb_dma` (the smallest bound that reaches a drop of every cause; first publication at 19, overflow at 20) | 22.5 s and 168.4 s (shared machine) |
 
 Synthesis at the full configuration, timed on data pins only because resets
 are unbuffered before placement. The units were synthesized one by one and
@@ -288,9 +292,15 @@ out of memory and was started again from its global route.
   first firings after a swap, the list alone cannot tell which of them
   swapped, so `check_commit` takes the one whose boundary holds the swap seen
   at `STATUS`, and still checks that it is the first boundary after the pass.
-- `line_bank` and `line_whole` are bounded proofs at small sizes. IQ lines,
-  several beams, long lines, overflow, drain, halt and restart are covered by
-  simulation only.
+- The `szb_sum` and `szb_iqd` part of `line_bank` and the `szb_dma` parts of
+  both proofs are bounded at small sizes (40, 20 and 21 cycles). IQ lines
+  through the demodulator, several beams in the DMA, long lines, drain, halt
+  and restart are covered by simulation only. The `szb_cmp` parts are
+  unbounded.
+- Each compound accumulator word has 40 bits and the widest one-port macro
+  has 39, so the RAM wrapper spends two `fakeram7_2048x39` columns per word:
+  64 macros in the full build and 8 in the reduced build, about half of whose
+  bits are unused.
 - The ring property has no proof row in the mutant table. Its planted fault
   fails the induction step only, and a bounded check from reset to the depth
   of the fault (55 cycles) did not finish in CI time.
