@@ -59,9 +59,9 @@ targets are measured against.
    * - ``szb_image``
      - bank image and firing list builder and decoder, both CRC-32 sums, hex files
    * - ``szb_geometry``
-     - float64 delay ``delta(m)``, aperture rule and delay-and-sum
+     - float64 delay ``delta(m)`` with the transmit term of each wave kind, wave arrival times, aperture rule and delay-and-sum
    * - ``szb_dgen_model``
-     - integer delay generator: scale, CORDIC, exact points, interpolation, weights
+     - integer delay generator: scale, CORDIC, transmit term of the focused, plane and diverging kinds, exact points, interpolation, weights
    * - ``szb_rx_model``
      - DC removal, mask and map, coarse-delay position and good rule, coefficient page parser, fine delay, sums, gain, flags
    * - ``szb_iqd_model``
@@ -934,9 +934,9 @@ reported without failing the target.
    * - ``pulser_model_unit``
      - the testbench's pulser model against a legal firing and each kind of violation
    * - ``dgen_unit``
-     - delay accuracy at the DR-01 corners, window weights at the aperture center, edge and beyond (DR-04), a sound speed change between firings, a one-element aperture at depth zero
+     - delay accuracy at the DR-01 corners with a focused transmit, and with plane waves at 0, plus or minus 15 and 45 degrees and diverging waves at the virtual-source bound and far away, bit for bit against two fixed-point models; window weights at the aperture center, edge and beyond (DR-04), a sound speed change between firings, a one-element aperture at depth zero
    * - ``valid_unit``
-     - one case per validation code, the phased 45-degree and linear edge profiles (DR-07), each ring bound one sample over, the PRI limit, the duty walk and the duty across a swap at the limit and one over, random lists near the duty bound, the worst-case cycle count
+     - one case per validation code, the phased 45-degree and linear edge profiles (DR-07), each ring bound one sample over, the PRI limit, the duty walk and the duty across a swap at the limit and one over in both swap modes, random lists near the duty bound, compound groups of 16 and 17, across the wrap and mixing receive profiles, line indices or beam counts, the accumulator depth, the compound shift at 4 and 5, the wave fields at their limits, the virtual-source bound exactly met and one micrometre over, plane, diverging and offset waves a quarter sample inside and one sample over each ring bound, random geometries and waves near the ring bounds, the worst-case cycle count with and without compound groups (DR-19)
    * - ``cdly_unit``
      - ring distance 1,023 on active taps, the guard on active and inactive taps, priming, advances of two, steps back and jumps, reset in a line
    * - ``fdly_unit``
@@ -944,7 +944,7 @@ reported without failing the target.
    * - ``sum_unit``
      - the adder tree, saturation at both ends, gain interpolation, tags and flags, reset in a line and in an overload
    * - ``cfg_unit``
-     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command, the commit test with a swap that slips, and the sequencer test (refused RUN, entry order and wrap, swap at a boundary, the duty wait of a RUN after a STOP, stops after a holdoff, a fault or a lost bank)
+     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command, RUN with STOP and RUN while a STOP waits, a GROUP commit, compound saturation counts, the commit test with a swap that slips and the GROUP swap mode (swap held while a group is open, the 17th boundary), and the sequencer test (refused RUN, entry order and wrap, swap at a boundary, the duty wait of a RUN after a STOP, stops after a holdoff, a fault or a lost bank, compound positions, ``group_open`` and a cut at each cause), and the sequencer with the commit logic (a default swap that cuts a group, GROUP swaps that wait for the group's end, no skipped firing)
    * - ``rxin_unit``
      - lane skew and jitter, a dropped group, misplaced ``tlast`` and ``tuser``, overflow, every lane stopped and restarted at another marker phase, DC removal in both modes, saturation counters, map and mask switching at the start frame
    * - ``dma_unit``
@@ -1349,9 +1349,14 @@ boundary of the sequencer that acknowledged the swap, or while the sequencer
 is idle in both cycles, and only after a validator pass that came after the
 last validator start. abc pdr proves them without a bound. The concurrent forms
 are ``a_swap_after_pass`` and ``a_swap_request_after_pass`` in
-``szb_cfg_commit`` and ``a_swap_at_boundary`` in ``szb_seq``. The harness does
-not check that a swap comes within two boundaries of the validator's duty
-sample, nor the contents that the swap makes active. The ``dv/unit/cfg`` tests
+``szb_cfg_commit`` and ``a_swap_at_boundary`` in ``szb_seq``. The same proof
+holds two compounding properties. A command with the GROUP bit never swaps
+while the sequencer shows a group open (``a_group_swap_closed``, also in
+``szb_cfg_commit``), and ``group_cut`` comes only with ``group_open`` and a
+boundary (``a_cut_with_group``, in ``szb_seq`` with ``boundary_o``). The cover
+task also reaches a cut. The harness does not check that a swap comes within
+two (or 17) boundaries of the validator's duty sample, nor the contents that
+the swap makes active. The ``dv/unit/cfg`` tests
 and the top-level commit cases cover them.
 
 Line bank
@@ -1501,16 +1506,21 @@ applied to a copy of the repository and never to the product.
      - new text
      - task
      - result
-   * - ``rtl/cfg/szb_cfg_commit.sv`` 259
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 272
      - ``if (valid_code_i == ValPass) begin``
      - ``if (valid_code_i != ValFetchError) begin``
      - ``bank_swap/prove``
      - fails, ``a_swap_after_pass`` in step 9
-   * - ``rtl/seq/szb_seq.sv`` 218
+   * - ``rtl/seq/szb_seq.sv`` 221
      - ``assign swap_ack_o = (state_q == StSwap) && swap_req_i ...``
      - ``assign swap_ack_o = (state_q == StRead) && swap_req_i ...``
      - ``bank_swap/prove``
      - fails, ``a_swap_at_boundary`` in step 15
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 465
+     - ``assign swap_req_o = swap_pending && !(exec_q.group && group_open_i);``
+     - ``assign swap_req_o = swap_pending;``
+     - ``bank_swap/prove``
+     - fails, ``a_group_swap_closed`` in step 24
    * - ``rtl/sum/szb_sum.sv`` 139
      - ``bank_q <= firing_i.bank;``
      - ``bank_q <= !firing_i.bank;``

@@ -31,6 +31,8 @@ module szb_dgen #(
   localparam int unsigned AccumWidth = 28;
   localparam int unsigned StepWidth = 16;
   localparam int unsigned FnumWidth = 8;
+  localparam int unsigned TermWidth = 28;
+  localparam logic [TrigWidth-1:0] TrigOne = TrigWidth'(1) << 30;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -58,88 +60,52 @@ module szb_dgen #(
   end
 
   // Capture the load words
-  logic [             15:0]                  speed_q;
-  logic [    FnumWidth-1:0]                  fnum_q;
-  logic [   DepthWidth-1:0]                  start_q;
-  logic [   DepthWidth-1:0]                  count_q;
-  logic [             15:0]                  latency_q;
-  logic [     NumBeams-1:0][           15:0] origin_x_q;
-  logic [     NumBeams-1:0][           15:0] origin_z_q;
-  logic [     NumBeams-1:0][           15:0] angle_q;
-  logic [     NumBeams-1:0][           23:0] offset_q;
-  logic [     NumElems-1:0]                  enable_q;
-  logic [WindowEntries-1:0][WeightWidth-1:0] window_q;
+  logic      [             15:0]                  speed;
+  logic      [    FnumWidth-1:0]                  fnum;
+  logic      [   DepthWidth-1:0]                  line_start;
+  logic      [   DepthWidth-1:0]                  line_count;
+  logic      [             15:0]                  latency;
+  logic      [     NumBeams-1:0][           15:0] origin_x;
+  logic      [     NumBeams-1:0][           15:0] origin_z;
+  logic      [     NumBeams-1:0][           15:0] angle;
+  logic      [     NumBeams-1:0][           23:0] offset;
+  logic      [     NumElems-1:0]                  enable;
+  logic      [WindowEntries-1:0][WeightWidth-1:0] window;
+  szb_wave_e                                      wave_kind;
+  logic      [             15:0]                  wave_angle;
+  logic      [             15:0]                  source_x;
+  logic      [             15:0]                  source_z;
+  logic      [             23:0]                  wave_offset;
+  logic                                           position_hit;
 
-  logic                                      profile_hit;
-  logic [LoadAddrWidth-1:0]                  profile_word;
-  logic                                      window_hit;
-  logic                                      position_hit;
+  szb_dgen_load #(
+      .NumBeams (NumBeams),
+      .NumElems (NumElems),
+      .FnumWidth(FnumWidth)
+  ) u_load (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (load_i),
+      .speed_o      (speed),
+      .fnum_o       (fnum),
+      .start_o      (line_start),
+      .count_o      (line_count),
+      .latency_o    (latency),
+      .origin_x_o   (origin_x),
+      .origin_z_o   (origin_z),
+      .angle_o      (angle),
+      .offset_o     (offset),
+      .enable_o     (enable),
+      .window_o     (window),
+      .wave_kind_o  (wave_kind),
+      .wave_angle_o (wave_angle),
+      .source_x_o   (source_x),
+      .source_z_o   (source_z),
+      .wave_offset_o(wave_offset)
+  );
 
-  assign profile_hit = load_i.valid && load_i.addr >= LoadAddrWidth'(LoadRxBase);
-  assign profile_word = load_i.addr - LoadAddrWidth'(LoadRxBase);
-  assign window_hit   = load_i.valid && load_i.addr >= LoadAddrWidth'(ImgWindowBase)
-                        && load_i.addr < LoadAddrWidth'(ImgWindowBase + WindowEntries / 2);
   assign position_hit = load_i.valid && load_i.addr >= LoadAddrWidth'(ImgPositionBase)
                         && load_i.addr < LoadAddrWidth'(ImgPositionBase + NumElems);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      speed_q    <= '0;
-      fnum_q     <= '0;
-      start_q    <= '0;
-      count_q    <= '0;
-      latency_q  <= '0;
-      origin_x_q <= '0;
-      origin_z_q <= '0;
-      angle_q    <= '0;
-      offset_q   <= '0;
-      enable_q   <= '0;
-      window_q   <= '0;
-    end else begin
-      if (profile_hit) begin
-        if (profile_word == LoadAddrWidth'(RxWordSpeed)) begin
-          speed_q <= load_i.data[15:0];
-          fnum_q  <= load_i.data[23:16];
-        end
-        if (profile_word == LoadAddrWidth'(RxWordDepth)) begin
-          start_q <= load_i.data[15:0];
-          count_q <= load_i.data[31:16];
-        end
-        if (profile_word == LoadAddrWidth'(RxWordLatency)) begin
-          latency_q <= load_i.data[15:0];
-        end
-        for (int b = 0; b < NumBeams; b++) begin
-          if (profile_word == LoadAddrWidth'(RxWordBeam + RxWordsPerBeam * b)) begin
-            origin_x_q[b] <= load_i.data[15:0];
-            origin_z_q[b] <= load_i.data[31:16];
-          end
-          if (profile_word == LoadAddrWidth'(RxWordBeam + RxWordsPerBeam * b + 1)) begin
-            angle_q[b] <= load_i.data[15:0];
-          end
-          if (profile_word == LoadAddrWidth'(RxWordBeam + RxWordsPerBeam * b + 2)) begin
-            offset_q[b] <= load_i.data[23:0];
-          end
-        end
-        for (int w = 0; w < (NumElems + 31) / 32; w++) begin
-          if (profile_word == LoadAddrWidth'(RxWordAperture + w)) begin
-            for (int i = 0; i < 32; i++) begin
-              if (32 * w + i < NumElems) begin
-                enable_q[32*w+i] <= load_i.data[i];
-              end
-            end
-          end
-        end
-      end
-      if (window_hit) begin
-        for (int w = 0; w < WindowEntries / 2; w++) begin
-          if (load_i.addr == LoadAddrWidth'(ImgWindowBase + w)) begin
-            window_q[2*w]   <= load_i.data[15:0];
-            window_q[2*w+1] <= load_i.data[31:16];
-          end
-        end
-      end
-    end
-  end
 
   // Setup engines
   logic                                         recip_start_q;
@@ -159,6 +125,20 @@ module szb_dgen #(
   logic        [  NumBeams-1:0][FocusWidth-1:0] focus_x;
   logic        [  NumBeams-1:0][FocusWidth-1:0] focus_z;
   logic        [RatioWidth-1:0]                 ratio_q;
+  logic                                         tilt_start_q;
+  logic                                         tilt_done;
+  logic signed [ TrigWidth-1:0]                 tilt_cos;
+  logic signed [ TrigWidth-1:0]                 tilt_sin;
+  logic        [   BeamWidth:0]                 tilt_step_q;
+  logic                                         tilt_done_q;
+  logic        [          15:0]                 tilt_angle;
+  logic        [ TrigWidth-1:0]                 normal_x_q;
+  logic        [ TrigWidth-1:0]                 normal_z_q;
+  logic        [  NumBeams-1:0][ TrigWidth-1:0] slope_q;
+  logic                                         plane;
+  logic        [  NumBeams-1:0]                 wave_done;
+  logic                                         wave_step;
+  logic        [  NumBeams-1:0][ TermWidth-1:0] wave_line;
 
   szb_dgen_recip #(
       .SpeedWidth(16),
@@ -167,7 +147,7 @@ module szb_dgen #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .start_i(recip_start_q),
-      .speed_i(speed_q),
+      .speed_i(speed),
       .done_o (recip_done),
       .scale_o(scale)
   );
@@ -179,11 +159,30 @@ module szb_dgen #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .start_i(cordic_start_q),
-      .angle_i(angle_q[trig_beam_q]),
+      .angle_i(angle[trig_beam_q]),
       .done_o (cordic_done),
       .cos_o  (cordic_cos),
       .sin_o  (cordic_sin)
   );
+
+  // Plane-wave angles: alpha first, then theta_b - alpha for each beam
+  assign tilt_angle = tilt_step_q == '0 ? wave_angle
+                      : angle[BeamWidth'(tilt_step_q - 1'b1)] - wave_angle;
+
+  szb_dgen_cordic #(
+      .AngleWidth(16),
+      .TrigWidth (TrigWidth)
+  ) u_cordic_tilt (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(tilt_start_q),
+      .angle_i(tilt_angle),
+      .done_o (tilt_done),
+      .cos_o  (tilt_cos),
+      .sin_o  (tilt_sin)
+  );
+
+  assign plane = wave_kind == WavePlane;
 
   for (genvar b = 0; b < NumBeams; b++) begin : g_focus
     szb_dgen_focus #(
@@ -197,15 +196,38 @@ module szb_dgen #(
         .rst_ni    (rst_ni),
         .init_i    (focus_init_q),
         .scale_i   (scale),
-        .origin_x_i(origin_x_q[b]),
-        .origin_z_i(origin_z_q[b]),
-        .depth_i   (start_q),
+        .origin_x_i(origin_x[b]),
+        .origin_z_i(origin_z[b]),
+        .depth_i   (line_start),
         .sin_i     (sin_q[b]),
         .cos_i     (cos_q[b]),
         .step_i    (focus_step),
         .done_o    (focus_done[b]),
         .focus_x_o (focus_x[b]),
         .focus_z_o (focus_z[b])
+    );
+
+    // The focused kind takes tau = r, a line of slope one through the origin
+    szb_dgen_wave #(
+        .ScaleWidth   (ScaleWidth),
+        .PositionWidth(16),
+        .DepthWidth   (DepthWidth),
+        .TrigWidth    (TrigWidth),
+        .TermWidth    (TermWidth)
+    ) u_wave (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .init_i    (focus_init_q),
+        .scale_i   (scale),
+        .origin_x_i(origin_x[b]),
+        .origin_z_i(origin_z[b]),
+        .depth_i   (line_start),
+        .normal_x_i(plane ? normal_x_q : '0),
+        .normal_z_i(plane ? normal_z_q : '0),
+        .slope_i   (plane ? slope_q[b] : TrigOne),
+        .step_i    (wave_step),
+        .done_o    (wave_done[b]),
+        .line_o    (wave_line[b])
     );
   end
 
@@ -219,7 +241,8 @@ module szb_dgen #(
 
   // Pass issue
   logic                  issue_valid_q;
-  logic                  issue_first_q;
+  logic                  issue_wave_q;
+  logic                  issue_origin_q;
   logic                  issue_init_q;
   logic                  issue_bank_q;
   logic [ ElemWidth-1:0] issue_elem_q;
@@ -243,6 +266,12 @@ module szb_dgen #(
       trig_done_q    <= 1'b0;
       cos_q          <= '0;
       sin_q          <= '0;
+      tilt_start_q   <= 1'b0;
+      tilt_step_q    <= '0;
+      tilt_done_q    <= 1'b0;
+      normal_x_q     <= '0;
+      normal_z_q     <= '0;
+      slope_q        <= '0;
       focus_init_q   <= 1'b0;
       ratio_q        <= '0;
       base_partial_q <= '0;
@@ -250,7 +279,8 @@ module szb_dgen #(
       base_before_q  <= '0;
       segments_q     <= '0;
       issue_valid_q  <= 1'b0;
-      issue_first_q  <= 1'b0;
+      issue_wave_q   <= 1'b0;
+      issue_origin_q <= 1'b0;
       issue_init_q   <= 1'b0;
       issue_bank_q   <= 1'b0;
       issue_elem_q   <= '0;
@@ -262,19 +292,29 @@ module szb_dgen #(
     end else begin
       recip_start_q  <= 1'b0;
       cordic_start_q <= 1'b0;
+      tilt_start_q   <= 1'b0;
       focus_init_q   <= 1'b0;
 
       // Settle the line base while the profile loads
       if (state_q == StLoad || state_q == StTrig) begin
-        base_partial_q <= start_frame_q + FrameWidth'(latency_q);
-        base_q         <= base_partial_q + FrameWidth'(start_q);
+        base_partial_q <= start_frame_q + FrameWidth'(latency);
+        base_q         <= base_partial_q + FrameWidth'(line_start);
         base_before_q  <= base_q - 1'b1;
+      end
+
+      // Follow the wave slot with the pass's elements, and the source slot with a wave slot
+      if (issue_wave_q) begin
+        issue_origin_q <= 1'b0;
+        if (!issue_origin_q) begin
+          issue_wave_q  <= 1'b0;
+          issue_valid_q <= 1'b1;
+          issue_elem_q  <= '0;
+        end
       end
 
       // Step the element counter of a running pass
       if (issue_valid_q) begin
-        issue_first_q <= 1'b0;
-        issue_elem_q  <= issue_elem_q + 1'b1;
+        issue_elem_q <= issue_elem_q + 1'b1;
         if (issue_last) begin
           issue_valid_q <= 1'b0;
         end
@@ -292,9 +332,12 @@ module szb_dgen #(
             state_q        <= StTrig;
             recip_start_q  <= 1'b1;
             cordic_start_q <= 1'b1;
+            tilt_start_q   <= 1'b1;
             trig_beam_q    <= '0;
             trig_done_q    <= 1'b0;
-            segments_q     <= (count_q + DepthWidth'(15)) >> 4;
+            tilt_step_q    <= '0;
+            tilt_done_q    <= 1'b0;
+            segments_q     <= (line_count + DepthWidth'(15)) >> 4;
           end
         end
 
@@ -309,57 +352,66 @@ module szb_dgen #(
               cordic_start_q <= 1'b1;
             end
           end
-          if (trig_done_q && recip_done && !recip_start_q) begin
+          if (tilt_done && !tilt_start_q && !tilt_done_q) begin
+            if (tilt_step_q == '0) begin
+              normal_x_q <= tilt_sin;
+              normal_z_q <= tilt_cos;
+            end else begin
+              slope_q[BeamWidth'(tilt_step_q-1'b1)] <= tilt_cos;
+            end
+            if (tilt_step_q == (BeamWidth + 1)'(NumBeams)) begin
+              tilt_done_q <= 1'b1;
+            end else begin
+              tilt_step_q  <= tilt_step_q + 1'b1;
+              tilt_start_q <= 1'b1;
+            end
+          end
+          if (trig_done_q && tilt_done_q && recip_done && !recip_start_q) begin
             state_q      <= StFocus;
             focus_init_q <= 1'b1;
-            ratio_q      <= RatioWidth'(scale) * RatioWidth'(fnum_q);
+            ratio_q      <= RatioWidth'(scale) * RatioWidth'(fnum);
           end
         end
 
         StFocus: begin
-          if (&focus_done && !focus_init_q) begin
-            state_q       <= StPasses;
-            issue_valid_q <= 1'b1;
-            issue_first_q <= 1'b1;
-            issue_init_q  <= 1'b1;
-            issue_bank_q  <= 1'b0;
-            issue_elem_q  <= '0;
-            issue_depth_q <= start_q;
+          if (&focus_done && &wave_done && !focus_init_q) begin
+            state_q        <= StPasses;
+            issue_wave_q   <= 1'b1;
+            issue_origin_q <= 1'b1;
+            issue_init_q   <= 1'b1;
+            issue_bank_q   <= 1'b0;
+            issue_depth_q  <= line_start;
           end
         end
 
         StPasses: begin
           if (issue_last && issue_init_q) begin
-            issue_valid_q <= 1'b1;
-            issue_first_q <= 1'b1;
+            issue_wave_q  <= 1'b1;
             issue_init_q  <= 1'b0;
             issue_bank_q  <= 1'b0;
-            issue_elem_q  <= '0;
-            issue_depth_q <= start_q + DepthWidth'(16);
+            issue_depth_q <= line_start + DepthWidth'(16);
           end
           if (issue_last && !issue_init_q) begin
             state_q       <= StRun;
             passes_left_q <= segments_q - 1'b1;
             pass_frame_q  <= base_q - FrameWidth'(2);
-            pass_depth_q  <= start_q + DepthWidth'(32);
+            pass_depth_q  <= line_start + DepthWidth'(32);
             pass_bank_q   <= 1'b1;
           end
         end
 
         StRun: begin
           if (time_i.slot == '0 && time_i.frame == pass_frame_q && passes_left_q != '0) begin
-            issue_valid_q <= 1'b1;
-            issue_first_q <= 1'b1;
+            issue_wave_q  <= 1'b1;
             issue_init_q  <= 1'b0;
             issue_bank_q  <= pass_bank_q;
-            issue_elem_q  <= '0;
             issue_depth_q <= pass_depth_q;
             passes_left_q <= passes_left_q - 1'b1;
             pass_frame_q  <= pass_frame_q + FrameWidth'(SegmentFrames);
             pass_depth_q  <= pass_depth_q + DepthWidth'(SegmentFrames);
             pass_bank_q   <= !pass_bank_q;
           end
-          if (line_over_q && passes_left_q == '0 && !issue_valid_q && !exact_busy) begin
+          if (line_over_q && passes_left_q == '0 && !issue_valid_q && !issue_wave_q && !exact_busy) begin
             state_q <= StIdle;
           end
         end
@@ -392,7 +444,8 @@ module szb_dgen #(
       .position_addr_i (ElemWidth'(load_i.addr - LoadAddrWidth'(ImgPositionBase))),
       .position_data_i (load_i.data),
       .issue_valid_i   (issue_valid_q),
-      .issue_first_i   (issue_first_q),
+      .issue_wave_i    (issue_wave_q),
+      .issue_origin_i  (issue_origin_q),
       .issue_init_i    (issue_init_q),
       .issue_bank_i    (issue_bank_q),
       .issue_elem_i    (issue_elem_q),
@@ -400,10 +453,15 @@ module szb_dgen #(
       .scale_i         (scale),
       .ratio_i         (ratio_q),
       .beam_count_i    (beam_count_q),
-      .enable_i        (enable_q),
-      .window_i        (window_q),
-      .origin_x_i      (origin_x_q),
-      .offset_i        (offset_q),
+      .enable_i        (enable),
+      .window_i        (window),
+      .origin_x_i      (origin_x),
+      .offset_i        (offset),
+      .wave_kind_i     (wave_kind),
+      .source_i        ({source_z, source_x}),
+      .wave_offset_i   (wave_offset),
+      .wave_line_i     (wave_line),
+      .wave_step_o     (wave_step),
       .focus_x_i       (focus_x),
       .focus_z_i       (focus_z),
       .focus_step_o    (focus_step),
@@ -434,7 +492,7 @@ module szb_dgen #(
   logic signed [   FrameWidth-1:0] count_before;
 
   assign armed        = state_q == StRun;
-  assign count_before = signed'(FrameWidth'(count_q) - 1'b1);
+  assign count_before = signed'(FrameWidth'(line_count) - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -481,12 +539,12 @@ module szb_dgen #(
           kind_next_q <= RecPrime2;
         end else if (armed && (rel_q == -1)) begin
           kind_next_q <= RecPrime3;
-        end else if (armed && !rel_q[FrameWidth-1] && rel_q < signed'(FrameWidth'(count_q))) begin
+        end else if (armed && !rel_q[FrameWidth-1] && rel_q < signed'(FrameWidth'(line_count))) begin
           kind_next_q <= RecSample;
         end else begin
           kind_next_q <= RecIdle;
         end
-        if (armed && !rel_q[FrameWidth-1] && rel_q >= signed'(FrameWidth'(count_q))) begin
+        if (armed && !rel_q[FrameWidth-1] && rel_q >= signed'(FrameWidth'(line_count))) begin
           line_over_q <= 1'b1;
         end
       end
@@ -495,8 +553,8 @@ module szb_dgen #(
       if (time_i.slot == SlotWidth'(2)) begin
         line_next_q.valid  <= kind_next_q != RecIdle;
         line_next_q.first  <= kind_next_q != RecIdle && ahead_q == '0;
-        line_next_q.last   <= kind_next_q != RecIdle && ahead_q == FrameWidth'(count_q) - 1'b1;
-        line_next_q.depth  <= start_q + DepthWidth'(ahead_q);
+        line_next_q.last   <= kind_next_q != RecIdle && ahead_q == FrameWidth'(line_count) - 1'b1;
+        line_next_q.depth  <= line_start + DepthWidth'(ahead_q);
         line_next_q.newest <= base_q + ahead_q;
         load_bank_q        <= ahead_q[4];
         load_zero_q        <= kind_next_q == RecIdle;
@@ -591,6 +649,21 @@ module szb_dgen #(
   endproperty
   a_pass_state :
   assert property (p_pass_state);
+
+  // The transmit constants are in place at every wave slot
+  property p_wave_ready;
+    @(posedge clk_i) disable iff (!rst_ni) issue_wave_q |-> &wave_done && tilt_done_q;
+  endproperty
+  a_wave_ready :
+  assert property (p_wave_ready);
+
+  // A running line's wave slot takes slot 1, and its elements follow from slot 2
+  property p_wave_slot;
+    @(posedge clk_i) disable iff (!rst_ni)
+      issue_wave_q && state_q == StRun |-> time_i.slot == SlotWidth'(1);
+  endproperty
+  a_wave_slot :
+  assert property (p_wave_slot);
 
   // Slot numbers stay inside the frame
   property p_slot_range;

@@ -6,6 +6,7 @@ module szb_valid #(
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
     input  logic                                                   start_i,
+    input  logic                                                   group_swap_i,
     input  logic                      [                       7:0] probe_id_i,
     input  szb_pkg::szb_safe_limits_t                              safe_limits_i,
     input  logic                      [                      23:0] duty_used_i,
@@ -39,10 +40,9 @@ module szb_valid #(
   localparam int unsigned OffsetWidth = 14;
   localparam int unsigned WalkWidth = 7;
   localparam int unsigned BurstWidth = 20;
-  localparam int unsigned DutyWidth = 37;
   localparam int unsigned DelayWords = NumElems / 2;
-  localparam int unsigned TxWaveWords = TxWordControl - TxWordWave;
-  localparam int unsigned TxReadWords = MaskWords + DelayWords + TxWaveWords + 1;
+  localparam int unsigned TxTailWords = TxWordOffset + 1 - TxWordWave;
+  localparam int unsigned TxReadWords = MaskWords + DelayWords + TxTailWords;
 
   typedef enum logic [3:0] {
     StIdle,
@@ -67,62 +67,83 @@ module szb_valid #(
     ReadPosition
   } read_e;
 
-  state_e                               state_q;
+  state_e                   state_q;
 
   // Image read pipeline
-  logic                                 read_valid_q;
-  read_e                                read_kind_q;
-  logic   [      OffsetWidth-1:0]       read_offset_q;
-  logic   [        BeamWidth-1:0]       read_beam_q;
-  logic   [          TxWidth-1:0]       read_tx_q;
-  logic                                 issue;
-  read_e                                issue_kind;
-  logic   [        AddrWidth-1:0]       issue_addr;
-  logic   [      OffsetWidth-1:0]       issue_offset;
+  logic                     read_valid_q;
+  read_e                    read_kind_q;
+  logic   [OffsetWidth-1:0] read_offset_q;
+  logic   [  BeamWidth-1:0] read_beam_q;
+  logic   [    TxWidth-1:0] read_tx_q;
+  logic                     issue;
+  read_e                    issue_kind;
+  logic   [  AddrWidth-1:0] issue_addr;
+  logic   [OffsetWidth-1:0] issue_offset;
 
   // Walk counters
-  logic   [        AddrWidth-1:0]       scan_addr_q;
-  logic   [        WalkWidth-1:0]       word_q;
-  logic   [          TxWidth-1:0]       tx_index_q;
-  logic   [          RxWidth-1:0]       rx_index_q;
-  logic   [        ElemWidth-1:0]       elem_q;
-  logic   [        BeamWidth-1:0]       beam_q;
+  logic   [  AddrWidth-1:0] scan_addr_q;
+  logic   [  WalkWidth-1:0] word_q;
+  logic   [    TxWidth-1:0] tx_index_q;
+  logic   [    RxWidth-1:0] rx_index_q;
+  logic   [  ElemWidth-1:0] elem_q;
+  logic   [  BeamWidth-1:0] beam_q;
 
-  // Header
-  logic   [                 31:0]       magic_q;
-  logic   [                  7:0]       probe_q;
-  logic   [                  7:0]       tx_count_q;
-  logic   [                  7:0]       rx_count_q;
-  logic   [                 12:0]       length_q;
-  logic   [                 31:0]       image_crc_word_q;
-  logic   [                 31:0]       list_crc_word_q;
-  logic                                 list_start_q;
+  // Header, mask and map
+  logic   [           31:0] magic_q;
+  logic   [            7:0] probe_q;
+  logic   [            7:0] tx_count_q;
+  logic   [            7:0] rx_count_q;
+  logic   [           12:0] length_q;
+  logic   [           31:0] image_crc_word_q;
+  logic   [           31:0] list_crc_word_q;
+  logic                     list_start_q;
+  logic   [   MaskBits-1:0] elem_ok_q;
+  logic                     map_bad;
 
-  // Probe section
-  logic   [         MaskBits-1:0]       mask_q;
-  logic   [         MaskBits-1:0]       elem_ok_q;
-  logic   [         NumElems-1:0]       channel_seen_q;
+  szb_valid_head #(
+      .Cfg(Cfg)
+  ) u_head (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (start_i && state_q == StIdle),
+      .scan_valid_i    (read_valid_q && read_kind_q == ReadScan),
+      .map_valid_i     (read_valid_q && read_kind_q == ReadMap),
+      .offset_i        (read_offset_q),
+      .word_i          (img_rdata_i),
+      .magic_o         (magic_q),
+      .probe_o         (probe_q),
+      .tx_count_o      (tx_count_q),
+      .rx_count_o      (rx_count_q),
+      .length_o        (length_q),
+      .image_crc_word_o(image_crc_word_q),
+      .list_crc_word_o (list_crc_word_q),
+      .list_start_o    (list_start_q),
+      .elem_ok_o       (elem_ok_q),
+      .map_bad_o       (map_bad)
+  );
 
   // Walk control
-  logic                                 last_word;
-  logic                                 work_done;
+  logic                                                last_word;
+  logic                                                work_done;
 
   // Failed checks
-  logic                                 map_bad_q;
-  logic                                 masked_q;
-  logic                                 ring_bad_q;
+  logic                                                masked_q;
+  logic                                                ring_bad_q;
 
   // List pass
-  logic                                 pass_list_req;
-  logic   [                 11:0]       pass_list_index;
-  logic                                 list_busy;
-  logic   [                 31:0]       list_crc;
-  logic                                 list_format_bad;
-  logic   [Cfg.NumTxProfiles-1:0]       used_tx;
-  logic   [Cfg.NumRxProfiles-1:0]       used_rx;
-  logic   [Cfg.NumRxProfiles-1:0][ 2:0] list_beams;
-  logic   [Cfg.NumRxProfiles-1:0][19:0] list_pri;
-  logic   [Cfg.NumTxProfiles-1:0][19:0] list_tx_pri;
+  logic                                                pass_list_req;
+  logic [                 11:0]                        pass_list_index;
+  logic                                                list_busy;
+  logic [                 31:0]                        list_crc;
+  logic                                                list_format_bad;
+  logic [Cfg.NumTxProfiles-1:0]                        used_tx;
+  logic [Cfg.NumRxProfiles-1:0]                        used_rx;
+  logic [Cfg.NumRxProfiles-1:0][                  2:0] list_beams;
+  logic [Cfg.NumRxProfiles-1:0][                 19:0] list_pri;
+  logic [Cfg.NumTxProfiles-1:0][                 19:0] list_tx_pri;
+  logic                                                list_group_bad;
+  logic [Cfg.NumRxProfiles-1:0]                        list_grouped;
+  logic [Cfg.NumRxProfiles-1:0][Cfg.NumTxProfiles-1:0] list_pairs;
 
   szb_valid_list #(
       .Cfg(Cfg)
@@ -143,7 +164,10 @@ module szb_valid #(
       .used_rx_o   (used_rx),
       .beams_o     (list_beams),
       .pri_o       (list_pri),
-      .tx_pri_o    (list_tx_pri)
+      .tx_pri_o    (list_tx_pri),
+      .group_bad_o (list_group_bad),
+      .grouped_o   (list_grouped),
+      .pairs_o     (list_pairs)
   );
 
   // Image CRC with words 4 and 5 taken as zero
@@ -164,19 +188,25 @@ module szb_valid #(
   );
 
   // Receive profile setup and checks
-  logic                               launch;
-  logic                               rx_busy;
-  logic            [    MaskBits-1:0] aperture;
-  szb_valid_prof_t                    geom_profile;
-  szb_valid_beam_t [Cfg.NumBeams-1:0] geom_beams;
-  logic            [             2:0] beam_count;
-  logic            [            19:0] pri_min;
-  logic                               rx_format_bad;
-  logic                               rx_masked;
-  logic                               speed_bad;
-  logic                               fnumber_bad;
-  logic                               pri_bad;
-  logic                               unsupported;
+  logic                                               launch;
+  logic                                               rx_busy;
+  logic            [    MaskBits-1:0]                 aperture;
+  szb_valid_prof_t                                    geom_profile;
+  szb_valid_beam_t [Cfg.NumBeams-1:0]                 geom_beams;
+  logic            [             2:0]                 beam_count;
+  logic            [            19:0]                 pri_min;
+  logic                                               rx_format_bad;
+  logic                                               rx_masked;
+  logic                                               speed_bad;
+  logic                                               fnumber_bad;
+  logic                                               pri_bad;
+  logic                                               unsupported;
+  logic                                               rx_group_bad;
+  logic            [            15:0]                 rx_speed;
+  logic            [            15:0]                 rx_start;
+  logic            [            15:0]                 rx_count;
+  logic signed     [Cfg.NumBeams-1:0][LimitWidth-1:0] wave_oldest;
+  logic signed     [Cfg.NumBeams-1:0][LimitWidth-1:0] wave_newest;
 
   assign launch = state_q == StRxLaunch && !read_valid_q;
   assign beam_count = list_beams[rx_index_q];
@@ -195,6 +225,9 @@ module szb_valid #(
       .beam_count_i (beam_count),
       .pri_min_i    (pri_min),
       .elem_ok_i    (elem_ok_q),
+      .grouped_i    (list_grouped[rx_index_q]),
+      .wave_oldest_i(wave_oldest),
+      .wave_newest_i(wave_newest),
       .busy_o       (rx_busy),
       .aperture_o   (aperture),
       .profile_o    (geom_profile),
@@ -204,7 +237,11 @@ module szb_valid #(
       .speed_bad_o  (speed_bad),
       .fnumber_bad_o(fnumber_bad),
       .pri_bad_o    (pri_bad),
-      .unsupported_o(unsupported)
+      .unsupported_o(unsupported),
+      .group_bad_o  (rx_group_bad),
+      .speed_o      (rx_speed),
+      .start_o      (rx_start),
+      .count_o      (rx_count)
   );
 
   // Transmit profile checks
@@ -234,14 +271,49 @@ module szb_valid #(
       .burst_peak_o  (tx_burst_peak)
   );
 
+  // Transmit wave checks and the transmit terms of each pair that names the receive profile
+  logic wave_table_busy;
+  logic pair_start;
+  logic pair_busy;
+  logic [2:0] pair_beams_done;
+  logic wave_bad;
+  logic stream_ready;
+
+  assign pair_start   = state_q == StRxCompute && !rx_busy && !wave_table_busy;
+  assign stream_ready = 32'(pair_beams_done) > 32'(beam_q);
+
+  szb_valid_wave #(
+      .Cfg(Cfg)
+  ) u_wave (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (start_i && state_q == StIdle),
+      .word_valid_i  (read_valid_q && read_kind_q == ReadTx),
+      .word_index_i  (read_offset_q[6:0]),
+      .word_profile_i(read_tx_q),
+      .word_i        (img_rdata_i),
+      .pair_start_i  (pair_start),
+      .beam_count_i  (beam_count),
+      .pairs_i       (list_pairs[rx_index_q]),
+      .scale_i       (geom_profile.scale),
+      .speed_i       (rx_speed),
+      .depth_start_i (rx_start),
+      .depth_count_i (rx_count),
+      .beams_i       (geom_beams),
+      .table_busy_o  (wave_table_busy),
+      .pair_busy_o   (pair_busy),
+      .beams_done_o  (pair_beams_done),
+      .oldest_o      (wave_oldest),
+      .newest_o      (wave_newest),
+      .wave_bad_o    (wave_bad)
+  );
+
   // Duty walk once the burst lengths are known
   logic duty_pending_q;
   logic duty_start;
   logic duty_busy;
   logic duty_list_bad;
-  logic [DutyWidth-1:0] duty_opening;
-  logic [DutyWidth-1:0] swap_total_q;
-  logic swap_bad_q;
+  logic swap_bad;
   logic [1:0] duty_idle_q;
   logic duty_list_req;
   logic [11:0] duty_list_index;
@@ -271,26 +343,22 @@ module szb_valid #(
       .block_log2_i(safe_limits_i.duty_block_log2),
       .blocks_i    (safe_limits_i.duty_blocks),
       .duty_max_i  (safe_limits_i.duty_max),
+      .clear_i     (start_i && state_q == StIdle),
+      .group_swap_i(group_swap_i),
+      .burst_max_i (safe_limits_i.burst_max),
+      .duty_used_i (duty_used_i),
       .list_req_o  (duty_list_req),
       .list_index_o(duty_list_index),
       .list_rdata_i(list_rdata_i),
       .busy_o      (duty_busy),
       .list_bad_o  (duty_list_bad),
-      .opening_o   (duty_opening)
+      .swap_bad_o  (swap_bad)
   );
 
-  // Add the live estimate and two old-bank firings of up to two bursts each to the opening.
-  // The commit logic counts the sequencer's boundaries from the cycle of the estimate that
-  // this sum holds, so no boundary falls between the sample and the count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      swap_total_q <= '0;
-      swap_bad_q   <= 1'b0;
-      duty_idle_q  <= '0;
+      duty_idle_q <= '0;
     end else begin
-      swap_total_q <= duty_opening + DutyWidth'(duty_used_i) +
-          DutyWidth'({safe_limits_i.burst_max, 2'b0});
-      swap_bad_q <= swap_total_q > DutyWidth'(safe_limits_i.duty_max);
       duty_idle_q <= {duty_idle_q[0], !duty_pending_q && !duty_busy};
     end
   end
@@ -367,7 +435,7 @@ module szb_valid #(
         issue_offset = OffsetWidth'(word_q);
       end
       StRxStream: begin
-        issue        = 1'b1;
+        issue        = stream_ready;
         issue_kind   = ReadPosition;
         issue_addr   = AddrWidth'(ImgPositionBase) + AddrWidth'(elem_q);
         issue_offset = OffsetWidth'(elem_q);
@@ -397,7 +465,8 @@ module szb_valid #(
 
   // Walk through the bank
 
-  assign work_done = !read_valid_q && !geom_busy && !tx_busy && (&duty_idle_q);
+  assign work_done = !read_valid_q && !geom_busy && !tx_busy && !wave_table_busy && !pair_busy &&
+      (&duty_idle_q);
 
   assign last_word = (state_q == StMap) ? (word_q == WalkWidth'(MapWords - 1)) :
       (state_q == StTx) ? (word_q == WalkWidth'(TxReadWords - 1)) :
@@ -477,13 +546,15 @@ module szb_valid #(
         StRxCompute: begin
           elem_q <= '0;
           beam_q <= '0;
-          if (!rx_busy) begin
+          if (pair_start) begin
             state_q <= (beam_count == '0) ? StRxDrain : StRxStream;
           end
         end
         StRxStream: begin
-          elem_q <= elem_q + 1'b1;
-          if (elem_q == ElemWidth'(NumElems - 1)) begin
+          if (stream_ready) begin
+            elem_q <= elem_q + 1'b1;
+          end
+          if (stream_ready && elem_q == ElemWidth'(NumElems - 1)) begin
             beam_q <= beam_q + 1'b1;
             if (32'(beam_q) + 1 >= 32'(beam_count)) begin
               state_q <= StRxDrain;
@@ -491,7 +562,7 @@ module szb_valid #(
           end
         end
         StRxDrain: begin
-          if (!read_valid_q && !geom_busy) begin
+          if (!read_valid_q && !geom_busy && !pair_busy) begin
             if (rx_index_q == RxWidth'(Cfg.NumRxProfiles - 1)) begin
               state_q <= StFinish;
             end else begin
@@ -507,76 +578,6 @@ module szb_valid #(
         end
         default: state_q <= StIdle;
       endcase
-    end
-  end
-
-  // Capture of the returned words
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      magic_q          <= '0;
-      probe_q          <= '0;
-      tx_count_q       <= '0;
-      rx_count_q       <= '0;
-      length_q         <= '0;
-      image_crc_word_q <= '0;
-      list_crc_word_q  <= '0;
-      list_start_q     <= 1'b0;
-      mask_q           <= '0;
-      elem_ok_q        <= '0;
-      channel_seen_q   <= '0;
-      map_bad_q        <= 1'b0;
-    end else begin
-      list_start_q <= 1'b0;
-      if (start_i && state_q == StIdle) begin
-        channel_seen_q <= '0;
-        map_bad_q      <= 1'b0;
-        elem_ok_q      <= '1;
-      end
-      if (read_valid_q) begin
-        unique case (read_kind_q)
-          ReadScan: begin
-            unique case (read_offset_q)
-              14'd0:   magic_q <= img_rdata_i;
-              14'd1:   probe_q <= img_rdata_i[7:0];
-              14'd2: begin
-                tx_count_q <= img_rdata_i[7:0];
-                rx_count_q <= img_rdata_i[15:8];
-              end
-              14'd3: begin
-                length_q     <= img_rdata_i[12:0];
-                list_start_q <= 1'b1;
-              end
-              14'd4:   image_crc_word_q <= img_rdata_i;
-              14'd5:   list_crc_word_q <= img_rdata_i;
-              default: ;
-            endcase
-            for (int w = 0; w < MaskWords; w++) begin
-              if (read_offset_q == 14'(ImgMaskBase + w)) begin
-                mask_q[32*w+:32] <= img_rdata_i;
-              end
-            end
-          end
-          ReadMap: begin
-            // Check the map and look up each element's mask bit
-            for (int i = 0; i < 4; i++) begin
-              if (32'(img_rdata_i[8*i+:8]) >= NumElems) begin
-                map_bad_q <= 1'b1;
-                elem_ok_q[MaskIndexWidth'({read_offset_q[ElemWidth-3:0], 2'(i)})] <= 1'b0;
-              end else begin
-                elem_ok_q[MaskIndexWidth'({
-                  read_offset_q[ElemWidth-3:0], 2'(i)
-                })] <= mask_q[MaskIndexWidth'(img_rdata_i[8*i+:ElemWidth])];
-              end
-            end
-            channel_seen_q <= channel_seen_q |
-                (NumElems'(32'(img_rdata_i[7:0]) < NumElems) << img_rdata_i[ElemWidth-1:0]) |
-                (NumElems'(32'(img_rdata_i[15:8]) < NumElems) << img_rdata_i[8+:ElemWidth]) |
-                (NumElems'(32'(img_rdata_i[23:16]) < NumElems) << img_rdata_i[16+:ElemWidth]) |
-                (NumElems'(32'(img_rdata_i[31:24]) < NumElems) << img_rdata_i[24+:ElemWidth]);
-          end
-          default: ;
-        endcase
-      end
     end
   end
 
@@ -608,7 +609,8 @@ module szb_valid #(
   end
 
   // Lowest failing code
-  logic [15:0] failed;
+  localparam int unsigned NumCodes = 18;
+  logic [NumCodes-1:0] failed;
   szb_val_code_e code;
 
   always_comb begin
@@ -620,7 +622,7 @@ module szb_valid #(
         tx_count_q == '0 || rx_count_q == '0 ||
         32'(tx_count_q) > Cfg.NumTxProfiles || 32'(rx_count_q) > Cfg.NumRxProfiles ||
         length_q == '0 || length_q > 13'd4096;
-    failed[ValBadMap] = map_bad_q || !(&channel_seen_q);
+    failed[ValBadMap] = map_bad;
     failed[ValMaskedElement] = masked_q || rx_masked;
     failed[ValBadSpeed] = speed_bad;
     failed[ValBadFnumber] = fnumber_bad;
@@ -629,11 +631,13 @@ module szb_valid #(
     failed[ValBadProbe] = probe_q != probe_id_i;
     failed[ValUnsupported] = unsupported;
     failed[ValTxLimit] = tx_limit_bad;
-    failed[ValDuty] = duty_list_bad || swap_bad_q;
+    failed[ValDuty] = duty_list_bad || swap_bad;
+    failed[ValBadGroup] = list_group_bad || rx_group_bad;
+    failed[ValBadWave] = wave_bad;
     code = ValPass;
-    for (int c = 15; c >= 1; c--) begin
+    for (int c = NumCodes - 1; c >= 1; c--) begin
       if (failed[c]) begin
-        code = szb_val_code_e'(c);
+        code = szb_val_code_e'(5'(c));
       end
     end
   end
