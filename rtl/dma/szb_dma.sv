@@ -400,6 +400,9 @@ module szb_dma
       $stable(
       axi_req_o.ar
   ));
+  // A compound drop raises LINE_DROP in its cycle
+  a_compound_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_drop_i != '0 |-> line_drop_o);
   a_idle_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       idle_o |-> !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.ar_valid);

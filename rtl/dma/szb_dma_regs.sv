@@ -278,6 +278,12 @@ module szb_dma_regs
   // Restart only when no descriptor access is in flight
   a_restart_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni) restart_o |-> restart_ready_i);
+  // Every compound drop of a cycle is counted, unless a clearing write meets it
+  a_compound_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(clear_compound && access) |=> drop_compound_q == saturate(
+      $past(drop_compound_q), 3'($past(cmp_drops_i))
+  ));
   a_mask_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (size_log2_q >= 4'd1) && (size_log2_q <= 4'(MaxSizeLog2)));
