@@ -141,24 +141,24 @@ A sample moves through the stages below, one per cycle, whatever its line, so
    * - cycle after ``beam_i``
      - stage
    * - 1
-     - input register, ``group_cut`` registered beside it
+     - input register with ``group_cut`` beside it; at a first sample the line's handling is chosen from ``tag.cpos`` and the open group, drops are decided, and the tag is kept with ``group_size`` set
    * - 2
-     - decode: at a first sample the line's handling is chosen from ``tag.cpos`` and the open group, drops are decided, and the tag is kept with ``group_size`` set
-   * - 3
      - accumulator read of a middle or last sample, addressed by the sample index
+   * - 3
+     - read data out of the RAM
    * - 4
-     - read data registered (zero for a first line)
+     - read data registered (zero for a first line) and added to the sample, 20 bits per half
    * - 5
-     - 20-bit sum of each half, written back for a first or middle line
+     - sum registered and written back for a first or middle line, half of ``2^S`` added
    * - 6
-     - half of ``2^S`` added
+     - shift by ``S`` and saturation to 16 bits
    * - 7
-     - shift by ``S``, saturation to 16 bits, ``beam_o`` and ``sat_o`` registered
+     - ``beam_o`` and ``sat_o`` registered
 
-The read in cycle 3 and the write in cycle 5 are two cycles apart, so two
-samples of a beam meet on the one RAM port only if they arrive three cycles
-apart, and the unit asserts that samples of a beam are a frame apart. The tag,
-shift and format of a line are kept in one register each from the line's
+The read in cycle 2 and the write in cycle 5 are three cycles apart, so two
+samples of a beam would meet on the one RAM port only if they arrived three
+cycles apart, and the unit asserts that samples of a beam are a frame apart.
+The tag, shift and format of a line are kept in one register each from the line's
 first sample, which is safe because the next line of the beam starts at least
 a frame later. A cut in the same cycle as a first sample is applied before it.
 ``drop_o`` pulses once per event from a small backlog, so a cut and a
@@ -171,8 +171,8 @@ address against it.
 The full build has four accumulators of 16,384 x 40 bits, which the RAM
 wrapper builds from 16 ``fakeram7_2048x39`` macros each (eight rows of two
 macros, because a word is one bit wider than the macro), 64 in all. The
-reduced build has two accumulators of 4,096 x 40 bits, 8 macros in all. These
-counts come from a Yosys elaboration with ``SZB_ASAP7_MACROS`` defined.
+reduced build has two accumulators of 4,096 x 40 bits, 8 macros in all. Both
+counts follow from the tiling of ``szb_ram_1p_tiled``.
 
 The unit asserts the frame spacing of its input, the group order (a single or
 first line finds no open group and a middle or last line finds one), at most
