@@ -92,6 +92,17 @@ module szb_line_cmp_formal
     end
   end
 
+  // A published sample, its position and bank, delayed by the unit's latency
+  typedef struct packed {
+    logic valid;
+    logic first;
+    logic last;
+    logic bank;
+    logic mixed;
+  } ref_sample_t;
+
+  ref_sample_t [NumBeams-1:0][Latency-1:0] ref_pipe_q;
+
   // Reference of the compounding rules, per beam, applied at the input: the cut of a
   // boundary first, then the line that starts in the same cycle
   logic [NumBeams-1:0] ref_open_q;
@@ -103,6 +114,7 @@ module szb_line_cmp_formal
   logic [NumBeams-1:0] ref_start;
   logic [NumBeams-1:0] ref_publish;
   logic [NumBeams-1:0] ref_line_bank;
+  logic [NumBeams-1:0] ref_mixed;
   logic [NumBeams-1:0][1:0] ref_events;
 
   always_comb begin
@@ -123,6 +135,8 @@ module szb_line_cmp_formal
       ref_publish[beam] = ref_start[beam] ? (cpos == PosSingle ||
           (cpos == PosLast && ref_open_now[beam])) : ref_publish_q[beam];
       ref_line_bank[beam] = ref_start[beam] ? beam_i[beam].tag.bank : ref_line_bank_q[beam];
+      ref_mixed[beam] = ref_start[beam] ? (cpos == PosLast && (ref_mixed_q[beam] ||
+          beam_i[beam].tag.bank != ref_bank_q[beam])) : ref_pipe_q[beam][0].mixed;
     end
   end
 
@@ -151,7 +165,7 @@ module szb_line_cmp_formal
                 ref_mixed_q[beam] <= 1'b1;
               end
             end
-            default: ref_open_q[beam] <= 1'b0;
+            default:   ref_open_q[beam] <= 1'b0;
           endcase
         end
       end
@@ -182,17 +196,7 @@ module szb_line_cmp_formal
     end
   end
 
-  // Delay the reference by the unit's latency: a published sample, its position and bank
-  typedef struct packed {
-    logic valid;
-    logic first;
-    logic last;
-    logic bank;
-    logic mixed;
-  } ref_sample_t;
-
-  ref_sample_t [NumBeams-1:0][Latency-1:0] ref_pipe_q;
-
+  // Delay the reference by the unit's latency
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_pipe_q <= '0;
@@ -203,9 +207,7 @@ module szb_line_cmp_formal
             first: beam_i[beam].first,
             last: beam_i[beam].last,
             bank: ref_line_bank[beam],
-            mixed: ref_start[beam] ? (beam_i[beam].tag.cpos == PosLast && ref_mixed_q[beam] ||
-                beam_i[beam].tag.cpos == PosLast && beam_i[beam].tag.bank != ref_bank_q[beam])
-                : ref_pipe_q[beam][0].mixed
+            mixed: ref_mixed[beam]
         };
         for (int stage = 1; stage < Latency; stage++) begin
           ref_pipe_q[beam][stage] <= ref_pipe_q[beam][stage-1];
@@ -215,7 +217,7 @@ module szb_line_cmp_formal
   end
 
   // Count the drops owed and paid, and the cycles since the last owed one
-  logic [NumBeams-1:0][DebtWidth-1:0] debt_q;
+  logic [NumBeams-1:0][ DebtWidth-1:0] debt_q;
   logic [NumBeams-1:0][QuietWidth-1:0] quiet_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

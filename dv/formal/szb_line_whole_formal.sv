@@ -237,7 +237,9 @@ module szb_line_whole_formal
 
   always_comb begin
     compound_step = '0;
-    for (int beam = 0; beam < NumBeams; beam++) compound_step = compound_step + 3'(cmp_drop_i[beam]);
+    for (int beam = 0; beam < NumBeams; beam++) begin
+      compound_step = compound_step + 3'(cmp_drop_i[beam]);
+    end
   end
 
   assign reg_access = reg_req.valid && reg_req.write && !reg_rsp.ready;
@@ -246,7 +248,7 @@ module szb_line_whole_formal
     if (!rst_ni) begin
       for (int cause = 0; cause < NumCauses; cause++) drop_expect_q[cause] <= '0;
       published_expect_q <= '0;
-      compound_expect_q <= '0;
+      compound_expect_q  <= '0;
     end else begin
       for (int cause = 0; cause < NumCauses; cause++) begin
         if (reg_access && reg_req.addr == AddrDropBase + 12'(4 * cause)) begin
@@ -436,8 +438,7 @@ module szb_line_whole_formal
 
   // Every compound drop of every beam is counted in DROP_COMPOUND and raises LINE_DROP
   a_compound_counted :
-  assert property (@(posedge clk_i) !rst_ni ||
-      u_dma.u_regs.drop_compound_q == compound_expect_q);
+  assert property (@(posedge clk_i) !rst_ni || u_dma.u_regs.drop_compound_q == compound_expect_q);
 
   a_compound_raised :
   assert property (@(posedge clk_i) !rst_ni || cmp_drop_i == '0 || line_drop);

@@ -88,7 +88,7 @@ module tb_szb_cmp;
   // Compound output of one half, half up
   function automatic int compound(longint sum, int shift, output bit clipped);
     longint scaled;
-    scaled = (shift == 0) ? sum : ((sum + (longint'(1) << (shift - 1))) >>> shift);
+    scaled  = (shift == 0) ? sum : ((sum + (longint'(1) << (shift - 1))) >>> shift);
     clipped = (scaled > 32767) || (scaled < -32768);
     return sat16(scaled);
   endfunction
@@ -127,8 +127,8 @@ module tb_szb_cmp;
 
   // Play one firing's lines on the beams of the mask. A reset_at of zero or more resets
   // the unit after that many samples.
-  task automatic play_line(szb_cpos_e cpos, int beams, int count, bit iq, int shift,
-                           int amplitude, bit bank, int gap, int reset_at = -1);
+  task automatic play_line(szb_cpos_e cpos, int beams, int count, bit iq, int shift, int amplitude,
+                           bit bank, int gap, int reset_at = -1, int decim = -1);
     szb_tag_t tag[NumBeams];
     szb_flags_t flags[NumBeams];
     logic [31:0] data[NumBeams][$];
@@ -148,7 +148,7 @@ module tb_szb_cmp;
       tag[b].bank = bank;
       tag[b].rx_profile = ProfileIndexWidth'(next_random(64));
       tag[b].format = iq ? FmtIq : FmtRf;
-      tag[b].decim = iq ? 2'(next_random(4)) : 2'd0;
+      tag[b].decim = (!iq || decim == 0) ? 2'd0 : 2'(next_random(4));
       tag[b].count = DepthWidth'(count);
       tag[b].cpos = cpos;
       tag[b].shift = ShiftWidth'(shift);
@@ -238,10 +238,10 @@ module tb_szb_cmp;
           bit clip_q;
           int y_i;
           int y_q;
-          y_i = compound(longint'(acc_i[b][i]) + longint'(signed'(data[b][i][15:0])), shift,
-                         clip_i);
-          y_q = compound(longint'(acc_q[b][i]) + longint'(signed'(data[b][i][31:16])), shift,
-                         clip_q);
+          y_i =
+              compound(longint'(acc_i[b][i]) + longint'(signed'(data[b][i][15:0])), shift, clip_i);
+          y_q =
+              compound(longint'(acc_q[b][i]) + longint'(signed'(data[b][i][31:16])), shift, clip_q);
           line[b].data.push_back({16'(y_q), 16'(y_i)});
           line[b].clip.push_back(clip_i || (iq && clip_q));
           if (clip_i || (iq && clip_q)) line[b].flags.cmp_sat = 1'b1;
@@ -264,9 +264,9 @@ module tb_szb_cmp;
         beam_in[b].first = (i == 0);
         beam_in[b].last = (i == count - 1);
         beam_in[b].data = data[b][i];
-        beam_in[b].tag = (i == 0) ? tag[b] : szb_tag_t'($bits(szb_tag_t)'({
-            next_random(1 << 30), next_random(1 << 30), next_random(1 << 30),
-            next_random(1 << 30)}));
+        beam_in[b].tag = (i == 0) ? tag[b] :
+            szb_tag_t'($bits(szb_tag_t)'({next_random(1 << 30), next_random(1 << 30),
+                                          next_random(1 << 30), next_random(1 << 30)}));
         beam_in[b].flags = (i == count - 1) ? flags[b] : szb_flags_t'(8'(next_random(256)));
         if (line[b] != null) line[b].cycle.push_back(cycle + Latency);
       end
@@ -440,9 +440,8 @@ module tb_szb_cmp;
       int size;
       size = 2 + (round % (GroupMax - 1));
       if (next_random(3) == 0) begin
-        play_line(PosSingle, 1 + next_random(NumBeams), 1 + next_random(12),
-                  next_random(2) == 1, next_random(ShiftMax + 1), next_random(4),
-                  next_random(2) == 1, 10);
+        play_line(PosSingle, 1 + next_random(NumBeams), 1 + next_random(12), next_random(2) == 1,
+                  next_random(ShiftMax + 1), next_random(4), next_random(2) == 1, 10);
         repeat (10 + next_random(20)) tick();
       end
       random_group(size);
@@ -514,8 +513,8 @@ module tb_szb_cmp;
              FullLine);
     phase_lines = lines_out;
     for (int k = 0; k < GroupMax; k++) begin
-      play_line((k == 0) ? PosFirst : (k == GroupMax - 1) ? PosLast : PosMiddle, NumBeams,
-                FullLine, 1'b1, 4, 2, 1'b0, 10);
+      play_line((k == 0) ? PosFirst : (k == GroupMax - 1) ? PosLast : PosMiddle, NumBeams, FullLine,
+                1'b1, 4, 2, 1'b0, 10, -1, 0);
     end
     check_counts("full rate");
     if (lines_out - phase_lines != NumBeams) begin
