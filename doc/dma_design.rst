@@ -303,8 +303,10 @@ two parts. ``szb_dma_linebuf`` asserts that a line is published only with every
 beat written and answered OKAY, and that publish and drop exclude each other.
 ``szb_dma`` counts, per beam, lines seen at the port and lines resolved
 (published or dropped), and asserts that the resolved count never passes the
-started count and equals it whenever the unit is idle. The rule that no line
-carries two bank tags is checked by comparing the bank bit of every descriptor
+started count and equals it whenever the unit is idle. ``szb_dma_regs`` asserts
+that every compound drop of a cycle is added to ``DROP_COMPOUND`` unless a
+clearing write meets it, and ``szb_dma`` that each one raises LINE_DROP. The
+rule that no line carries two bank tags is checked by comparing the bank bit of every descriptor
 written back with a copy of the bank taken at the port with the line's first
 sample.
 
