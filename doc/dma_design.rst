@@ -306,9 +306,9 @@ beat written and answered OKAY, and that publish and drop exclude each other.
 started count and equals it whenever the unit is idle. ``szb_dma_regs`` asserts
 that every compound drop of a cycle is added to ``DROP_COMPOUND`` unless a
 clearing write meets it, and ``szb_dma`` that each one raises LINE_DROP. The
-rule that no line carries two bank tags is checked by comparing the bank bit of every descriptor
-written back with a copy of the bank taken at the port with the line's first
-sample.
+rule that no line carries two bank tags is checked by comparing the bank bit
+of every descriptor written back with a copy of the bank taken at the port
+with the line's first sample.
 
 Unit test
 ---------
