@@ -6,9 +6,10 @@
 # proof by abc pdr, two beams and an accumulator of two entries. The cover task reaches a
 # compound line of three firings, a cut group's count and two counts owed at once.
 #
-# bmc: szb_dma, with one beam, a 4-beat output buffer and two descriptors, writes every line
-# whole or counts it, and adds every compound drop to DROP_COMPOUND. Bounded proof; the
-# depth and the cover statements that it reaches are stated in the verification guide.
+# bmc: szb_dma, with one beam, a 2-beat output buffer and two descriptors, writes every line
+# whole or counts it, and adds every compound drop to DROP_COMPOUND. Bounded proof, 21
+# cycles from reset, the smallest bound at which the cover task reaches a drop of every
+# cause (the queue overflow in step 20), a published IQ line and a published compound line.
 [tasks]
 cmp
 cmp_cover
