@@ -126,6 +126,10 @@ def main():
            "prep -top seq_top", "async2sync"]
     if spec.get("undef_zero"):
         sby += ["memory_map", "opt_clean", "techmap", "opt -fast", "setundef -zero"]
+    # Start the registers without a reset at zero in both designs, so that the copies of a
+    # RAM hold the same contents, as the one RAM of a chip does
+    if spec.get("init_zero"):
+        sby += ["setundef -zero -init"]
     sby += ["", "[files]",
            str(work / "miter.il"), str(work / "seq_top.sv"), ""]
     (work / "seq.sby").write_text("\n".join(sby))
@@ -150,7 +154,8 @@ def main():
                f"mutant {args.id}: {row['file']}:{row['line']}",
                f"old: {row['old']}", f"new: {row['new']}",
                f"top {spec['top']} {' '.join(spec.get('params', []))}, reset held low in the first cycle"
-               + (", undefined constants set to zero" if spec.get("undef_zero") else ""),
+               + (", undefined constants set to zero" if spec.get("undef_zero") else "")
+               + (", registers without a reset start at zero" if spec.get("init_zero") else ""),
                f"sby exit code {code}"]
     if spec.get("outputs"):
         summary.insert(5, f"outputs compared: {', '.join(spec['outputs'])}, the only ones that "
