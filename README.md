@@ -142,7 +142,7 @@ about 101 CPU minutes in all. `make test` took 41 min of it, of which about
 | violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
 | full bank and list validation | 65,536 cycles | 62,500 cycles worst case (full build, `pass_compound_worst_case` and `pass_worst_case`) | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
-| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 38 drawn rows: 30 killed, 6 proved equivalent (proofs repeated in every run), 2 waived; 5 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
+| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 41 drawn rows: 32 killed, 7 proved equivalent (proofs repeated in every run), 2 waived; 8 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below) | `make synth`, `syn/time_unit.sh` |
 | reduced layout, setup and hold at WC and BC | 0 or more | `szb_seq`, `szb_safe`, `szb_sum` and `szb_txbf` routed with no negative slack and 0 DRC violations; worst setup +146.9 ps (WC, `szb_safe`), worst hold +6.6 ps (WC, `szb_seq`); the other units not routed (layout table below) | `make pnr` |
@@ -150,16 +150,20 @@ about 101 CPU minutes in all. `make test` took 41 min of it, of which about
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times were taken
 from `make formal JOBS=2` in the two-core run of `.ci/run` above (73 s for all
-twelve tasks, proofs and covers).
+twelve tasks, proofs and covers). The `line_bank` and `line_whole` rows, which
+now include `szb_cmp`, were timed with `python3 scripts/formal.py line_bank
+line_whole --jobs 2` on the shared machine at a load of about 21 on eight
+cores, not in CI, and their cover tasks took 26.1 s, 21.0 s and 50.7 s, and
+42.6 s and 187.7 s.
 
 | property | task | harness | method and depth | time |
 |---|---|---|---|---|
 | a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 2.4 s |
-| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_dma` from its input | bounded, 40 cycles (an RF line; IQ lines lie beyond the bound) and 20 cycles (to the descriptor) | 14.5 s and 13.7 s |
+| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | bounded, 40 cycles (an RF line; IQ lines lie beyond the bound), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 58.3 s, 28.2 s and 54.9 s (shared machine) |
 | no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 9.7 s |
 | burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 1.5 s |
 | a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 21.6 s |
-| every line is written whole or counted as dropped | `line_whole` | `szb_dma`, one beam, 4-beat buffer, two descriptors | bounded, 20 cycles (first publication at 19) | 23.2 s |
+| every line is written whole or counted as dropped | `line_whole` | `szb_cmp` (two beams, two accumulator entries), then `szb_dma` (one beam, 2-beat buffer, two descriptors) | unbounded for `szb_cmp` (abc pdr; a compound line and a cut group's count reached), and 21 cycles for `szb_dma` (the smallest bound that reaches a drop of every cause; first publication at 19, overflow at 20) | 22.5 s and 168.4 s (shared machine) |
 
 Synthesis at the full configuration, timed on data pins only because resets
 are unbuffered before placement. The units were synthesized one by one and
@@ -307,9 +311,15 @@ out of memory and was started again from its global route.
   first firings after a swap, the list alone cannot tell which of them
   swapped, so `check_commit` takes the one whose boundary holds the swap seen
   at `STATUS`, and still checks that it is the first boundary after the pass.
-- `line_bank` and `line_whole` are bounded proofs at small sizes. IQ lines,
-  several beams, long lines, overflow, drain, halt and restart are covered by
-  simulation only.
+- The `szb_sum` and `szb_iqd` part of `line_bank` and the `szb_dma` parts of
+  both proofs are bounded at small sizes (40, 20 and 21 cycles). IQ lines
+  through the demodulator, several beams in the DMA, long lines, drain, halt
+  and restart are covered by simulation only. The `szb_cmp` parts are
+  unbounded.
+- Each compound accumulator word has 40 bits and the widest one-port macro
+  has 39, so the RAM wrapper spends two `fakeram7_2048x39` columns per word:
+  64 macros in the full build and 8 in the reduced build, about half of whose
+  bits are unused.
 - The ring property has no proof row in the mutant table. Its planted fault
   fails the induction step only, and a bounded check from reset to the depth
   of the fault (55 cycles) did not finish in CI time.
