@@ -316,6 +316,20 @@ out of memory and was started again from its global route.
   through the demodulator, several beams in the DMA, long lines, drain, halt
   and restart are covered by simulation only. The `szb_cmp` parts are
   unbounded.
+- With a plane or diverging wave, the delay of a tap outside the aperture
+  can fall with depth (on the side away from the steering of a steered beam,
+  up to 90/256 sample per depth in the profiles of `dgen_unit`). The coarse
+  delay keeps such a window where it is, so if the element entered the
+  aperture while its delay was still below the highest delay it had, the tap
+  would stay at zero weight with DELAY_RANGE set until its delay caught up.
+  Inside the aperture the delay never falls (steering within 45 degrees and
+  F-number 1.0 or more). No active tap fell in the wave profiles of
+  `dgen_unit` or in the compounding cases, but the validator has no rule that
+  excludes it.
+- The DUTY check before a GROUP-mode swap counts 17 old firings at twice
+  `burst_max` each, because neither the validator nor the commit logic knows
+  how many firings the open group still has. A list near the duty limit can
+  therefore be rejected in GROUP mode and pass in the default mode.
 - Each compound accumulator word has 40 bits and the widest one-port macro
   has 39, so the RAM wrapper spends two `fakeram7_2048x39` columns per word:
   64 macros in the full build and 8 in the reduced build, about half of whose
