@@ -596,9 +596,14 @@ def write_case(case, out_dir):
 def describe(case):
     for index, image in enumerate(case.images):
         limits = Limits.from_tb(case.tb)
-        # The block checks every image against the probe ID on its port, that of the case
+        # The block checks every image against the probe ID on its port: that of the
+        # case, or the new one of a case that changes the probe
+        port_ids = {case.probe_id}
+        if "probe_new" in case.tb:
+            port_ids.add(int(str(case.tb["probe_new"]), 0))
+        port_id = image.probe_id if image.probe_id in port_ids else case.probe_id
         table = table_code(case.words[index], image.entries, case.corruptions[index])
-        code = lowest_code(table, expected_code(image, case.build, case.probe_id, limits,
+        code = lowest_code(table, expected_code(image, case.build, port_id, limits,
                                                 group=case.groups[index]))
         if case.corruptions[index] == "fetch":
             print(f"build_case: image {index} is fetched with an error response, code {table}")
@@ -612,7 +617,7 @@ def describe(case):
         if case.live_duty[index]:
             # A commit written while running is checked on the live duty estimate,
             # which only the run gives, so check_pulser decides its code
-            live_code = lowest_code(table, expected_code(image, case.build, case.probe_id, limits,
+            live_code = lowest_code(table, expected_code(image, case.build, port_id, limits,
                                                          limits.duty_max, group=case.groups[index]))
             print(f"build_case:   committed on the live duty estimate: code {code} with none, "
                   f"{live_code} with a full one, decided from the run")
