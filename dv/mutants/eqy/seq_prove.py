@@ -25,11 +25,30 @@ def cone_check(spec, row):
         raise SystemExit("seq: changed and outputs go together in a proof set-up")
     if net.rsplit(".", 1)[-1] not in row["new"]:
         raise SystemExit(f"seq: the mutated line does not drive {net}")
-    kept = " ".join(f"o:{name}" for name in outputs)
+    # Join the outputs into one selection, since %d takes only the top of the stack
+    kept = " ".join(f"o:{name}" for name in outputs) + " %u" * (len(outputs) - 1)
     return [f"select -assert-min 1 w:{net}",
             f"select -assert-none w:{net} %co* o:* %i {kept} %d",
             f"select -assert-count {len(outputs)} {kept}",
             f"delete -port o:* {kept} %d", "opt_clean"]
+
+
+def cut_nets(spec):
+    """Commands that replace the drivers of large RAMs by inputs that both designs share.
+
+    A set-up names the read data of each RAM to cut (``cut``) and the nets that
+    drive the RAM (``expose``). The read data becomes an input of the miter, and
+    the nets that drive the RAM become compared outputs, so the proof also shows
+    that both RAMs see the same requests and therefore return the same data.
+    """
+    cut = spec.get("cut", [])
+    exposed = spec.get("expose", [])
+    if bool(cut) != bool(exposed):
+        raise SystemExit("seq: cut and expose go together in a proof set-up")
+    script = [f"select -assert-min 1 w:{net}" for net in cut + exposed]
+    script += [f"expose -cut -sep _ w:{net}" for net in cut]
+    script += [f"expose w:{net}" for net in exposed]
+    return script + ["opt_clean"] if script else []
 
 
 def build_miter(spec, row, gate, work):
@@ -42,6 +61,7 @@ def build_miter(spec, row, gate, work):
         script += [f"read_slang -D SYNTHESIS --top {top} {params} {files}",
                    f"hierarchy -top {top}", "proc", "flatten", "opt_clean"]
         script += cone_check(spec, row)
+        script += cut_nets(spec)
         # Turn small arrays into flops, so that both copies of them merge
         if spec.get("map_memories"):
             script += ["memory -nomap", "memory_map", "opt_clean"]
@@ -155,6 +175,9 @@ def main():
     if spec.get("outputs"):
         summary.insert(5, f"outputs compared: {', '.join(spec['outputs'])}, the only ones that "
                           f"{spec['changed']} reaches")
+    if spec.get("cut"):
+        summary.insert(5, f"cut to shared inputs: {', '.join(spec['cut'])}, with "
+                          f"{', '.join(spec['expose'])} compared")
     summary += [f"  {line}" for line in lines[-8:]]
     if args.control:
         # The control passes only on a trace, never on a time-out or a tool error
