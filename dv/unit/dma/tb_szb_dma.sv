@@ -973,6 +973,35 @@ module tb_szb_dma;
     reg_write(RegDropCompound, 32'h0);
   endtask
 
+  // Read DROP_COMPOUND as zero, as reset leaves every counter
+  task automatic check_compound_reset(string what);
+    logic [31:0] value;
+    reg_read(RegDropCompound, value);
+    if (value != 0) fail($sformatf("DROP_COMPOUND %0d %s, expected 0", value, what));
+  endtask
+
+  // Keep DROP_COMPOUND through refused accesses, which change nothing
+  task automatic compound_count_kept();
+    logic [31:0] value;
+    bit error;
+    @(posedge clk);
+    cmp_drop <= '1;
+    @(posedge clk);
+    cmp_drop <= '0;
+    repeat (4) @(posedge clk);
+    reg_write(RegStatus, 32'h0, 1);
+    reg_write(12'h1F0, 32'h0, 1);
+    reg_access(0, 12'h1F0, '0, value, error);
+    if (!error) fail("read of an unlisted address not refused");
+    reg_write(RegDropCompound | 12'h2, 32'h0, 1);
+    reg_read(RegDropCompound, value);
+    if (value != 32'(NumBeams)) begin
+      fail($sformatf("DROP_COMPOUND %0d after refused accesses, expected %0d", value, NumBeams));
+    end
+    $display("[%0d] compound drops: kept through refused accesses", cycle);
+    reg_write(RegDropCompound, 32'h0);
+  endtask
+
   // ------------------------------------------------------------------
   // Test sequence
   // ------------------------------------------------------------------
@@ -1013,6 +1042,7 @@ module tb_szb_dma;
       table_fetch(TableBase + 40'hF80, 5, 0, 1);
     join
     $display("[%0d] phase reset: first-cycle register read and table fetch done", cycle);
+    check_compound_reset("after reset");
 
     // Refused register writes
     reg_write(RegStatus, 32'h1, 1);
@@ -1273,6 +1303,7 @@ module tb_szb_dma;
     if (reg_rsp.error || (reg_rsp.rdata != 0)) fail("first read after reset");
     reg_req <= '0;
     @(posedge clk);
+    check_compound_reset("after a reset with lines in flight");
     model_profile(70, 80, 70, 80, 1, 40, 1, 30);
     restart_ring(4);
     format_mode = 2;
@@ -1282,6 +1313,7 @@ module tb_szb_dma;
 
     // Compound drops of several beams in one cycle, alone and beside line traffic
     compound_drops();
+    compound_count_kept();
 
     $display("[%0d] lines sent %0d, published and checked %0d, halts %0d", cycle, lines_sent,
              lines_checked, halt_pulses);
