@@ -302,6 +302,10 @@ out of memory and was started again from its global route.
 - The ring property has no proof row in the mutant table. Its planted fault
   fails the induction step only, and a bounded check from reset to the depth
   of the fault (55 cycles) did not finish in CI time.
+- Mutant row 52 writes one element past the end of the compounding unit's
+  accumulator register array. The language ignores that write, so the row's
+  kill by `cmp_unit` rests on Verilator's handling of it, not on a defined
+  change of the design.
 - The rounding of the delay to 1/64 sample costs -53.2 dB on
   `rf48_linear_full` and -53.7 dB on `rf48_phased_fs4`, just above the
   -54 dB share that the error budget gives one source
