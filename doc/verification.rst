@@ -18,8 +18,8 @@ You run everything from the repository root through these targets:
      - ``scripts/lint.sh``: Verilator ``-Wall`` and slang on ``szb_top`` and ``szb_top_reduced``, with ``SYNCASYNCNET`` as the one waiver
      - yes
    * - ``make test``
-     - both top-level testbenches, then every test of ``dv/tests/tests.list`` through ``dv/run_tests.py``, ``JOBS`` at a time (4 by default), with one log per test in ``build/test_logs``
-     - yes
+     - both top-level testbenches, then every test of ``dv/tests/tests.list`` through ``dv/run_tests.py``, ``JOBS`` at a time (4 by default), with one log per test in ``build/test_logs``, and with ``COVERAGE=1`` every build instrumented for coverage
+     - yes, with ``COVERAGE=1``
    * - ``make elab``
      - ``scripts/elab.sh``: Yosys ``read_slang`` of both tops, then ``hierarchy -check``, no latch after ``proc``, and ``check -assert`` after ``flatten``
      - yes
@@ -31,12 +31,12 @@ You run everything from the repository root through these targets:
      - yes
    * - ``make coverage``
      - ``scripts/coverage.py``, see Coverage
-     - no
+     - yes, with ``COVERAGE_FROM=test``
    * - ``make gls``
      - ``dv/gls/gls.sh``, see Gate-level simulation
      - no
 
-``.ci/run`` installs what it needs and runs the five CI targets with
+``.ci/run`` installs what it needs and runs the six CI targets with
 ``JOBS`` set to half the cores, and to two on four cores or fewer. To run some
 tests of the list, give ``dv/run_tests.py`` parts of their names, for example
 ``python3 dv/run_tests.py top_tx``. A test gets 1,800 s before it is stopped
@@ -119,6 +119,16 @@ rejects up to about one sample of latency earlier than the exact rule, so the
 builder's margin of two samples keeps such a profile inside both. The DUTY
 check across a swap counts two old firings, or 17 for an image committed with
 the GROUP bit.
+
+An image can give its own element map, channel mask and probe ID (``map``,
+``mask`` and ``probe_id``), which the builder checks against the probe ID of
+the case, the one that the testbench puts on ``probe_id_i``. An image with
+``corrupt`` set is written with a fault that a host can commit: ``magic``,
+``image_crc`` or ``list_crc`` flips bit 8 of word 0, 4 or 5, and ``fetch``
+makes the host-memory model answer the image's table fetch with SLVERR. The
+builder then expects the lowest code of the table checks (FETCH_ERROR,
+BAD_MAGIC, BAD_IMAGE_CRC and BAD_LIST_CRC, in the bank image specification)
+and of the validator checks.
 
 The builder writes no samples. ``afe_geometry.txt`` holds the echo geometry
 that the AFE model of the testbench generates its samples from (see AFE and
@@ -291,12 +301,20 @@ line formats that the cases above leave out:
      - a second image steered to 50 degrees, rejected with UNSUPPORTED, its commit written as a line ends
    * - ``commit_reject_segment``
      - a second image with a 4-cycle transmit segment, rejected with TX_LIMIT
+   * - ``commit_reject_magic``, ``commit_reject_image_crc``, ``commit_reject_list_crc``
+     - a second image with its magic word, image CRC or list CRC corrupted, committed with fetch while running and rejected with BAD_MAGIC, BAD_IMAGE_CRC or BAD_LIST_CRC, then a third image queued behind it that passes and swaps at its first boundary
+   * - ``commit_reject_map``, ``commit_reject_mask``, ``commit_reject_probe``
+     - the same with a second image whose element map maps two elements to channel 0 (BAD_MAP), whose mask leaves out an element of its aperture (MASKED_ELEMENT) or whose probe ID is 2 (BAD_PROBE)
+   * - ``commit_reject_fetch``
+     - the same with the table fetch of the second image answered with SLVERR (FETCH_ERROR)
+   * - ``host_stall_full_frame``
+     - a linear frame of 128 lines at a depth of 64 samples, two beams, with AXI4 writes stalled for 330,240 cycles (129 PRIs) after the fourth line, every firing's lines published whole or counted once, no lane error, then 40 lines published after the stall
    * - ``ring_range_entry_bound``
      - a second image whose short line lies at the entry-range bound, rejected with RING_RANGE
    * - ``commit_line_end_long_pri``
      - the commit of ``commit_line_end`` with a PRI of 2,048 frames
    * - ``lane_tlast_before_run``, ``lane_tuser_before_run``, ``lane_stop_before_run``, ``lane_overflow_before_run``
-     - a misplaced ``tlast`` or ``tuser`` on lane 1, every lane stopped for 20 samples, or lane 1 sending regardless of ``tready`` for 64 samples, from AFE sample 300 before RUN, then every line checked and accounted for
+     - a misplaced ``tlast`` or ``tuser`` on lane 1, every lane stopped for 20 samples, or lane 1 sending regardless of ``tready`` for 64 samples, from AFE sample 300 before RUN, then every line checked and accounted for. ``RX_STATUS`` must show lane 1 out of sync in ``lane_tlast_before_run`` and the receiver unlocked in ``lane_stop_before_run``
    * - ``format_ensemble_mix``
      - RF and IQ ensembles of 2, 3, 4, 5, 9 and 17 firings, then one and two beams of RF and of IQ at every decimation, 95 lines
    * - ``drop_size_short_buffer``
@@ -671,7 +689,10 @@ marker in the ``LOCK`` record is the latest first marked group accepted on
 any lane since the last reset.
 
 The host-memory model pairs W beats with AW bursts in order and writes memory
-only for bursts that get an OKAY response. A reset of the block also resets
+only for bursts that get an OKAY response. It answers with SLVERR on an address
+range, on the Nth descriptor write-back, descriptor fetch or data write burst,
+and on every read of one image's table, which the host software sets when it
+places that image. A reset of the block also resets
 the model, which drops every burst in flight. A table fetch reads the image as
 consecutive little-endian words and each list entry as word 0 followed by
 word 1.
@@ -691,6 +712,9 @@ Checks without a model
 * Registers after reset: ID, BUILD, STATUS, RING_DONE, LINES_PUBLISHED and
   DMA_STATUS, the refusals of RUN in holdoff, of unlisted addresses and of a
   window access beyond the image RAM, REFUSED_COUNT, and a strobed write.
+* Transmit registers before the first transmit: TX_LIMITS, TX_DUTY_MAX,
+  TX_WATCHDOG_TIMEOUT, TX_CTRL and TX_STATUS, and a clear key written to
+  TX_CLEAR with no fault latched, which must leave TX_STATUS at zero.
 * Every published descriptor: the buffer address given, bytes written equal
   to the sample count times the sample size rounded up to 16, zero padding,
   zero reserved bits, and no firing and beam published twice.
@@ -748,6 +772,15 @@ The ``tb`` section of a case holds plusargs of the testbench.
    * - ``error_low``, ``error_high``, ``error_descriptor``
      - off
      - SLVERR for an address range (hex), or for the Nth descriptor write-back
+   * - ``error_descriptor_fetch``, ``error_data_write``
+     - off
+     - SLVERR for the Nth descriptor fetch, or for the Nth data write burst
+   * - ``fetch_error_image``
+     - off
+     - SLVERR for every read of that image's table in host memory
+   * - ``rx_status_watch``, ``rx_status_expect``
+     - off
+     - read ``RX_STATUS`` every that many cycles from 16 samples before the lane fault to 256 samples after it, and require a lane ``out_of_sync`` (with the receiver locked throughout) or the receiver ``unlocked``
    * - ``commit2_after_lines``, ``commit2_cycle``
      - off
      - commit the second image while running
@@ -849,6 +882,10 @@ Testbench cases
      - minimum PRI with slow host responses across a bank swap, every header checked against its data
    * - ``tb_descriptor_error``
      - an error response on a descriptor write-back, then a fetch-and-commit while halted and a restart
+   * - ``tb_descriptor_fetch_error``
+     - the same with an error response on the third descriptor fetch
+   * - ``tb_data_write_error``
+     - an error response on the fifth data write burst, its line dropped whole and counted as DROP_BRESP
    * - ``tb_drain_reset``
      - STOP, drain and DMA IDLE with nothing outstanding in host memory, then a planned reset
    * - ``tb_reset_ports``
@@ -995,7 +1032,12 @@ Test plan
 
 ``make test`` runs every test of ``dv/tests/tests.list``. The unit testbenches
 are self-checking against models of their own, written from this
-specification. The top-level cases are checked against the reference model.
+specification. The testbenches of ``cdly``, ``fdly``, ``sum``, ``rxin``,
+``iqd``, ``safe``, ``txbf`` and the pulser model count their errors and give
+their verdict through ``dv/unit/szb_unit_check.svh``, which passes a run only
+when it checked something and counted no error. The testbenches of ``dgen``,
+``valid``, ``cfg`` and ``dma`` keep verdict code of their own. The top-level
+cases are checked against the reference model.
 A test in ``dv/tests/known_failures.txt`` still runs, and its failure is
 reported without failing the target.
 
@@ -1023,9 +1065,11 @@ reported without failing the target.
    * - ``rxin_unit``
      - lane skew and jitter, a dropped group, misplaced ``tlast`` and ``tuser``, overflow, every lane stopped and restarted at another marker phase, DC removal in both modes, saturation counters, map and mask switching at the start frame
    * - ``dma_unit``
-     - host back-pressure and stalls, queue overflow, no free buffer, small buffers, BRESP errors, descriptor errors with table fetch and restart (DR-10), drain and reset in traffic (DR-11)
+     - host back-pressure and stalls, queue overflow, no free buffer, small buffers, BRESP errors, descriptor errors with table fetch and restart (DR-10), drain and reset in traffic (DR-11), the group size in descriptor word 3, compound drops of several beams in one cycle
    * - ``iqd_unit``
      - RF bypass and IQ at every decimation against its own model, an impulse and a step, the NCO phase, saturation, latency and the error against float64
+   * - ``cmp_unit``
+     - the compounding rules against a reference in the testbench: random groups of 2 to 16 lines with singles between them, every shift, IQ and RF, saturation of both halves, cuts, lines that break the group order, the fixed latency of every sample, reset inside a line and between the lines of a group with a line in the first cycle after it, four beams of IQ at full line length and one sample per frame with 16 lines per group, from random initial state
    * - ``safe_unit``
      - random requests against its own model, each violation with every channel pulsing, clamp time, holdoff, clears, reset in a burst
    * - ``txbf_unit``
@@ -1418,7 +1462,8 @@ Proofs of the bank and line properties
 Three files of ``dv/formal`` prove that a bank swaps only at a firing boundary
 after a validator pass (``bank_swap``), that no line carries two bank tags
 (``line_bank``) and that every line is written whole or counted as dropped
-(``line_whole``). ``make formal`` runs them with the other proofs, and you run
+(``line_whole``). The last two include ``szb_cmp``, so they cover compound
+lines and cut groups. ``make formal`` runs them with the other proofs, and you run
 one file with ``python3 scripts/formal.py line_whole``. Each harness
 instantiates the units unchanged in a small configuration built from
 ``szb_cfg_t``, drives their other ports from free inputs, and states each
@@ -1447,32 +1492,59 @@ top-level tests.
    * - ``line_bank/chain``
      - bounded, 40 cycles
      - PASS
-     - 63.2 s
-     - 23 s
+     - 58.3 s
+     - 28 s
    * - ``line_bank/chain_cover``
      - cover, 40 cycles
      - PASS
-     - 26.8 s
-     - 9 s
+     - 26.1 s
+     - 11 s
+   * - ``line_bank/cmp``
+     - abc pdr, unbounded
+     - PASS
+     - 28.2 s
+     - 12 s
+   * - ``line_bank/cmp_cover``
+     - cover, 30 cycles
+     - PASS
+     - 21.0 s
+     - 8 s
    * - ``line_bank/dma``
      - bounded, 20 cycles
      - PASS
-     - 46.1 s
-     - 17 s
-   * - ``line_whole/bmc``
-     - bounded, 20 cycles
-     - PASS
-     - 107.9 s
-     - 39 s
-   * - ``line_whole/cover``
+     - 54.9 s
+     - 24 s
+   * - ``line_bank/dma_cover``
      - cover, 20 cycles
      - PASS
-     - 93.4 s
-     - 34 s
+     - 50.7 s
+     - 21 s
+   * - ``line_whole/cmp``
+     - abc pdr, unbounded
+     - PASS
+     - 22.5 s
+     - 8 s
+   * - ``line_whole/cmp_cover``
+     - cover, 30 cycles
+     - PASS
+     - 42.6 s
+     - 18 s
+   * - ``line_whole/bmc``
+     - bounded, 21 cycles
+     - PASS
+     - 168.4 s
+     - 79 s
+   * - ``line_whole/cover``
+     - cover, 21 cycles
+     - PASS
+     - 187.7 s
+     - 100 s
 
 The wall times were measured on a machine whose eight cores were shared with
 about 40 other processes. The CPU times are those that SymbiYosys reports for
-the task.
+the task. The ``line_bank`` and ``line_whole`` rows were measured again with
+``python3 scripts/formal.py line_bank line_whole --jobs 2`` when those proofs
+came to include ``szb_cmp``, at a load of about 21 on the eight cores.
 
 Bank swap
 ~~~~~~~~~
@@ -1509,10 +1581,12 @@ and the top-level commit cases cover them.
 Line bank
 ~~~~~~~~~
 
-The path from the firing announcement to the descriptor is proved in two parts
-joined by one interface invariant: at the output of ``szb_iqd`` the first
+The path from the firing announcement to the descriptor is proved in three
+parts joined by interface invariants. At the output of ``szb_iqd`` the first
 sample of a line carries the bank of the last firing announcement, and every
-later sample of the line carries the same bank.
+later sample of the line carries the same bank. At the output of ``szb_cmp``
+every sample of a line carries one bank, which for a compound line is the bank
+of every firing of its group.
 
 The ``chain`` task states the invariant on ``szb_sum`` and ``szb_iqd`` with two
 beams and two slices. The firing announcement, the load bus, the partial sums
@@ -1521,7 +1595,7 @@ chosen freely on a beam chosen freely is followed at the demodulator output.
 The assumptions follow the receive chain:
 
 * a partial comes at most once per frame and never while the profile loads;
-* a line starts after the previous one ended;
+* a line starts after the previous one ended, and a firing has one line;
 * a firing is announced only when no line is in the summation or the
   demodulator, because a line is complete before the next boundary (Line
   output in the specification).
@@ -1537,16 +1611,55 @@ carries the bank of the last firing) and of ``szb_iqd`` (every sample of a line
 carries the bank of its first sample), in ``make -C dv/unit/iqd test`` and the
 top-level IQ cases.
 
+The ``cmp`` task states the second invariant on ``szb_cmp`` with two beams and
+an accumulator of two entries (``szb_line_cmp_formal``). The samples with
+every tag field and the cut are free. It assumes the first invariant in the
+form that matters here, together with the sequencer's rule that a swap inside
+a group cuts it: the bank of a beam's lines changes only where no group is
+open. A reference of the compounding rules in the harness decides, per beam,
+which lines are published and which firings form each compound line, and
+delays that decision by the unit's latency. The assertions say that a sample
+leaves the unit exactly when the reference publishes it, with the bank of its
+line's last firing, and that every firing of a compound line has that bank.
+abc pdr proves them without a bound. The cover task reaches the end of a compound
+IQ line of bank 1 in step 19. The concurrent forms are ``a_group_bank`` and
+``a_out_bank`` in ``szb_cmp_beam``.
+
 The ``dma`` task uses the line output harness with ``LINE_BANK`` defined. It
 assumes the invariant at the port of ``szb_dma`` and asserts that the
 descriptor written back for the chosen line carries the bank of its first
-sample, within the bound of the line output proof. Its concurrent form is
-``a_bank_kept`` in ``szb_dma_linebuf``.
+sample. The bound is 20 cycles, which holds the first publication, and the
+``dma_cover`` task reaches the descriptor of an IQ line of bank 1 within it. Its concurrent form is ``a_bank_kept`` in ``szb_dma_linebuf``.
 
 Line output
 ~~~~~~~~~~~
 
-``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 4-beat
+The property is proved in two parts joined at the port between ``szb_cmp`` and
+``szb_dma``, where a compound line is an ordinary line whose header carries
+its group size.
+
+The ``cmp`` task of ``line_whole`` uses the harness of the ``cmp`` task of
+``line_bank`` without ``LINE_BANK``. Its assumptions are the frame spacing and
+framing of each beam's lines, and a cut only between lines. The reference of
+the compounding rules counts, per beam, the drops that the rules owe: a cut
+group, a group cut by a single or first line, and a discarded middle or last
+line, with the cut of a boundary applied before a line that starts in the same
+cycle. The assertions say that:
+
+* every sample of a published line, single or compound, leaves the unit after
+  the fixed latency with its first and last marks, and no other sample leaves,
+  so a line is published whole;
+* ``drop_o`` never pulses without a drop owed, so no drop is counted twice;
+* every owed drop has been counted within three cycles of its cause.
+
+abc pdr proves them without a bound. The cover task reaches a cut group's
+count in step 5, two counts owed at once (a cut and a discarded line in one
+cycle) in step 13 and the end of a compound line of three firings in step 29. The
+concurrent forms are ``a_fixed_latency``, ``a_pending_bound`` and the group
+order assertions in ``szb_cmp_beam`` and the line accounting of the unit
+test.
+
+``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 2-beat
 output buffer and no table fetch. It enables the writer and gives two
 descriptors through the register bus. The samples with every header field,
 AWREADY, WREADY, ARREADY, the B and R responses and the descriptor contents are
@@ -1569,23 +1682,32 @@ responses at the AXI port, and asserts that:
   the last response;
 * a drop comes only after every issued burst has its response, and no burst
   follows the decision;
-* the descriptor gives the bytes and samples written and sets DONE;
+* the descriptor gives the bytes written, the group size of the line's header
+  in word 3, and the samples written, and sets DONE;
 * the line is resolved by exactly one event, and it is resolved whenever the
   unit is idle;
 * a drop names exactly one cause, and each drop counter and
   ``LINES_PUBLISHED`` hold exactly their events;
+* ``DROP_COMPOUND`` holds exactly the compound drops of ``cmp_drop_i``, which
+  is free, and each of them raises LINE_DROP;
 * lines resolved never pass lines started, and equal them when the unit is
   idle.
 
 The shortest path from reset to a published line takes 19 cycles: ENABLE and
 RING_PROD are written, one descriptor is fetched, a one-beat line is written
-and answered, and its descriptor is written back and answered. The cover task
-reaches it, and a drop at the first sample, a drop for an error response and a
-failed write-back, within the bound of 20 cycles. The proof therefore covers
-every interleaving of the first lines up to their publication or drop. Longer
-lines, several beams, queue overflow, drain, halt and restart, and long write
-stalls lie beyond the bound. A run with two beams did not reach 20 cycles in
-the time budget. They are left to ``make -C dv/unit/dma test``, whose
+and answered, and its descriptor is written back and answered. The bound of 21
+cycles is the smallest at which the cover task reaches a drop of every cause.
+It reaches a compound drop in step 2, DROP_NOBUF in 3, DROP_HALTED and
+DROP_SIZE in 9, DROP_BRESP in 18, a published RF line, a published IQ line, a
+published line of a 16-firing group and a failed write-back in 19, and
+DROP_OVERFLOW in 20, when a line overflows its 2-beat queue. The output buffer
+has 2 beats rather than 4 so that the overflow falls within the bound, and
+with 4 beats it is reached only in step 28, where the bounded proof had not
+passed step 26 after 7 minutes on the shared machine. The proof therefore covers every
+interleaving of the first lines up to their publication or drop of any cause.
+Longer lines, several beams, drain, halt and restart, and long write stalls lie
+beyond the bound. A run with two beams did not reach 20 cycles in the time
+budget. Steps count cycles from reset, which is step 0. They are left to ``make -C dv/unit/dma test``, whose
 accounting assertions (``a_never_twice``, ``a_all_resolved``,
 ``a_publish_whole`` and ``a_event_exclusive``) are the concurrent forms.
 
@@ -1623,7 +1745,7 @@ applied to a copy of the repository and never to the product.
      - ``bank_q <= !firing_i.bank;``
      - ``line_bank/chain``
      - fails, ``a_first_bank`` in step 12
-   * - ``rtl/dma/szb_dma_linebuf.sv`` 646
+   * - ``rtl/dma/szb_dma_linebuf.sv`` 647
      - ``rec_tag_q[desc_beam_i][head].bank,``
      - ``rec_tag_q[desc_beam_i][rec_index(tail_q[desc_beam_i] - 1'b1)].bank,``
      - ``line_bank/dma``
@@ -1633,6 +1755,26 @@ applied to a copy of the repository and never to the product.
      - ``end else if (1'b0) begin``
      - ``line_whole/bmc``
      - fails, ``a_queue_whole`` in step 18
+   * - ``rtl/dma/szb_dma_linebuf.sv`` 639
+     - ``desc_o[96+:32] = {27'b0, rec_tag_q[desc_beam_i][head].group_size};``
+     - ``desc_o[96+:32] = '0;``
+     - ``line_whole/bmc``
+     - fails, ``a_desc_fields`` in step 16
+   * - ``rtl/cmp/szb_cmp_beam.sv`` 103
+     - ``assign open_now = open_q && !cut_q;``
+     - ``assign open_now = open_q;``
+     - ``line_whole/cmp``
+     - fails, ``a_counted_once`` in step 6
+   * - ``rtl/cmp/szb_cmp_beam.sv`` 103
+     - ``assign open_now = open_q && !cut_q;``
+     - ``assign open_now = open_q;``
+     - ``line_bank/cmp``
+     - fails, ``a_published_only`` and ``a_group_bank`` in step 19
+   * - ``rtl/cmp/szb_cmp_beam.sv`` 340
+     - ``if (round_q.first) begin``
+     - ``if (round_q.last) begin``
+     - ``line_bank/cmp``
+     - fails, ``a_line_bank`` in step 9
 
 Proofs of the safety and ring properties
 ----------------------------------------
@@ -1824,25 +1966,37 @@ note beside the table (Mutants) gives the outcome of every row.
 Coverage
 --------
 
-``make coverage`` runs ``scripts/coverage.py`` outside CI. It builds every
-Verilator testbench of ``dv/tests/tests.list`` again with line, toggle and
-covergroup coverage in ``build/coverage``, runs the tests, merges their data
-files with ``verilator_coverage`` in parallel groups, writes
-``build/coverage/merged.info`` and prints a table per RTL unit and the
-covergroup bins. To run a subset, name tests by part of their name, for
-example::
+Coverage is measured on the runs of ``make test``, so CI runs the test list
+once. ``make test COVERAGE=1`` first runs ``scripts/coverage.py --prepare``,
+which puts a ``verilator`` of its own first on the path in
+``build/coverage/bin``. That wrapper adds the coverage options to every
+Verilator build of the tests and gives every run its own data file in
+``build/coverage/data``, so the test list and the unit Makefiles run
+unchanged. The reduced top-level testbench and the unit testbenches count
+lines, branches and covergroups. The full top-level testbench counts
+covergroups only, because its line instrumentation does not build in the time
+of a CI run (an earlier attempt had not finished after 48 minutes). The
+full-build cases therefore add covergroup bins but no line or branch figures.
+Testbench code counts no lines but keeps its covergroups. Toggles are counted
+only with ``--toggle``. ``dv/run_tests.py`` writes the verdict of every test
+to ``build/coverage/tests.txt``.
+
+``make coverage COVERAGE_FROM=test`` then reports the data that
+``make test COVERAGE=1`` left. It fails when a simulated test of the list was
+not run, failed or left no data file, when a unit is below 90% of its lines
+or branches without a reason, when a covergroup bin is neither hit nor
+excluded with a reason, or when a line of a data file cannot be parsed. Tests
+that build no RTL are not measured, and the report names them.
+
+Without ``COVERAGE_FROM=test``, ``make coverage`` builds and runs the tests
+itself in ``build/coverage`` and reports them in the same way. To run a
+subset, name tests by part of their name, for example::
 
     make coverage COVERAGE_TESTS="safe_unit top_tx"
 
-The script puts a ``verilator`` of its own first on the path, which adds the
-coverage options to every build and gives every run its own data file, so the
-test list and the unit Makefiles run unchanged. Testbench code counts no lines
-or toggles but keeps its covergroups. Tests that build no RTL are skipped.
 When ``COVERAGE_BIG_LOCK`` names a lock file, the build of the full top-level
-testbench waits for it. A selected test that fails or leaves no data file
-fails the target, and so does a line of a data file that the script cannot
-parse. The data of tests that were not selected is kept, so runs of subsets
-add up. Remove ``build/coverage`` for a fresh start.
+testbench waits for it. The data of tests that were not selected is kept, so
+runs of subsets add up. Remove ``build/coverage`` for a fresh start.
 
 Lines and branches count once per source position, summed over every
 instance, both builds and every test. A source line counts as covered when
@@ -1863,8 +2017,8 @@ nothing:
      - recovery arm that only a corrupted state register reaches, because every state is named
    * - the arctangent table of ``szb_dgen_cordic.sv``, and ``if`` arms that return from a function (``szb_fifo.sv``, ``szb_dma_pool.sv``, ``szb_txbf_group.sv``, ``szb_valid_rx.sv``)
      - Verilator 5.052 does not count these points, so they read 0 although they run
-   * - covergroup bins: the 16-bit descriptor count wrap, four crosses of ``cg_commit`` that cannot occur, seven validator codes that no top-level case can produce, three beams
-     - each with its reason in the file (the unit tests that reach the codes are named there)
+   * - covergroup bins: the 16-bit descriptor count wrap, four crosses of ``cg_commit`` that cannot occur, three beams
+     - each with its reason in the file
 
 Covergroups
 ~~~~~~~~~~~
@@ -1914,13 +2068,11 @@ release of reset, so that the commits and ensembles are classified in its
 Results
 ~~~~~~~
 
-The figures below come from one coverage run of the RTL at commit
-``61111da``, the commit before the coarse-delay control copies. The run
-measured the twelve unit tests, in which ``cfg_unit`` now includes the
-sequencer test ``tb_seq``. It also measured the 42 reduced top-level cases of
-``dv/tests/tests.list`` at that commit and 12 reduced cases added to the list
-since. The report merged 79 data files and applied the exclusions above.
-Toggles are given for information and have no target.
+The figures below come from ``make coverage COVERAGE_FROM=test`` in a run of
+``.ci/run`` on a clean clone. It reported the data of the 94 tests of the list
+that build RTL, 107 data files in all: the unit tests, the reduced cases with
+lines, branches and covergroups, and the nine full-build cases with
+covergroups only. Toggles were not counted.
 
 .. list-table::
    :header-rows: 1
@@ -1928,260 +2080,95 @@ Toggles are given for information and have no target.
    * - unit
      - lines
      - branches
-     - toggles
    * - ``rxin``
      - 160 of 160 (100.0%)
      - 105 of 106 (99.1%)
-     - 10,905 of 11,264 (96.8%)
    * - ``cdly``
-     - 93 of 93 (100.0%)
-     - 52 of 52 (100.0%)
-     - 3,874 of 4,104 (94.4%)
+     - 132 of 132 (100.0%)
+     - 66 of 66 (100.0%)
    * - ``dgen``
      - 204 of 204 (100.0%)
      - 126 of 126 (100.0%)
-     - 17,985 of 19,632 (91.6%)
    * - ``fdly``
      - 23 of 23 (100.0%)
      - 44 of 44 (100.0%)
-     - 4,897 of 4,996 (98.0%)
    * - ``sum``
      - 38 of 38 (100.0%)
      - 42 of 42 (100.0%)
-     - 4,616 of 4,840 (95.4%)
    * - ``iqd``
      - 78 of 78 (100.0%)
      - 94 of 94 (100.0%)
-     - 5,361 of 5,536 (96.8%)
    * - ``txbf``
      - 96 of 96 (100.0%)
      - 38 of 38 (100.0%)
-     - 4,687 of 4,926 (95.1%)
    * - ``safe``
      - 54 of 56 (96.4%)
      - 32 of 32 (100.0%)
-     - 5,246 of 5,356 (97.9%)
    * - ``seq``
      - 36 of 36 (100.0%)
      - 26 of 26 (100.0%)
-     - 1,055 of 1,396 (75.6%)
    * - ``cfg``
      - 267 of 276 (96.7%)
      - 149 of 154 (96.8%)
-     - 9,751 of 10,802 (90.3%)
    * - ``valid``
      - 412 of 413 (99.8%)
      - 274 of 280 (97.9%)
-     - 15,649 of 16,352 (95.7%)
    * - ``dma``
      - 306 of 306 (100.0%)
      - 217 of 222 (97.7%)
-     - 13,071 of 15,914 (82.1%)
    * - ``prim``
      - 19 of 19 (100.0%)
      - 18 of 18 (100.0%)
-     - 2,701 of 2,728 (99.0%)
    * - ``top``
      - no line points
      - no branch points
-     - 2,823 of 3,316 (85.1%)
 
 Every unit with line and branch points meets the target of 90% of lines and
 of branches. ``top`` has no line or branch points, so the report marks it as
-not measured and gives only its toggles.
+not measured.
 
-The run did not measure the eight full-build cases, because the instrumented
-full testbench was still not built when the first run was stopped after 48
-minutes. Nor did it measure ``top_ring_range_entry_bound``, which was added
-with the 12 measured cases but failed in both attempts and left no data file.
-The cases added after the run were not measured either. These are the seeded
-random cases ``top_random_*``, ``top_duty_across_swap`` and
-``top_duty_across_swap_pass``. The measured RTL predates the coarse-delay
-control copies, the only RTL change since ``61111da``, so the ``cdly`` row
-describes the coarse delay without them.
+The covergroups hit 109 of their 118 bins. The nine bins not hit are all
+excluded with the reasons above: the 16-bit descriptor count wrap, the four
+crosses of ``cg_commit`` that cannot occur, and IQ at decimation 1, 2, 4 and
+8 with three beams. The reason of the last four, that no case plays three
+beams, is a limit of the case list rather than of the design.
+``full128_linear`` plays three beams of RF, so ``cp_beams.three`` is hit and
+its rule matches nothing.
 
-The lines and branches that were not hit are listed below as the log gives
-them. The source files in the table have not changed since ``61111da``, so
-the line numbers also hold for the current tree.
+Seven validator codes and eleven other bins that earlier runs did not hit are
+reached as follows:
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
-     - file
-     - not hit
-   * - ``cfg``
-     - ``szb_cfg_commit.sv``
-     - the ``if`` branch at 171, the ``if`` and ``else`` branches at 172, the
-       ``if`` branch at 247, the ``?:`` then-branch at 270, and the lines of
-       the ``if`` arm at 213 and of the ``else`` arm at 231
-   * - ``cfg``
-     - ``szb_cfg_regs.sv``
-     - lines 318 to 322, the reads of ``COMMIT_IMAGE_ADDR_HI``,
-       ``COMMIT_IMAGE_WORDS``, ``COMMIT_LIST_ADDR_LO``,
-       ``COMMIT_LIST_ADDR_HI`` and ``COMMIT_LIST_ENTRIES``
-   * - ``dma``
-     - ``szb_dma_linebuf.sv``
-     - the ``if`` branch at 164, the ``else`` branches at 321 and 462, and
-       the ``?:`` else-branch at 581
-   * - ``dma``
-     - ``szb_dma_regs.sv``
-     - the ``?:`` then-branch at 255, the saturating arm of ``saturate``
-   * - ``rxin``
-     - ``szb_rxin_regs.sv``
-     - the ``else`` branch at 204
-   * - ``safe``
-     - ``szb_safe.sv``
-     - the lines of the ``if`` arm at 266, which saturates the live duty
-       estimate (two lines)
-   * - ``valid``
-     - ``szb_valid.sv``
-     - the ``?:`` then-branch at 481
-   * - ``valid``
-     - ``szb_valid_duty.sv``
-     - the ``?:`` then-branch at 297 and the ``if`` branch at 391
-   * - ``valid``
-     - ``szb_valid_geom.sv``
-     - the ``?:`` else-branch at 127 and the ``?:`` then-branch at 280
-   * - ``valid``
-     - ``szb_valid_list.sv``
-     - the ``else`` branch at 167
-   * - ``valid``
-     - ``szb_valid_rx.sv``
-     - the line of the ``elsif`` arm at 156
-
-Neither the log nor the exclusion file gives a reason for any of these
-points, so for each the reason is not established. The exclusion file does
-exclude the ``if`` lines of ``offset_clamped`` in ``szb_valid_rx.sv``, because
-Verilator 5.052 never counts an ``if`` arm that returns from a function, but
-the point at 156 keeps a line that this rule does not match.
-
-The covergroups hit 89 of their 118 bins:
-
-.. list-table::
-   :header-rows: 1
-
-   * - covergroup
-     - bins hit
-   * - ``cg_commit``
-     - 19 of 23
-   * - ``cg_result``
-     - 9 of 16
-   * - ``cg_fault``
-     - 5 of 5
-   * - ``cg_clear``
-     - 3 of 4
-   * - ``cg_format``
-     - 17 of 29
-   * - ``cg_drop``
-     - 4 of 5
-   * - ``cg_ring``
-     - 2 of 4
-   * - ``cg_lane``
-     - 7 of 9
-   * - ``cg_ensemble``
-     - 23 of 23
-
-Of the 29 bins not hit, 18 have a reason in the exclusion file, which the log
-prints beside each:
-
-.. list-table::
-   :header-rows: 1
-
-   * - bins not hit
-     - reason in the exclusion file
-   * - ``cg_ring.cp_event.count_wrap``
-     - the 16-bit descriptor count wraps after 65,536 lines, far more than
-       any case publishes
-   * - ``cg_commit.x_position_swap``, ``idle_x_first`` and ``idle_x_later``
-     - cannot occur, because a write classed ``idle`` comes before the first
-       firing of its epoch, so no firing precedes it and its swap is classed
-       ``none``
-   * - ``cg_commit.x_position_swap``, ``after_last_firing_x_first`` and
-       ``after_last_firing_x_later``
-     - cannot occur, because no firing starts after a write classed
-       ``after_last_firing``, so it has no boundary to swap at and its swap
-       is classed ``none``
-   * - ``cg_result.cp_code``, ``bad_magic``, ``bad_image_crc`` and
-       ``bad_list_crc``
-     - the case builder writes only well-formed images, so no top-level case
-       corrupts the magic word, the image CRC or the list CRC (``cfg_unit``
-       expects all three codes)
-   * - ``cg_result.cp_code.bad_probe``
-     - the case builder predicts every image against its own probe ID, so it
-       cannot expect BAD_PROBE for a second image (``cfg_unit`` expects
-       BAD_PROBE)
-   * - ``cg_result.cp_code.fetch_error``
-     - the testbench skips the second commit when a read error range is set,
-       so no top-level case fails a fetch (``cfg_unit`` expects FETCH_ERROR)
-   * - ``cg_result.cp_code``, ``bad_map`` and ``masked_element``
-     - the element map and the channel mask are set per case, not per image,
-       so an image that fails on them leaves no passing image to run the
-       case (``valid_unit`` expects both codes)
-   * - ``cg_format.cp_beams.three`` and the five crosses
-       ``cg_format.x_shape_beams.*_x_three``
-     - no case plays three beams, and only the full build has more than two
-
-The other eleven bins have no reason in the exclusion file, and the log
-marks them as not hit with no reason listed:
-
-.. list-table::
-   :header-rows: 1
-
-   * - bins not hit
-     - event
-     - reason
+   * - bins
+     - reached by
+   * - ``cg_result.cp_code``: ``fetch_error``, ``bad_magic``, ``bad_image_crc``, ``bad_list_crc``, ``bad_map``, ``masked_element``, ``bad_probe``
+     - ``commit_reject_fetch``, ``commit_reject_magic``, ``commit_reject_image_crc``, ``commit_reject_list_crc``, ``commit_reject_map``, ``commit_reject_mask``, ``commit_reject_probe``
    * - ``cg_clear.cp_outcome.no_fault``
-     - a ``TX_CLEAR`` with no fault latched
-     - not established
-   * - ``cg_lane.cp_event.lane_out_of_sync`` and
-       ``cg_lane.cp_event.realigned``
-     - a lane out of sync and a realignment, seen in ``RX_STATUS``
-     - not established
+     - the clear written with no fault latched before the first transmit of every transmitting case
+   * - ``cg_lane.cp_event.lane_out_of_sync`` and ``cg_lane.cp_event.realigned``
+     - the ``RX_STATUS`` reads of ``lane_tlast_before_run`` and ``lane_stop_before_run``
    * - ``cg_drop.cp_reason.bresp``
-     - ``DROP_BRESP``
-     - not established
+     - ``tb_data_write_error``
    * - ``cg_ring.cp_event.fetch_error``
-     - a descriptor fetch error
-     - not established
-   * - ``cg_format.cp_beams.four`` and the five crosses
-       ``cg_format.x_shape_beams.*_x_four``
-     - a firing with four beams, in RF and in IQ at decimation 1, 2, 4 and 8
-     - only the full build has more than two beams, and its cases were not
-       measured
+     - ``tb_descriptor_fetch_error``
+   * - ``cg_format.cp_beams.four`` and the five crosses ``cg_format.x_shape_beams.*_x_four``
+     - the full-build cases, ``full128_linear`` for RF and ``iq_decimation_full`` for IQ
+
+The report of this run did not list the lines and branches that were not hit
+(``--missed`` was not given), so their positions and reasons are not
+established here.
 
 Run time
 ~~~~~~~~
 
-``make coverage`` is not part of ``.ci/run``. The run above was made on a
-machine at a load average of 25 to 30, in the following steps:
-
-.. list-table::
-   :header-rows: 1
-
-   * - step
-     - command
-     - time
-   * - unit tests and the first 11 reduced cases
-     - ``python3 scripts/coverage.py --out build/coverage-run --jobs 3
-       --build-jobs 3 --big-lock <lock file>``
-     - The instrumented reduced testbench took 1,824 s of wall time and
-       1,533 s of CPU time to build. The run was stopped after 48 minutes,
-       before the full testbench was built.
-   * - the 31 remaining reduced cases of that time
-     - the same script with ``--list`` naming them
-     - The cases took 383 s of wall time and 557 s of CPU time.
-   * - report
-     - ``python3 scripts/coverage.py --report-only --out build/coverage-run
-       --jobs 3 --missed --bins``
-     - The report took 66 s, 60 s of it to merge the 79 data files.
-
-The 12 added cases ran afterwards in smaller batches of the same script. The
-first two steps used about 4,800 s of CPU time over 57 tests and builds. That
-is more than an hour of CPU time even without the full-build cases, whose
-testbench was not built within the 48 minutes of the first step. This is why
-coverage stays outside ``.ci/run``, and you run it with ``make coverage`` when
-you need it.
+In that run of ``.ci/run``, ``make test COVERAGE=1`` took 3,168 s of wall time
+on a machine whose other six cores ran other builds (load average 13 to 19).
+The 97 tests took 1,482 s of it and 2,416 s of CPU time, and the two
+instrumented testbench builds the other 1,686 s.
+``make coverage COVERAGE_FROM=test`` took 9 s, 7 s of it to merge the 107 data
+files.
 
 Gate-level simulation
 ---------------------
