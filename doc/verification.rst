@@ -245,6 +245,9 @@ the same format.
    * - ``iq_decimation_full``
      - full
      - IQ at decimations 1, 2, 4 and 8 with four beams, four NCO frequencies, counts that are not multiples of the decimation
+   * - ``beams_three_full``
+     - full
+     - three beams per firing in RF and in IQ at decimations 1, 2, 4 and 8 (the three-beam bins of ``cg_format``)
    * - ``iq_doppler_interleave``
      - reduced
      - B-mode RF lines interleaved with a four-firing Doppler IQ ensemble on another receive profile and PRI

@@ -299,9 +299,6 @@ out of memory and was started again from its global route.
   did not build within 48 minutes in an earlier attempt, far beyond the time
   of a CI run. The line and branch figures come from the unit tests and the
   reduced cases.
-- The exclusion of the three-beam bins of `cg_format` gives as its reason
-  that no case plays three beams. That is a limit of the case list, not of
-  the design, which plays three beams in the full build.
 - The host software of the top-level testbench is compiled at -O0, because
   Verilator inlines all of its tasks into one coroutine of over 100,000 lines
   whose optimization took most of each testbench build. The RTL is still
