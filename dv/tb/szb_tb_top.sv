@@ -74,7 +74,8 @@ module szb_tb_top;
       .lane_req_o      (lane_req),
       .lane_rsp_i      (lane_rsp),
       .transmit_i      (transmit),
-      .transmit_cycle_i(transmit_cycle)
+      .transmit_cycle_i(transmit_cycle),
+      .pulser_i        (pulser)
   );
 
   // Pulser with its own checks, which times the echoes of the AFE model
