@@ -1395,7 +1395,7 @@ middle line, late count and final count, each of which must fail.
      - a swap from a compound list to a list of singles, the cut counted by the first line after the swap (DR-20)
    * - ``cmp_stop_run``
      - reduced
-     - STOP in mid-group and RUN, the cut group counted once and the next group whole (DR-18)
+     - STOP in mid-group and RUN, the cut group counted once and the next group whole (DR-18); a host lag of 6,000 cycles per line puts the STOP after the next group's first boundary
    * - ``cmp_fault_run``
      - reduced
      - a forced BURST fault in mid-group, clear and RUN (DR-18)
@@ -1404,13 +1404,75 @@ middle line, late count and final count, each of which must fail.
      - a probe change in a burst in mid-group, a commit for the new probe and RUN (DR-18)
    * - ``cmp_host_stall``
      - reduced
-     - AXI4 writes stalled for 50,000 cycles during compound lines, lines dropped whole and counted
+     - AXI4 writes stalled for 400,000 cycles from the middle of a group, with lines of 2,048 samples, compound lines dropped whole and counted
    * - ``cmp_reset_mid_group``
      - reduced
-     - reset in mid-group, an access in the first cycle after it, and a second session with whole groups
+     - reset 15,000 cycles after the first data write of a compound line, which by the list's PRIs falls in the next group's first firing, an access in the first cycle after it, and a second session with whole groups
    * - ``cmp_plane_max_latency``
      - reduced
      - plane waves at ``L = 1,021``, the largest latency that the validator accepts for the pairs, bit-exact with no DELAY_RANGE, then ``L = 1,022`` rejected with RING_RANGE
+
+The reduced cases were run on the integrated design with
+``python3 dv/run_tests.py --jobs 3`` and their names. Every line matched the
+model bit for bit, and every commit figure, cut and count below is the one
+the model gives. The wall times are those of the three-job run on a shared
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - result
+     - what the run showed
+     - wall time
+   * - ``cmp_interleave``
+     - pass
+     - 16 lines, ``CMP_SAT_COUNT`` 36, CMP_SAT on the clipped group's lines
+     - 13 s
+   * - ``cmp_commit_cut``
+     - pass
+     - swap at the first boundary (firing 6), group cut, ``DROP_COMPOUND`` 2 by the first line after it, no mixed-bank line, no skipped firing
+     - 20 s
+   * - ``cmp_commit_group``
+     - pass
+     - swap at firing 9 after waiting three boundaries with a group open, ``DROP_COMPOUND`` 0
+     - 16 s
+   * - ``cmp_commit_repeat``
+     - pass
+     - three GROUP swaps, 20 compound lines and no group cut while running
+     - 32 s
+   * - ``cmp_swap_to_singles``
+     - pass
+     - group cut at the swap (firing 6), ``DROP_COMPOUND`` 2 read after the first single line
+     - 11 s
+   * - ``cmp_stop_run``
+     - pass
+     - group cut by the STOP at firing 6 and counted once, next group whole, final STOP cut counted, ``DROP_COMPOUND`` 4
+     - 18 s
+   * - ``cmp_fault_run``
+     - pass
+     - group cut by the BURST fault at firing 6, next group whole, ``DROP_COMPOUND`` 2
+     - 18 s
+   * - ``cmp_probe_run``
+     - pass
+     - group cut by the holdoff at firing 6, new probe's list from entry 0, ``DROP_COMPOUND`` 2
+     - 18 s
+   * - ``cmp_host_stall``
+     - pass
+     - 10 lines published and 6 dropped and counted
+     - 53 s
+   * - ``cmp_reset_mid_group``
+     - pass
+     - 2 lines before the reset, 6 after it, ``DROP_COMPOUND`` 0 after the reset
+     - 16 s
+   * - ``cmp_plane_max_latency``
+     - pass
+     - ring distance 1,023 on an active tap, no DELAY_RANGE, ``L = 1,022`` rejected with RING_RANGE
+     - 19 s
+
+The RF figures of the reduced cases are printed but not required, because a
+16-element aperture cannot reach 48 dB. The full-build cases are in the test
+list but were not run here (see the known issues).
 
 Proofs of the bank and line properties
 --------------------------------------
