@@ -27,16 +27,17 @@ SystemVerilog.
                                                    waveforms    code, watchdog, clamp
 ```
 
-## Release 1.0
+## Contents
 
 Release 1.0 contains the whole receive path (lanes to published lines, four
 beams per firing, RF or IQ), the transmit path with the safety limiter, the
 double-banked profiles with the validator, the commit queue and the firing
 sequencer, the APB4 registers with the C header `sw/szb_regs.h`, the AXI4 DMA,
 the specification in `doc/`, the Python reference model and the testbenches,
-six SymbiYosys proofs and the mutant table. The known issues below are part of
-the release. Not in this release: coherent plane-wave and diverging-wave
-compounding, the 256-channel build that cascades partial sums between two
+six SymbiYosys proofs and the mutant table. Since then the block has gained
+coherent plane-wave and diverging-wave compounding across firings
+(`doc/compounding.rst`). The known issues below are part of the block. Not
+yet built: the 256-channel build that cascades partial sums between two
 chips, coded excitation with pulse compression, per-region sound-speed
 correction, and dead-element detection with aperture re-weighting.
 
@@ -68,6 +69,15 @@ correction, and dead-element detection with aperture re-weighting.
   transmit limits, transmit end and list duty, also across a swap), a
   two-command commit queue with image and list fetch in one command, and a swap
   only at a firing boundary.
+- Coherent compounding: plane-wave and diverging-wave transmit profiles,
+  whose transmit term the delay generator adds to every receive delay;
+  compound groups of 2 to 16 list entries that share a receive profile and
+  are summed per beam in `szb_cmp` (one accumulator RAM per beam, rounding by
+  a profile shift, saturation flagged and counted) into one published line
+  with its group size in the descriptor; groups cut by STOP, a fault, the
+  holdoff or a swap counted once per beam in `DROP_COMPOUND`; a GROUP bit per
+  commit that makes the swap wait for a boundary with no open group; the
+  validator's group, wave, virtual-source and per-pair ring checks.
 - A 128-bit AXI4 DMA that publishes whole RF or IQ lines through a descriptor
   ring and drops and counts a line that it cannot write whole.
 - A testbench with behavioral models of the AFEs (point-target echoes
@@ -91,14 +101,17 @@ The test command is
 make lint test elab formal mutants
 ```
 
+and `.ci/run` runs it with `make test COVERAGE=1` followed by
+`make coverage COVERAGE_FROM=test`.
+
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full (`szb_top`) and reduced (`szb_top_reduced`) builds |
-| `make test` | builds both top-level testbenches, then every test of `dv/tests/tests.list`: the model self-tests, the unit testbenches and the top-level cases, each checked against the Python model (lines bit-exact against the samples that the AFE model sent, pulser outputs cycle by cycle, commit timing at the registers) |
+| `make test` | builds both top-level testbenches, then every test of `dv/tests/tests.list`: the model self-tests, the unit testbenches and the top-level cases, each checked against the Python model (lines bit-exact against the samples that the AFE model sent, pulser outputs cycle by cycle, commit timing at the registers); with `COVERAGE=1` every build is instrumented for coverage |
 | `make elab` | Yosys `read_slang` on both builds; fails on a latch, a combinational loop or an undriven or multiply driven net |
 | `make formal` | the SymbiYosys tasks of `dv/formal`, one file per property; a failed, undecided or timed-out task fails it |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests named beside them, and the equivalence proofs of the rows proved equivalent, repeated with eqy and SymbiYosys |
-| `make coverage` | Verilator line, branch, toggle and covergroup coverage of the test list, merged with `verilator_coverage`, with a table per unit (`COVERAGE_TESTS` selects tests); outside CI |
+| `make coverage` | Verilator line, branch and covergroup coverage, merged with `verilator_coverage`, with a table per unit; `COVERAGE_FROM=test` reports what `make test COVERAGE=1` measured, otherwise it runs the list itself (`COVERAGE_TESTS` selects tests); fails on a unit below 90% of lines or branches or a bin neither hit nor excluded |
 | `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (repeated blocks mapped once), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; outside CI |
 | `make pnr` | the reduced top synthesized with its units kept, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc`, then setup and hold at both corners, area, wire length, DRC count and power per unit, summarized by `syn/pnr_report.py`; outside CI |
 | `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator through the case runner with its lines checked bit-exact against the model; outside CI |
@@ -123,12 +136,13 @@ about 101 CPU minutes in all. `make test` took 41 min of it, of which about
 | RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 50.8 dB linear at f_s/4 (101 effective channels), 51.4 dB phased at f_s/4 and 53.0 dB at f_s/8 (111), with the echoes generated in the testbench | `make test` (`top_rf48_*`) |
 | published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
 | 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
+| host write stall for a whole frame | every line written whole or counted as dropped, no receive sample lost, recovery when the host resumes | a 128-line frame stalled for 330,240 cycles (129 PRIs): 250 lines dropped whole and counted as DROP_OVERFLOW, published and dropped lines equal to the firings, 0 lane errors, and the line target of 40 published lines reached after the stall, every line bit-exact | `make test` (`top_host_stall_full_frame`) |
 | IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.8 to 68.8 dB at the top, apart from `iq_saturation`, which clips on purpose (6.8 dB) | `make test` (`iqd_unit`, `top_iq_*`) |
 | commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 16 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
 | violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
 | full bank and list validation | 65,536 cycles | 62,500 cycles worst case (full build, `pass_compound_worst_case` and `pass_worst_case`) | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
-| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 38 drawn rows: 30 killed, 6 proved equivalent (proofs repeated in every run), 2 waived; 5 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
+| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 41 drawn rows: 32 killed, 7 proved equivalent (proofs repeated in every run), 2 waived; 8 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below) | `make synth`, `syn/time_unit.sh` |
 | reduced layout, setup and hold at WC and BC | 0 or more | `szb_seq`, `szb_safe`, `szb_sum` and `szb_txbf` routed with no negative slack and 0 DRC violations; worst setup +146.9 ps (WC, `szb_safe`), worst hold +6.6 ps (WC, `szb_seq`); the other units not routed (layout table below) | `make pnr` |
@@ -136,16 +150,20 @@ about 101 CPU minutes in all. `make test` took 41 min of it, of which about
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times were taken
 from `make formal JOBS=2` in the two-core run of `.ci/run` above (73 s for all
-twelve tasks, proofs and covers).
+twelve tasks, proofs and covers). The `line_bank` and `line_whole` rows, which
+now include `szb_cmp`, were timed with `python3 scripts/formal.py line_bank
+line_whole --jobs 2` on the shared machine at a load of about 21 on eight
+cores, not in CI, and their cover tasks took 26.1 s, 21.0 s and 50.7 s, and
+42.6 s and 187.7 s.
 
 | property | task | harness | method and depth | time |
 |---|---|---|---|---|
 | a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 2.4 s |
-| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_dma` from its input | bounded, 40 cycles (an RF line; IQ lines lie beyond the bound) and 20 cycles (to the descriptor) | 14.5 s and 13.7 s |
+| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | bounded, 40 cycles (an RF line; IQ lines lie beyond the bound), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 58.3 s, 28.2 s and 54.9 s (shared machine) |
 | no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 9.7 s |
 | burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 1.5 s |
 | a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 21.6 s |
-| every line is written whole or counted as dropped | `line_whole` | `szb_dma`, one beam, 4-beat buffer, two descriptors | bounded, 20 cycles (first publication at 19) | 23.2 s |
+| every line is written whole or counted as dropped | `line_whole` | `szb_cmp` (two beams, two accumulator entries), then `szb_dma` (one beam, 2-beat buffer, two descriptors) | unbounded for `szb_cmp` (abc pdr; a compound line and a cut group's count reached), and 21 cycles for `szb_dma` (the smallest bound that reaches a drop of every cause; first publication at 19, overflow at 20) | 22.5 s and 168.4 s (shared machine) |
 
 Synthesis at the full configuration, timed on data pins only because resets
 are unbuffered before placement. The units were synthesized one by one and
@@ -244,6 +262,14 @@ out of memory and was started again from its global route.
 
 ## Known issues
 
+- The validator with the compounding checks was synthesized and timed alone
+  (`make synth SYNTH_TOP=szb_valid`, 35 min on the shared machine): 241,300
+  cells and 28,064 flops, worst setup slack +571.2 ps at the slow corner
+  before placement, none of its ten worst paths in the new units. The
+  `szb_cfg` row of the synthesis table predates these checks. The transmit
+  term pipeline (71,993 cells), its wave table (39,436 cells, 7,364 flops)
+  and the pair bitmap of the list pass are held in flops, not in RAMs behind
+  the wrapper.
 - The units laid out and the gate-level netlist were cut from, or are, the
   reduced netlist synthesized before the coarse-delay control copies, which
   missed 425 MHz before placement by 1,066.3 ps on the ring write path that
@@ -268,29 +294,46 @@ out of memory and was started again from its global route.
   of the testbench around that 470,000-cell netlist was still in Verilator's
   own elaboration after 64 min of CPU time and 4.5 GB when this release was
   made, so no published line has been compared on a netlist.
-- `make coverage` has not measured the eight full-build cases, because the
-  instrumented full testbench did not finish compiling in 48 minutes on the
-  shared machine, so the four-beam bins of `cg_format` are not hit. On the
-  unit tests and the reduced cases every unit meets 90% of lines and
-  branches. Eleven covergroup bins are not hit and have no reason: a
-  TX_CLEAR with no fault latched, a lane out of sync and a realignment seen in
-  `RX_STATUS`, a data write error (DROP_BRESP), a descriptor fetch error, and
-  the six four-beam format bins. The figures were taken on the RTL before the
-  coarse-delay control copies, and `ring_range_entry_bound` and the cases
-  added since (the random cases and the duty cases across a swap) were not
-  measured.
-- The longest host write stall of a case is one whole frame of a short list:
-  `host_stall_frame` stalls for 50,000 cycles, longer than one pass of its
-  four-entry list (40,960 cycles), and `random_stall_4409` for 153,100
-  cycles. No case stalls for a frame of a hundred lines or more.
+- The full-build cases are measured for their covergroup bins only, not for
+  lines and branches, because the line instrumentation of the full testbench
+  did not build within 48 minutes in an earlier attempt, far beyond the time
+  of a CI run. The line and branch figures come from the unit tests and the
+  reduced cases.
+- The exclusion of the three-beam bins of `cg_format` gives as its reason
+  that no case plays three beams. That is a limit of the case list, not of
+  the design, which plays three beams in the full build.
+- The host software of the top-level testbench is compiled at -O0, because
+  Verilator inlines all of its tasks into one coroutine of over 100,000 lines
+  whose optimization took most of each testbench build. The RTL is still
+  compiled at -Os.
 - The checks of `check_commit` and `check_pulser` know the firings from the
   published lines and the list. Where a write stall drops the lines of the
   first firings after a swap, the list alone cannot tell which of them
   swapped, so `check_commit` takes the one whose boundary holds the swap seen
   at `STATUS`, and still checks that it is the first boundary after the pass.
-- `line_bank` and `line_whole` are bounded proofs at small sizes. IQ lines,
-  several beams, long lines, overflow, drain, halt and restart are covered by
-  simulation only.
+- The `szb_sum` and `szb_iqd` part of `line_bank` and the `szb_dma` parts of
+  both proofs are bounded at small sizes (40, 20 and 21 cycles). IQ lines
+  through the demodulator, several beams in the DMA, long lines, drain, halt
+  and restart are covered by simulation only. The `szb_cmp` parts are
+  unbounded.
+- With a plane or diverging wave, the delay of a tap outside the aperture
+  can fall with depth (on the side away from the steering of a steered beam,
+  up to 90/256 sample per depth in the profiles of `dgen_unit`). The coarse
+  delay keeps such a window where it is, so if the element entered the
+  aperture while its delay was still below the highest delay it had, the tap
+  would stay at zero weight with DELAY_RANGE set until its delay caught up.
+  Inside the aperture the delay never falls (steering within 45 degrees and
+  F-number 1.0 or more). No active tap fell in the wave profiles of
+  `dgen_unit` or in the compounding cases, but the validator has no rule that
+  excludes it.
+- The DUTY check before a GROUP-mode swap counts 17 old firings at twice
+  `burst_max` each, because neither the validator nor the commit logic knows
+  how many firings the open group still has. A list near the duty limit can
+  therefore be rejected in GROUP mode and pass in the default mode.
+- Each compound accumulator word has 40 bits and the widest one-port macro
+  has 39, so the RAM wrapper spends two `fakeram7_2048x39` columns per word:
+  64 macros in the full build and 8 in the reduced build, about half of whose
+  bits are unused.
 - The ring property has no proof row in the mutant table. Its planted fault
   fails the induction step only, and a bounded check from reset to the depth
   of the fault (55 cycles) did not finish in CI time.
