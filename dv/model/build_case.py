@@ -597,8 +597,12 @@ def describe(case):
     for index, image in enumerate(case.images):
         limits = Limits.from_tb(case.tb)
         # The block checks every image against the probe ID on its port, that of the case
+        # or, for the image committed after a probe change, the new one
+        port = case.probe_id
+        if "probe_new" in case.tb and int(case.tb.get("resume_image", -2)) == index:
+            port = int(str(case.tb["probe_new"]), 16)
         table = table_code(case.words[index], image.entries, case.corruptions[index])
-        code = lowest_code(table, expected_code(image, case.build, case.probe_id, limits,
+        code = lowest_code(table, expected_code(image, case.build, port, limits,
                                                 group=case.groups[index]))
         if case.corruptions[index] == "fetch":
             print(f"build_case: image {index} is fetched with an error response, code {table}")
@@ -612,7 +616,7 @@ def describe(case):
         if case.live_duty[index]:
             # A commit written while running is checked on the live duty estimate,
             # which only the run gives, so check_pulser decides its code
-            live_code = lowest_code(table, expected_code(image, case.build, case.probe_id, limits,
+            live_code = lowest_code(table, expected_code(image, case.build, port, limits,
                                                          limits.duty_max, group=case.groups[index]))
             print(f"build_case:   committed on the live duty estimate: code {code} with none, "
                   f"{live_code} with a full one, decided from the run")
