@@ -1456,8 +1456,9 @@ middle line, late count and final count, each of which must fail.
      - reduced
      - plane waves at ``L = 1,021``, the largest latency that the validator accepts for the pairs, bit-exact with no DELAY_RANGE, then ``L = 1,022`` rejected with RING_RANGE
 
-The reduced cases were run on the integrated design with
-``python3 dv/run_tests.py --jobs 3`` and their names. Every line matched the
+The reduced cases were run on the integrated design of commit 860dc0c with
+``python3 dv/run_tests.py --jobs 3`` and their names (``cmp_reset_mid_group``
+on its own, with the reset moved into the next group). Every line matched the
 model bit for bit, and every commit figure, cut and count below is the one
 the model gives. The wall times are those of the three-job run on a shared
 machine.

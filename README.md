@@ -262,6 +262,14 @@ out of memory and was started again from its global route.
 
 ## Known issues
 
+- The three full-build compounding cases (`cmp_plane_linear_full`,
+  `cmp_diverging_phased_full` and `cmp_k16_iq_full`) are in the test list
+  but have not been run, because the full testbench with the compounding
+  design did not finish building in time. The 48 dB RF figure of plane-wave
+  compounding, diverging-wave compounding at full depth and `K = 16` at
+  decimation 1 over 16,383 samples are therefore unmeasured. By the list's
+  PRIs `cmp_k16_iq_full` simulates about 2.7 million cycles, which may
+  exceed the 1,800 s that `make test` gives a test.
 - The validator with the compounding checks was synthesized and timed alone
   (`make synth SYNTH_TOP=szb_valid`, 35 min on the shared machine): 241,300
   cells and 28,064 flops, worst setup slack +571.2 ps at the slow corner
