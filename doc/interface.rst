@@ -96,7 +96,7 @@ Top-level ports
      - in
      - ``szb_safe_limits_t``
      - --
-     - static safety limits from fuses or straps, held constant while out of reset
+     - static safety limits from fuses or straps, held constant while out of reset, registered once inside the block
    * - ``probe_id_i``
      - in
      - 8
@@ -184,6 +184,12 @@ user signals.
    * - ``watchdog_timeout``
      - 24
      - watchdog limit in cycles
+
+The block registers ``safe_limits_i`` once and gives the registered value to
+the safety gate, the sequencer, the validator and the limit registers
+(``TX_LIMITS``, ``TX_DUTY_MAX`` and ``TX_WATCHDOG_TIMEOUT``). A change of
+the limits therefore takes effect one cycle later. While the block is in
+reset the register holds zero.
 
 Reset
 -----

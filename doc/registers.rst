@@ -174,7 +174,7 @@ saturation that ``SUM_SAT_COUNT`` counts.
 Transmit and safety
 ~~~~~~~~~~~~~~~~~~~
 
-The limit registers show the static ``safe_limits_i`` port. The keys are
+The limit registers show the static ``safe_limits_i`` port, one cycle after it. The keys are
 ``0x4B49434B`` for ``TX_KICK`` and ``0x434C5246`` for ``TX_CLEAR``, written
 with every byte strobe set.
 

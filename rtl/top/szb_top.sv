@@ -32,6 +32,7 @@ module szb_top
 
   logic rst_n;
   logic [ProbeIdWidth-1:0] probe_id;
+  szb_safe_limits_t safe_limits_q;
 
   // Time base and firing
   szb_time_t time_base;
@@ -133,6 +134,17 @@ module szb_top
       .q_o   (probe_id)
   );
 
+  // Register the limits port once, so that no safety check starts at a block
+  // port. The register clears to the tightest limits while in reset, and a
+  // limits change reaches every user one cycle later.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      safe_limits_q <= '0;
+    end else begin
+      safe_limits_q <= safe_limits_i;
+    end
+  end
+
   szb_seq #(
       .Cfg(Cfg)
   ) u_seq (
@@ -143,7 +155,7 @@ module szb_top
       .stop_req_i    (stop_req),
       .holdoff_i     (holdoff),
       .tx_fault_i    (tx_fault),
-      .safe_limits_i (safe_limits_i),
+      .safe_limits_i (safe_limits_q),
       .bank_valid_i  (bank_valid),
       .active_bank_i (active_bank),
       .list_length_i (list_length),
@@ -169,7 +181,7 @@ module szb_top
       .apb_req_i         (apb_req_i),
       .apb_rsp_o         (apb_rsp_o),
       .probe_id_i        (probe_id),
-      .safe_limits_i     (safe_limits_i),
+      .safe_limits_i     (safe_limits_q),
       .time_i            (time_base),
       .run_req_o         (run_req),
       .stop_req_o        (stop_req),
@@ -371,7 +383,7 @@ module szb_top
   ) u_safe (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .limits_i      (safe_limits_i),
+      .limits_i      (safe_limits_q),
       .code_i        (tx_code),
       .hv_i          (tx_hv),
       .firing_start_i(firing.valid),
