@@ -1,26 +1,95 @@
 # Szolnok-BF timing constraints, picoseconds
 
 set clock_period 2350
+
+# Block ports carry the delays of the system around the block
 set io_max 700
 set io_min 50
 
+# A port between two units gets half the period on each side, so a path
+# that leaves one unit and enters the next fits in the cycle whenever both
+# units meet their own constraints. The driving unit may change its output
+# just after the clock edge, so the receiving unit assumes no minimum delay
+# and repairs the hold of that path itself.
+set unit_max [expr {$clock_period / 2}]
+set unit_min 0
+
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# Leave out the ports that the next rule exempts. A unit synthesized alone
-# may have no probe identifier port, so the lookup is quiet.
-set untimed_inputs [get_ports -quiet {rst_ni probe_id_i*}]
-set data_inputs [all_inputs -no_clocks]
-foreach port $untimed_inputs {
-  set data_inputs [lsearch -inline -all -not -exact $data_inputs $port]
+# Unit ports that are block ports as well
+set block_facing {
+  szb_rxin {lane_req_i* lane_rsp_o*}
+  szb_cfg {apb_req_i* apb_rsp_o* irq_o}
+  szb_dma {axi_req_o* axi_rsp_i*}
+  szb_safe {pulser_o* hv_sel_o*}
 }
-set_input_delay -clock clk -max $io_max $data_inputs
-set_input_delay -clock clk -min $io_min $data_inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+
+# Sort the ports of the design being timed. The top level, or its own logic
+# cut from the units (whose former unit pins are named cut_*), faces the
+# system, and any other design is a unit or a part of one.
+set design $::env(DESIGN_NAME)
+set untimed [get_ports -quiet rst_ni]
+if {[string match szb_top* $design]} {
+  set untimed [get_ports -quiet {rst_ni probe_id_i*}]
+  set block [get_ports -quiet *]
+} elseif {[dict exists $block_facing $design]} {
+  set block [get_ports -quiet [dict get $block_facing $design]]
+} else {
+  set block {}
+}
+array set untimed_name {}
+foreach port $untimed {
+  set untimed_name([get_full_name $port]) 1
+}
+array set block_name {}
+foreach port $block {
+  set name [get_full_name $port]
+  if {![string match cut_* $name]} {
+    set block_name($name) 1
+  }
+}
+set block_inputs {}
+set unit_inputs {}
+set block_outputs {}
+set unit_outputs {}
+foreach port [all_inputs -no_clocks] {
+  set name [get_full_name $port]
+  if {[info exists untimed_name($name)]} {
+    continue
+  } elseif {[info exists block_name($name)]} {
+    lappend block_inputs $port
+  } else {
+    lappend unit_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  if {[info exists block_name([get_full_name $port])]} {
+    lappend block_outputs $port
+  } else {
+    lappend unit_outputs $port
+  }
+}
+
+if {[llength $block_inputs] > 0} {
+  set_input_delay -clock clk -max $io_max $block_inputs
+  set_input_delay -clock clk -min $io_min $block_inputs
+}
+if {[llength $block_outputs] > 0} {
+  set_output_delay -clock clk -max $io_max $block_outputs
+  set_output_delay -clock clk -min $io_min $block_outputs
+}
+if {[llength $unit_inputs] > 0} {
+  set_input_delay -clock clk -max $unit_max $unit_inputs
+  set_input_delay -clock clk -min $unit_min $unit_inputs
+}
+if {[llength $unit_outputs] > 0} {
+  set_output_delay -clock clk -max $unit_max $unit_outputs
+  set_output_delay -clock clk -min $unit_min $unit_outputs
+}
 
 # The reset is asserted asynchronously and released through the reset
 # synchronizer, and the probe identifier goes through a two-flop synchronizer,
 # so neither input path is timed.
-if {[llength $untimed_inputs] > 0} {
-  set_false_path -from $untimed_inputs
+if {[llength $untimed] > 0} {
+  set_false_path -from $untimed
 }
