@@ -8,53 +8,154 @@ from pathlib import Path
 
 MODULE = re.compile(r"^module\s+(\\\S+|\w+)\s*\(", re.M)
 INSTANCE = re.compile(r"^\s+(\\\S+|\w+)\s+(\\\S+|\w+)\s*\(", re.M)
+PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;", re.M)
+CONNECTION = re.compile(r"\.(\\\S+\s|\w+)\s*\(([^()]*)\)")
 
 
 def split_modules(text):
     """Text of every module, by name."""
     modules = {}
-    starts = list(MODULE.finditer(text))
-    for match in starts:
+    for match in MODULE.finditer(text):
         end = text.index("endmodule", match.start()) + len("endmodule")
         modules[match.group(1)] = text[match.start():end]
     return modules
 
 
+def base_name(name):
+    return name.lstrip("\\").split("$")[0]
+
+
+def ports_of(module_text):
+    """Direction and width of every port of a module."""
+    ports = {}
+    for match in PORT.finditer(module_text):
+        width = 1 if match.group(2) is None else abs(int(match.group(2)) - int(match.group(3))) + 1
+        ports[match.group(4)] = (match.group(1), width)
+    return ports
+
+
+def instance_span(text, start):
+    """End of the instance that starts at start, after its closing ');'."""
+    return text.index(");", start) + 2
+
+
+def names_in(expression):
+    """Signal names that an instance connection refers to."""
+    text = re.sub(r"\d+'[bhdo][0-9a-fA-FxXzZ_]+", " ", expression)
+    text = re.sub(r"\[[^\]]*\]", " ", text)
+    return {name.strip().lstrip("\\") for name in re.findall(r"\\\S+\s|[A-Za-z_]\w*", text)}
+
+
+def cut_instances(text, modules, cut_bases):
+    """Replace each instance of a cut module by ports of the module."""
+    own_ports = set(ports_of(text))
+    added_ports = []
+    declarations = []
+    assigns = []
+    while True:
+        match = next((m for m in INSTANCE.finditer(text)
+                      if m.group(1) in modules and base_name(m.group(1)) in cut_bases), None)
+        if match is None:
+            break
+        end = instance_span(text, match.end())
+        body = text[match.end():end - 2]
+        ports = ports_of(modules[match.group(1)])
+        label = re.sub(r"\W+", "_", match.group(2).lstrip("\\")).strip("_")
+        for connection in CONNECTION.finditer(body):
+            pin = connection.group(1).strip().lstrip("\\")
+            expression = connection.group(2).strip()
+            # Leave the clock at the cut, because the clock tree of the layout
+            # ends at the pins of the module left out
+            if not expression or pin == "clk_i":
+                continue
+
+            # Leave out a pin tied to a constant or wired straight to a port of
+            # the module, because the layout of the module left out times that
+            # path on its own
+            names = names_in(expression)
+            if names <= own_ports:
+                continue
+            if pin not in ports:
+                raise ValueError(f"pin {pin} of {match.group(2)} not declared in {match.group(1)}")
+            direction, width = ports[pin]
+            name = f"cut_{label}_{pin}"
+            range_text = f"[{width - 1}:0] " if width > 1 else ""
+            # The unit drives what the cut module read, and reads what it drove
+            if direction == "input":
+                declarations.append(f"  output {range_text}{name};")
+                assigns.append(f"  assign {name} = {expression};")
+            elif direction == "output":
+                declarations.append(f"  input {range_text}{name};")
+                assigns.append(f"  assign {expression} = {name};")
+            else:
+                raise ValueError(f"inout pin {pin} of {match.group(2)} cannot be cut")
+            added_ports.append(name)
+        text = text[:match.start()] + text[end:]
+    if not added_ports:
+        return text, 0
+
+    # Add the ports to the header and declare them
+    header_end = text.index(");")
+    text = (text[:header_end] + ", " + ", ".join(added_ports) + text[header_end:header_end + 2] +
+            "\n" + "\n".join(declarations) + text[header_end + 2:])
+    end = text.rindex("endmodule")
+    text = text[:end] + "\n".join(assigns) + "\n" + text[end:]
+    return text, len(added_ports)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True, type=Path)
-    parser.add_argument("--unit", required=True, help="unit name, such as szb_safe")
+    parser.add_argument("--unit", required=True, help="module to cut, such as szb_safe")
+    parser.add_argument("--name", help="name of the cut netlist's top (default: the unit)")
+    parser.add_argument("--cut", default="",
+                        help="modules below the unit to leave out, their pins made ports")
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
+    name = args.name or args.unit
+    cut_bases = set(args.cut.replace(",", " ").split())
 
     if not args.netlist.is_file():
         print(f"[extract] FAIL: no netlist at {args.netlist}")
         return 1
     modules = split_modules(args.netlist.read_text())
 
-    # Find the one instance of the unit
-    tops = [name for name in modules if name.lstrip("\\").split("$")[0] == args.unit]
-    if len(tops) != 1:
-        print(f"[extract] FAIL: {args.unit} kept as a module {len(tops)} times in {args.netlist}")
+    # Find the unit. A module repeated with the same parameters, such as the
+    # coarse delay element, is laid out once, from its first instance.
+    tops = sorted(module for module in modules if base_name(module) == args.unit)
+    if not tops:
+        print(f"[extract] FAIL: {args.unit} not kept as a module in {args.netlist}")
+        return 1
+    if len(tops) > 1:
+        print(f"[extract] {args.unit} kept {len(tops)} times, laying out {tops[0]}")
+
+    # Cut the modules left out
+    try:
+        top_text, cut_ports = cut_instances(modules[tops[0]], modules, cut_bases)
+    except ValueError as error:
+        print(f"[extract] FAIL: {error}")
+        return 1
+    if cut_bases and not cut_ports:
+        print(f"[extract] FAIL: no instance of {' '.join(sorted(cut_bases))} in {tops[0]}")
         return 1
 
     # Collect the modules below it
-    keep = []
-    pending = [tops[0]]
+    keep = [tops[0]]
+    pending = [match.group(1) for match in INSTANCE.finditer(top_text)]
     while pending:
-        name = pending.pop()
-        if name in keep:
+        module = pending.pop()
+        if module not in modules or module in keep:
             continue
-        keep.append(name)
-        for match in INSTANCE.finditer(modules[name]):
-            if match.group(1) in modules:
-                pending.append(match.group(1))
+        keep.append(module)
+        pending.extend(match.group(1) for match in INSTANCE.finditer(modules[module]))
 
     # Give the unit its own name
-    text = modules[tops[0]].replace(tops[0] + " ", args.unit + " ", 1)
-    parts = [text] + [modules[name] for name in keep[1:]]
+    top_text = top_text.replace(tops[0] + " ", name + " ", 1)
+    top_text = top_text.replace(tops[0] + "(", name + "(", 1)
+    parts = [top_text] + [modules[module] for module in keep[1:]]
     args.out.write_text("\n\n".join(parts) + "\n")
-    print(f"[extract] {args.unit}: {len(keep)} modules from {args.netlist.name} to {args.out}")
+    print(f"[extract] {name}: {len(keep)} modules from {args.netlist.name}, "
+          f"{cut_ports} ports cut from {' '.join(sorted(cut_bases)) or 'no module'}, to {args.out}")
     return 0
 
 

@@ -7,22 +7,68 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 top=${PNR_TOP:-szb_top_reduced}
 work=$(realpath -m "${PNR_WORK:-$root/build/pnr}")
 memory_gb=${PNR_MEMORY_GB:-18}
+synth_memory_gb=${PNR_SYNTH_MEMORY_GB:-12}
 cores=${PNR_CORES:-2}
 jobs=${PNR_JOBS:-3}
 config=${PNR_CONFIG:-$root/syn/config.mk}
 netlist=${PNR_NETLIST:-}
 stages=${PNR_STAGES:-synth floorplan place cts route finish}
+resume=${PNR_RESUME:-0}
+summary_only=${PNR_SUMMARY_ONLY:-0}
 
 # The reduced top is far past what routes here as one block, so each unit is
 # cut from its synthesized netlist and laid out alone with the shared
-# configuration and constraints, smallest first. The fine delay and the DMA
-# are not kept as modules of the reduced top, so they are not in the list.
-units=${PNR_UNITS-szb_seq szb_safe szb_sum szb_txbf szb_rxin szb_iqd szb_cfg szb_cdly szb_dgen}
+# configuration and constraints, smallest first. The coarse and the fine
+# delay are each past what routes in the memory here, so they are laid out
+# by their distinct parts: one element or interpolator, and the logic around
+# them with the repeated parts cut off at their pins. The top level logic is
+# laid out with every unit cut off in the same way.
+all_units="szb_seq szb_safe szb_sum szb_txbf szb_rxin szb_iqd szb_dma szb_cfg szb_dgen \
+szb_cdly_elem szb_cdly_logic szb_fdly_interp szb_fdly_slice_logic szb_fdly_logic szb_top_logic"
+units=${PNR_UNITS-$all_units}
+
+# Units kept as modules in the synthesized netlist, so that each can be cut
+kept_units="szb_top szb_seq szb_cfg szb_valid szb_rxin szb_dgen szb_cdly szb_cdly_elem szb_fdly \
+szb_fdly_slice szb_fdly_interp szb_sum szb_iqd szb_cmp szb_dma szb_txbf szb_safe"
+top_units="szb_seq szb_cfg szb_rxin szb_dgen szb_cdly szb_fdly szb_sum szb_iqd szb_cmp szb_dma \
+szb_txbf szb_safe"
+
+# Module cut from the netlist for each laid out unit, and the modules below it
+# that are left out
+module_of() {
+  case $1 in
+    szb_cdly_logic) echo szb_cdly ;;
+    szb_fdly_slice_logic) echo szb_fdly_slice ;;
+    szb_fdly_logic) echo szb_fdly ;;
+    szb_top_logic) echo szb_top ;;
+    *) echo "$1" ;;
+  esac
+}
+cut_of() {
+  case $1 in
+    szb_cdly_logic) echo szb_cdly_elem ;;
+    szb_fdly_slice_logic) echo szb_fdly_interp ;;
+    szb_fdly_logic) echo szb_fdly_slice ;;
+    szb_top_logic) echo "$top_units" ;;
+    *) echo "" ;;
+  esac
+}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "[pnr] FAIL: FLOW_HOME does not point at the OpenROAD flow"
   exit 1
 fi
+
+# Name the commit of the RTL, and say when the RTL differs from it
+rtl_source() {
+  local commit
+  commit=$(git -C "$root" rev-parse --short HEAD)
+  if [ -n "$(git -C "$root" status --porcelain -- rtl)" ]; then
+    echo "$commit with uncommitted RTL changes"
+  else
+    echo "$commit"
+  fi
+}
 
 # Keep the run inside its memory share
 ulimit -v $((memory_gb * 1024 * 1024))
@@ -36,14 +82,30 @@ flow() {
 }
 
 # Synthesize the reduced top, keeping its units as modules
-if [ -z "$netlist" ]; then
+if [ "$summary_only" != 1 ] && [ -z "$netlist" ]; then
   netlist=$work/synth/results/asap7/szolnok_bf/base/1_2_yosys.v
   echo "[pnr] synthesizing $top in $work/synth (log synth/synth.log)"
+  rm -rf "$work/synth"
   mkdir -p "$work/synth"
-  if ! flow "$top" "$work/synth" "$netlist" > "$work/synth/synth.log" 2>&1; then
+  rtl_source > "$work/synth/rtl.txt"
+  begin=$(date +%s)
+  if ! (ulimit -v $((synth_memory_gb * 1024 * 1024)) &&
+    flow "$top" "$work/synth" SYNTH_CANONICALIZE_TCL="$root/syn/keep_units.tcl" \
+      SZB_KEEP_UNITS="$kept_units" "$netlist" > "$work/synth/synth.log" 2>&1); then
     tail -20 "$work/synth/synth.log"
     echo "[pnr] FAIL: synthesis of $top"
     exit 1
+  fi
+  echo "[pnr] synthesis done in $(($(date +%s) - begin)) s, RTL $(head -1 "$work/synth/rtl.txt")"
+fi
+if [ "$summary_only" != 1 ]; then
+  netlist=$(realpath "$netlist")
+  # The RTL of a netlist is named beside the flow folder that synthesized it
+  synth_home=$(dirname "$netlist")/../../../..
+  if [ -f "$synth_home/rtl.txt" ]; then
+    rtl=$(head -1 "$synth_home/rtl.txt")
+  else
+    rtl="not recorded"
   fi
 fi
 
@@ -54,18 +116,26 @@ layout_unit() {
   local begin stage corner
   mkdir -p "$home"
   ulimit -v $((memory_gb * 1024 * 1024 / jobs))
-  python3 "$root/syn/extract_unit.py" --netlist "$netlist" --unit "$unit" \
-    --out "$home/unit.v" > "$home/extract.log" 2>&1 || {
-    cat "$home/extract.log"
-    echo "[pnr] $unit: FAIL: not cut from the netlist"
-    return 1
-  }
+
+  # Start from the netlist unless asked to go on from the stages done
+  rm -f "$home/report.txt"
+  if [ "$resume" != 1 ]; then
+    rm -rf "$home/results" "$home/logs" "$home/reports" "$home/objects" "$home/corners"
+    printf '%s\n%s\n' "$rtl" "$netlist" > "$home/source.txt"
+    python3 "$root/syn/extract_unit.py" --netlist "$netlist" --unit "$(module_of "$unit")" \
+      --name "$unit" --cut "$(cut_of "$unit")" --out "$home/unit.v" > "$home/extract.log" 2>&1 || {
+      cat "$home/extract.log"
+      echo "[pnr] FAIL: not cut from the netlist" | tee "$home/report.txt"
+      return 1
+    }
+  fi
   for stage in $stages; do
     echo "[pnr] $unit: $stage (log units/$unit/$stage.log)"
     begin=$(date +%s)
     if ! flow "$unit" "$home" SYNTH_NETLIST_FILES="$home/unit.v" "$stage" \
         > "$home/$stage.log" 2>&1; then
       tail -10 "$home/$stage.log"
+      echo "[pnr] FAIL: $stage stopped (log units/$unit/$stage.log)" > "$home/report.txt"
       echo "[pnr] $unit: FAIL: $stage"
       return 1
     fi
@@ -73,46 +143,55 @@ layout_unit() {
   done
 
   # Time the routed unit on its extracted parasitics
+  rm -rf "$home/corners"
   mkdir -p "$home/corners"
   for corner in WC BC; do
     if ! SZB_PNR_DIR="$home/corners" flow "$unit" "$home" CORNERS="$corner" CORNER="$corner" \
         run RUN_SCRIPT="$root/syn/pnr_corner.tcl" > "$home/corner_$corner.log" 2>&1; then
       tail -10 "$home/corner_$corner.log"
+      echo "[pnr] FAIL: timing at $corner stopped" > "$home/report.txt"
       echo "[pnr] $unit: FAIL: timing at $corner"
       return 1
     fi
   done
-  python3 "$root/syn/pnr_report.py" --work "$home" > "$home/report.txt" 2>&1 || true
+  python3 "$root/syn/pnr_report.py" --work "$home" > "$home/report.part" 2>&1 || true
+  mv "$home/report.part" "$home/report.txt"
   sed "s/^/[pnr] $unit: /" "$home/report.txt"
 }
 
 # Lay out the units, a few at a time
-echo "[pnr] laying out $top unit by unit in $work/units ($jobs at a time)"
-running=0
-for unit in $units; do
-  layout_unit "$unit" &
-  running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
-    wait -n || true
-    running=$((running - 1))
-  fi
-done
-wait || true
+if [ "$summary_only" != 1 ] && [ -n "$units" ]; then
+  echo "[pnr] laying out $units in $work/units ($jobs at a time), netlist of RTL $rtl"
+  running=0
+  for unit in $units; do
+    if [[ " $all_units " != *" $unit "* ]]; then
+      echo "[pnr] $unit: FAIL: not a unit of the layout"
+      continue
+    fi
+    layout_unit "$unit" &
+    running=$((running + 1))
+    if [ "$running" -ge "$jobs" ]; then
+      wait -n || true
+      running=$((running - 1))
+    fi
+  done
+  wait || true
+fi
 
 # Summarize every unit, passing only when each one was laid out and met
 status=0
-echo "[pnr] summary of $top"
-for unit in $units; do
+echo "[pnr] summary of $top, unit by unit (RTL commit of each netlist in brackets)"
+for unit in $all_units; do
   report=$work/units/$unit/report.txt
-  if [ -f "$report" ]; then
-    echo "  $unit: $(tail -1 "$report")"
-    grep -q "PASS" "$report" || status=1
+  source=$work/units/$unit/source.txt
+  if [ -f "$report" ] && [ -f "$source" ]; then
+    echo "  $unit [$(head -1 "$source")]: $(grep '^\[pnr\] \(PASS\|FAIL\)' "$report" | tail -1)"
+    grep -q '^\[pnr\] PASS' "$report" || status=1
   else
     echo "  $unit: not laid out"
     status=1
   fi
 done
-echo "  szb_fdly, szb_dma and the top level logic: not laid out (not kept as modules)"
 if [ "$status" -ne 0 ]; then
   echo "[pnr] FAIL: not every unit of $top was laid out and met"
   exit 1

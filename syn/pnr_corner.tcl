@@ -38,6 +38,18 @@ puts $file [format "Design area %.1f um^2 %.1f%% utilization" $cell_um2 \
   [expr {100.0 * $cell_um2 / $core_um2}]]
 close $file
 
+# Count the cells, leaving out the fill, tap and end cells of the layout
+set cells 0
+foreach inst [$block getInsts] {
+  if {[lsearch -exact {CORE_SPACER CORE_WELLTAP ENDCAP ENDCAP_PRE ENDCAP_POST} \
+      [[$inst getMaster] getType]] < 0} {
+    incr cells
+  }
+}
+set file [open $out a]
+puts $file "cells $cells"
+close $file
+
 # Report power
 report_power >> $out
 report_checks -path_delay max -group_path_count 5 -digits 1 > $::env(SZB_PNR_DIR)/paths_max_$corner.txt

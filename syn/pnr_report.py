@@ -45,6 +45,7 @@ def read_corner(path):
         "cell_um2": float(area[0]),
         "utilization": float(area[1]),
         "power_w": float(power[3]),
+        "cells": int(find(r"^cells (\d+)", text, "cell count", path)),
     }
 
 
@@ -65,10 +66,14 @@ def main():
     args = parser.parse_args()
 
     logs = args.work / "logs" / args.platform / args.nickname / "base"
+    results = args.work / "results" / args.platform / args.nickname / "base"
     try:
+        for name in ("6_final.odb", "6_final.spef"):
+            if not (results / name).is_file():
+                raise ReportError(f"no {name} in {results}, so the layout did not finish")
         corners = {c: read_corner(args.work / "corners" / f"corner_{c}.txt") for c in CORNERS}
         wire_um, drc = read_route(logs / "5_2_route.log")
-    except ReportError as error:
+    except (ReportError, ValueError) as error:
         print(f"[pnr] FAIL: {error}")
         return 1
 
@@ -81,7 +86,8 @@ def main():
     wc = corners["WC"]
     print(f"[pnr] core area {wc['core_um2']:.0f} um^2, cell area {wc['cell_um2']:.0f} um^2, "
           f"utilization {wc['utilization']:.0f} %")
-    print(f"[pnr] routed wire length {wire_um:.0f} um, {drc} DRC violations")
+    print(f"[pnr] routed wire length {wire_um:.0f} um, {drc} DRC violations, "
+          f"{wc['cells']} cells without fill and tap cells")
 
     failures = []
     for name, c in corners.items():
@@ -91,10 +97,15 @@ def main():
             failures.append(f"hold misses by {-c['hold_ws']:.1f} ps at {name}")
     if drc:
         failures.append(f"{drc} DRC violations")
+    bc = corners["BC"]
+    figures = (f"setup WC {wc['setup_ws']:+.1f} / BC {bc['setup_ws']:+.1f} ps, "
+               f"hold WC {wc['hold_ws']:+.1f} / BC {bc['hold_ws']:+.1f} ps, {drc} DRC, "
+               f"{wc['cells']} cells, {wc['cell_um2']:.0f} of {wc['core_um2']:.0f} um^2, "
+               f"{wire_um:.0f} um wire, {wc['power_w'] * 1e3:.2f} mW at WC")
     if failures:
-        print(f"[pnr] FAIL: {', '.join(failures)}")
+        print(f"[pnr] FAIL: {', '.join(failures)}; {figures}")
         return 2
-    print("[pnr] PASS: setup and hold met at both corners, no DRC violation")
+    print(f"[pnr] PASS: {figures}")
     return 0
 
 

@@ -52,8 +52,8 @@ def read_stat(path):
     # Check every cell line was read
     for name, cells in modules.items():
         local = sum(count for cell, count in cells.items() if cell not in modules)
-        if declared.get(name) != local:
-            raise ReportError(f"{name}: read {local} cells of {declared.get(name)} in {path}")
+        if declared.get(name, 0) != local:
+            raise ReportError(f"{name}: read {local} cells of {declared.get(name, 0)} in {path}")
     return modules
 
 
