@@ -129,10 +129,19 @@ layout_unit() {
       return 1
     }
   fi
+  # The flow redoes the copy of a given netlist in every call, and with it
+  # every later step, so each call after the first marks the synthesis
+  # results as not to be remade
+  local results=$home/results/asap7/szolnok_bf/base
+  local keep=()
+  if [ "$resume" = 1 ] || [[ " $stages " != *" synth "* ]]; then
+    keep=(-o "$results/1_1_yosys_canonicalize.rtlil" -o "$results/1_2_yosys.v"
+      -o "$results/1_2_yosys.sdc" -o "$results/1_synth.odb" -o "$results/1_synth.sdc")
+  fi
   for stage in $stages; do
     echo "[pnr] $unit: $stage (log units/$unit/$stage.log)"
     begin=$(date +%s)
-    if ! flow "$unit" "$home" SYNTH_NETLIST_FILES="$home/unit.v" "$stage" \
+    if ! flow "$unit" "$home" SYNTH_NETLIST_FILES="$home/unit.v" "${keep[@]}" "$stage" \
         > "$home/$stage.log" 2>&1; then
       tail -10 "$home/$stage.log"
       echo "[pnr] FAIL: $stage stopped (log units/$unit/$stage.log)" > "$home/report.txt"
@@ -140,6 +149,8 @@ layout_unit() {
       return 1
     fi
     echo "[pnr] $unit: $stage done in $(($(date +%s) - begin)) s"
+    keep=(-o "$results/1_1_yosys_canonicalize.rtlil" -o "$results/1_2_yosys.v"
+      -o "$results/1_2_yosys.sdc" -o "$results/1_synth.odb" -o "$results/1_synth.sdc")
   done
 
   # Time the routed unit on its extracted parasitics
