@@ -2011,14 +2011,20 @@ three steps and fails when any of them fails:
   checks that every control output is known after reset and that the outputs
   of the first ``GLS_X_CYCLES`` cycles after the release (200 by default)
   match the RTL run;
-* Verilator runs the whole case on the netlist through ``run_case.py`` and
-  checks every line against the model.
+* Yosys flattens the netlist into plain Verilog with the cell functions of
+  the ASAP7 liberty files (RVT, typical corner), and Verilator runs the whole
+  case on that form through ``run_case.py``, which checks every published
+  line bit-exact against the model and every commit against the commit
+  target.
 
 Icarus reads a copy of the sequential cell models without their specify
 blocks, because it rejects their edge-sensitive paths and the run has no
-delays. The Verilator run replaces those cells by the flop models of
-``dv/gls``, because the library's sequential primitives race in Verilator,
-and a netlist with any other sequential cell fails to build. The RAM macros
-have simulation models of their own in ``dv/gls``. ``GLS_TIMEOUT`` (3,600 s)
-limits each run, and a run stopped by it fails. The state of the last run is
-given in the README (Known issues).
+delays. Verilator does not read the cell models at all, because the library's
+sequential primitives race in Verilator, and with the cell models it was
+still elaborating the netlist of about 470,000 cells after 64 minutes. The
+flattened form is the
+same netlist, with each cell replaced by the logic function or flop that its
+liberty file gives. The RAM macros have simulation models of their own in
+``dv/gls``, used by both runs. ``GLS_TIMEOUT`` (3,600 s) limits each run, and
+a run stopped by it fails. The state of the last run is given in the README
+(Known issues).

@@ -122,13 +122,59 @@ else
   echo "[gls] FAIL: Icarus replay of $name on the netlist"
 fi
 
-# Run the whole case on the netlist in Verilator, through the case runner
-# and with the flops of dv/gls, and check its lines against the model
+# Flatten the netlist into plain Verilog for Verilator, with the cell
+# functions of the liberty files in place of the cell models, whose
+# sequential primitives race in Verilator. The RAM macros stay as instances
+# of their models in dv/gls.
+flat=$work/netlist_flat.v
+echo "[gls] flattening the netlist with the cell functions (log $work/flatten.log)"
+start=$(date +%s)
+mkdir -p "$work/liberty"
+liberty=()
+for kind in AO OA INVBUF SIMPLE SEQ; do
+  for file in "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_${kind}_RVT_TT_nldm_*.lib*; do
+    plain=$work/liberty/$(basename "$file" .gz)
+    case $file in
+      *.gz) gunzip -c "$file" > "$plain" ;;
+      *) cp "$file" "$plain" ;;
+    esac
+    liberty+=("$plain")
+  done
+done
+if [ "${#liberty[@]}" -ne 5 ]; then
+  echo "[gls] FAIL: found ${#liberty[@]} of the 5 liberty files of the RVT cells at TT"
+  exit 1
+fi
+yosys_script=$work/flatten.ys
+{
+  for file in "${liberty[@]}"; do
+    echo "read_liberty -ignore_miss_func $file"
+  done
+  echo "read_verilog -lib dv/gls/fakeram_macros.v"
+  echo "read_verilog $netlist"
+  echo "hierarchy -check -top szb_top_reduced"
+  echo "flatten"
+  echo "opt_clean"
+  echo "check -assert"
+  echo "stat"
+  echo "write_verilog -noattr $flat"
+} > "$yosys_script"
+rm -f "$flat"
+yosys -q -l "$work/flatten.log" -s "$yosys_script" > /dev/null 2>&1 || {
+  tail -20 "$work/flatten.log"
+  echo "[gls] FAIL: flattening of the netlist"
+  exit 1
+}
+echo "[gls] flattened in $(($(date +%s) - start)) s:" \
+  "$(grep -m1 -o '[0-9]* cells' "$work/flatten.log" || echo 'no cell count')"
+
+# Run the whole case on the flattened netlist in Verilator, through the case
+# runner, and check its lines and commits against the model
 echo "[gls] running $name on the netlist in Verilator (log $work/netlist/run_case.log)"
 mkdir -p "$work/netlist"
 start=$(date +%s)
 status=0
-SZB_GLS_NETLIST=$netlist BUILD_JOBS=$build_jobs python3 dv/tests/run_case.py \
+SZB_GLS_NETLIST=$flat BUILD_JOBS=$build_jobs python3 dv/tests/run_case.py \
   --build-root "$work/netlist" --timeout "$timeout_s" "$case_file" \
   > "$work/netlist/run_case.log" 2>&1 || status=$?
 grep -v '^  %Warning\|^  \s' "$work/netlist/run_case.log" |

@@ -17,16 +17,11 @@ DUT_FILES := -f rtl/pkg/pkg.f -f rtl/prim/prim.f $(DUT)
 DUT_NAME  := $(DUT)
 endif
 
-# Synthesized reduced netlist with the ASAP7 cell models, for make gls.
-# The flops come from dv/gls, because Verilator races the sequential
-# primitives of the cell models.
+# Synthesized reduced netlist for make gls, flattened into plain Verilog with
+# the cell functions of the library, and the RAM macro models of dv/gls
 ifneq ($(SZB_GLS_NETLIST),)
-CELLS     := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-DUT_FILES := -f rtl/pkg/pkg.f -f dv/gls/gls.f \
-             $(wildcard $(foreach kind,AO OA INVBUF SIMPLE,$(CELLS)/asap7sc7p5t_$(kind)_RVT_*.v)) \
-             $(CELLS)/empty.v $(SZB_GLS_NETLIST)
+DUT_FILES := -f rtl/pkg/pkg.f -f dv/gls/gls.f $(SZB_GLS_NETLIST)
 DUT_NAME  := $(SZB_GLS_NETLIST)
-GLS_FLAGS := -Wno-SPECIFYIGN
 endif
 
 ifeq ($(BUILD),reduced)
@@ -42,7 +37,7 @@ BUILD_JOBS ?= 2
 VFLAGS    := --binary --timing --assert -j $(BUILD_JOBS) --top-module szb_tb_top \
              --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style \
-             --timescale 1ps/1ps -O2 --Mdir $(OUT)/obj -o ../szb_tb $(GLS_FLAGS)
+             --timescale 1ps/1ps -O2 --Mdir $(OUT)/obj -o ../szb_tb
 
 SOURCES   := $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.f $(ROOT)/dv/tb/*.sv) $(ROOT)/dv/tb/tb.f \
              $(SZB_GLS_NETLIST) $(if $(SZB_GLS_NETLIST),$(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/gls/gls.f)))
@@ -52,7 +47,6 @@ all: $(OUT)/szb_tb
 
 $(OUT)/szb_tb: $(SOURCES) $(OUT)/dut.txt
 	@test "$(TOP_READY)" = yes -o -n "$(DUT)$(SZB_GLS_NETLIST)" || { echo "rtl/top/top.f or a file list it names is missing"; exit 1; }
-	@test -z "$(SZB_GLS_NETLIST)" -o -d "$(CELLS)" || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 	@echo "building the $(BUILD) testbench against $(DUT_NAME)"
 	@mkdir -p $(OUT)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(DEFINES) $(DUT_FILES) -f dv/tb/tb.f \

@@ -100,8 +100,8 @@ make lint test elab formal mutants
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests named beside them, and the equivalence proofs of the rows proved equivalent, repeated with eqy and SymbiYosys |
 | `make coverage` | Verilator line, branch, toggle and covergroup coverage of the test list, merged with `verilator_coverage`, with a table per unit (`COVERAGE_TESTS` selects tests); outside CI |
 | `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (repeated blocks mapped once), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; outside CI |
-| `make pnr` | the reduced top synthesized with its units kept, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc`, then setup and hold at both corners, area, wire length, DRC count and power per unit, summarized by `syn/pnr_report.py`; outside CI |
-| `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator through the case runner with its lines checked bit-exact against the model; outside CI |
+| `make pnr` | the reduced top synthesized with its units kept as modules, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc` (the coarse and fine delay by their distinct parts, `PNR_UNITS` selects units), then setup and hold at both corners, area, wire length, DRC count and power per unit from `syn/pnr_report.py`, and a summary of every unit with the RTL commit of its netlist; a unit not laid out, a missing report or section, a negative slack or a DRC violation fails it; outside CI |
+| `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator on the same netlist flattened by Yosys with the cell functions of the liberty files, through the case runner with every published line checked bit-exact against the model and every commit checked; outside CI |
 
 `.ci/run` installs ccache (Debian) and the Python packages (NumPy, SciPy,
 pytest), shares one compiler cache between all Verilator builds of the run and
@@ -130,8 +130,8 @@ about 101 CPU minutes in all. `make test` took 41 min of it, of which about
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 38 drawn rows: 30 killed, 6 proved equivalent (proofs repeated in every run), 2 waived; 5 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below) | `make synth`, `syn/time_unit.sh` |
-| reduced layout, setup and hold at WC and BC | 0 or more | `szb_seq`, `szb_safe`, `szb_sum` and `szb_txbf` routed with no negative slack and 0 DRC violations; worst setup +146.9 ps (WC, `szb_safe`), worst hold +6.6 ps (WC, `szb_seq`); the other units not routed (layout table below) | `make pnr` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below); measured before the limits register and the unit port budgets, not run again since | `make synth`, `syn/time_unit.sh` |
+| reduced layout, setup and hold at WC and BC | 0 or more | the unchanged units being laid out from the netlist of 59ce6f0, none routed yet; `szb_seq` and `szb_sum` routed from earlier netlists with the earlier constraints, no negative slack, 0 DRC violations (layout table below) | `make pnr` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times were taken
@@ -147,8 +147,21 @@ twelve tasks, proofs and covers).
 | a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 21.6 s |
 | every line is written whole or counted as dropped | `line_whole` | `szb_dma`, one beam, 4-beat buffer, two descriptors | bounded, 20 cycles (first publication at 19) | 23.2 s |
 
+The constraints in `syn/constraint.sdc` give the ports of the block an input
+and output delay of 700 ps (maximum) and 50 ps (minimum). A port between two
+units gets half the period on each side, 1,175 ps as maximum input and output
+delay, so that a path from one unit into the next fits in the 2,350 ps cycle
+whenever both units meet their own constraints. Its minimum is 0 ps on both
+sides, so the receiving unit repairs the hold of such a path itself. A unit
+port that is a block port as well (the lanes of `szb_rxin`, the APB port and
+interrupt of `szb_cfg`, the AXI4 port of `szb_dma`, the pulser outputs of
+`szb_safe`) keeps 700 and 50 ps. The block registers `safe_limits_i` once,
+so no safety check starts at a block port.
+
 Synthesis at the full configuration, timed on data pins only because resets
-are unbuffered before placement. The units were synthesized one by one and
+are unbuffered before placement. The figures below were measured on the RTL
+before the limits register, with the 700 ps delays on every unit port, and
+`make synth` has not been run again since. The units were synthesized one by one and
 stitched into one netlist under `szb_top`, which OpenSTA timed whole within a
 16 GB memory limit. The last run took the netlists of the units whose RTL had
 not changed from the run before, and synthesized the coarse delay (after its
@@ -200,74 +213,73 @@ beside the checks instead of after the drive, and both block-end sums are
 formed from registers and only selected, so the violating cycle is still
 never driven (no added latency).
 
-The reduced top, synthesized whole as the first step of the layout, has
-470,901 cells, 52,377 flops and 84 macros. Most of the cells are arithmetic
+The reduced top that `make pnr` synthesized from commit 59ce6f0 (this
+release's RTL with the limits register) has 450,335 cells, 52,377 flops and
+84 macros, with every unit kept as a module. Most of the cells are arithmetic
 per beam and per slice that `szb_cfg_t` does not scale with 16 channels, 2
-lanes and 2 beams kept: the delay generator (93,219), the coarse delay
-(78,184), the configuration unit with the validator (73,577), the fine delay
-(72,292) and the demodulator (48,930). The fields that do scale (profiles,
-image and list depth, ring depth, output buffer) are held in macros.
+lanes and 2 beams kept: the delay generator (85,651), the coarse delay
+(75,307), the fine delay (72,381), the configuration unit with the validator
+(68,700) and the demodulator (46,917). The fields that do scale (profiles,
+image and list depth, ring depth, output buffer) are held in macros. The
+synthesis took 1 h 35 min on the loaded machine, with a peak of 1.5 GB.
 
-The reduced top of this release, synthesized whole (469,468 cells, 52,929
-flops), meets 425 MHz before placement with +234.4 ps, its worst path running
-from the limits port into the safety limiter. Synthesized from the RTL before
-the coarse-delay control copies, it missed by 1,066.3 ps (total -691,373 ps),
-on the element valid of the receiver driving the ring macros of the coarse
-delay through one inverter with 81 loads, which the copies remove.
+The reduced top of the release before the limits register, synthesized whole
+(469,468 cells, 52,929 flops), met 425 MHz before placement with +234.4 ps,
+its worst path running from the limits port into the safety limiter.
+Synthesized from the RTL before the coarse-delay control copies, it missed by
+1,066.3 ps (total -691,373 ps), on the element valid of the receiver driving
+the ring macros of the coarse delay through one inverter with 81 loads, which
+the copies remove. The netlist of 59ce6f0 has not been timed whole.
 
 The reduced top is laid out unit by unit, because as one block it is about
 eight times what routes in the 24 GB here (about 60,000 cells take 18 GB),
-and routing would take about 16 hours at 30,000 cells an hour. The units are
-cut from a synthesized reduced netlist and laid out alone with the shared
-`syn/config.mk` and `syn/constraint.sdc`. `szb_seq` and `szb_safe` were cut
-from the reduced netlist of the RTL before the coarse-delay copies, which is
-the RTL of this release for both. `szb_sum` and `szb_txbf` were cut from the
-reduced netlist of an earlier version, whose RTL of these two units differs
-from this release only in assertions, which synthesis does not read.
+and routing would take about 16 hours at 30,000 cells an hour. Each unit is
+cut from the synthesized netlist and laid out alone with the shared
+`syn/config.mk` and `syn/constraint.sdc`. The coarse delay and the fine delay
+are each laid out by their distinct parts: one of the 16 identical coarse
+delay elements, the coarse delay logic with its elements cut off at their
+pins, one of the 4 identical interpolators, one of the 2 identical slices
+with its interpolators cut off, and the fine delay logic with its slices cut
+off. A pin wired straight from a port of the unit to a part is timed in the
+part's own layout.
 
-| unit (reduced) | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC |
-|---|---|---|---|---|---|---|---|
-| `szb_seq` | 1,669 | routed, `syn/pnr_report.py` PASS | +712.3 / +838.0 ps | +6.6 / +22.5 ps | 0 | 5,160 um, 567 um², 268 um² (47 %) | 0.17 mW |
-| `szb_sum` | 15,302 | routed, `syn/pnr_report.py` PASS | +573.1 / +1,186.0 ps | +45.8 / +23.4 ps | 0 | 51,445 um, 4,834 um², 2,142 um² (44 %) | 16.0 mW |
-| `szb_txbf` | 17,123 | routed, `syn/pnr_report.py` PASS | +317.0 / +1,256.1 ps | +54.7 / +24.9 ps | 0 | 68,202 um, 5,691 um², 2,469 um² (43 %) | 2.14 mW |
-| `szb_safe` | 8,980 | routed, `syn/pnr_report.py` PASS | +146.9 / +945.7 ps | +24.5 / +20.8 ps | 0 | 37,159 um, 3,200 um², 1,410 um² (44 %) | 1.10 mW |
-| `szb_rxin`, `szb_iqd` | 27,778 and 48,930 | placed and clock tree built, not routed | | | | | |
-| `szb_cfg` | 73,577 | placed, not routed | | | | | |
-| `szb_cdly`, `szb_dgen` | 78,184 and 93,219 | not laid out | | | | | |
-| `szb_fdly`, `szb_dma`, top level logic | | not laid out, because the reduced synthesis does not keep them as modules | | | | | |
+The units whose RTL changes with coherent compounding (`szb_seq`, `szb_cfg`
+with `szb_valid`, `szb_dgen`, `szb_dma`, `szb_sum`, `szb_iqd` and the top
+level logic) are not laid out from 59ce6f0. The rows of `szb_seq` and
+`szb_sum` are from earlier netlists and the earlier constraints (700 ps on
+every port): `szb_seq` from the reduced netlist before the coarse-delay
+copies, and `szb_sum` from the reduced netlist of an earlier version whose
+RTL of this unit differs only in assertions.
 
-No setup or hold slack is negative in any routed unit, and no unit has a
-total negative slack. The detailed routing of `szb_sum` took 2 h 1 min and
-that of `szb_txbf` 1 h 30 min on a machine loaded with other runs, with about
-6 GB each. A first routing of `szb_txbf` was stopped by the machine running
-out of memory and was started again from its global route.
+| unit (reduced) | RTL of the netlist | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC |
+|---|---|---|---|---|---|---|---|---|
+| `szb_rxin` | 59ce6f0 | 26,448 | placement running | | | | | |
+| `szb_txbf` | 59ce6f0 | 16,481 | placement running | | | | | |
+| `szb_safe` | 59ce6f0 | 9,477 | placement running | | | | | |
+| `szb_cdly_elem` (1 of 16) | 59ce6f0 | 4,510 with 4 macros | placement running | | | | | |
+| `szb_cdly_logic` | 59ce6f0 | 2,832 | not started | | | | | |
+| `szb_fdly_interp` (1 of 4) | 59ce6f0 | 15,591 | not started | | | | | |
+| `szb_fdly_slice_logic` (1 of 2) | 59ce6f0 | 4,540 | placement running | | | | | |
+| `szb_fdly_logic` | 59ce6f0 | 937 | not started | | | | | |
+| `szb_seq` | before the coarse-delay copies, earlier constraints | 1,669 | routed, `syn/pnr_report.py` PASS | +712.3 / +838.0 ps | +6.6 / +22.5 ps | 0 | 5,160 um, 567 um², 268 um² (47 %) | 0.17 mW |
+| `szb_sum` | an earlier version, earlier constraints | 15,302 | routed, `syn/pnr_report.py` PASS | +573.1 / +1,186.0 ps | +45.8 / +23.4 ps | 0 | 51,445 um, 4,834 um², 2,142 um² (44 %) | 16.0 mW |
+| `szb_cfg`, `szb_dgen`, `szb_dma`, `szb_iqd`, top level logic | | 68,700, 85,651, 31,801, 46,917 and 193 | not laid out, RTL changing with compounding | | | | | |
 
 ## Known issues
 
-- The units laid out and the gate-level netlist were cut from, or are, the
-  reduced netlist synthesized before the coarse-delay control copies, which
-  missed 425 MHz before placement by 1,066.3 ps on the ring write path that
-  the copies remove. The reduced top of this release meets it (+234.4 ps)
-  but was synthesized too late to be laid out or simulated at gate level.
-- `make pnr` lays out the reduced top unit by unit, because as one block
-  (470,901 cells) it is about eight times what routes in the memory here.
-  `szb_seq`, `szb_safe`, `szb_sum` and `szb_txbf` are routed and meet setup
-  and hold at both corners with no DRC violation; `szb_rxin`, `szb_iqd` and
-  `szb_cfg` stopped before routing when an earlier run ended, and
-  `szb_cdly` (78,184 cells) and `szb_dgen` (93,219) were not started, because
-  each needs more than the memory left beside the other runs. The fine delay,
-  the DMA and the top-level logic are not laid out, because the reduced
-  netlist does not keep them as modules. `szb_sum` and `szb_txbf` come from
-  the reduced netlist of an earlier version (same unit RTL apart from
-  assertions).
+- `make pnr` does not pass. The unchanged units (`szb_rxin`, `szb_txbf`,
+  `szb_safe` and the parts of `szb_cdly` and `szb_fdly`) are being laid out
+  from the reduced netlist of 59ce6f0; the layout table gives the stage each
+  one reached. The units that change with coherent compounding are not laid
+  out from it, and the figures of `szb_seq` and `szb_sum` come from earlier
+  netlists and the earlier constraints.
+- The full top has not been synthesized (`make synth`) since the limits
+  register and the unit port budgets, so its figures are from the RTL and
+  constraints before them.
 - `make gls` has not finished a whole case on the netlist, so the
   requirement that the synthesized netlist pass one top-level test is not
-  met. Its Icarus part passed on the reduced netlist synthesized before the
-  coarse-delay copies: every control output known after reset, and 200 cycles
-  after the release equal to the RTL run (replay 142 s). The Verilator build
-  of the testbench around that 470,000-cell netlist was still in Verilator's
-  own elaboration after 64 min of CPU time and 4.5 GB when this release was
-  made, so no published line has been compared on a netlist.
+  met. Its Icarus part ran on the netlist of 59ce6f0; the whole case on the
+  netlist flattened by Yosys had not finished when this was written.
 - `make coverage` has not measured the eight full-build cases, because the
   instrumented full testbench did not finish compiling in 48 minutes on the
   shared machine, so the four-beam bins of `cg_format` are not hit. On the
