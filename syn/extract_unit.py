@@ -49,6 +49,7 @@ def names_in(expression):
 def cut_instances(text, modules, cut_bases):
     """Replace each instance of a cut module by ports of the module."""
     own_ports = set(ports_of(text))
+    text = re.sub(r"^\s*\(\*.*?\*\)\s*\n", "", text, flags=re.M)
     added_ports = []
     declarations = []
     assigns = []
@@ -83,7 +84,7 @@ def cut_instances(text, modules, cut_bases):
             # The unit drives what the cut module read, and reads what it drove
             if direction == "input":
                 declarations.append(f"  output {range_text}{name};")
-                assigns.append(f"  assign {name} = {expression};")
+                assigns.append(f"  assign {name} = {expression} ;")
             elif direction == "output":
                 declarations.append(f"  input {range_text}{name};")
                 assigns.append(f"  assign {expression} = {name};")
@@ -103,6 +104,35 @@ def cut_instances(text, modules, cut_bases):
     return text, len(added_ports)
 
 
+def drop_unused_ports(text):
+    """Remove the ports that nothing in the module uses after the cut."""
+    header_end = text.index(");")
+    header = text[:header_end]
+    body = text[header_end + 2:]
+    declared = ports_of(body)
+    declaration = re.compile(r"^\s*(?:input|output|inout|wire)\s+(?:\[\d+:\d+\]\s+)?(\\\S+|\w+)\s*;\n",
+                             re.M)
+    used_text = re.sub(r"\(\*.*?\*\)", " ", declaration.sub("", body))
+    dropped = []
+    for name in declared:
+        if name == "clk_i":
+            continue
+        if not re.search(r"(?<![\w\\$.])" + re.escape(name) + r"(?![\w$])", used_text):
+            dropped.append(name)
+    for name in dropped:
+        header = re.sub(r",\s*" + re.escape(name) + r"(?=\s*[,)]|\s*$)", "", header)
+        header = re.sub(r"\(\s*" + re.escape(name) + r"\s*,\s*", "(", header)
+        body = re.sub(r"^\s*\(\*\s*hdlname\s*=\s*\"" + re.escape(name) + r"\"\s*\*\)\s*\n", "", body,
+                      flags=re.M)
+        body = re.sub(r"^\s*(?:input|output|inout|wire)\s+(?:\[\d+:\d+\]\s+)?" + re.escape(name) +
+                      r"\s*;\n", "", body, flags=re.M)
+    return header + ");" + body, dropped
+
+
+def port_bits(text):
+    return sum(width for _, width in ports_of(text).values())
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True, type=Path)
@@ -111,6 +141,7 @@ def main():
     parser.add_argument("--cut", default="",
                         help="modules below the unit to leave out, their pins made ports")
     parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--utilization", type=Path, help="file for the core utilization in %%")
     args = parser.parse_args()
     name = args.name or args.unit
     cut_bases = set(args.cut.replace(",", " ").split())
@@ -139,6 +170,11 @@ def main():
         print(f"[extract] FAIL: no instance of {' '.join(sorted(cut_bases))} in {tops[0]}")
         return 1
 
+    # Drop the ports that served only the modules left out
+    dropped = []
+    if cut_bases:
+        top_text, dropped = drop_unused_ports(top_text)
+
     # Collect the modules below it
     keep = [tops[0]]
     pending = [match.group(1) for match in INSTANCE.finditer(top_text)]
@@ -154,6 +190,17 @@ def main():
     top_text = top_text.replace(tops[0] + "(", name + "(", 1)
     parts = [top_text] + [modules[module] for module in keep[1:]]
     args.out.write_text("\n\n".join(parts) + "\n")
+
+    # Size the core for the pins when they need more edge than the cells
+    # give at the usual utilization: about 10 pins fit on a micrometre of
+    # edge, and a cell takes about 0.16 um^2
+    cells = sum(len(INSTANCE.findall(part)) for part in parts)
+    pins = port_bits(top_text)
+    utilization = min(40, max(2, int(100 * cells * 0.16 / (pins * 0.033) ** 2)))
+    if args.utilization:
+        args.utilization.write_text(f"{utilization}\n")
+    print(f"[extract] {name}: {cells} cells, {pins} pins, {len(dropped)} ports dropped, "
+          f"core utilization {utilization} %")
     print(f"[extract] {name}: {len(keep)} modules from {args.netlist.name}, "
           f"{cut_ports} ports cut from {' '.join(sorted(cut_bases)) or 'no module'}, to {args.out}")
     return 0

@@ -123,7 +123,8 @@ layout_unit() {
     rm -rf "$home/results" "$home/logs" "$home/reports" "$home/objects" "$home/corners"
     printf '%s\n%s\n' "$rtl" "$netlist" > "$home/source.txt"
     python3 "$root/syn/extract_unit.py" --netlist "$netlist" --unit "$(module_of "$unit")" \
-      --name "$unit" --cut "$(cut_of "$unit")" --out "$home/unit.v" > "$home/extract.log" 2>&1 || {
+      --name "$unit" --cut "$(cut_of "$unit")" --out "$home/unit.v" \
+      --utilization "$home/utilization.txt" > "$home/extract.log" 2>&1 || {
       cat "$home/extract.log"
       echo "[pnr] FAIL: not cut from the netlist" | tee "$home/report.txt"
       return 1
@@ -141,7 +142,8 @@ layout_unit() {
   for stage in $stages; do
     echo "[pnr] $unit: $stage (log units/$unit/$stage.log)"
     begin=$(date +%s)
-    if ! flow "$unit" "$home" SYNTH_NETLIST_FILES="$home/unit.v" "${keep[@]}" "$stage" \
+    if ! flow "$unit" "$home" SYNTH_NETLIST_FILES="$home/unit.v" "${keep[@]}" \
+        CORE_UTILIZATION="$(cat "$home/utilization.txt" 2>/dev/null || echo 40)" "$stage" \
         > "$home/$stage.log" 2>&1; then
       tail -10 "$home/$stage.log"
       echo "[pnr] FAIL: $stage stopped (log units/$unit/$stage.log)" > "$home/report.txt"
