@@ -14,6 +14,13 @@ set io_min 50
 set unit_max [expr {$clock_period / 2}]
 set unit_min 0
 
+# The transmit codes and HV level of szb_txbf and the registered safety
+# limits leave a register, or a few gates after one, while szb_safe checks
+# them in the cycle in which it drives the pulser. Those ports get 700 ps on
+# the receiving side and the rest of the period on the driving side.
+set early_max 700
+set late_max [expr {$clock_period - $early_max}]
+
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
 # Unit ports that are block ports as well
@@ -22,6 +29,17 @@ set block_facing {
   szb_cfg {apb_req_i* apb_rsp_o* irq_o}
   szb_dma {axi_req_o* axi_rsp_i*}
   szb_safe {pulser_o* hv_sel_o*}
+}
+
+# Ports that take the uneven split above
+set early_inputs {
+  szb_safe {code_i* hv_i* limits_i*}
+  szb_seq {safe_limits_i*}
+  szb_cfg {safe_limits_i*}
+}
+set late_outputs {
+  szb_txbf {code_o* hv_o*}
+  szb_top_logic {cut_u_safe_limits_i* cut_u_seq_safe_limits_i* cut_u_cfg_safe_limits_i*}
 }
 
 # Sort the ports of the design being timed. The top level, or its own logic
@@ -48,9 +66,23 @@ foreach port $block {
     set block_name($name) 1
   }
 }
+array set early_name {}
+if {[dict exists $early_inputs $design]} {
+  foreach port [get_ports -quiet [dict get $early_inputs $design]] {
+    set early_name([get_full_name $port]) 1
+  }
+}
+array set late_name {}
+if {[dict exists $late_outputs $design]} {
+  foreach port [get_ports -quiet [dict get $late_outputs $design]] {
+    set late_name([get_full_name $port]) 1
+  }
+}
 set block_inputs {}
+set early_ports {}
 set unit_inputs {}
 set block_outputs {}
+set late_ports {}
 set unit_outputs {}
 foreach port [all_inputs -no_clocks] {
   set name [get_full_name $port]
@@ -58,13 +90,18 @@ foreach port [all_inputs -no_clocks] {
     continue
   } elseif {[info exists block_name($name)]} {
     lappend block_inputs $port
+  } elseif {[info exists early_name($name)]} {
+    lappend early_ports $port
   } else {
     lappend unit_inputs $port
   }
 }
 foreach port [all_outputs] {
-  if {[info exists block_name([get_full_name $port])]} {
+  set name [get_full_name $port]
+  if {[info exists block_name($name)]} {
     lappend block_outputs $port
+  } elseif {[info exists late_name($name)]} {
+    lappend late_ports $port
   } else {
     lappend unit_outputs $port
   }
@@ -85,6 +122,14 @@ if {[llength $unit_inputs] > 0} {
 if {[llength $unit_outputs] > 0} {
   set_output_delay -clock clk -max $unit_max $unit_outputs
   set_output_delay -clock clk -min $unit_min $unit_outputs
+}
+if {[llength $early_ports] > 0} {
+  set_input_delay -clock clk -max $early_max $early_ports
+  set_input_delay -clock clk -min $unit_min $early_ports
+}
+if {[llength $late_ports] > 0} {
+  set_output_delay -clock clk -max $late_max $late_ports
+  set_output_delay -clock clk -min $unit_min $late_ports
 }
 
 # The reset is asserted asynchronously and released through the reset
