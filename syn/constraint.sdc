@@ -8,11 +8,12 @@ set io_min 50
 
 # A port between two units gets half the period on each side, so a path
 # that leaves one unit and enters the next fits in the cycle whenever both
-# units meet their own constraints. The driving unit may change its output
-# just after the clock edge, so the receiving unit assumes no minimum delay
-# and repairs the hold of that path itself.
+# units meet their own constraints. For hold, the receiving unit assumes
+# that its input holds for 50 ps after the clock edge, and the driving unit
+# must hold its output that long (a negative minimum output delay).
 set unit_max [expr {$clock_period / 2}]
-set unit_min 0
+set unit_input_min 50
+set unit_output_min -50
 
 # The transmit codes and HV level of szb_txbf and the registered safety
 # limits leave a register, or a few gates after one, while szb_safe checks
@@ -117,19 +118,19 @@ if {[llength $block_outputs] > 0} {
 }
 if {[llength $unit_inputs] > 0} {
   set_input_delay -clock clk -max $unit_max $unit_inputs
-  set_input_delay -clock clk -min $unit_min $unit_inputs
+  set_input_delay -clock clk -min $unit_input_min $unit_inputs
 }
 if {[llength $unit_outputs] > 0} {
   set_output_delay -clock clk -max $unit_max $unit_outputs
-  set_output_delay -clock clk -min $unit_min $unit_outputs
+  set_output_delay -clock clk -min $unit_output_min $unit_outputs
 }
 if {[llength $early_ports] > 0} {
   set_input_delay -clock clk -max $early_max $early_ports
-  set_input_delay -clock clk -min $unit_min $early_ports
+  set_input_delay -clock clk -min $unit_input_min $early_ports
 }
 if {[llength $late_ports] > 0} {
   set_output_delay -clock clk -max $late_max $late_ports
-  set_output_delay -clock clk -min $unit_min $late_ports
+  set_output_delay -clock clk -min $unit_output_min $late_ports
 }
 
 # The reset is asserted asynchronously and released through the reset
