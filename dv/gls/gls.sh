@@ -166,7 +166,7 @@ yosys -q -l "$work/flatten.log" -s "$yosys_script" > /dev/null 2>&1 || {
   exit 1
 }
 echo "[gls] flattened in $(($(date +%s) - start)) s:" \
-  "$(grep -m1 -o '[0-9]* cells' "$work/flatten.log" || echo 'no cell count')"
+  "$(grep -o '^ *[0-9][0-9]* cells$' "$work/flatten.log" | tail -1 | tr -s ' ') in the flattened top"
 
 # Run the whole case on the flattened netlist in Verilator, through the case
 # runner, and check its lines and commits against the model

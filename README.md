@@ -151,12 +151,21 @@ The constraints in `syn/constraint.sdc` give the ports of the block an input
 and output delay of 700 ps (maximum) and 50 ps (minimum). A port between two
 units gets half the period on each side, 1,175 ps as maximum input and output
 delay, so that a path from one unit into the next fits in the 2,350 ps cycle
-whenever both units meet their own constraints. Its minimum is 0 ps on both
-sides, so the receiving unit repairs the hold of such a path itself. A unit
-port that is a block port as well (the lanes of `szb_rxin`, the APB port and
-interrupt of `szb_cfg`, the AXI4 port of `szb_dma`, the pulser outputs of
-`szb_safe`) keeps 700 and 50 ps. The block registers `safe_limits_i` once,
-so no safety check starts at a block port.
+whenever both units meet their own constraints. For hold, the receiving unit
+assumes 50 ps and the driving unit must hold its output for 50 ps (a minimum
+output delay of -50 ps). With 0 ps on both sides, the clock tree step of
+`szb_cdly_elem` stopped at the flow's limit of hold buffers (1,035 inserted,
+-11.4 ps left). The transmit codes and HV level from `szb_txbf`
+into `szb_safe`, and the registered limits into `szb_safe`, `szb_seq` and
+`szb_cfg`, leave a register (or a few gates after one) and are checked in the
+cycle in which the pulser is driven, so these ports get 700 ps on the
+receiving side and 1,650 ps on the driving side. Half the period on each side
+failed there: placed by `make pnr` and timed with estimated wires, `szb_safe`
+missed by 195.5 ps from the limits and 162.7 ps from the transmit codes,
+while its paths between registers had +593.8 ps. A unit port that is a block port as well (the lanes of `szb_rxin`,
+the APB port and interrupt of `szb_cfg`, the AXI4 port of `szb_dma`, the
+pulser outputs of `szb_safe`) keeps 700 and 50 ps. The block registers
+`safe_limits_i` once, so no safety check starts at a block port.
 
 Synthesis at the full configuration, timed on data pins only because resets
 are unbuffered before placement. The figures below were measured on the RTL
@@ -257,10 +266,10 @@ RTL of this unit differs only in assertions.
 | `szb_txbf` | 59ce6f0 | 16,481 | placement running | | | | | |
 | `szb_safe` | 59ce6f0 | 9,477 | placement running | | | | | |
 | `szb_cdly_elem` (1 of 16) | 59ce6f0 | 4,510 with 4 macros | placement running | | | | | |
-| `szb_cdly_logic` | 59ce6f0 | 2,832 | not started | | | | | |
-| `szb_fdly_interp` (1 of 4) | 59ce6f0 | 15,591 | not started | | | | | |
-| `szb_fdly_slice_logic` (1 of 2) | 59ce6f0 | 4,540 | placement running | | | | | |
-| `szb_fdly_logic` | 59ce6f0 | 937 | not started | | | | | |
+| `szb_cdly_logic` | 59ce6f0 | 2,832 | queued behind the other parts | | | | | |
+| `szb_fdly_interp` (1 of 4) | 59ce6f0 | 15,591 | queued behind the other parts | | | | | |
+| `szb_fdly_slice_logic` (1 of 2) | 59ce6f0 | 4,540 | queued behind the other parts | | | | | |
+| `szb_fdly_logic` | 59ce6f0 | 937 | queued behind the other parts | | | | | |
 | `szb_seq` | before the coarse-delay copies, earlier constraints | 1,669 | routed, `syn/pnr_report.py` PASS | +712.3 / +838.0 ps | +6.6 / +22.5 ps | 0 | 5,160 um, 567 um², 268 um² (47 %) | 0.17 mW |
 | `szb_sum` | an earlier version, earlier constraints | 15,302 | routed, `syn/pnr_report.py` PASS | +573.1 / +1,186.0 ps | +45.8 / +23.4 ps | 0 | 51,445 um, 4,834 um², 2,142 um² (44 %) | 16.0 mW |
 | `szb_cfg`, `szb_dgen`, `szb_dma`, `szb_iqd`, top level logic | | 68,700, 85,651, 31,801, 46,917 and 193 | not laid out, RTL changing with compounding | | | | | |
@@ -278,8 +287,13 @@ RTL of this unit differs only in assertions.
   constraints before them.
 - `make gls` has not finished a whole case on the netlist, so the
   requirement that the synthesized netlist pass one top-level test is not
-  met. Its Icarus part ran on the netlist of 59ce6f0; the whole case on the
-  netlist flattened by Yosys had not finished when this was written.
+  met. On the netlist of 59ce6f0 its Icarus part passed: every control
+  output known after reset, and the 200 cycles after the release equal to
+  the RTL run (replay 1,132 s on the loaded machine). Yosys flattened the
+  netlist with the cell functions in 19 min into 1,722,519 gates and 52,377
+  flops (a 188 MB file), and the Verilator build of the testbench around it
+  had reached 9.8 GB when this was written, with no published line compared
+  yet.
 - `make coverage` has not measured the eight full-build cases, because the
   instrumented full testbench did not finish compiling in 48 minutes on the
   shared machine, so the four-beam bins of `cg_format` are not hit. On the
