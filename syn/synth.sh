@@ -19,7 +19,7 @@ reuse=${SYNTH_REUSE:-0}
 # the top. The coarse delay element, the fine delay interpolator and slice
 # have no per-instance parameters, so each is mapped once and shared.
 default_units="szb_cdly_elem szb_fdly_interp szb_dgen szb_dma szb_sum szb_safe szb_seq \
-szb_rxin szb_cfg szb_txbf szb_iqd / szb_cdly szb_fdly_slice / szb_fdly"
+szb_rxin szb_cfg szb_txbf szb_iqd szb_cmp / szb_cdly szb_fdly_slice / szb_fdly"
 # These hold black boxes, which have no area estimate, so they keep their
 # whole hierarchy
 boxing_units="szb_cdly szb_fdly_slice szb_fdly"
