@@ -49,10 +49,11 @@ def read_stat(path):
     if not modules:
         raise ReportError(f"no module section in {path}")
 
-    # Check every cell line was read
+    # Check every cell line was read. A module that holds only submodules has
+    # no cells line.
     for name, cells in modules.items():
         local = sum(count for cell, count in cells.items() if cell not in modules)
-        if declared.get(name) != local:
+        if declared.get(name, 0) != local:
             raise ReportError(f"{name}: read {local} cells of {declared.get(name)} in {path}")
     return modules
 

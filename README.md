@@ -170,6 +170,15 @@ each unit timed alone, from the same netlists.
 | `szb_dgen` | 525,030 | 94,980 | 0 | +637.5 ps |
 | `szb_fdly` | 1,144,410 | 63,402 | 0 | +889.2 ps |
 | `szb_cdly` | 1,157,717 | 115,574 | 512 | +838.6 ps |
+| `szb_cmp` | 14,912 | 3,464 | 64 | +1,359.8 ps |
+
+The `szb_cmp` row comes from the RTL with compounding, synthesized and timed
+alone at full size (`make synth SYNTH_TOP=szb_cmp`, 2 min). The stitched top
+and the other rows were synthesized before compounding. Its 64 macros are the
+four accumulators of 16,384 x 40 bits, 16 `fakeram7_2048x39` each. Its worst
+path runs from the valid bit of the write stage (`sum_q`) through the choice
+between write and read address into the address pins of the 16 macros of one
+accumulator (940.2 ps of 2,300 ps).
 
 The stitched top meets 425 MHz before placement. Its ten worst paths all
 start at the limits port of the safety limiter, which carries the 700 ps
