@@ -174,11 +174,11 @@ each unit timed alone, from the same netlists.
 
 The `szb_cmp` row comes from the RTL with compounding, synthesized and timed
 alone at full size (`make synth SYNTH_TOP=szb_cmp`, 2 min). The stitched top
-and the other rows were synthesized before compounding. Its 64 macros are the
-four accumulators of 16,384 x 40 bits, 16 `fakeram7_2048x39` each. Its worst
-path runs from the valid bit of the write stage (`sum_q`) through the choice
-between write and read address into the address pins of the 16 macros of one
-accumulator (940.2 ps of 2,300 ps).
+and the other rows were synthesized before compounding. The 64 macros of
+`szb_cmp` are its four accumulators of 16,384 x 40 bits, 16
+`fakeram7_2048x39` each. Its worst path runs from the valid bit of the write
+stage (`sum_q`) through the choice between write and read address into the
+address pins of the 16 macros of one accumulator (940.2 ps of 2,300 ps).
 
 The stitched top meets 425 MHz before placement. Its ten worst paths all
 start at the limits port of the safety limiter, which carries the 700 ps
