@@ -174,7 +174,10 @@ each unit timed alone, from the same netlists.
 
 The `szb_cmp` row comes from the RTL with compounding, synthesized and timed
 alone at full size (`make synth SYNTH_TOP=szb_cmp`, 2 min). The stitched top
-and the other rows were synthesized before compounding. The 64 macros of
+and the other rows were synthesized before compounding, the `szb_dgen` row
+included, because the synthesis of the delay generator with compounding
+(`make synth SYNTH_TOP=szb_dgen`) had not finished when this table was last
+written. The 64 macros of
 `szb_cmp` are its four accumulators of 16,384 x 40 bits, 16
 `fakeram7_2048x39` each. Its worst path runs from the valid bit of the write
 stage (`sum_q`) through the choice between write and read address into the
