@@ -167,17 +167,17 @@ each unit timed alone, from the same netlists.
 | `szb_txbf` | 109,240 | 11,269 | 0 | +596 ps |
 | `szb_iqd` | 92,781 | 8,129 | 0 | +539 ps |
 | `szb_safe` | 44,118 | 5,952 | 0 | +43.0 ps |
-| `szb_dgen` | 525,030 | 94,980 | 0 | +637.5 ps |
+| `szb_dgen` | 557,112 | 97,967 | 0 | +490.8 ps |
 | `szb_fdly` | 1,144,410 | 63,402 | 0 | +889.2 ps |
 | `szb_cdly` | 1,157,717 | 115,574 | 512 | +838.6 ps |
 | `szb_cmp` | 14,912 | 3,464 | 64 | +1,359.8 ps |
 
-The `szb_cmp` row comes from the RTL with compounding, synthesized and timed
-alone at full size (`make synth SYNTH_TOP=szb_cmp`, 2 min). The stitched top
-and the other rows were synthesized before compounding, the `szb_dgen` row
-included, because the synthesis of the delay generator with compounding
-(`make synth SYNTH_TOP=szb_dgen`) had not finished when this table was last
-written. The 64 macros of
+The `szb_cmp` and `szb_dgen` rows come from the RTL with compounding, each
+unit synthesized and timed alone at full size (`make synth SYNTH_TOP=szb_cmp`,
+2 min, and `make synth SYNTH_TOP=szb_dgen`, 60 min). The stitched top and the
+other rows were synthesized before compounding. The worst path of the delay
+generator runs from the reciprocal scale into the high products of the exact
+delay (+490.8 ps). The 64 macros of
 `szb_cmp` are its four accumulators of 16,384 x 40 bits, 16
 `fakeram7_2048x39` each. Its worst path runs from the valid bit of the write
 stage (`sum_q`) through the choice between write and read address into the
