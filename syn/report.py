@@ -49,7 +49,8 @@ def read_stat(path):
     if not modules:
         raise ReportError(f"no module section in {path}")
 
-    # Check every cell line was read
+    # Check every cell line was read. A module that holds only submodules has
+    # no cells line.
     for name, cells in modules.items():
         local = sum(count for cell, count in cells.items() if cell not in modules)
         if declared.get(name, 0) != local:
