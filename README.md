@@ -262,10 +262,10 @@ RTL of this unit differs only in assertions.
 
 | unit (reduced) | RTL of the netlist | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC |
 |---|---|---|---|---|---|---|---|---|
-| `szb_rxin` | 59ce6f0 | 26,448 | placement running | | | | | |
-| `szb_txbf` | 59ce6f0 | 16,481 | placement running | | | | | |
-| `szb_safe` | 59ce6f0 | 9,477 | placement running | | | | | |
-| `szb_cdly_elem` (1 of 16) | 59ce6f0 | 4,510 with 4 macros | placement running | | | | | |
+| `szb_rxin` | 59ce6f0 | 26,448 | placed (+246.5 ps setup at WC in the flow's placement report), clock tree running | | | | | |
+| `szb_txbf` | 59ce6f0 | 16,481 | placed (+115.6 ps setup at WC in the flow's placement report), clock tree running | | | | | |
+| `szb_safe` | 59ce6f0 | 9,477 | clock tree built (+162.8 ps setup at WC in the flow's report), routing running | | | | | |
+| `szb_cdly_elem` (1 of 16) | 59ce6f0 | 4,510 with 4 macros | globally routed (+285.6 ps setup at WC in the flow's report), detailed routing running | | | | | |
 | `szb_cdly_logic` | 59ce6f0 | 2,832 | queued behind the other parts | | | | | |
 | `szb_fdly_interp` (1 of 4) | 59ce6f0 | 15,591 | queued behind the other parts | | | | | |
 | `szb_fdly_slice_logic` (1 of 2) | 59ce6f0 | 4,540 | queued behind the other parts | | | | | |
@@ -273,6 +273,13 @@ RTL of this unit differs only in assertions.
 | `szb_seq` | before the coarse-delay copies, earlier constraints | 1,669 | routed, `syn/pnr_report.py` PASS | +712.3 / +838.0 ps | +6.6 / +22.5 ps | 0 | 5,160 um, 567 um², 268 um² (47 %) | 0.17 mW |
 | `szb_sum` | an earlier version, earlier constraints | 15,302 | routed, `syn/pnr_report.py` PASS | +573.1 / +1,186.0 ps | +45.8 / +23.4 ps | 0 | 51,445 um, 4,834 um², 2,142 um² (44 %) | 16.0 mW |
 | `szb_cfg`, `szb_dgen`, `szb_dma`, `szb_iqd`, top level logic | | 68,700, 85,651, 31,801, 46,917 and 193 | not laid out, RTL changing with compounding | | | | | |
+
+The stage figures in brackets come from the flow's own report after that
+stage (slow corner, estimated wires) and are not the figures of a routed
+unit. The units were started again from their netlists with the final
+constraints at about 09:00 UTC, so no unit of 59ce6f0 is routed yet. The
+layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
+`report.txt` once routed and timed.
 
 ## Known issues
 
@@ -291,9 +298,12 @@ RTL of this unit differs only in assertions.
   output known after reset, and the 200 cycles after the release equal to
   the RTL run (replay 1,132 s on the loaded machine). Yosys flattened the
   netlist with the cell functions in 19 min into 1,722,519 gates and 52,377
-  flops (a 188 MB file), and the Verilator build of the testbench around it
-  had reached 9.8 GB when this was written, with no published line compared
-  yet.
+  flops (a 188 MB file). The Verilator build of the testbench around that
+  form was still in Verilator's front end after 15 min at 11.2 GB, and was
+  stopped to keep the run within its memory share of the machine, so no
+  published line has been compared on a netlist. A build on a machine with
+  more memory free, or a simulator that compiles the netlist in parts, is
+  still needed.
 - `make coverage` has not measured the eight full-build cases, because the
   instrumented full testbench did not finish compiling in 48 minutes on the
   shared machine, so the four-beam bins of `cg_format` are not hit. On the
