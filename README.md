@@ -277,7 +277,7 @@ RTL of this unit differs only in assertions.
 The stage figures in brackets come from the flow's own report after that
 stage (slow corner, estimated wires) and are not the figures of a routed
 unit. The units were started again from their netlists with the final
-constraints at about 09:00 UTC, so no unit of 59ce6f0 is routed yet. The
+constraints, so no unit of 59ce6f0 is routed yet. The
 layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
 `report.txt` once routed and timed.
 
