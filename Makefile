@@ -4,7 +4,7 @@ PYTHON ?= python3
 JOBS ?= 4
 BUILD_JOBS ?= 3
 
-.PHONY: all lint test elab formal mutants synth pnr gls clean tb-reduced tb-full
+.PHONY: all lint test test-long elab formal mutants synth pnr gls clean tb-reduced tb-full
 
 all: lint test elab
 
@@ -29,6 +29,11 @@ ifeq ($(COVERAGE),1)
 endif
 	$(COVERAGE_PATH) $(MAKE) -j2 tb-reduced tb-full
 	$(COVERAGE_PATH) $(PYTHON) dv/run_tests.py --jobs $(JOBS) $(COVERAGE_ARGS)
+
+# Cases too long for a CI run, outside CI
+test-long:
+	$(MAKE) tb-full
+	$(PYTHON) dv/run_tests.py --list dv/tests/long.list --timeout 7200 --jobs 1
 
 elab:
 	bash scripts/elab.sh

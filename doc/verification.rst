@@ -1424,7 +1424,7 @@ middle line, late count and final count, each of which must fail.
      - three virtual sources 15 mm behind a 64-element phased array, two steered beams, IQ at decimation 4 over 13,312 samples
    * - ``cmp_k16_iq_full``
      - full
-     - ``K = 16`` plane waves, IQ at decimation 1, 16,383 samples and four beams, no dropped line
+     - ``K = 16`` plane waves, IQ at decimation 1, 16,383 samples and four beams, no dropped line; in ``dv/tests/long.list``, run by ``make test-long`` outside CI because it simulates about 3 million cycles
    * - ``cmp_interleave``
      - reduced
      - groups of 3 and 4 between B-mode lines and a four-firing Doppler IQ ensemble, one group clipped with ``S = 0`` (CMP_SAT and ``CMP_SAT_COUNT``)

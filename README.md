@@ -108,6 +108,7 @@ and `.ci/run` runs it with `make test COVERAGE=1` followed by
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full (`szb_top`) and reduced (`szb_top_reduced`) builds |
 | `make test` | builds both top-level testbenches, then every test of `dv/tests/tests.list`: the model self-tests, the unit testbenches and the top-level cases, each checked against the Python model (lines bit-exact against the samples that the AFE model sent, pulser outputs cycle by cycle, commit timing at the registers); with `COVERAGE=1` every build is instrumented for coverage |
+| `make test-long` | the cases of `dv/tests/long.list`, which are too long for a CI run (today `cmp_k16_iq_full`); outside CI |
 | `make elab` | Yosys `read_slang` on both builds; fails on a latch, a combinational loop or an undriven or multiply driven net |
 | `make formal` | the SymbiYosys tasks of `dv/formal`, one file per property; a failed, undecided or timed-out task fails it |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests named beside them, and the equivalence proofs of the rows proved equivalent, repeated with eqy and SymbiYosys |
@@ -317,14 +318,13 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
 
 ## Known issues
 
-- The three full-build compounding cases (`cmp_plane_linear_full`,
-  `cmp_diverging_phased_full` and `cmp_k16_iq_full`) are in the test list
-  but have not been run, because the full testbench with the compounding
-  design did not finish building in time. The 48 dB RF figure of plane-wave
-  compounding, diverging-wave compounding at full depth and `K = 16` at
-  decimation 1 over 16,383 samples are therefore unmeasured. By the list's
-  PRIs `cmp_k16_iq_full` simulates about 2.7 million cycles, which may
-  exceed the 1,800 s that `make test` gives a test.
+- `cmp_k16_iq_full` (K = 16, IQ at decimation 1, 16,383 samples, four
+  beams, full build) runs in `make test-long`, outside CI, because it
+  simulates about 3 million cycles of the full build: at about 1,300 cycles
+  per second it takes some 40 minutes without coverage, far more than the
+  1,800 s that `make test` gives a test and most of a CI run with coverage.
+  The same rate and group size are checked in CI by `cmp_unit` in the full
+  configuration, without the rest of the receive path.
 - The validator with the compounding checks was synthesized and timed alone
   (`make synth SYNTH_TOP=szb_valid`, 35 min on the shared machine): 241,300
   cells and 28,064 flops, worst setup slack +571.2 ps at the slow corner
