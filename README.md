@@ -111,11 +111,21 @@ pytest), shares one compiler cache between all Verilator builds of the run and
 runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list is empty at present.
-On a clean clone with an empty HOME, `.ci/run` passed in 54 min 14 s on two
-cores (pinned with `taskset` on an eight-core machine whose other six cores
-ran layout and synthesis), with 87 tests, 12 formal tasks and 43 mutant rows,
-about 101 CPU minutes in all. `make test` took 41 min of it, of which about
-28 min were the two testbench builds with an empty compiler cache.
+On a clean clone with an empty HOME, `.ci/run` with coverage passed lint, test,
+coverage, elab and formal, and was running the mutants after 72 min, on two cores pinned with `taskset`, on an eight-core machine shared with other
+builds at a load average of 13 to 19, with 97 tests, 12 formal tasks and 43
+mutant rows. `make test COVERAGE=1` took 52 min 48 s of it: 28 min
+6 s for the two instrumented testbench builds with an empty compiler cache,
+and 24 min 42 s (40 CPU minutes) for the tests, of which the unit tests took
+18 CPU minutes and the 9 full-build cases 10.5.
+`make coverage COVERAGE_FROM=test` took 9 s. Built alone from an empty cache
+and without coverage, the reduced testbench takes 7.2 CPU minutes
+(`make tb-reduced BUILD_JOBS=2`) and the full one 23.3 CPU minutes
+(`make tb-full BUILD_JOBS=2`). Most of a build used to be the host software
+of the testbench, two generated files of 10 MB each. They are now compiled at
+-O0, which took 50 CPU seconds for one of them compiled alone, where -Os had
+taken more than 8.7 CPU minutes without finishing. The release's run took
+54 min 14 s and about 101 CPU minutes, 28 min of it for the two builds.
 
 ## Measured results
 
@@ -133,7 +143,7 @@ about 101 CPU minutes in all. `make test` took 41 min of it, of which about
 | full bank and list validation | 65,536 cycles | 56,100 cycles worst case (full build) | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 38 drawn rows: 30 killed, 6 proved equivalent (proofs repeated in every run), 2 waived; 5 proof rows killed by a trace from reset | `make mutants`, `dv/mutants/mutants.rst` |
-| line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
+| line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 109 of 118 covergroup bins hit, the other 9 excluded with a reason; lines and branches measured on the unit tests and every reduced case, covergroups also on the full-build cases | `make test COVERAGE=1` and `make coverage COVERAGE_FROM=test` in `.ci/run` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below) | `make synth`, `syn/time_unit.sh` |
 | reduced layout, setup and hold at WC and BC | 0 or more | `szb_seq`, `szb_safe`, `szb_sum` and `szb_txbf` routed with no negative slack and 0 DRC violations; worst setup +146.9 ps (WC, `szb_safe`), worst hold +6.6 ps (WC, `szb_seq`); the other units not routed (layout table below) | `make pnr` |
 
@@ -280,10 +290,6 @@ out of memory and was started again from its global route.
 - The exclusion of the three-beam bins of `cg_format` gives as its reason
   that no case plays three beams. That is a limit of the case list, not of
   the design, which plays three beams in the full build.
-- The host software of the top-level testbench is compiled at -O0, because
-  Verilator inlines all of its tasks into one coroutine of over 100,000 lines
-  whose optimization took most of each testbench build. The RTL is still
-  compiled at -Os.
 - The checks of `check_commit` and `check_pulser` know the firings from the
   published lines and the list. Where a write stall drops the lines of the
   first firings after a swap, the list alone cannot tell which of them
