@@ -111,21 +111,21 @@ pytest), shares one compiler cache between all Verilator builds of the run and
 runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list is empty at present.
-On a clean clone with an empty HOME, `.ci/run` with coverage passed lint, test,
-coverage, elab and formal, and was running the mutants after 72 min, on two cores pinned with `taskset`, on an eight-core machine shared with other
-builds at a load average of 13 to 19, with 97 tests, 12 formal tasks and 43
-mutant rows. `make test COVERAGE=1` took 52 min 48 s of it: 28 min
-6 s for the two instrumented testbench builds with an empty compiler cache,
-and 24 min 42 s (40 CPU minutes) for the tests, of which the unit tests took
-18 CPU minutes and the 9 full-build cases 10.5.
-`make coverage COVERAGE_FROM=test` took 9 s. Built alone from an empty cache
-and without coverage, the reduced testbench takes 7.2 CPU minutes
-(`make tb-reduced BUILD_JOBS=2`) and the full one 23.3 CPU minutes
-(`make tb-full BUILD_JOBS=2`). Most of a build used to be the host software
-of the testbench, two generated files of 10 MB each. They are now compiled at
--O0, which took 50 CPU seconds for one of them compiled alone, where -Os had
-taken more than 8.7 CPU minutes without finishing. The release's run took
-54 min 14 s and about 101 CPU minutes, 28 min of it for the two builds.
+On a clean clone with an empty HOME, `.ci/run` with coverage passed in 91 min
+34 s on two cores pinned with `taskset`, on an eight-core machine shared with
+other builds at a load average of 13 to 19, with 97 tests, 12 formal tasks and
+43 mutant rows, 110 CPU minutes in all. `make test COVERAGE=1` took 52 min 48
+s of it: 28 min 6 s for the two instrumented testbench builds with an empty
+compiler cache, and 24 min 42 s (40 CPU minutes) for the tests, of which the
+unit tests took 18 CPU minutes and the 9 full-build cases 10.5. `make coverage
+COVERAGE_FROM=test` took 9 s. Built alone from an empty cache and without
+coverage, the reduced testbench takes 7.2 CPU minutes (`make tb-reduced
+BUILD_JOBS=2`) and the full one 23.3 CPU minutes (`make tb-full
+BUILD_JOBS=2`). Most of a build used to be the host software of the testbench,
+two generated files of 10 MB each. They are now compiled at -O0, which took 50
+CPU seconds for one of them compiled alone, where -Os had taken more than 8.7
+CPU minutes without finishing. The release's run took 54 min 14 s and about
+101 CPU minutes, 28 min of it for the two builds.
 
 ## Measured results
 
@@ -282,6 +282,10 @@ out of memory and was started again from its global route.
   of the testbench around that 470,000-cell netlist was still in Verilator's
   own elaboration after 64 min of CPU time and 4.5 GB when this release was
   made, so no published line has been compared on a netlist.
+- The 60-minute limit of `.ci/run` on two cores is not shown: the run with
+  coverage took 91 min 34 s of wall time on a machine shared with other
+  builds. Its 110 CPU minutes are within the 120 that two cores give in an
+  hour, but a run on two idle cores has not been made.
 - The full-build cases are measured for their covergroup bins only, not for
   lines and branches, because the line instrumentation of the full testbench
   did not build within 48 minutes in an earlier attempt, far beyond the time
