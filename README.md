@@ -307,13 +307,13 @@ RTL of this unit differs only in assertions.
 
 | unit (reduced) | RTL of the netlist | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC |
 |---|---|---|---|---|---|---|---|---|
-| `szb_rxin` | 59ce6f0 | 26,448 | placed (+246.5 ps setup at WC in the flow's placement report), clock tree running | | | | | |
-| `szb_txbf` | 59ce6f0 | 16,481 | placed (+115.6 ps setup at WC in the flow's placement report), clock tree running | | | | | |
-| `szb_safe` | 59ce6f0 | 9,477 | clock tree built (+162.8 ps setup at WC in the flow's report), routing running | | | | | |
-| `szb_cdly_elem` (1 of 16) | 59ce6f0 | 4,510 with 4 macros | globally routed (+285.6 ps setup at WC in the flow's report), detailed routing running | | | | | |
-| `szb_cdly_logic` | 59ce6f0 | 2,832 | queued behind the other parts | | | | | |
+| `szb_rxin` | 59ce6f0 | 26,448 | placed (+246.5 ps setup at WC in the flow's placement report), routing running when this was written | | | | | |
+| `szb_txbf` | 59ce6f0 | 16,481 | placed (+115.6 ps setup at WC in the flow's placement report), routing running when this was written | | | | | |
+| `szb_safe` | 59ce6f0 | 9,477 | clock tree built (+162.8 ps setup at WC in the flow's report), routing running when this was written | | | | | |
+| `szb_cdly_elem` (1 of 16) | 59ce6f0 | 4,510 with 4 macros | routed, `syn/pnr_report.py` PASS | +312.3 / +772.3 ps | +15.8 / +15.9 ps | 0 | 18,393 um, 3,139 um², 1,335 um² | 6.20 mW |
+| `szb_cdly_logic` | 59ce6f0 | 2,832 | placement running when this was written | | | | | |
 | `szb_fdly_interp` (1 of 4) | 59ce6f0 | 15,591 | queued behind the other parts | | | | | |
-| `szb_fdly_slice_logic` (1 of 2) | 59ce6f0 | 4,540 | queued behind the other parts | | | | | |
+| `szb_fdly_slice_logic` (1 of 2) | 59ce6f0 | 4,540 | placement running when this was written | | | | | |
 | `szb_fdly_logic` | 59ce6f0 | 937 | queued behind the other parts | | | | | |
 | `szb_seq` | before the coarse-delay copies, earlier constraints | 1,669 | routed, `syn/pnr_report.py` PASS | +712.3 / +838.0 ps | +6.6 / +22.5 ps | 0 | 5,160 um, 567 um², 268 um² (47 %) | 0.17 mW |
 | `szb_sum` | an earlier version, earlier constraints | 15,302 | routed, `syn/pnr_report.py` PASS | +573.1 / +1,186.0 ps | +45.8 / +23.4 ps | 0 | 51,445 um, 4,834 um², 2,142 um² (44 %) | 16.0 mW |
