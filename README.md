@@ -160,7 +160,7 @@ CPU minutes without finishing. The release's run took 54 min 14 s and about
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 8 proof rows killed by a trace from reset; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below); measured before the limits register and the unit port budgets, not run again since | `make synth`, `syn/time_unit.sh` |
-| reduced layout, setup and hold at WC and BC | 0 or more | the unchanged units being laid out from the netlist of 59ce6f0, none routed yet; `szb_seq` and `szb_sum` routed from earlier netlists with the earlier constraints, no negative slack, 0 DRC violations (layout table below) | `make pnr` |
+| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of 59ce6f0 one coarse-delay element routed (+312.3 / +772.3 ps setup, +15.8 / +15.9 ps hold, 0 DRC), the other unchanged units still being laid out; `szb_seq` and `szb_sum` routed from earlier netlists with the earlier constraints, no negative slack, 0 DRC violations (layout table below) | `make pnr` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times were taken
