@@ -387,7 +387,7 @@ module tb_rxin #(
                time_base.slot == SlotWidth'(SlotsPerFrame - 1))) begin
         @(posedge clk);
       end
-      firing <= '{valid: 1'b1, start_frame: FrameWidth'(start), firing: k, default: '0};
+      firing <= '{valid: 1'b1, start_frame: FrameWidth'(start), firing: k, cpos: PosSingle, default: '0};
       @(posedge clk);
       firing.valid <= 1'b0;
       for (int addr = ImgMapBase; addr < LoadRxBase + RxProfileWords; addr++) begin
