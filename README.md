@@ -151,7 +151,8 @@ CPU minutes without finishing. The release's run took 54 min 14 s and about
 | IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.8 to 68.8 dB at the top, apart from `iq_saturation`, which clips on purpose (6.8 dB) | `make test` (`iqd_unit`, `top_iq_*`) |
 | commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 16 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
 | violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
-| compounded lines against the fixed-point model | bit-exact | every published line of the 11 reduced compounding cases (plane and diverging waves, K from 2 to 8, RF and IQ, all swap modes, cuts, stall and reset); the three full-build compounding cases are not yet measured (known issues) | `make test` (`top_cmp_*`) |
+| compounded lines against the fixed-point model | bit-exact | every published line of the 11 reduced compounding cases (plane and diverging waves, K from 2 to 8, RF and IQ, all swap modes, cuts, stall and reset) and of `cmp_plane_linear_full` and `cmp_diverging_phased_full` (three diverging waves, IQ at decimation 4 over 13,312 samples, full build); `cmp_k16_iq_full` not yet measured (known issues) | `make test` (`top_cmp_*`) |
+| RF error of plane-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 52.3 dB (5 plane waves, 128-element linear array, 4 beams, 61 effective channels) | `make test` (`top_cmp_plane_linear_full`) |
 | compounding at full rate | 4 beams of IQ at decimation 1, 16,383 samples, K = 16, no lost sample | every sample of the 4 x 16,383-sample group compounded and emitted with the fixed 7-cycle latency in the unit test (full configuration); not yet at the top level | `make test` (`cmp_unit`) |
 | compound commit and cuts | first boundary, zero mixed-bank lines, no skipped firing; in GROUP mode the first boundary with no open group | `cmp_commit_cut`: swap at the first boundary, the open group cut and counted once per beam (2); `cmp_commit_group`: swap after 3 boundaries with a group open, no cut; `cmp_commit_repeat`: 3 GROUP swaps, 20 lines, no cut; `cmp_swap_to_singles`: cut counted at the swap; 0 mixed-bank lines and 0 skipped firings in all | `make test` (`check_commit`, `top_cmp_*`) |
 | compound line whole or counted | every group published whole or counted once per beam | STOP, fault and probe change mid-group each counted once with the next group whole; `cmp_host_stall`: 10 lines published and 6 dropped whole and counted | `make test` (`top_cmp_stop_run`, `top_cmp_fault_run`, `top_cmp_probe_run`, `top_cmp_host_stall`) |
@@ -328,6 +329,11 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
 
 ## Known issues
 
+- The 48 dB RF figure of diverging-wave compounding is not measured:
+  `cmp_diverging_phased_full` publishes IQ lines only, which are bit-exact,
+  and its IQ error against the float64 demodulation of the model's RF reads
+  30.7 dB, against 58 to 69 dB for single IQ lines. Why the compound IQ
+  figure is lower has not been looked into.
 - `cmp_k16_iq_full` (K = 16, IQ at decimation 1, 16,383 samples, four
   beams, full build) runs in `make test-long`, outside CI, because it
   simulates about 3 million cycles of the full build: at about 1,300 cycles
