@@ -138,6 +138,14 @@ CPU seconds for one of them compiled alone, where -Os had taken more than 8.7
 CPU minutes without finishing. The release's run took 54 min 14 s and about
 101 CPU minutes, 28 min of it for the two builds.
 
+The figures above come from a run before the compounding cases joined the
+list. A run of `.ci/run` on a clean clone of the merged block (113 tests, 70
+mutant rows), started on the shared eight-core machine without pinning, had
+passed `make lint` (44 s) and 25 tests of `make test` after 42 min, and had
+found that `rxin_unit` no longer built (its firing announcement lacked the new
+compound position), which is fixed; that run did not finish before this
+version was made, so `.ci/run` has not been seen to pass on it.
+
 ## Measured results
 
 | figure | target | measured | measured by |
@@ -370,7 +378,7 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
   published line has been compared on a netlist. A build on a machine with
   more memory free, or a simulator that compiles the netlist in parts, is
   still needed.
-- The 60-minute limit of `.ci/run` on two cores is not shown: the run with
+- `.ci/run` has not been seen to pass on this version (see Build and test), and the 60-minute limit of `.ci/run` on two cores is not shown: the run with
   coverage took 91 min 34 s of wall time on a machine shared with other
   builds. Its 110 CPU minutes are within the 120 that two cores give in an
   hour, but a run on two idle cores has not been made.
