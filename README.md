@@ -140,11 +140,13 @@ CPU minutes without finishing. The release's run took 54 min 14 s and about
 
 The figures above come from a run before the compounding cases joined the
 list. A run of `.ci/run` on a clean clone of the merged block (113 tests, 70
-mutant rows), started on the shared eight-core machine without pinning, had
-passed `make lint` (44 s) and 25 tests of `make test` after 42 min, and had
-found that `rxin_unit` no longer built (its firing announcement lacked the new
-compound position), which is fixed; that run did not finish before this
-version was made, so `.ci/run` has not been seen to pass on it.
+mutant rows), started on the shared eight-core machine without pinning,
+passed `make lint` (44 s) and 112 of the 113 tests of `make test COVERAGE=1`
+in about 50 min. The one failure, `rxin_unit`, no longer built because its
+firing announcement lacked the new compound position. It is fixed and passes
+alone, but the run stopped after `make test`, so coverage, elaboration, the
+proofs and the mutants did not run in it, and `.ci/run` has not been seen to
+pass on this version.
 
 ## Measured results
 
