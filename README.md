@@ -141,12 +141,13 @@ CPU minutes without finishing. The release's run took 54 min 14 s and about
 The figures above come from a run before the compounding cases joined the
 list. A run of `.ci/run` on a clean clone of the merged block (113 tests, 70
 mutant rows), started on the shared eight-core machine without pinning,
-passed `make lint` (44 s) and 112 of the 113 tests of `make test COVERAGE=1`
-in about 50 min. The one failure, `rxin_unit`, no longer built because its
-firing announcement lacked the new compound position. It is fixed and passes
-alone, but the run stopped after `make test`, so coverage, elaboration, the
-proofs and the mutants did not run in it, and `.ci/run` has not been seen to
-pass on this version.
+passed `make lint` (44 s) and 111 of the 113 tests of `make test COVERAGE=1`
+in about 50 min. `rxin_unit` failed because its testbench's firing
+announcement lacked the new compound position, and `cmp_diverging_phased_full`
+was still running with a host buffer too small for its lines, which drops
+them and runs into the testbench's cycle limit. Both are fixed and pass alone,
+but coverage, elaboration, the proofs and the mutants did not run in that
+run, and `.ci/run` has not been seen to pass on this version.
 
 ## Measured results
 
