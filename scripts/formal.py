@@ -76,6 +76,8 @@ def describe(options, engines):
         return "abc pdr", "unbounded"
     if mode == "prove":
         return f"k-induction ({engine})", f"unbounded, k={depth}"
+    if mode == "cover" and "skip" in options:
+        return f"cover ({engine})", f"reached in cycles {options['skip']} to {int(depth) - 1}"
     if mode == "cover":
         return f"cover ({engine})", f"reached within {depth} cycles"
     return f"{mode} ({engine})", f"bounded, {depth} cycles"

@@ -4,12 +4,20 @@
 # compounding output, every sample of a line carries that bank, which for a compound line
 # is the bank of every firing of its group.
 #
-# chain: summation and demodulator state the first invariant. Bounded proof, 40 cycles from
-# reset: a firing, its profile load and an RF line of up to three samples through both
-# units, then the next firing (the cover task reaches a whole RF line of two samples).
-# An IQ line gives its first output 16 frames after its first sample, beyond the bound.
-# The multipliers and RAM reads are cut to free values (cutpoint), which only adds
-# behaviour, because no tag or control bit depends on them.
+# chain: summation and demodulator state the first invariant. Unbounded proof by k-induction
+# with three auxiliary invariants in the harness: the sample in flight with its line record
+# and the followed line's framing, the bank of every tag that can still reach the output,
+# and the numbering of the IQ outputs in the filter pipeline. The depth of 14 lets the base
+# case take a firing, its profile load and a line's first sample to the demodulator output
+# (cycle 12), so a fault on that path gives a trace from reset. The multipliers and RAM
+# reads are cut to free values (cutpoint), which only adds behaviour, because no tag or
+# control bit depends on them.
+#
+# chain_cover: reaches an RF line of two samples, and the first and last sample of an IQ
+# line of two samples. An IQ line's first output leaves the demodulator 172 cycles after its
+# first partial, 15 frames of them while the filter history fills, so the last sample of a
+# two-sample IQ line cannot leave before cycle 186. The task looks for the covers from cycle
+# 190 (skip), which spares the solver the unreachable steps before it.
 #
 # cmp: szb_cmp assumes the first invariant and the sequencer's rule that the bank changes
 # only where no group is open, and publishes a line only as the compounding rules do, with
@@ -29,10 +37,11 @@ dma
 dma_cover
 
 [options]
-chain: mode bmc
-chain: depth 40
+chain: mode prove
+chain: depth 14
 chain_cover: mode cover
-chain_cover: depth 40
+chain_cover: depth 200
+chain_cover: skip 190
 chain_cover: vcd off
 cmp: mode prove
 cmp_cover: mode cover
