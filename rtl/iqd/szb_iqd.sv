@@ -373,6 +373,26 @@ module szb_iqd #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) due |-> issued_q < out_count_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_rf |-> !out_now.due);
 
+  // Every due output carries the flags of its number in the line, which is the count
+  // issued since it was due, taken back from issued_q
+  localparam int unsigned DueCountWidth = $clog2(FirLatency + 1);
+  logic [DueCountWidth-1:0] dues_after[FirLatency+1];
+
+  always_comb begin
+    dues_after[0] = '0;
+    for (int stage = 0; stage < FirLatency; stage++) begin
+      dues_after[stage+1] = dues_after[stage] + DueCountWidth'(out_pipe_q[stage].due);
+    end
+  end
+
+  for (genvar stage = 0; stage < FirLatency; stage++) begin : g_due_check
+    logic [DepthWidth-1:0] number;
+    assign number = issued_q - 1'b1 - DepthWidth'(dues_after[stage]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_pipe_q[stage].due |-> out_pipe_q[stage].first == (number == '0)
+            && out_pipe_q[stage].last == (number == out_count_q - 1'b1));
+  end
+
   // The pending saturation count never overflows
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_total < (PendingWidth + 1)'(1 << PendingWidth));
