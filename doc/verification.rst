@@ -1537,7 +1537,7 @@ property as a clocked assertion of one expression. The concurrent form of each
 property sits at the end of the unit and runs under Verilator in the unit and
 top-level tests.
 
-.. list-table:: Results of ``python3 scripts/formal.py bank_swap line_bank line_whole --jobs 2``
+.. list-table:: Results of ``make formal JOBS=2`` on two cores
    :header-rows: 1
 
    * - task
@@ -1548,69 +1548,68 @@ top-level tests.
    * - ``bank_swap/prove``
      - abc pdr, unbounded
      - PASS
-     - 8.5 s
-     - 2 s
+     - 8.3 s
+     - 3 s
    * - ``bank_swap/cover``
      - cover, 30 cycles
      - PASS
-     - 16.1 s
+     - 13.4 s
      - 6 s
    * - ``line_bank/chain``
-     - bounded, 40 cycles
+     - k-induction, unbounded, depth 14
      - PASS
-     - 58.3 s
-     - 28 s
+     - 53.9 s
+     - 29 s
    * - ``line_bank/chain_cover``
-     - cover, 40 cycles
+     - cover, cycles 190 to 199
      - PASS
-     - 26.1 s
-     - 11 s
+     - 117.6 s
+     - 73 s
    * - ``line_bank/cmp``
      - abc pdr, unbounded
      - PASS
-     - 28.2 s
-     - 12 s
+     - 13.6 s
+     - 7 s
    * - ``line_bank/cmp_cover``
      - cover, 30 cycles
      - PASS
-     - 21.0 s
-     - 8 s
+     - 9.1 s
+     - 5 s
    * - ``line_bank/dma``
      - bounded, 20 cycles
      - PASS
-     - 54.9 s
-     - 24 s
+     - 27.2 s
+     - 17 s
    * - ``line_bank/dma_cover``
      - cover, 20 cycles
      - PASS
-     - 50.7 s
-     - 21 s
+     - 18.4 s
+     - 12 s
    * - ``line_whole/cmp``
      - abc pdr, unbounded
      - PASS
-     - 22.5 s
-     - 8 s
+     - 5.2 s
+     - 3 s
    * - ``line_whole/cmp_cover``
      - cover, 30 cycles
      - PASS
-     - 42.6 s
-     - 18 s
+     - 16.1 s
+     - 10 s
    * - ``line_whole/bmc``
      - bounded, 21 cycles
      - PASS
-     - 168.4 s
-     - 79 s
+     - 118.2 s
+     - 61 s
    * - ``line_whole/cover``
      - cover, 21 cycles
      - PASS
-     - 187.7 s
-     - 100 s
+     - 143.6 s
+     - 81 s
 
-The wall times were measured on a machine whose eight cores were shared with
-about 40 other processes. The CPU times are those that SymbiYosys reports for
-the task. The ``line_bank`` and ``line_whole`` rows were measured again with
-``python3 scripts/formal.py line_bank line_whole --jobs 2`` when those proofs
-came to include ``szb_cmp``, at a load of about 21 on the eight cores.
+The wall times were measured with ``make formal JOBS=2`` pinned to two cores
+with ``taskset``, on a machine whose eight cores were shared with other builds
+at a load of about 22. All 17 tasks took 5 min 41 s. The CPU times are those
+that SymbiYosys reports for the task.
 
 Bank swap
 ~~~~~~~~~
@@ -1667,15 +1666,40 @@ The assumptions follow the receive chain:
   output in the specification).
 
 The multipliers and RAM reads are cut to free values, which only adds
-behaviour, because no tag or control bit depends on them. The bound of 40
-cycles covers a firing, its profile load and an RF line of up to three samples
-through both units (the cover task reaches a whole RF line of two samples in
-22 cycles). An IQ line gives its first output 16 frames after its first
-sample, so IQ lines lie beyond the bound. They are checked by the concurrent
-forms, which are the bank checks at the end of ``szb_sum`` (every sample
-carries the bank of the last firing) and of ``szb_iqd`` (every sample of a line
-carries the bank of its first sample), in ``make -C dv/unit/iqd test`` and the
-top-level IQ cases.
+behaviour, because no tag or control bit depends on them. k-induction proves
+the invariant without a bound, at depth 14, together with three auxiliary
+invariants of the harness, each an assertion of one expression:
+
+* ``a_flight``: a sample in flight is the only one in the pipeline, reaches
+  the summation output 6 cycles after its partial, the demodulator input
+  after 7 and, in an RF line, the demodulator output after 8, and carries
+  the line record that ``szb_sum`` holds. While a followed RF line is open,
+  its beam is counted and a later sample of the line is still to come.
+* ``a_bank``: ``szb_sum`` holds the bank of the last firing, and every sample
+  and output carries it. So does every tag that ``szb_iqd`` keeps for an IQ
+  line while the line can still give output, that is, while a sample of the
+  line is to come, the filter flushes or an output is due in the filter
+  pipeline.
+* ``a_numbers``: every due output in the filter pipeline and every IQ output
+  carries the first and last marks of its number in the line, which is
+  counted back from the outputs issued. A followed IQ line that is open has
+  given at least one and fewer than all of its outputs.
+
+The depth of 14 lets the base case take a firing, its profile load and a
+line's first sample to the demodulator output in cycle 12, so a fault on that
+path gives a trace from reset. The cover task reaches an RF line of two
+samples and the first and the last sample of an IQ line of two samples. An IQ
+line's first output leaves the demodulator 172 cycles after its first partial,
+15 frames of them while the filter history fills, so the last sample of a
+two-sample IQ line cannot come before cycle 186. A cover run that started at
+cycle 185 found no trace there and reached it in cycle 186. Each step without
+a trace costs the solver minutes at that depth, so the cover task looks for
+its covers in cycles 190 to 199 only (``skip 190``). The concurrent forms are
+the bank checks at the end of ``szb_sum`` (every sample carries the bank of
+the last firing) and of ``szb_iqd`` (every sample of a line carries the bank
+of its first sample), and the check in ``szb_iqd`` that every due output
+carries the marks of its number (``g_due_check``). They run in ``make -C
+dv/unit/iqd test`` and the top-level IQ cases.
 
 The ``cmp`` task states the second invariant on ``szb_cmp`` with two beams and
 an accumulator of two entries (``szb_line_cmp_formal``). The samples with
@@ -1806,11 +1830,26 @@ applied to a copy of the repository and never to the product.
      - ``assign swap_req_o = swap_pending;``
      - ``bank_swap/prove``
      - fails, ``a_group_swap_closed`` in step 24
-   * - ``rtl/sum/szb_sum.sv`` 139
+   * - ``rtl/sum/szb_sum.sv`` 144
      - ``bank_q <= firing_i.bank;``
      - ``bank_q <= !firing_i.bank;``
      - ``line_bank/chain``
-     - fails, ``a_first_bank`` in step 12
+     - fails, ``a_bank`` in step 3
+   * - ``rtl/sum/szb_sum.sv`` 292
+     - ``beam_q[b].first <= line_first_q;``
+     - ``beam_q[b].first <= line_last_q;``
+     - ``line_bank/chain``
+     - fails, ``a_flight`` in step 10
+   * - ``rtl/iqd/szb_iqd.sv`` 269
+     - ``if (in_iq && in_first) begin``
+     - ``if (in_iq && in_last) begin``
+     - ``line_bank/chain``
+     - fails, ``a_bank`` in step 12
+   * - ``rtl/iqd/szb_iqd.sv`` 152
+     - ``assign step_index = (in_iq && in_first) ? '0 : index_q;``
+     - ``assign step_index = (in_iq && in_first) ? '1 : index_q;``
+     - ``line_bank/chain``
+     - fails, ``a_numbers`` in step 12
    * - ``rtl/dma/szb_dma_linebuf.sv`` 647
      - ``rec_tag_q[desc_beam_i][head].bank,``
      - ``rec_tag_q[desc_beam_i][rec_index(tail_q[desc_beam_i] - 1'b1)].bank,``
@@ -1876,31 +1915,31 @@ checks belong to the unit tests, not to the property.
    * - ``pulser_clamp/prove``
      - k-induction, unbounded, depth 14
      - PASS
-     - 38.6 s
-     - 15 s
+     - 22.9 s
+     - 12 s
    * - ``pulser_clamp/cover``
      - cover, 14 cycles
      - PASS
-     - 22.8 s
-     - 9 s
+     - 16.6 s
+     - 10 s
    * - ``burst_limit``
      - k-induction, unbounded, depth 8
      - PASS
-     - 5.0 s
+     - 3.6 s
      - 1 s
    * - ``ring_read/prove``
      - k-induction, unbounded, depth 2
      - PASS
-     - 34.9 s
-     - 16 s
+     - 46.7 s
+     - 32 s
    * - ``ring_read/cover``
      - cover, 64 cycles
      - PASS
-     - 45.4 s
-     - 22 s
+     - 24.4 s
+     - 15 s
 
-The wall times were measured on the shared machine described above, with all
-twelve tasks of ``make formal`` (4 min 17 s in all).
+The wall times come from the same run of all 17 tasks of ``make formal``
+described above.
 
 Pulser clamp
 ~~~~~~~~~~~~

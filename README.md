@@ -169,28 +169,27 @@ run, and `.ci/run` has not been seen to pass on this version.
 | compound line whole or counted | every group published whole or counted once per beam | STOP, fault and probe change mid-group each counted once with the next group whole; `cmp_host_stall`: 10 lines published and 6 dropped whole and counted | `make test` (`top_cmp_stop_run`, `top_cmp_fault_run`, `top_cmp_probe_run`, `top_cmp_host_stall`) |
 | full bank and list validation | 65,536 cycles | 62,500 cycles worst case (full build, `pass_compound_worst_case` and `pass_worst_case`) | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
-| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 8 proof rows killed by a trace from reset; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `dv/mutants/mutants.rst` |
+| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset (rows 47 and 76 to 78 run again after the `line_bank` invariants were added, 154 s); the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `scripts/mutants.py run --id 47 --id 76 --id 77 --id 78 --jobs 1`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below); measured before the limits register and the unit port budgets, not run again since | `make synth`, `syn/time_unit.sh` |
 | reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of 59ce6f0 one coarse-delay element routed (+312.3 / +772.3 ps setup, +15.8 / +15.9 ps hold, 0 DRC), the other unchanged units still being laid out; `szb_seq` and `szb_sum` routed from earlier netlists with the earlier constraints, no negative slack, 0 DRC violations (layout table below) | `make pnr` |
 
 The six properties are proved by `make formal` at small sizes, each also
-written as concurrent SVA that runs in every simulation. The times were taken
-from `make formal JOBS=2` in the two-core run of `.ci/run` above (73 s for all
-twelve tasks, proofs and covers). The `line_bank` and `line_whole` rows, which
-now include `szb_cmp`, were timed with `python3 scripts/formal.py line_bank
-line_whole --jobs 2` on the shared machine at a load of about 21 on eight
-cores, not in CI, and their cover tasks took 26.1 s, 21.0 s and 50.7 s, and
-42.6 s and 187.7 s.
+written as concurrent SVA that runs in every simulation. The times are those
+of `make formal JOBS=2` pinned to two cores with `taskset`, on the shared
+eight-core machine at a load of about 22, not in CI: 5 min 41 s for all 17
+tasks, proofs and covers. The cover tasks took 13.4 s (`bank_swap`), 117.6 s,
+9.1 s and 18.4 s (`line_bank`), 16.1 s and 143.6 s (`line_whole`), 16.6 s
+(`pulser_clamp`) and 24.4 s (`ring_read`).
 
 | property | task | harness | method and depth | time |
 |---|---|---|---|---|
-| a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 2.4 s |
-| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | bounded, 40 cycles (an RF line; IQ lines lie beyond the bound), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 58.3 s, 28.2 s and 54.9 s (shared machine) |
-| no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 9.7 s |
-| burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 1.5 s |
-| a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 21.6 s |
-| every line is written whole or counted as dropped | `line_whole` | `szb_cmp` (two beams, two accumulator entries), then `szb_dma` (one beam, 2-beat buffer, two descriptors) | unbounded for `szb_cmp` (abc pdr; a compound line and a cut group's count reached), and 21 cycles for `szb_dma` (the smallest bound that reaches a drop of every cause; first publication at 19, overflow at 20) | 22.5 s and 168.4 s (shared machine) |
+| a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 8.3 s |
+| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | unbounded for `szb_sum` with `szb_iqd` (k-induction, depth 14, three auxiliary invariants; an RF line and the first and last sample of a two-sample IQ line reached in cycles 190 to 199), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 53.9 s, 13.6 s and 27.2 s |
+| no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 22.9 s |
+| burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 3.6 s |
+| a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 46.7 s |
+| every line is written whole or counted as dropped | `line_whole` | `szb_cmp` (two beams, two accumulator entries), then `szb_dma` (one beam, 2-beat buffer, two descriptors) | unbounded for `szb_cmp` (abc pdr; a compound line and a cut group's count reached), and 21 cycles for `szb_dma` (the smallest bound that reaches a drop of every cause; first publication at 19, overflow at 20) | 5.2 s and 118.2 s |
 
 The constraints in `syn/constraint.sdc` give the ports of the block an input
 and output delay of 700 ps (maximum) and 50 ps (minimum). A port between two
@@ -399,11 +398,20 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
   first firings after a swap, the list alone cannot tell which of them
   swapped, so `check_commit` takes the one whose boundary holds the swap seen
   at `STATUS`, and still checks that it is the first boundary after the pass.
-- The `szb_sum` and `szb_iqd` part of `line_bank` and the `szb_dma` parts of
-  both proofs are bounded at small sizes (40, 20 and 21 cycles). IQ lines
-  through the demodulator, several beams in the DMA, long lines, drain, halt
-  and restart are covered by simulation only. The `szb_cmp` parts are
-  unbounded.
+- The `szb_dma` parts of `line_bank` and `line_whole` are bounded at small
+  sizes (20 and 21 cycles). Several beams in the DMA, long lines, drain, halt
+  and restart are covered by simulation only. abc pdr was tried on both
+  tasks in place of the bound and stopped after 15 minutes each on the shared
+  machine, with 1 of the 2 assertions of the `line_bank` task and 3 of the 20
+  of the `line_whole` task proved. An induction proof would need invariants
+  of the descriptor ring, the line records and the AXI writer, which have not
+  been written. The `szb_sum` and `szb_iqd` part of `line_bank` and the
+  `szb_cmp` parts are unbounded.
+- The cover task of the `szb_sum` and `szb_iqd` part of `line_bank` looks
+  for its covers only in cycles 190 to 199, because a step without a trace
+  costs the solver minutes at that depth. It shows that the harness admits an
+  IQ line of two samples. That its last sample cannot come before cycle 186
+  was found once by a cover run from cycle 185, which CI does not repeat.
 - With a plane or diverging wave, the delay of a tap outside the aperture
   can fall with depth (on the side away from the steering of a steered beam,
   up to 90/256 sample per depth in the profiles of `dgen_unit`). The coarse
