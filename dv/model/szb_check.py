@@ -728,6 +728,12 @@ class Checker:
                 stats["signal"] += float(np.sum(reference[beam] ** 2))
                 stats["error"] += float(np.sum((published[beam].rf - reference[beam]) ** 2))
                 stats["lines"] += 1
+                if stats["iq"]:
+                    # Compare the IQ samples with the float64 demodulation of the float64 line
+                    ideal = demodulate_float(reference[beam], profile)
+                    samples = published[beam].data[0::2] + 1j * published[beam].data[1::2]
+                    stats["iq_signal"] = stats.get("iq_signal", 0.0) + float(np.sum(np.abs(ideal) ** 2))
+                    stats["iq_error"] = stats.get("iq_error", 0.0) + float(np.sum(np.abs(samples - ideal) ** 2))
         return per_profile
 
     def report_figures(self, per_profile):
@@ -752,6 +758,10 @@ class Checker:
                   f"tap, {stats.get('ring_all', 0)} on any tap")
             if stats.get("iq"):
                 self.report_iq((image_index, profile_index), label)
+                if stats.get("iq_signal", 0.0) > 0:
+                    ratio = 10 * math.log10(stats["iq_signal"] / max(stats["iq_error"], 1e-30))
+                    print(f"check_lines: {label}: IQ error {ratio:.1f} dB below the float64 demodulation of "
+                          f"the float64 delay-and-sum over {stats['lines']} lines")
                 continue
             if stats["signal"] <= 0 or stats["lines"] == 0:
                 print(f"check_lines: {label}: no echo energy in the lines, RF error not measured MISS")
