@@ -196,7 +196,12 @@ RF line, and its header must carry format 1, the decimation and the IQ sample
 count. IQ lines do not carry the RF samples, so for an IQ profile the checker
 prints the error of the published IQ samples against the float64 demodulation
 of the model's RF (the accuracy formula of IQ demodulation in the interface
-specification) in place of the RF figure. A case with ``identical_lines`` also
+specification) in place of the RF figure. It also prints the error of the
+published IQ samples against the float64 demodulation of the float64
+delay-and-sum, which covers the receive path and the demodulator together.
+Neither IQ figure has a target. Both are ratios to the energy of the line, so
+a line that holds only side-lobe echoes of targets off its axis reads low,
+because the rounding of I and Q does not shrink with the echo. A case with ``identical_lines`` also
 requires every line of one line index, receive profile, bank and beam to carry
 the same data in every firing.
 
@@ -1422,6 +1427,9 @@ middle line, late count and final count, each of which must fail.
    * - ``cmp_diverging_phased_full``
      - full
      - three virtual sources 15 mm behind a 64-element phased array, two steered beams, IQ at decimation 4 over 13,312 samples
+   * - ``cmp_diverging_phased_rf_full``
+     - full
+     - the same array and virtual sources in RF at f_s/4, four beams steered from -40 to 30 degrees with ``t0 = 0``, two point targets on the axis of each beam, RF error against the compounded float64 delay-and-sum
    * - ``cmp_k16_iq_full``
      - full
      - ``K = 16`` plane waves, IQ at decimation 1, 16,383 samples and four beams, no dropped line; in ``dv/tests/long.list``, run by ``make test-long`` outside CI because it simulates about 3 million cycles
