@@ -159,11 +159,12 @@ run, and `.ci/run` has not been seen to pass on this version.
 | published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
 | 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
 | host write stall for a whole frame | every line written whole or counted as dropped, no receive sample lost, recovery when the host resumes | a 128-line frame stalled for 330,240 cycles (129 PRIs): 250 lines dropped whole and counted as DROP_OVERFLOW, published and dropped lines equal to the firings, 0 lane errors, and the line target of 40 published lines reached after the stall, every line bit-exact | `make test` (`top_host_stall_full_frame`) |
-| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.8 to 68.8 dB at the top, apart from `iq_saturation`, which clips on purpose (6.8 dB) | `make test` (`iqd_unit`, `top_iq_*`) |
+| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.8 to 68.8 dB at the top, apart from `iq_saturation`, which clips on purpose (6.8 dB); 61.0 dB for the compound lines of three diverging waves, and 53.5 dB against the float64 demodulation of the float64 compounded delay-and-sum | `make test` (`iqd_unit`, `top_iq_*`, `top_cmp_diverging_phased_full`) |
 | commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 16 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
 | violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
-| compounded lines against the fixed-point model | bit-exact | every published line of the 11 reduced compounding cases (plane and diverging waves, K from 2 to 8, RF and IQ, all swap modes, cuts, stall and reset) and of `cmp_plane_linear_full` and `cmp_diverging_phased_full` (three diverging waves, IQ at decimation 4 over 13,312 samples, full build); `cmp_k16_iq_full` not yet measured (known issues) | `make test` (`top_cmp_*`) |
+| compounded lines against the fixed-point model | bit-exact | every published line of the 11 reduced compounding cases (plane and diverging waves, K from 2 to 8, RF and IQ, all swap modes, cuts, stall and reset) and of `cmp_plane_linear_full`, `cmp_diverging_phased_full` (three diverging waves, IQ at decimation 4 over 13,312 samples, full build) and `cmp_diverging_phased_rf_full` (the same waves in RF, four beams); `cmp_k16_iq_full` not yet measured (known issues) | `make test` (`top_cmp_*`) |
 | RF error of plane-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 52.3 dB (5 plane waves, 128-element linear array, 4 beams, 61 effective channels) | `make test` (`top_cmp_plane_linear_full`) |
+| RF error of diverging-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 52.1 dB at f_s/4 (3 virtual sources 15 mm behind the 64-element phased array, 4 beams steered from -40 to 30 degrees, 63.8 effective channels) | `make test` (`top_cmp_diverging_phased_rf_full`) |
 | compounding at full rate | 4 beams of IQ at decimation 1, 16,383 samples, K = 16, no lost sample | every sample of the 4 x 16,383-sample group compounded and emitted with the fixed 7-cycle latency in the unit test (full configuration); not yet at the top level | `make test` (`cmp_unit`) |
 | compound commit and cuts | first boundary, zero mixed-bank lines, no skipped firing; in GROUP mode the first boundary with no open group | `cmp_commit_cut`: swap at the first boundary, the open group cut and counted once per beam (2); `cmp_commit_group`: swap after 3 boundaries with a group open, no cut; `cmp_commit_repeat`: 3 GROUP swaps, 20 lines, no cut; `cmp_swap_to_singles`: cut counted at the swap; 0 mixed-bank lines and 0 skipped firings in all | `make test` (`check_commit`, `top_cmp_*`) |
 | compound line whole or counted | every group published whole or counted once per beam | STOP, fault and probe change mid-group each counted once with the next group whole; `cmp_host_stall`: 10 lines published and 6 dropped whole and counted | `make test` (`top_cmp_stop_run`, `top_cmp_fault_run`, `top_cmp_probe_run`, `top_cmp_host_stall`) |
@@ -340,11 +341,17 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
 
 ## Known issues
 
-- The 48 dB RF figure of diverging-wave compounding is not measured:
-  `cmp_diverging_phased_full` publishes IQ lines only, which are bit-exact,
-  and its IQ error against the float64 demodulation of the model's RF reads
-  30.7 dB, against 58 to 69 dB for single IQ lines. Why the compound IQ
-  figure is lower has not been looked into.
+- In `cmp_diverging_phased_rf_full` the echoes of the testbench reach the
+  lines about 4.9 samples later than the receive delays expect, so the lines
+  focus slightly off their targets: the envelope peak of each on-axis target
+  sits 4.75 to 5.09 samples deeper than its round trip. The focused cases
+  have not been measured for this. The AFE model times the echoes of a wave
+  from the first pulse of the transmit and adds `t_w`, which the cases count
+  from `T_k` with `TxLatency` already in it (0.8 samples). The rest lies
+  between the time at which the AFE model takes a sample and the index that
+  the block gives it (AFE sample 0 has index 4), which a host would fold into
+  `t_w` or `t0`. The float64 delay-and-sum takes the same echoes and the same
+  delays, so the RF figures still compare like with like.
 - `cmp_k16_iq_full` (K = 16, IQ at decimation 1, 16,383 samples, four
   beams, full build) runs in `make test-long`, outside CI, because it
   simulates about 3 million cycles of the full build: at about 1,300 cycles
