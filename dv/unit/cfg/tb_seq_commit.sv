@@ -12,122 +12,29 @@ module tb_seq_commit;
 
   `include "tb_unit_common.svh"
 
-  logic rst_n;
-  logic push;
-  logic group;
-  logic run_req;
+  `include "tb_commit_setup.svh"
+
   logic stop_req;
   szb_safe_limits_t limits;
 
-  // Commit logic outputs
-  logic full;
-  logic busy;
-  logic waiting;
-  logic swap_req;
-  logic swap_pending;
-  logic active_bank;
-  logic bank_valid;
-  logic holdoff;
-  logic [12:0] list_length;
-  szb_fetch_req_t fetch_req;
-  logic fetch_beat_ready;
-  logic image_req;
-  logic image_we;
-  logic [$clog2(Cfg.ImageWords)-1:0] image_addr;
-  logic [31:0] image_wdata;
-  logic list_req;
-  logic list_we;
-  logic [$clog2(Cfg.ListDepth)-1:0] list_index;
-  logic [63:0] list_wdata;
-  logic valid_start;
-  logic validating;
-  logic valid_group_swap;
-  logic valid_done;
-  logic [7:0] result_tag;
-  logic [4:0] result_code;
-  logic result_valid;
-  logic [7:0] result_count;
-  logic done;
-  logic fail;
-  logic probe_change;
-
-  // Sequencer outputs
+  // Sequencer outputs besides those to the commit logic
   szb_time_t now;
   szb_list_req_t list_rd_req;
   szb_list_rsp_t list_rd_rsp;
-  logic swap_ack;
   szb_firing_t firing;
-  logic boundary;
-  logic seq_idle;
   logic running;
   logic [31:0] firing_count;
   logic [1:0] tx_flags;
-  logic group_open;
   logic group_cut;
 
   // Lists of both banks
   logic [63:0] list_model[2][MaxEntries];
   int unsigned length_model[2];
 
-  szb_cfg_commit #(
-      .Cfg(Cfg)
-  ) u_commit (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .push_i            (push),
-      .fetch_image_i     (1'b0),
-      .fetch_list_i      (1'b0),
-      .group_i           (group),
-      .tag_i             (8'h5C),
-      .image_addr_i      ('0),
-      .image_words_i     ('0),
-      .list_addr_i       ('0),
-      .list_entries_i    ('0),
-      .full_o            (full),
-      .busy_o            (busy),
-      .waiting_o         (waiting),
-      .probe_id_i        (8'h5A),
-      .run_req_i         (run_req),
-      .seq_idle_i        (seq_idle),
-      .swap_ack_i        (swap_ack),
-      .boundary_i        (boundary),
-      .group_open_i      (group_open),
-      .loader_busy_i     (1'b0),
-      .swap_req_o        (swap_req),
-      .swap_pending_o    (swap_pending),
-      .active_bank_o     (active_bank),
-      .bank_valid_o      (bank_valid),
-      .holdoff_o         (holdoff),
-      .list_length_o     (list_length),
-      .fetch_req_o       (fetch_req),
-      .fetch_ack_i       (1'b0),
-      .fetch_beat_valid_i(1'b0),
-      .fetch_beat_data_i ('0),
-      .fetch_beat_ready_o(fetch_beat_ready),
-      .fetch_done_i      (1'b0),
-      .fetch_error_i     (1'b0),
-      .image_req_o       (image_req),
-      .image_we_o        (image_we),
-      .image_addr_o      (image_addr),
-      .image_wdata_o     (image_wdata),
-      .length_i          (13'(length_model[!active_bank])),
-      .list_req_o        (list_req),
-      .list_we_o         (list_we),
-      .list_index_o      (list_index),
-      .list_wdata_o      (list_wdata),
-      .valid_start_o     (valid_start),
-      .validating_o      (validating),
-      .valid_group_swap_o(valid_group_swap),
-      .valid_done_i      (valid_done),
-      .valid_code_i      (ValPass),
-      .result_tag_o      (result_tag),
-      .result_code_o     (result_code),
-      .result_valid_o    (result_valid),
-      .result_count_o    (result_count),
-      .done_o            (done),
-      .fail_o            (fail),
-      .probe_change_o    (probe_change)
-  );
+  assign commit_tag = 8'h5C;
+  assign commit_length = 13'(length_model[!active_bank]);
+  assign loader_busy = 1'b0;
+  assign valid_code = ValPass;
 
   szb_seq #(
       .Cfg(Cfg)
@@ -148,7 +55,7 @@ module tb_seq_commit;
       .swap_req_i    (swap_req),
       .swap_ack_o    (swap_ack),
       .firing_o      (firing),
-      .boundary_o    (boundary),
+      .boundary_o    (seq_boundary),
       .seq_idle_o    (seq_idle),
       .running_o     (running),
       .firing_count_o(firing_count),
@@ -209,7 +116,7 @@ module tb_seq_commit;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (boundary) begin
+      if (seq_boundary) begin
         boundary_frames.push_back(frame_model);
         swap_at_boundary.push_back(swap_ack);
       end
