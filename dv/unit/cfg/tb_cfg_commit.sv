@@ -10,6 +10,13 @@ module tb_cfg_commit;
 
   `include "tb_unit_common.svh"
 
+  logic rst_n;
+  logic run_req;
+  logic seq_idle;
+  logic swap_ack;
+  logic seq_boundary;
+  logic group_open;
+
   `include "tb_commit_setup.svh"
 
   szb_val_code_e next_code;

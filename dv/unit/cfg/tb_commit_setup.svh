@@ -1,17 +1,12 @@
 // Commit logic under test
 
-// A testbench includes this after tb_unit_common.svh, drives commit_tag, commit_length,
-// run_req, loader_busy and valid_code, and drives or connects the sequencer side.
-logic rst_n;
+// A testbench includes this after tb_unit_common.svh. It declares rst_n, run_req and the
+// sequencer side (seq_idle, swap_ack, seq_boundary, group_open) and drives commit_tag,
+// commit_length, loader_busy and valid_code.
 logic push;
 logic group;
-logic run_req;
 logic [7:0] commit_tag;
 logic [12:0] commit_length;
-logic seq_idle;
-logic swap_ack;
-logic seq_boundary;
-logic group_open;
 logic loader_busy;
 logic valid_done;
 szb_val_code_e valid_code;

@@ -14,7 +14,6 @@ module tb_seq;
   `include "tb_unit_common.svh"
 
   logic rst_n;
-  szb_time_t now;
   logic run_req;
   logic stop_req;
   logic holdoff;
@@ -23,50 +22,13 @@ module tb_seq;
   logic bank_valid;
   logic active_bank;
   logic [12:0] list_length;
-  szb_list_req_t list_req;
-  szb_list_rsp_t list_rsp;
   logic swap_req;
   logic swap_ack;
-  szb_firing_t firing;
-  logic boundary;
+  logic seq_boundary;
   logic seq_idle;
-  logic running;
-  logic [31:0] firing_count;
-  logic [1:0] tx_flags;
   logic group_open;
-  logic group_cut;
 
-  szb_seq #(
-      .Cfg(Cfg)
-  ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .time_o        (now),
-      .run_req_i     (run_req),
-      .stop_req_i    (stop_req),
-      .holdoff_i     (holdoff),
-      .tx_fault_i    (tx_fault),
-      .safe_limits_i (limits),
-      .bank_valid_i  (bank_valid),
-      .active_bank_i (active_bank),
-      .list_length_i (list_length),
-      .list_rd_req_o (list_req),
-      .list_rd_rsp_i (list_rsp),
-      .swap_req_i    (swap_req),
-      .swap_ack_o    (swap_ack),
-      .firing_o      (firing),
-      .boundary_o    (boundary),
-      .seq_idle_o    (seq_idle),
-      .running_o     (running),
-      .firing_count_o(firing_count),
-      .tx_flags_o    (tx_flags),
-      .group_open_o  (group_open),
-      .group_cut_o   (group_cut)
-  );
-
-  // Lists of both banks
-  logic [63:0] list_model[2][MaxEntries];
-  int unsigned length_model[2];
+  `include "tb_seq_setup.svh"
 
   longint unsigned since_reset;
   longint unsigned frame_model;
@@ -99,26 +61,10 @@ module tb_seq;
     end
   end
 
-  // Answer list reads after the read latency from the active bank
-  logic [ListLatency-1:0] read_pipe;
-  logic [11:0] read_index;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_pipe <= '0;
-      list_rsp  <= '0;
-    end else begin
-      read_pipe <= {read_pipe[ListLatency-2:0], list_req.valid};
-      read_index <= list_req.index;
-      list_rsp.valid <= read_pipe[ListLatency-2];
-      list_rsp.entry <= list_model[active_bank][read_index];
-    end
-  end
-
   // Record boundaries, firings, cuts and swaps, with the open group seen at each
   always @(posedge clk) begin
     if (rst_n) begin
-      if (boundary) begin
+      if (seq_boundary) begin
         boundaries.push_back(frame_model);
         open_at_boundary.push_back(group_open);
       end
@@ -129,12 +75,12 @@ module tb_seq;
       end
       if (group_cut) begin
         cut_frames.push_back(frame_model);
-        if (!boundary) cuts_off_boundary++;
+        if (!seq_boundary) cuts_off_boundary++;
       end
       // Apply an acknowledged swap and drop the request, as the commit logic does
       if (swap_ack) begin
         swaps++;
-        if (!boundary) acks_off_boundary++;
+        if (!seq_boundary) acks_off_boundary++;
         active_bank <= !active_bank;
         list_length <= 13'(length_model[!active_bank]);
         swap_req <= 1'b0;
@@ -507,7 +453,7 @@ module tb_seq;
     stop_run(stop_frame);
     clear_records();
     step(2);
-    check(duty_window() == 64'd1 << 24 && u_dut.window_q == 29'(duty_window()),
+    check(duty_window() == 64'd1 << 24 && u_seq.window_q == 29'(duty_window()),
           "window register holds the clipped window of 2**24 cycles");
     pulse_run();
     step(10_000 * Slots);

@@ -9,76 +9,28 @@ module tb_seq_commit;
   localparam int unsigned Slots = SlotsPerFrame;
   localparam int unsigned CheckCycles = 12;
   localparam int unsigned MaxEntries = 8;
+  localparam int unsigned ListLatency = 2;
 
   `include "tb_unit_common.svh"
 
-  `include "tb_commit_setup.svh"
-
+  logic rst_n;
+  logic run_req;
   logic stop_req;
+  logic tx_fault;
   szb_safe_limits_t limits;
+  logic swap_ack;
+  logic seq_boundary;
+  logic seq_idle;
+  logic group_open;
 
-  // Sequencer outputs besides those to the commit logic
-  szb_time_t now;
-  szb_list_req_t list_rd_req;
-  szb_list_rsp_t list_rd_rsp;
-  szb_firing_t firing;
-  logic running;
-  logic [31:0] firing_count;
-  logic [1:0] tx_flags;
-  logic group_cut;
-
-  // Lists of both banks
-  logic [63:0] list_model[2][MaxEntries];
-  int unsigned length_model[2];
+  `include "tb_commit_setup.svh"
+  `include "tb_seq_setup.svh"
 
   assign commit_tag = 8'h5C;
   assign commit_length = 13'(length_model[!active_bank]);
   assign loader_busy = 1'b0;
   assign valid_code = ValPass;
-
-  szb_seq #(
-      .Cfg(Cfg)
-  ) u_seq (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .time_o        (now),
-      .run_req_i     (run_req),
-      .stop_req_i    (stop_req),
-      .holdoff_i     (holdoff),
-      .tx_fault_i    (1'b0),
-      .safe_limits_i (limits),
-      .bank_valid_i  (bank_valid),
-      .active_bank_i (active_bank),
-      .list_length_i (list_length),
-      .list_rd_req_o (list_rd_req),
-      .list_rd_rsp_i (list_rd_rsp),
-      .swap_req_i    (swap_req),
-      .swap_ack_o    (swap_ack),
-      .firing_o      (firing),
-      .boundary_o    (seq_boundary),
-      .seq_idle_o    (seq_idle),
-      .running_o     (running),
-      .firing_count_o(firing_count),
-      .tx_flags_o    (tx_flags),
-      .group_open_o  (group_open),
-      .group_cut_o   (group_cut)
-  );
-
-  // Answer list reads two cycles later from the active bank
-  logic [ 1:0] read_pipe;
-  logic [11:0] read_index;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_pipe   <= '0;
-      list_rd_rsp <= '0;
-    end else begin
-      read_pipe <= {read_pipe[0], list_rd_req.valid};
-      read_index <= list_rd_req.index;
-      list_rd_rsp.valid <= read_pipe[0];
-      list_rd_rsp.entry <= list_model[active_bank][read_index];
-    end
-  end
+  assign tx_fault = 1'b0;
 
   // Pass every validation after a fixed time
   int unsigned starts;
