@@ -67,11 +67,14 @@ module tb_cfg_commit;
     repeat (40) @(negedge clk);
   endtask
 
-  task automatic commit();
+  // Push one command, with the GROUP bit when asked
+  task automatic commit(input bit group_mode = 1'b0);
+    group = group_mode;
     @(negedge clk);
     push = 1'b1;
     @(negedge clk);
-    push = 1'b0;
+    push  = 1'b0;
+    group = 1'b0;
   endtask
 
   task automatic wait_swap_request();
@@ -202,9 +205,7 @@ module tb_cfg_commit;
 
     // A GROUP command waits for the first boundary with no group open
     $display("commit: GROUP command waits for a closed group");
-    group = 1'b1;
-    commit();
-    group = 1'b0;
+    commit(1'b1);
     while (!swap_pending) @(negedge clk);
     bank_before = active_bank;
     check(group_swap_at_start[$] == 1'b1, "validator told the GROUP swap mode");
@@ -225,9 +226,7 @@ module tb_cfg_commit;
     // The latest swap of a GROUP command is the 17th boundary after the checked estimate
     $display("commit: GROUP swap at the 17th boundary");
     group_open = 1'b1;
-    group = 1'b1;
-    commit();
-    group = 1'b0;
+    commit(1'b1);
     while (!swap_pending) @(negedge clk);
     bank_before = active_bank;
     begin
@@ -244,9 +243,7 @@ module tb_cfg_commit;
 
     $display("commit: GROUP check again after 17 boundaries");
     group_open = 1'b1;
-    group = 1'b1;
-    commit();
-    group = 1'b0;
+    commit(1'b1);
     while (!swap_pending) @(negedge clk);
     bank_before = active_bank;
     begin
@@ -283,9 +280,7 @@ module tb_cfg_commit;
     $display("commit: idle GROUP swap");
     seq_idle = 1'b1;
     bank_before = active_bank;
-    group = 1'b1;
-    commit();
-    group = 1'b0;
+    commit(1'b1);
     repeat (3 * CheckCycles) @(negedge clk);
     check(active_bank != bank_before && starts == 18 && !busy, "idle GROUP swap after one check");
 
