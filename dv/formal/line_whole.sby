@@ -32,12 +32,12 @@ cmp: abc pdr
 ~cmp: smtbmc bitwuzla
 
 [script]
-cmp: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_ram_1p.sv szb_cmp_beam.sv szb_cmp.sv szb_formal_hide_end.svh szb_line_cmp_formal.sv --top szb_line_cmp_formal
-cmp_cover: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_ram_1p.sv szb_cmp_beam.sv szb_cmp.sv szb_formal_hide_end.svh szb_line_cmp_formal.sv --top szb_line_cmp_formal
+cmp: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_ram_1p.sv szb_cmp_beam.sv szb_cmp.sv szb_formal_hide_end.svh szb_formal_line_frame.sv szb_line_cmp_formal.sv --top szb_line_cmp_formal
+cmp_cover: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_ram_1p.sv szb_cmp_beam.sv szb_cmp.sv szb_formal_hide_end.svh szb_formal_line_frame.sv szb_line_cmp_formal.sv --top szb_line_cmp_formal
 cmp: prep -top szb_line_cmp_formal
 cmp_cover: prep -top szb_line_cmp_formal
-bmc: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_fifo.sv szb_ram_1r1w.sv szb_dma_pkg.sv szb_dma_pool.sv szb_dma_regs.sv szb_dma_fetch.sv szb_dma_linebuf.sv szb_dma_writer.sv szb_dma.sv szb_formal_hide_end.svh szb_line_whole_formal.sv --top szb_line_whole_formal
-cover: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_fifo.sv szb_ram_1r1w.sv szb_dma_pkg.sv szb_dma_pool.sv szb_dma_regs.sv szb_dma_fetch.sv szb_dma_linebuf.sv szb_dma_writer.sv szb_dma.sv szb_formal_hide_end.svh szb_line_whole_formal.sv --top szb_line_whole_formal
+bmc: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_fifo.sv szb_ram_1r1w.sv szb_dma_pkg.sv szb_dma_pool.sv szb_dma_regs.sv szb_dma_fetch.sv szb_dma_linebuf.sv szb_dma_writer.sv szb_dma.sv szb_formal_hide_end.svh szb_formal_line_frame.sv szb_line_whole_formal.sv --top szb_line_whole_formal
+cover: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_fifo.sv szb_ram_1r1w.sv szb_dma_pkg.sv szb_dma_pool.sv szb_dma_regs.sv szb_dma_fetch.sv szb_dma_linebuf.sv szb_dma_writer.sv szb_dma.sv szb_formal_hide_end.svh szb_formal_line_frame.sv szb_line_whole_formal.sv --top szb_line_whole_formal
 bmc: prep -top szb_line_whole_formal
 cover: prep -top szb_line_whole_formal
 async2sync
@@ -58,5 +58,6 @@ szb_formal_hide_begin.svh
 ../../rtl/dma/szb_dma_writer.sv
 ../../rtl/dma/szb_dma.sv
 szb_formal_hide_end.svh
+szb_formal_line_frame.sv
 szb_line_whole_formal.sv
 szb_line_cmp_formal.sv

@@ -29,7 +29,6 @@ module szb_line_cmp_formal
       AccDepth: AccDepth
   };
   localparam int unsigned Latency = 7;
-  localparam int unsigned GapWidth = $clog2(SlotsPerFrame);
   localparam int unsigned DebtWidth = 3;
   localparam int unsigned QuietWidth = 2;
 
@@ -62,33 +61,20 @@ module szb_line_cmp_formal
   // firing boundary, when the group's latest line has passed (Coherent compounding, Cuts
   // and the swap mode).
   logic [NumBeams-1:0] in_open_q;
-  logic [NumBeams-1:0][GapWidth-1:0] gap_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_open_q <= '0;
-      gap_q <= '0;
-    end else begin
-      for (int beam = 0; beam < NumBeams; beam++) begin
-        if (beam_i[beam].valid) begin
-          in_open_q[beam] <= !beam_i[beam].last;
-          gap_q[beam] <= GapWidth'(SlotsPerFrame - 1);
-        end else if (gap_q[beam] != '0) begin
-          gap_q[beam] <= gap_q[beam] - 1'b1;
-        end
-      end
-    end
-  end
+  szb_formal_line_frame #(
+      .NumBeams (NumBeams),
+      .SampleGap(SlotsPerFrame)
+  ) u_frame (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .beam_i(beam_i),
+      .open_o(in_open_q)
+  );
 
   always_comb begin
-    if (rst_ni) begin
-      for (int beam = 0; beam < NumBeams; beam++) begin
-        if (beam_i[beam].valid) begin
-          assume (gap_q[beam] == '0);
-          assume (beam_i[beam].first == !in_open_q[beam]);
-        end
-        if (group_cut_i) assume (!in_open_q[beam]);
-      end
+    for (int beam = 0; beam < NumBeams; beam++) begin
+      if (rst_ni && group_cut_i) assume (!in_open_q[beam]);
     end
   end
 

@@ -34,7 +34,6 @@ module szb_line_whole_formal
   };
   localparam int unsigned BeamWidth = (NumBeams > 1) ? $clog2(NumBeams) : 1;
   localparam int unsigned CountWidth = 8;
-  localparam int unsigned GapWidth = $clog2(SampleGap + 1);
 
   szb_pkg::szb_axi_req_t axi_req;
   szb_pkg::szb_reg_req_t reg_req;
@@ -85,32 +84,16 @@ module szb_line_whole_formal
   // The default SampleGap of one leaves the rate free, which includes the one sample in
   // ten cycles that the specification allows.
   logic [NumBeams-1:0] open_q;
-  logic [NumBeams-1:0][GapWidth-1:0] gap_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q <= '0;
-      gap_q  <= '0;
-    end else begin
-      for (int beam = 0; beam < NumBeams; beam++) begin
-        if (beam_i[beam].valid) begin
-          open_q[beam] <= !beam_i[beam].last;
-          gap_q[beam]  <= GapWidth'(SampleGap - 1);
-        end else if (gap_q[beam] != '0) begin
-          gap_q[beam] <= gap_q[beam] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int beam = 0; beam < NumBeams; beam++) begin
-      if (rst_ni && beam_i[beam].valid) begin
-        assume (gap_q[beam] == '0);
-        assume (beam_i[beam].first == !open_q[beam]);
-      end
-    end
-  end
+  szb_formal_line_frame #(
+      .NumBeams (NumBeams),
+      .SampleGap(SampleGap)
+  ) u_frame (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .beam_i(beam_i),
+      .open_o(open_q)
+  );
 
   // Enable the writer and give two descriptors
   localparam logic [11:0] AddrCtrl = 12'h100;
