@@ -729,7 +729,13 @@ def random_ring_bank(cfg, rng):
     bank.set_rx(0, speed=rng.randrange(44800, 52801), fnumber=rng.randrange(16, 49), start=start,
                 count=count, latency=0, beams=beams, aperture=aperture)
     beam_count = rng.randrange(1, cfg["beams"] + 1)
-    oldest, newest, _ = ring_values(bank, 0, beam_count)
+    place_latency(bank, rng, start, count, beam_count)
+    return bank
+
+
+def place_latency(bank, rng, start, count, beam_count, pair_tx=()):
+    """Set receive profile 0's latency near a ring bound, with a list of one entry."""
+    oldest, newest, _ = ring_values(bank, 0, beam_count, pair_tx)
     if rng.random() < 0.5:
         latency = math.ceil(newest) + rng.randrange(-2, 3)
     else:
@@ -737,7 +743,6 @@ def random_ring_bank(cfg, rng):
     latency = min(max(latency, 2), 0xFFFF)
     bank.set_rx_field(0, 2, latency)
     bank.entries = [Bank.entry(0, 0, latency + start + count + 160, beam_count)]
-    return bank
 
 
 def random_wave_bank(cfg, rng):
@@ -756,14 +761,7 @@ def random_wave_bank(cfg, rng):
     start, count = bank.rx_field(0, 1) & 0xFFFF, bank.rx_field(0, 1) >> 16
     beam_count = (entry >> 52) & 7
     bank.set_rx_field(0, 2, 0)
-    oldest, newest, _ = ring_values(bank, 0, beam_count, [0])
-    if rng.random() < 0.5:
-        latency = math.ceil(newest) + rng.randrange(-2, 3)
-    else:
-        latency = math.floor(RING_LAST - oldest) + rng.randrange(-2, 3)
-    latency = min(max(latency, 2), 0xFFFF)
-    bank.set_rx_field(0, 2, latency)
-    bank.entries = [Bank.entry(0, 0, latency + start + count + 160, beam_count)]
+    place_latency(bank, rng, start, count, beam_count, [0])
     return bank
 
 
