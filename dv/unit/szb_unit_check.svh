@@ -15,10 +15,10 @@ function automatic void check(bit condition, string message);
 endfunction
 
 // Stop at once on a fault that leaves nothing to check
-task automatic check_abort(string message);
+function automatic void check_abort(string message);
   $display("%s: FAIL %s", UnitName, message);
   $fatal(1, "%s: FAIL", UnitName);
-endtask
+endfunction
 
 // Pass only when something was checked and no error was counted
 task automatic check_verdict(longint checked);

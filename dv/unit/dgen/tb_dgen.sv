@@ -15,6 +15,10 @@ module tb_dgen;
   localparam int unsigned NumSlices = NumElems / ElemsPerSlice;
   localparam longint unsigned MaxCycles = 64'd20_000_000;
 
+  localparam string UnitName = "tb_dgen";
+  localparam int UnitErrorsShown = 20;
+  `include "szb_unit_check.svh"
+
   logic                                     clk;
   logic                                     rst_n;
   szb_time_t                                time_base;
@@ -71,10 +75,7 @@ module tb_dgen;
 
   // Watchdog
   always @(posedge clk) begin
-    if (cycle > MaxCycles) begin
-      $display("tb_dgen: FAIL watchdog after %0d cycles", cycle);
-      $fatal(1);
-    end
+    if (cycle > MaxCycles) check_abort($sformatf("watchdog after %0d cycles", cycle));
   end
 
   // Dump every record in slot 0
@@ -142,10 +143,7 @@ module tb_dgen;
     if (!$value$plusargs("stim=%s", stim_name)) stim_name = "stim.txt";
     if (!$value$plusargs("dump=%s", dump_name)) dump_name = "dump.txt";
     stim_fd = $fopen(stim_name, "r");
-    if (stim_fd == 0) begin
-      $display("tb_dgen: FAIL cannot open %s", stim_name);
-      $fatal(1);
-    end
+    if (stim_fd == 0) check_abort($sformatf("cannot open %s", stim_name));
     while (!$feof(
         stim_fd
     )) begin
@@ -157,10 +155,7 @@ module tb_dgen;
         "W": code = $fscanf(stim_fd, "%d %h", command.a, command.b);
         "E": code = $fscanf(stim_fd, "%d", command.a);
         "D": code = $fscanf(stim_fd, "%d %d", command.a, command.b);
-        default: begin
-          $display("tb_dgen: FAIL unknown stimulus %s", kind);
-          $fatal(1);
-        end
+        default: check_abort($sformatf("unknown stimulus %s", kind));
       endcase
       commands.push_back(command);
     end

@@ -2,7 +2,7 @@
 ROOT := ../../..
 BUILD := build/dma
 SOURCES := -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/dma/dma.f
-VERILATOR_FLAGS := --binary --timing --assert -CFLAGS -O0 -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VERILATOR_FLAGS := +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-SYNCASYNCNET --top-module tb_szb_dma
 
 .PHONY: test test_full test_reduced lint clean
@@ -17,7 +17,7 @@ test_full:
 		|| (tail -30 $(BUILD)/full_build.log; exit 1)
 	@echo "dma: running full configuration"
 	cd $(ROOT) && $(BUILD)/full/Vtb_szb_dma | tee $(BUILD)/full_run.log
-	@cd $(ROOT) && grep -q "^PASS" $(BUILD)/full_run.log
+	@cd $(ROOT) && grep -q "^dma: PASS" $(BUILD)/full_run.log
 
 test_reduced:
 	@echo "dma: building reduced configuration"
@@ -27,7 +27,7 @@ test_reduced:
 		|| (tail -30 $(BUILD)/reduced_build.log; exit 1)
 	@echo "dma: running reduced configuration"
 	cd $(ROOT) && $(BUILD)/reduced/Vtb_szb_dma | tee $(BUILD)/reduced_run.log
-	@cd $(ROOT) && grep -q "^PASS" $(BUILD)/reduced_run.log
+	@cd $(ROOT) && grep -q "^dma: PASS" $(BUILD)/reduced_run.log
 
 lint:
 	cd $(ROOT) && verilator --lint-only -Wall -Wno-SYNCASYNCNET $(SOURCES) --top-module szb_dma

@@ -39,26 +39,22 @@ module tb_szb_dma;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint cycle = 0;
-  int errors = 0;
+
+  localparam string UnitName = "dma";
+  localparam int UnitErrorsShown = 40;
+  `include "szb_unit_check.svh"
 
   always #1 clk = ~clk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("[%0d] watchdog expired", cycle);
-      $display("FAIL: tb_szb_dma, watchdog");
-      $fatal(1);
-    end
+    if (cycle > WatchdogCycles) check_abort($sformatf("watchdog expired at cycle %0d", cycle));
   end
 
-  function automatic void fail(string msg);
-    errors++;
-    $display("[%0d] ERROR: %s", cycle, msg);
-    if (errors > 40) begin
-      $display("FAIL: tb_szb_dma, too many errors");
-      $fatal(1);
-    end
+  // Count an error with its cycle, and stop once more errors came than are shown
+  function automatic void fail(string message);
+    check_fail($sformatf("[%0d] %s", cycle, message));
+    if (errors > UnitErrorsShown) check_abort("too many errors");
   endfunction
 
   // Seeded generators
@@ -1330,13 +1326,7 @@ module tb_szb_dma;
     end
     if ((max_w_out != 8) || (max_r_out != 8)) fail("the outstanding limit was not reached");
 
-    if (errors == 0) begin
-      $display("PASS: tb_szb_dma");
-      $finish;
-    end else begin
-      $display("FAIL: tb_szb_dma, %0d errors", errors);
-      $fatal(1);
-    end
+    check_verdict(lines_checked);
   end
 
 endmodule

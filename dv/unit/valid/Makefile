@@ -4,9 +4,10 @@ REPO := $(abspath ../../..)
 BUILD := $(REPO)/build/valid
 PYTHON ?= python3
 VERILATOR ?= verilator
+CHECKS := $(REPO)/dv/unit/szb_unit_check.svh
 SOURCES := $(REPO)/rtl/pkg/szb_pkg.sv $(REPO)/rtl/prim/szb_fifo.sv $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/valid/valid.f))
 VFLAGS := --binary --timing --assert -CFLAGS -O0 -Wall -Wno-fatal -O2 -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
-	--top-module tb_szb_valid -I$(REPO)/rtl/valid
+	--top-module tb_szb_valid -I$(REPO)/rtl/valid -I$(REPO)/dv/unit
 
 .PHONY: test lint clean
 
@@ -25,22 +26,22 @@ test: $(BUILD)/full/Vtb_szb_valid $(BUILD)/reduced/Vtb_szb_valid $(BUILD)/math/V
 	@echo "valid: running the full build"
 	$(BUILD)/full/Vtb_szb_valid +cases=$(BUILD)/cases_full/cases.txt
 
-$(BUILD)/full/Vtb_szb_valid: $(SOURCES) tb_szb_valid.sv
+$(BUILD)/full/Vtb_szb_valid: $(SOURCES) $(CHECKS) tb_szb_valid.sv
 	@mkdir -p $(BUILD)/full
 	$(VERILATOR) $(VFLAGS) -GReduced=0 -Mdir $(BUILD)/full $(SOURCES) tb_szb_valid.sv
 
-$(BUILD)/reduced/Vtb_szb_valid: $(SOURCES) tb_szb_valid.sv
+$(BUILD)/reduced/Vtb_szb_valid: $(SOURCES) $(CHECKS) tb_szb_valid.sv
 	@mkdir -p $(BUILD)/reduced
 	$(VERILATOR) $(VFLAGS) -GReduced=1 -Mdir $(BUILD)/reduced $(SOURCES) tb_szb_valid.sv
 
-$(BUILD)/math/Vtb_szb_valid_math: $(SOURCES) tb_szb_valid_math.sv
+$(BUILD)/math/Vtb_szb_valid_math: $(SOURCES) $(CHECKS) tb_szb_valid_math.sv
 	@mkdir -p $(BUILD)/math
-	$(VERILATOR) --binary --timing --assert -CFLAGS -O0 -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 --top-module tb_szb_valid_math \
+	$(VERILATOR) --binary --timing --assert -CFLAGS -O0 -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 --top-module tb_szb_valid_math -I$(REPO)/dv/unit \
 	  -Mdir $(BUILD)/math $(SOURCES) tb_szb_valid_math.sv
 
-$(BUILD)/pair/Vtb_szb_valid_pair: $(SOURCES) tb_szb_valid_pair.sv
+$(BUILD)/pair/Vtb_szb_valid_pair: $(SOURCES) $(CHECKS) tb_szb_valid_pair.sv
 	@mkdir -p $(BUILD)/pair
-	$(VERILATOR) --binary --timing --assert -CFLAGS -O0 -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 --top-module tb_szb_valid_pair \
+	$(VERILATOR) --binary --timing --assert -CFLAGS -O0 -Wall -Wno-fatal -Wno-UNUSEDPARAM -O2 --top-module tb_szb_valid_pair -I$(REPO)/dv/unit \
 	  -Mdir $(BUILD)/pair $(SOURCES) tb_szb_valid_pair.sv
 
 lint:

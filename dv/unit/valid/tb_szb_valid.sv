@@ -12,6 +12,10 @@ module tb_szb_valid;
   localparam int unsigned Budget = 65536;
   localparam int unsigned Watchdog = 4 * Budget;
 
+  localparam string UnitName = "valid";
+  localparam int UnitErrorsShown = 200;
+  `include "szb_unit_check.svh"
+
   logic                             clk;
   logic                             rst_n;
   logic                             start;
@@ -124,7 +128,6 @@ module tb_szb_valid;
     int worst_cycles;
     string worst_name;
     int cases;
-    int failures;
     int burst_max;
     int hv_max;
     int block_log2;
@@ -140,18 +143,11 @@ module tb_szb_valid;
     safe_limits = '0;
     duty_used = '0;
     cases = 0;
-    failures = 0;
     worst_cycles = 0;
     worst_name = "none";
-    if (!$value$plusargs("cases=%s", manifest)) begin
-      $display("FAIL: no +cases= manifest given");
-      $fatal(1);
-    end
+    if (!$value$plusargs("cases=%s", manifest)) check_abort("no +cases= manifest given");
     fd = $fopen(manifest, "r");
-    if (fd == 0) begin
-      $display("FAIL: cannot open %s", manifest);
-      $fatal(1);
-    end
+    if (fd == 0) check_abort($sformatf("cannot open %s", manifest));
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -194,14 +190,13 @@ module tb_szb_valid;
       end
       cases++;
       if (!done) begin
-        failures++;
-        $display("FAIL %-28s watchdog after %0d cycles", name, cycles);
+        check_fail($sformatf("%-28s watchdog after %0d cycles", name, cycles));
         rst_n = 1'b0;
         @(negedge clk);
         rst_n = 1'b1;
       end else if (int'(code) != expected || cycles > Budget) begin
-        failures++;
-        $display("FAIL %-28s code %0d expected %0d, %0d cycles", name, code, expected, cycles);
+        check_fail($sformatf("%-28s code %0d expected %0d, %0d cycles", name, code, expected,
+                             cycles));
       end else begin
         $display("ok   %-28s code %0d, %0d cycles", name, code, cycles);
       end
@@ -217,22 +212,14 @@ module tb_szb_valid;
         worst_name   = name;
       end
       @(negedge clk);
-      if (busy || done) begin
-        failures++;
-        $display("FAIL %-28s busy or done after the done pulse", name);
-      end
+      check(!busy && !done, $sformatf("%-28s busy or done after the done pulse", name));
     end
     $fclose(fd);
 
     build = Reduced ? "reduced" : "full";
-    $display("%s build: %0d cases, %0d failures, worst case %0d cycles (%s), budget %0d", build,
-             cases, failures, worst_cycles, worst_name, Budget);
-    if (cases == 0 || failures != 0) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    $display("%s build: %0d cases, %0d errors, worst case %0d cycles (%s), budget %0d", build,
+             cases, errors, worst_cycles, worst_name, Budget);
+    check_verdict(cases);
   end
 
 endmodule

@@ -8,6 +8,10 @@ module tb_szb_valid_math;
   localparam real UnitTolerance = 1.0 / 1048576.0;
   localparam int unsigned Watchdog = 64;
 
+  localparam string UnitName = "math";
+  localparam int UnitErrorsShown = 9;
+  `include "szb_unit_check.svh"
+
   logic                         clk;
   logic                         rst_n;
   logic                         start;
@@ -62,14 +66,14 @@ module tb_szb_valid_math;
     longint unsigned expected_scale;
     real error;
     real worst;
-    int failures;
+    longint checked;
     bit timed_out;
 
     rst_n = 1'b0;
     start = 1'b0;
     speed = '0;
     angle = '0;
-    failures = 0;
+    checked = 0;
     worst = 0.0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
@@ -80,12 +84,9 @@ module tb_szb_valid_math;
       speed = 16'(value);
       run(timed_out);
       expected_scale = ((64'd1360 << 31) / 64'(value) + 64'd1) >> 1;
-      if (timed_out || 64'(scale) != expected_scale) begin
-        failures++;
-        if (failures < 10) begin
-          $display("FAIL speed %0d: scale %0d, expected %0d", value, scale, expected_scale);
-        end
-      end
+      check(!timed_out && 64'(scale) == expected_scale,
+            $sformatf("speed %0d: scale %0d, expected %0d", value, scale, expected_scale));
+      checked++;
     end
 
     // Check the direction over every angle
@@ -97,30 +98,19 @@ module tb_szb_valid_math;
       error = $sin(value * 2.0 * Pi / 65536.0) - real'(sin_value) / 1048576.0;
       error = error < 0.0 ? -error : error;
       worst = error > worst ? error : worst;
-      if (timed_out || error > UnitTolerance) begin
-        failures++;
-        if (failures < 10) begin
-          $display("FAIL angle %0d: sin error %g", value, error);
-        end
-      end
+      check(!timed_out && error <= UnitTolerance,
+            $sformatf("angle %0d: sin error %g", value, error));
+      checked++;
       error = $cos(value * 2.0 * Pi / 65536.0) - real'(cos_value) / 1048576.0;
       error = error < 0.0 ? -error : error;
       worst = error > worst ? error : worst;
-      if (timed_out || error > UnitTolerance) begin
-        failures++;
-        if (failures < 10) begin
-          $display("FAIL angle %0d: cos error %g", value, error);
-        end
-      end
+      check(!timed_out && error <= UnitTolerance,
+            $sformatf("angle %0d: cos error %g", value, error));
+      checked++;
     end
 
-    $display("math: worst direction error %.3f x 2^-20, %0d failures", worst * 1048576.0, failures);
-    if (failures != 0) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    $display("math: worst direction error %.3f x 2^-20, %0d errors", worst * 1048576.0, errors);
+    check_verdict(checked);
   end
 
 endmodule

@@ -9,6 +9,10 @@ module tb_szb_valid_pair;
   localparam int unsigned NumTx = Cfg.NumTxProfiles;
   localparam int unsigned Watchdog = 1024;
 
+  localparam string UnitName = "pair";
+  localparam int UnitErrorsShown = 20;
+  `include "szb_unit_check.svh"
+
   logic                                                clk;
   logic                                                rst_n;
   logic                                                clear;
@@ -71,7 +75,6 @@ module tb_szb_valid_pair;
     string path;
     int fd;
     int vectors;
-    int failures;
     int cycles;
     int slot;
     int unsigned field[16];
@@ -92,16 +95,9 @@ module tb_szb_valid_pair;
     depth_count = '0;
     beams = '0;
     vectors = 0;
-    failures = 0;
-    if (!$value$plusargs("vectors=%s", path)) begin
-      $display("FAIL: no +vectors= file given");
-      $fatal(1);
-    end
+    if (!$value$plusargs("vectors=%s", path)) check_abort("no +vectors= file given");
     fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("FAIL: cannot open %s", path);
-      $fatal(1);
-    end
+    if (fd == 0) check_abort($sformatf("cannot open %s", path));
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
 
@@ -162,21 +158,15 @@ module tb_szb_valid_pair;
       vectors++;
       if (busy || beams_done != 3'd1 || newest[0] != LimitWidth'(field[13]) ||
           oldest[0] != LimitWidth'(field[14]) || source_bad != field[15][0]) begin
-        failures++;
-        $display(
-            "FAIL vector %0d: newest %h expected %h, oldest %h expected %h, bound %0d expected %0d",
-            vectors, newest[0], LimitWidth'(field[13]), oldest[0], LimitWidth'(field[14]),
-            source_bad, field[15][0]);
+        check_fail($sformatf("vector %0d: newest %h expected %h, oldest %h expected %h, %s",
+                             vectors, newest[0], LimitWidth'(field[13]), oldest[0],
+                             LimitWidth'(field[14]),
+                             $sformatf("bound %0d expected %0d", source_bad, field[15][0])));
       end
     end
     $fclose(fd);
-    $display("pair: %0d vectors, %0d failures", vectors, failures);
-    if (vectors == 0 || failures != 0) begin
-      $display("FAIL");
-      $fatal(1);
-    end
-    $display("PASS");
-    $finish;
+    $display("pair: %0d vectors, %0d errors", vectors, errors);
+    check_verdict(vectors);
   end
 
   // Clamp the wave time offset as the wave table does

@@ -421,9 +421,6 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
 - The validator has its own pipelined square root (`szb_valid_sqrt`, with a
   tag and a busy output) beside `szb_sqrt` of the delay generator. One
   primitive in `rtl/prim` would serve both.
-- `tb_seq_commit` repeats about 25 lines of the set-up of `tb_cfg_commit`,
-  and the unit testbenches of `szb_dgen`, `szb_valid` and `szb_dma` keep
-  their own check and verdict tasks instead of `dv/unit/szb_unit_check.svh`.
 - Each compound accumulator word has 40 bits and the widest one-port macro
   has 39, so the RAM wrapper spends two `fakeram7_2048x39` columns per word:
   64 macros in the full build and 8 in the reduced build, about half of whose
