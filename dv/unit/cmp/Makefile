@@ -7,7 +7,7 @@ SEED ?= 17
 SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cmp/cmp.f
 # The test feeds lines that break the group order on purpose, so the two assertions that
 # flag them are replaced by the test's own count of those lines
-VFLAGS = --binary --timing --assert -CFLAGS -O1 --x-assign unique --x-initial unique -j 2 \
+VFLAGS = +incdir+dv/unit --binary --timing --assert -CFLAGS -O1 --x-assign unique --x-initial unique -j 2 \
          -Wno-fatal -Wno-lint -Wno-style -DSZB_CMP_ORDER_EXPECTED --top-module tb_szb_cmp
 
 .PHONY: test test_full test_reduced lint clean
@@ -23,7 +23,7 @@ test_full test_reduced: test_%:
 	@echo "cmp: running the $* configuration"
 	@$(BUILD)/$*/Vtb_szb_cmp +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
 	  | tee $(BUILD)/$*/run.log
-	@grep -q "^PASS" $(BUILD)/$*/run.log
+	@grep -q "^cmp: PASS" $(BUILD)/$*/run.log
 
 lint:
 	cd $(REPO_ROOT) && $(VERILATOR) --lint-only -Wall -Wno-SYNCASYNCNET $(SOURCES) --top-module szb_cmp

@@ -56,8 +56,11 @@ module tb_szb_cmp;
   out_line_t expected[NumBeams][$];
   out_line_t current[NumBeams];
 
+  localparam string UnitName = "cmp";
+  localparam int UnitErrorsShown = 30;
+  `include "szb_unit_check.svh"
+
   // Totals
-  int errors = 0;
   int cycle = 0;
   int seed = 17;
   int drops_expected[NumBeams];
@@ -98,10 +101,7 @@ module tb_szb_cmp;
 
   task automatic tick();
     @(negedge clk);
-    if (cycle > TimeoutCycles) begin
-      $display("FAIL: watchdog after %0d cycles", cycle);
-      $fatal(1);
-    end
+    if (cycle > TimeoutCycles) check_abort($sformatf("watchdog after %0d cycles", cycle));
   endtask
 
   // Cut every open group, as the sequencer does at a boundary
@@ -299,31 +299,29 @@ module tb_szb_cmp;
         if (drop[b]) drops_seen[b]++;
         if (!beam_out[b].valid) begin
           if (sat[b]) begin
-            errors++;
-            $display("ERROR cycle %0d beam %0d: saturation pulse without a sample", cycle, b);
+            check_fail($sformatf("cycle %0d beam %0d: saturation pulse without a sample", cycle, b
+                       ));
           end
           continue;
         end
         if (beam_out[b].first) begin
           if (current[b] != null) begin
-            errors++;
-            $display("ERROR cycle %0d beam %0d: line starts inside a line", cycle, b);
+            check_fail($sformatf("cycle %0d beam %0d: line starts inside a line", cycle, b));
           end
           if (expected[b].size() == 0) begin
-            errors++;
-            $display("ERROR cycle %0d beam %0d: line without an expected line", cycle, b);
+            check_fail($sformatf("cycle %0d beam %0d: line without an expected line", cycle, b));
             continue;
           end
           current[b] = expected[b].pop_front();
           if (beam_out[b].tag != current[b].tag) begin
-            errors++;
-            $display("ERROR cycle %0d beam %0d: tag %h, expected %h", cycle, b, beam_out[b].tag,
-                     current[b].tag);
+            check_fail(
+                $sformatf(
+                "cycle %0d beam %0d: tag %h, expected %h", cycle, b, beam_out[b].tag, current[b].tag
+                ));
           end
         end
         if (current[b] == null || current[b].data.size() == 0) begin
-          errors++;
-          $display("ERROR cycle %0d beam %0d: sample outside a line", cycle, b);
+          check_fail($sformatf("cycle %0d beam %0d: sample outside a line", cycle, b));
           continue;
         end
         begin
@@ -337,23 +335,36 @@ module tb_szb_cmp;
           mask = current[b].iq ? 32'hFFFF_FFFF : 32'h0000_FFFF;
           samples_out++;
           if (((beam_out[b].data ^ want) & mask) != 0 || sat[b] != clip || cycle != due) begin
-            errors++;
-            if (errors < 30) begin
-              $display("ERROR cycle %0d beam %0d: data %h sat %b, expected %h sat %b at cycle %0d",
-                       cycle, b, beam_out[b].data, sat[b], want, clip, due);
-            end
+            check_fail($sformatf(
+                       "cycle %0d beam %0d: data %h sat %b, expected %h sat %b at cycle %0d",
+                       cycle,
+                       b,
+                       beam_out[b].data,
+                       sat[b],
+                       want,
+                       clip,
+                       due
+                       ));
           end
           if (clip) clipped_samples++;
           if (beam_out[b].last != (current[b].data.size() == 0)) begin
-            errors++;
-            $display("ERROR cycle %0d beam %0d: last %b with %0d samples left", cycle, b,
-                     beam_out[b].last, current[b].data.size());
+            check_fail($sformatf(
+                       "cycle %0d beam %0d: last %b with %0d samples left",
+                       cycle,
+                       b,
+                       beam_out[b].last,
+                       current[b].data.size()
+                       ));
           end
           if (beam_out[b].last) begin
             if (beam_out[b].flags != current[b].flags) begin
-              errors++;
-              $display("ERROR cycle %0d beam %0d: flags %b, expected %b", cycle, b,
-                       beam_out[b].flags, current[b].flags);
+              check_fail($sformatf(
+                         "cycle %0d beam %0d: flags %b, expected %b",
+                         cycle,
+                         b,
+                         beam_out[b].flags,
+                         current[b].flags
+                         ));
             end
             if (current[b].tag.group_size == 1) single_lines++;
             else compound_lines++;
@@ -370,19 +381,23 @@ module tb_szb_cmp;
     repeat (Latency + 4) tick();
     for (int b = 0; b < NumBeams; b++) begin
       if (expected[b].size() != 0 || current[b] != null) begin
-        errors++;
-        $display("ERROR %s beam %0d: %0d lines not published", name, b, expected[b].size());
+        check_fail($sformatf("%s beam %0d: %0d lines not published", name, b, expected[b].size()));
       end
       if (drops_seen[b] != drops_expected[b]) begin
-        errors++;
-        $display("ERROR %s beam %0d: %0d drops, expected %0d", name, b, drops_seen[b],
-                 drops_expected[b]);
+        check_fail($sformatf(
+                   "%s beam %0d: %0d drops, expected %0d", name, b, drops_seen[b], drops_expected[b]
+                   ));
       end
     end
     if (orphans_seen != orphans_expected || unclosed_seen != unclosed_expected) begin
-      errors++;
-      $display("ERROR %s: %0d orphan and %0d unclosed starts, expected %0d and %0d", name,
-               orphans_seen, unclosed_seen, orphans_expected, unclosed_expected);
+      check_fail($sformatf(
+                 "%s: %0d orphan and %0d unclosed starts, expected %0d and %0d",
+                 name,
+                 orphans_seen,
+                 unclosed_seen,
+                 orphans_expected,
+                 unclosed_expected
+                 ));
     end
     $display("%s: %0d lines (%0d compound, %0d single), %0d samples, %0d clipped, %0d errors",
              name, lines_out, compound_lines, single_lines, samples_out, clipped_samples, errors);
@@ -518,32 +533,28 @@ module tb_szb_cmp;
     end
     check_counts("full rate");
     if (lines_out - phase_lines != NumBeams) begin
-      errors++;
-      $display("ERROR full rate: %0d lines published, expected %0d", lines_out - phase_lines,
-               NumBeams);
+      check_fail($sformatf(
+                 "full rate: %0d lines published, expected %0d", lines_out - phase_lines, NumBeams
+                 ));
     end
 
     // Coverage of the group sizes and shifts
     for (int size = 2; size <= GroupMax; size++) begin
       if (sizes_seen[size] == 0) begin
-        errors++;
-        $display("ERROR: no compound line of %0d lines", size);
+        check_fail($sformatf("no compound line of %0d lines", size));
       end
     end
     for (int shift = 0; shift <= ShiftMax; shift++) begin
       if (shifts_seen[shift] == 0) begin
-        errors++;
-        $display("ERROR: no compound line with shift %0d", shift);
+        check_fail($sformatf("no compound line with shift %0d", shift));
       end
     end
     if (clipped_samples == 0 || orphans_seen == 0 || unclosed_seen == 0) begin
-      errors++;
-      $display("ERROR: saturation or group order not exercised");
+      check_fail("saturation or group order not exercised");
     end
 
-    if (errors == 0) $display("PASS: cmp, %0d lines, %0d samples", lines_out, samples_out);
-    else $display("FAIL: cmp, %0d errors", errors);
-    $finish;
+    $display("cmp: %0d lines, %0d samples", lines_out, samples_out);
+    check_verdict(samples_out);
   end
 
 endmodule
