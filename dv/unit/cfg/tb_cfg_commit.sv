@@ -19,6 +19,7 @@ module tb_cfg_commit;
 
   `include "tb_commit_setup.svh"
 
+  // Planned validator answers
   szb_val_code_e next_code;
   int starts;
   int pass_boundary_lead;

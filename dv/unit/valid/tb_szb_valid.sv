@@ -195,8 +195,8 @@ module tb_szb_valid;
         @(negedge clk);
         rst_n = 1'b1;
       end else if (int'(code) != expected || cycles > Budget) begin
-        check_fail($sformatf("%-28s code %0d expected %0d, %0d cycles", name, code, expected,
-                             cycles));
+        check_fail($sformatf("%-28s code %0d expected %0d, %0d cycles", name, code, expected, cycles
+                   ));
       end else begin
         $display("ok   %-28s code %0d, %0d cycles", name, code, cycles);
       end

@@ -69,12 +69,12 @@ module tb_szb_valid_math;
     longint checked;
     bit timed_out;
 
-    rst_n = 1'b0;
-    start = 1'b0;
-    speed = '0;
-    angle = '0;
+    rst_n   = 1'b0;
+    start   = 1'b0;
+    speed   = '0;
+    angle   = '0;
     checked = 0;
-    worst = 0.0;
+    worst   = 0.0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
@@ -84,8 +84,8 @@ module tb_szb_valid_math;
       speed = 16'(value);
       run(timed_out);
       expected_scale = ((64'd1360 << 31) / 64'(value) + 64'd1) >> 1;
-      check(!timed_out && 64'(scale) == expected_scale,
-            $sformatf("speed %0d: scale %0d, expected %0d", value, scale, expected_scale));
+      check(!timed_out && 64'(scale) == expected_scale, $sformatf(
+            "speed %0d: scale %0d, expected %0d", value, scale, expected_scale));
       checked++;
     end
 
@@ -98,14 +98,14 @@ module tb_szb_valid_math;
       error = $sin(value * 2.0 * Pi / 65536.0) - real'(sin_value) / 1048576.0;
       error = error < 0.0 ? -error : error;
       worst = error > worst ? error : worst;
-      check(!timed_out && error <= UnitTolerance,
-            $sformatf("angle %0d: sin error %g", value, error));
+      check(!timed_out && error <= UnitTolerance, $sformatf("angle %0d: sin error %g", value, error
+            ));
       checked++;
       error = $cos(value * 2.0 * Pi / 65536.0) - real'(cos_value) / 1048576.0;
       error = error < 0.0 ? -error : error;
       worst = error > worst ? error : worst;
-      check(!timed_out && error <= UnitTolerance,
-            $sformatf("angle %0d: cos error %g", value, error));
+      check(!timed_out && error <= UnitTolerance, $sformatf("angle %0d: cos error %g", value, error
+            ));
       checked++;
     end
 

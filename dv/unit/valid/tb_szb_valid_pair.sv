@@ -158,10 +158,16 @@ module tb_szb_valid_pair;
       vectors++;
       if (busy || beams_done != 3'd1 || newest[0] != LimitWidth'(field[13]) ||
           oldest[0] != LimitWidth'(field[14]) || source_bad != field[15][0]) begin
-        check_fail($sformatf("vector %0d: newest %h expected %h, oldest %h expected %h, %s",
-                             vectors, newest[0], LimitWidth'(field[13]), oldest[0],
-                             LimitWidth'(field[14]),
-                             $sformatf("bound %0d expected %0d", source_bad, field[15][0])));
+        check_fail($sformatf(
+                   "vector %0d: newest %h expected %h, oldest %h expected %h, bound %0d expected %0d",
+                   vectors,
+                   newest[0],
+                   LimitWidth'(field[13]),
+                   oldest[0],
+                   LimitWidth'(field[14]),
+                   source_bad,
+                   field[15][0]
+                   ));
       end
     end
     $fclose(fd);
