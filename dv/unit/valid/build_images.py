@@ -1196,17 +1196,21 @@ def cases(cfg, random_count, duty_count):
 
     add("pass_compound_worst_case", compound_worst_bank(cfg), PASS)
 
-    # Random geometries near the ring bounds, too-close cases drawn again
-    rng = random.Random(2026)
-    built = 0
-    while built < random_count:
-        bank = random_ring_bank(cfg, rng)
-        bank.finish()
-        code, failed, ambiguous = evaluate(bank, PROBE)
-        if ambiguous or not failed <= {RING_RANGE}:
-            continue
-        add(f"random_ring_{built}", bank, code)
-        built += 1
+    # Random banks near the ring bounds, too-close cases drawn again
+    def add_random_ring(prefix, seed, count, make_bank):
+        rng = random.Random(seed)
+        built = 0
+        while built < count:
+            bank = make_bank(cfg, rng)
+            bank.finish()
+            code, failed, ambiguous = evaluate(bank, PROBE)
+            if ambiguous or not failed <= {RING_RANGE}:
+                continue
+            add(f"{prefix}_{built}", bank, code)
+            built += 1
+
+    # Random geometries near the ring bounds
+    add_random_ring("random_ring", 2026, random_count, random_ring_bank)
 
     # Random lists of groups, most of them well formed, a few with one entry changed
     rng = random.Random(2028)
@@ -1223,16 +1227,7 @@ def cases(cfg, random_count, duty_count):
         add(f"random_group_{number}", bank, code)
 
     # Random geometries and waves near the ring bounds
-    rng = random.Random(2027)
-    built = 0
-    while built < random_count // 2:
-        bank = random_wave_bank(cfg, rng)
-        bank.finish()
-        code, failed, ambiguous = evaluate(bank, PROBE)
-        if ambiguous or not failed <= {RING_RANGE}:
-            continue
-        add(f"random_wave_ring_{built}", bank, code)
-        built += 1
+    add_random_ring("random_wave_ring", 2027, random_count // 2, random_wave_bank)
 
     # Largest difference of the fixed-point transmit terms from float64
     worst, pairs = 0.0, 0
