@@ -729,7 +729,13 @@ def random_ring_bank(cfg, rng):
     bank.set_rx(0, speed=rng.randrange(44800, 52801), fnumber=rng.randrange(16, 49), start=start,
                 count=count, latency=0, beams=beams, aperture=aperture)
     beam_count = rng.randrange(1, cfg["beams"] + 1)
-    oldest, newest, _ = ring_values(bank, 0, beam_count)
+    place_latency(bank, rng, start, count, beam_count)
+    return bank
+
+
+def place_latency(bank, rng, start, count, beam_count, pair_tx=()):
+    """Set receive profile 0's latency near a ring bound, with a list of one entry."""
+    oldest, newest, _ = ring_values(bank, 0, beam_count, pair_tx)
     if rng.random() < 0.5:
         latency = math.ceil(newest) + rng.randrange(-2, 3)
     else:
@@ -737,7 +743,6 @@ def random_ring_bank(cfg, rng):
     latency = min(max(latency, 2), 0xFFFF)
     bank.set_rx_field(0, 2, latency)
     bank.entries = [Bank.entry(0, 0, latency + start + count + 160, beam_count)]
-    return bank
 
 
 def random_wave_bank(cfg, rng):
@@ -756,14 +761,7 @@ def random_wave_bank(cfg, rng):
     start, count = bank.rx_field(0, 1) & 0xFFFF, bank.rx_field(0, 1) >> 16
     beam_count = (entry >> 52) & 7
     bank.set_rx_field(0, 2, 0)
-    oldest, newest, _ = ring_values(bank, 0, beam_count, [0])
-    if rng.random() < 0.5:
-        latency = math.ceil(newest) + rng.randrange(-2, 3)
-    else:
-        latency = math.floor(RING_LAST - oldest) + rng.randrange(-2, 3)
-    latency = min(max(latency, 2), 0xFFFF)
-    bank.set_rx_field(0, 2, latency)
-    bank.entries = [Bank.entry(0, 0, latency + start + count + 160, beam_count)]
+    place_latency(bank, rng, start, count, beam_count, [0])
     return bank
 
 
@@ -1198,17 +1196,21 @@ def cases(cfg, random_count, duty_count):
 
     add("pass_compound_worst_case", compound_worst_bank(cfg), PASS)
 
-    # Random geometries near the ring bounds, too-close cases drawn again
-    rng = random.Random(2026)
-    built = 0
-    while built < random_count:
-        bank = random_ring_bank(cfg, rng)
-        bank.finish()
-        code, failed, ambiguous = evaluate(bank, PROBE)
-        if ambiguous or not failed <= {RING_RANGE}:
-            continue
-        add(f"random_ring_{built}", bank, code)
-        built += 1
+    # Random banks near the ring bounds, too-close cases drawn again
+    def add_random_ring(prefix, seed, count, make_bank):
+        rng = random.Random(seed)
+        built = 0
+        while built < count:
+            bank = make_bank(cfg, rng)
+            bank.finish()
+            code, failed, ambiguous = evaluate(bank, PROBE)
+            if ambiguous or not failed <= {RING_RANGE}:
+                continue
+            add(f"{prefix}_{built}", bank, code)
+            built += 1
+
+    # Random geometries near the ring bounds
+    add_random_ring("random_ring", 2026, random_count, random_ring_bank)
 
     # Random lists of groups, most of them well formed, a few with one entry changed
     rng = random.Random(2028)
@@ -1225,16 +1227,7 @@ def cases(cfg, random_count, duty_count):
         add(f"random_group_{number}", bank, code)
 
     # Random geometries and waves near the ring bounds
-    rng = random.Random(2027)
-    built = 0
-    while built < random_count // 2:
-        bank = random_wave_bank(cfg, rng)
-        bank.finish()
-        code, failed, ambiguous = evaluate(bank, PROBE)
-        if ambiguous or not failed <= {RING_RANGE}:
-            continue
-        add(f"random_wave_ring_{built}", bank, code)
-        built += 1
+    add_random_ring("random_wave_ring", 2027, random_count // 2, random_wave_bank)
 
     # Largest difference of the fixed-point transmit terms from float64
     worst, pairs = 0.0, 0
