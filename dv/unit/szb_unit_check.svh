@@ -1,7 +1,9 @@
 // Unit test checks and verdict
 
 // A testbench sets UnitName and UnitErrorsShown, then includes this file in its module.
+// It can give its verdict on checks_made when it has no count of its own.
 int errors = 0;
+longint checks_made = 0;
 
 // Count an error and print the first ones
 function automatic void check_fail(string message);
@@ -9,8 +11,9 @@ function automatic void check_fail(string message);
   if (errors <= UnitErrorsShown) $display("%s: ERROR %s", UnitName, message);
 endfunction
 
-// Count an error unless the condition holds
+// Count the check, and an error unless the condition holds
 function automatic void check(bit condition, string message);
+  checks_made++;
   if (!condition) check_fail(message);
 endfunction
 
