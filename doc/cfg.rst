@@ -268,5 +268,11 @@ swap without a cut and with one check each. The test then checks the whole
 record: boundaries a PRI apart, every firing from the bank active at its
 boundary in list order, entry 0 after each swap, and a cut exactly where a
 swap meets an open group. It ends with a GROUP command that swaps at once
-after a STOP. The three testbenches share their clock, watchdog and checks in
-``tb_unit_common.svh``.
+after a STOP.
+
+The four testbenches take their clock, watchdog and ``step`` task from
+``tb_unit_common.svh`` and their checks from ``dv/unit/szb_unit_check.svh``.
+Each counts the checks it makes and passes only when it made at least one and
+counted no error. A fault that leaves nothing to check stops the run at once
+as a failure. Such faults are the watchdog and, in ``tb_cfg``, an APB access
+that is never ready and a commit result or status bit that never arrives.

@@ -1041,12 +1041,13 @@ Test plan
 ``make test`` runs every test of ``dv/tests/tests.list``. The unit testbenches
 are self-checking against models of their own, written from this
 specification. The testbenches of ``cdly``, ``fdly``, ``sum``, ``rxin``,
-``safe``, ``txbf``, ``valid``, ``dma``, ``cmp`` and the pulser model count
-their errors and give their verdict through ``dv/unit/szb_unit_check.svh``,
-which passes a run only when it checked something and counted no error. The
-testbenches of ``dgen`` and ``iqd`` stop through it on a fault that leaves
-nothing to check, and their Python checkers give the verdict. The testbenches
-of ``cfg`` keep verdict code of their own. The top-level cases are checked
+``safe``, ``txbf``, ``valid``, ``dma``, ``cmp``, ``cfg`` and the pulser model
+count their errors and give their verdict through
+``dv/unit/szb_unit_check.svh``, which passes a run only when it checked
+something and counted no error. The ``cfg`` testbenches have no count of their
+own and give their verdict on the number of checks made. The testbenches of
+``dgen`` and ``iqd`` stop through it on a fault that leaves nothing to check,
+and their Python checkers give the verdict. The top-level cases are checked
 against the reference model.
 A test in ``dv/tests/known_failures.txt`` still runs, and its failure is
 reported without failing the target.

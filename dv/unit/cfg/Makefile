@@ -11,8 +11,8 @@ VALID_FILES = dv/unit/cfg/szb_valid_test_double.sv
 endif
 
 SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f $(VALID_FILES) dv/unit/cfg/tb_cfg.sv
-VFLAGS = --binary --timing --assert -CFLAGS -O0 -Wno-fatal -Wno-DECLFILENAME -Wno-WIDTH -Wno-UNUSED -O2 \
-	--x-assign unique --x-initial unique -j 2
+VFLAGS = -Idv/unit -Idv/unit/cfg --binary --timing --assert -CFLAGS -O0 -Wno-fatal -Wno-DECLFILENAME \
+	-Wno-WIDTH -Wno-UNUSED -O2 --x-assign unique --x-initial unique -j 2
 
 .PHONY: test test-full test-reduced test-commit test-seq test-seq-commit lint clean
 
@@ -31,19 +31,19 @@ test-reduced:
 test-commit:
 	mkdir -p $(BUILD)/commit
 	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f \
-		-Idv/unit/cfg dv/unit/cfg/tb_cfg_commit.sv --top-module tb_cfg_commit --Mdir $(BUILD)/commit -o tb_cfg_commit
+		dv/unit/cfg/tb_cfg_commit.sv --top-module tb_cfg_commit --Mdir $(BUILD)/commit -o tb_cfg_commit
 	$(BUILD)/commit/tb_cfg_commit
 
 test-seq:
 	mkdir -p $(BUILD)/seq
-	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/seq/seq.f -Idv/unit/cfg dv/unit/cfg/tb_seq.sv \
+	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/seq/seq.f dv/unit/cfg/tb_seq.sv \
 		--top-module tb_seq --Mdir $(BUILD)/seq -o tb_seq
 	$(BUILD)/seq/tb_seq
 
 test-seq-commit:
 	mkdir -p $(BUILD)/seq_commit
 	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f \
-		-f rtl/seq/seq.f -Idv/unit/cfg dv/unit/cfg/tb_seq_commit.sv --top-module tb_seq_commit \
+		-f rtl/seq/seq.f dv/unit/cfg/tb_seq_commit.sv --top-module tb_seq_commit \
 		--Mdir $(BUILD)/seq_commit -o tb_seq_commit
 	$(BUILD)/seq_commit/tb_seq_commit
 

@@ -16,7 +16,7 @@ module tb_cfg;
   localparam int NumTx = Cfg.NumTxProfiles;
   localparam int NumRx = Cfg.NumRxProfiles;
   localparam int RxBase = rx_base(Cfg);
-  localparam int MaxCycles = 4_000_000;
+  localparam longint unsigned Watchdog = 4_000_000;
 
   // Register addresses
   localparam logic [17:0] AddrId = 18'h000;
@@ -61,10 +61,12 @@ module tb_cfg;
   localparam int StSwapPending = 9;
   localparam int StGroupOpen = 12;
 
-  logic clk = 1'b0;
+  localparam string UnitName = "cfg";
+  localparam int UnitErrorsShown = 100;
+  `include "szb_unit_check.svh"
+  `include "tb_unit_common.svh"
+
   logic rst_n = 1'b0;
-  int unsigned cycle = 0;
-  int errors = 0;
 
   // Ports
   szb_apb_req_t apb_req = '0;
@@ -122,8 +124,6 @@ module tb_cfg;
   logic tx_clear;
   int kicks = 0;
   int clears = 0;
-
-  always #1 clk = ~clk;
 
   szb_cfg #(
       .Cfg(Cfg)
@@ -189,26 +189,6 @@ module tb_cfg;
     if (tx_kick) kicks <= kicks + 1;
     if (tx_clear) clears <= clears + 1;
   end
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > MaxCycles) begin
-      $display("FAIL: watchdog after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
-
-  task automatic check(input bit ok, input string what);
-    if (!ok) begin
-      errors++;
-      $display("  ERROR at cycle %0d: %s", cycle, what);
-    end
-  endtask
-
-  task automatic step(input int n = 1);
-    repeat (n) @(negedge clk);
-  endtask
 
   // Seeded generator
   int unsigned rng_state = 32'h1234_5678;
@@ -326,10 +306,7 @@ module tb_cfg;
     do begin
       step();
       waits++;
-      if (waits > 200) begin
-        $display("FAIL: APB access to %h never ready", addr);
-        $fatal(1);
-      end
+      if (waits > 200) check_abort($sformatf("APB access to %h never ready", addr));
     end while (!apb_rsp.pready);
     rdata = apb_rsp.prdata;
     err = apb_rsp.pslverr;
@@ -402,10 +379,7 @@ module tb_cfg;
     do begin
       rd(AddrResult, result);
       polls++;
-      if (polls > 20000) begin
-        $display("FAIL: no commit result %0d", count);
-        $fatal(1);
-      end
+      if (polls > 20000) check_abort($sformatf("no commit result %0d", count));
     end while (result[31:24] != 8'(count));
   endtask
 
@@ -624,8 +598,7 @@ module tb_cfg;
       rd(AddrStatus, status);
       polls++;
       if (polls > 20000) begin
-        $display("FAIL: %s: status bit %0d never %0d", what, bit_index, value);
-        $fatal(1);
+        check_abort($sformatf("%s: status bit %0d never %0d", what, bit_index, value));
       end
     end while (status[bit_index] != value);
   endtask
@@ -1281,13 +1254,8 @@ module tb_cfg;
     end
 
     step(10);
-    if (errors == 0) begin
-      $display("PASS: tb_cfg %s build, %0d cycles", CfgName, cycle);
-      $finish;
-    end else begin
-      $display("FAIL: tb_cfg %s build, %0d errors", CfgName, errors);
-      $fatal(1);
-    end
+    $display("tb_cfg: %s build, %0d cycles", CfgName, cycle);
+    check_verdict(checks_made);
   end
 
 endmodule

@@ -8,6 +8,9 @@ module tb_cfg_commit;
   localparam int unsigned Watchdog = 40000;
   localparam int unsigned CheckCycles = 12;
 
+  localparam string UnitName = "commit";
+  localparam int UnitErrorsShown = 50;
+  `include "szb_unit_check.svh"
   `include "tb_unit_common.svh"
 
   logic rst_n;
@@ -297,7 +300,7 @@ module tb_cfg_commit;
     check(!busy && result_code == 5'd17, "BAD_WAVE posted as 17");
     next_code = ValPass;
 
-    finish_test("commit");
+    check_verdict(checks_made);
   end
 
 endmodule

@@ -11,6 +11,9 @@ module tb_seq;
   localparam int unsigned ListLatency = 2;
   localparam int unsigned MaxEntries = 8;
 
+  localparam string UnitName = "seq";
+  localparam int UnitErrorsShown = 50;
+  `include "szb_unit_check.svh"
   `include "tb_unit_common.svh"
 
   logic rst_n;
@@ -582,7 +585,7 @@ module tb_seq;
     do_reset();
     check(!group_open && cut_frames.size() == number, "reset closes the group without a cut");
 
-    finish_test("seq");
+    check_verdict(checks_made);
   end
 
 endmodule

@@ -11,6 +11,9 @@ module tb_seq_commit;
   localparam int unsigned MaxEntries = 8;
   localparam int unsigned ListLatency = 2;
 
+  localparam string UnitName = "seq_commit";
+  localparam int UnitErrorsShown = 50;
+  `include "szb_unit_check.svh"
   `include "tb_unit_common.svh"
 
   logic rst_n;
@@ -276,7 +279,7 @@ module tb_seq_commit;
     wait_swap(result_before);
     check(idle_swaps == 2 && seq_idle, "GROUP swap at once while idle");
 
-    finish_test("seq_commit");
+    check_verdict(checks_made);
   end
 
 endmodule
