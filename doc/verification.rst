@@ -196,7 +196,12 @@ RF line, and its header must carry format 1, the decimation and the IQ sample
 count. IQ lines do not carry the RF samples, so for an IQ profile the checker
 prints the error of the published IQ samples against the float64 demodulation
 of the model's RF (the accuracy formula of IQ demodulation in the interface
-specification) in place of the RF figure. A case with ``identical_lines`` also
+specification) in place of the RF figure. It also prints the error of the
+published IQ samples against the float64 demodulation of the float64
+delay-and-sum, which covers the receive path and the demodulator together.
+Neither IQ figure has a target. Both are ratios to the energy of the line, so
+a line that holds only side-lobe echoes of targets off its axis reads low,
+because the rounding of I and Q does not shrink with the echo. A case with ``identical_lines`` also
 requires every line of one line index, receive profile, bank and beam to carry
 the same data in every firing.
 
@@ -1036,11 +1041,14 @@ Test plan
 ``make test`` runs every test of ``dv/tests/tests.list``. The unit testbenches
 are self-checking against models of their own, written from this
 specification. The testbenches of ``cdly``, ``fdly``, ``sum``, ``rxin``,
-``iqd``, ``safe``, ``txbf`` and the pulser model count their errors and give
-their verdict through ``dv/unit/szb_unit_check.svh``, which passes a run only
-when it checked something and counted no error. The testbenches of ``dgen``,
-``valid``, ``cfg`` and ``dma`` keep verdict code of their own. The top-level
-cases are checked against the reference model.
+``safe``, ``txbf``, ``valid``, ``dma``, ``cmp``, ``cfg`` and the pulser model
+count their errors and give their verdict through
+``dv/unit/szb_unit_check.svh``, which passes a run only when it checked
+something and counted no error. The ``cfg`` testbenches have no count of their
+own and give their verdict on the number of checks made. The testbenches of
+``dgen`` and ``iqd`` stop through it on a fault that leaves nothing to check,
+and their Python checkers give the verdict. The top-level cases are checked
+against the reference model.
 A test in ``dv/tests/known_failures.txt`` still runs, and its failure is
 reported without failing the target.
 
@@ -1421,7 +1429,10 @@ middle line, late count and final count, each of which must fail.
      - five plane waves from -8 to 8 degrees on the 128-element linear array, four beams, one receive profile per line position (RF at line 0, IQ at line 1) and one transmit profile per angle (DR-16), RF error against the compounded float64 delay-and-sum
    * - ``cmp_diverging_phased_full``
      - full
-     - three virtual sources 15 mm behind a 64-element phased array, two steered beams, IQ at decimation 4 over 13,312 samples
+     - three virtual sources 15 mm behind a 64-element phased array, two steered beams with ``t0`` set from the aperture, IQ at decimation 4 over 13,312 samples, one point target on the axis of each beam and two off both
+   * - ``cmp_diverging_phased_rf_full``
+     - full
+     - the same array and virtual sources in RF at f_s/4, four beams steered from -40 to 30 degrees with ``t0 = 0``, two point targets on the axis of each beam, RF error against the compounded float64 delay-and-sum
    * - ``cmp_k16_iq_full``
      - full
      - ``K = 16`` plane waves, IQ at decimation 1, 16,383 samples and four beams, no dropped line; in ``dv/tests/long.list``, run by ``make test-long`` outside CI because it simulates about 3 million cycles

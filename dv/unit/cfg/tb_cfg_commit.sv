@@ -8,112 +8,29 @@ module tb_cfg_commit;
   localparam int unsigned Watchdog = 40000;
   localparam int unsigned CheckCycles = 12;
 
+  localparam string UnitName = "commit";
+  localparam int UnitErrorsShown = 50;
+  `include "szb_unit_check.svh"
   `include "tb_unit_common.svh"
 
   logic rst_n;
-  logic push;
-  logic full;
-  logic busy;
-  logic waiting;
+  logic run_req;
   logic seq_idle;
   logic swap_ack;
   logic seq_boundary;
-  logic loader_busy;
-  logic group;
   logic group_open;
-  logic swap_req;
-  logic swap_pending;
-  logic valid_group_swap;
-  logic active_bank;
-  logic bank_valid;
-  logic holdoff;
-  logic [12:0] list_length;
-  szb_fetch_req_t fetch_req;
-  logic fetch_beat_ready;
-  logic image_req;
-  logic image_we;
-  logic [$clog2(Cfg.ImageWords)-1:0] image_addr;
-  logic [31:0] image_wdata;
-  logic list_req;
-  logic list_we;
-  logic [$clog2(Cfg.ListDepth)-1:0] list_index;
-  logic [63:0] list_wdata;
-  logic valid_start;
-  logic validating;
-  logic valid_done;
-  szb_val_code_e valid_code;
-  szb_val_code_e next_code;
-  logic [7:0] result_tag;
-  logic [4:0] result_code;
-  logic result_valid;
-  logic [7:0] result_count;
-  logic done;
-  logic fail;
-  logic probe_change;
 
+  `include "tb_commit_setup.svh"
+
+  // Planned validator answers
+  szb_val_code_e next_code;
   int starts;
   int pass_boundary_lead;
   bit group_swap_at_start[$];
 
-  szb_cfg_commit #(
-      .Cfg(Cfg)
-  ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .push_i            (push),
-      .fetch_image_i     (1'b0),
-      .fetch_list_i      (1'b0),
-      .group_i           (group),
-      .tag_i             (8'(starts + 8'h40)),
-      .image_addr_i      ('0),
-      .image_words_i     ('0),
-      .list_addr_i       ('0),
-      .list_entries_i    ('0),
-      .full_o            (full),
-      .busy_o            (busy),
-      .waiting_o         (waiting),
-      .probe_id_i        (8'h5A),
-      .run_req_i         (1'b0),
-      .seq_idle_i        (seq_idle),
-      .swap_ack_i        (swap_ack),
-      .boundary_i        (seq_boundary),
-      .group_open_i      (group_open),
-      .loader_busy_i     (loader_busy),
-      .swap_req_o        (swap_req),
-      .swap_pending_o    (swap_pending),
-      .active_bank_o     (active_bank),
-      .bank_valid_o      (bank_valid),
-      .holdoff_o         (holdoff),
-      .list_length_o     (list_length),
-      .fetch_req_o       (fetch_req),
-      .fetch_ack_i       (1'b0),
-      .fetch_beat_valid_i(1'b0),
-      .fetch_beat_data_i ('0),
-      .fetch_beat_ready_o(fetch_beat_ready),
-      .fetch_done_i      (1'b0),
-      .fetch_error_i     (1'b0),
-      .image_req_o       (image_req),
-      .image_we_o        (image_we),
-      .image_addr_o      (image_addr),
-      .image_wdata_o     (image_wdata),
-      .length_i          (13'd5),
-      .list_req_o        (list_req),
-      .list_we_o         (list_we),
-      .list_index_o      (list_index),
-      .list_wdata_o      (list_wdata),
-      .valid_start_o     (valid_start),
-      .validating_o      (validating),
-      .valid_group_swap_o(valid_group_swap),
-      .valid_done_i      (valid_done),
-      .valid_code_i      (valid_code),
-      .result_tag_o      (result_tag),
-      .result_code_o     (result_code),
-      .result_valid_o    (result_valid),
-      .result_count_o    (result_count),
-      .done_o            (done),
-      .fail_o            (fail),
-      .probe_change_o    (probe_change)
-  );
+  assign commit_tag = 8'(starts + 8'h40);
+  assign commit_length = 13'd5;
+  assign run_req = 1'b0;
 
   // Answer every validation start after a fixed time with the planned code, and place a
   // boundary the planned number of cycles before the answer
@@ -154,11 +71,14 @@ module tb_cfg_commit;
     repeat (40) @(negedge clk);
   endtask
 
-  task automatic commit();
+  // Push one command, with the GROUP bit when asked
+  task automatic commit(input bit group_mode = 1'b0);
+    group = group_mode;
     @(negedge clk);
     push = 1'b1;
     @(negedge clk);
-    push = 1'b0;
+    push  = 1'b0;
+    group = 1'b0;
   endtask
 
   task automatic wait_swap_request();
@@ -289,9 +209,7 @@ module tb_cfg_commit;
 
     // A GROUP command waits for the first boundary with no group open
     $display("commit: GROUP command waits for a closed group");
-    group = 1'b1;
-    commit();
-    group = 1'b0;
+    commit(1'b1);
     while (!swap_pending) @(negedge clk);
     bank_before = active_bank;
     check(group_swap_at_start[$] == 1'b1, "validator told the GROUP swap mode");
@@ -312,9 +230,7 @@ module tb_cfg_commit;
     // The latest swap of a GROUP command is the 17th boundary after the checked estimate
     $display("commit: GROUP swap at the 17th boundary");
     group_open = 1'b1;
-    group = 1'b1;
-    commit();
-    group = 1'b0;
+    commit(1'b1);
     while (!swap_pending) @(negedge clk);
     bank_before = active_bank;
     begin
@@ -331,9 +247,7 @@ module tb_cfg_commit;
 
     $display("commit: GROUP check again after 17 boundaries");
     group_open = 1'b1;
-    group = 1'b1;
-    commit();
-    group = 1'b0;
+    commit(1'b1);
     while (!swap_pending) @(negedge clk);
     bank_before = active_bank;
     begin
@@ -370,9 +284,7 @@ module tb_cfg_commit;
     $display("commit: idle GROUP swap");
     seq_idle = 1'b1;
     bank_before = active_bank;
-    group = 1'b1;
-    commit();
-    group = 1'b0;
+    commit(1'b1);
     repeat (3 * CheckCycles) @(negedge clk);
     check(active_bank != bank_before && starts == 18 && !busy, "idle GROUP swap after one check");
 
@@ -388,7 +300,7 @@ module tb_cfg_commit;
     check(!busy && result_code == 5'd17, "BAD_WAVE posted as 17");
     next_code = ValPass;
 
-    finish_test("commit");
+    check_verdict(checks_made);
   end
 
 endmodule
