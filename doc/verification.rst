@@ -1559,67 +1559,67 @@ top-level tests.
    * - ``bank_swap/prove``
      - abc pdr, unbounded
      - PASS
-     - 8.3 s
+     - 6.6 s
      - 3 s
    * - ``bank_swap/cover``
      - cover, 30 cycles
      - PASS
-     - 13.4 s
-     - 6 s
+     - 14.6 s
+     - 7 s
    * - ``line_bank/chain``
      - k-induction, unbounded, depth 14
      - PASS
-     - 53.9 s
-     - 29 s
+     - 58.3 s
+     - 34 s
    * - ``line_bank/chain_cover``
      - cover, cycles 190 to 199
      - PASS
-     - 117.6 s
-     - 73 s
+     - 110.0 s
+     - 75 s
    * - ``line_bank/cmp``
      - abc pdr, unbounded
      - PASS
-     - 13.6 s
-     - 7 s
+     - 14.5 s
+     - 10 s
    * - ``line_bank/cmp_cover``
      - cover, 30 cycles
      - PASS
-     - 9.1 s
-     - 5 s
+     - 9.7 s
+     - 7 s
    * - ``line_bank/dma``
      - bounded, 20 cycles
      - PASS
-     - 27.2 s
-     - 17 s
+     - 23.9 s
+     - 18 s
    * - ``line_bank/dma_cover``
      - cover, 20 cycles
      - PASS
-     - 18.4 s
-     - 12 s
+     - 20.3 s
+     - 15 s
    * - ``line_whole/cmp``
      - abc pdr, unbounded
      - PASS
-     - 5.2 s
-     - 3 s
+     - 8.5 s
+     - 5 s
    * - ``line_whole/cmp_cover``
      - cover, 30 cycles
      - PASS
-     - 16.1 s
-     - 10 s
+     - 16.4 s
+     - 12 s
    * - ``line_whole/bmc``
      - bounded, 21 cycles
      - PASS
-     - 118.2 s
-     - 61 s
+     - 67.0 s
+     - 51 s
    * - ``line_whole/cover``
      - cover, 21 cycles
      - PASS
-     - 143.6 s
-     - 81 s
+     - 103.3 s
+     - 76 s
 
 The wall times were measured with ``make formal JOBS=2`` pinned to two cores
 with ``taskset``, on a machine whose eight cores were shared with other builds
-at a load of about 22. All 17 tasks took 5 min 41 s. The CPU times are those
+at a load of about 23. All 17 tasks took 4 min 36 s. The CPU times are those
 that SymbiYosys reports for the task.
 
 Bank swap
@@ -1926,28 +1926,28 @@ checks belong to the unit tests, not to the property.
    * - ``pulser_clamp/prove``
      - k-induction, unbounded, depth 14
      - PASS
-     - 22.9 s
-     - 12 s
+     - 15.4 s
+     - 10 s
    * - ``pulser_clamp/cover``
      - cover, 14 cycles
      - PASS
-     - 16.6 s
+     - 13.4 s
      - 10 s
    * - ``burst_limit``
      - k-induction, unbounded, depth 8
      - PASS
-     - 3.6 s
+     - 3.3 s
      - 1 s
    * - ``ring_read/prove``
      - k-induction, unbounded, depth 2
      - PASS
-     - 46.7 s
-     - 32 s
+     - 35.2 s
+     - 26 s
    * - ``ring_read/cover``
      - cover, 64 cycles
      - PASS
-     - 24.4 s
-     - 15 s
+     - 22.4 s
+     - 16 s
 
 The wall times come from the same run of all 17 tasks of ``make formal``
 described above.
