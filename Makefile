@@ -11,7 +11,7 @@ all: lint test elab
 lint:
 	bash scripts/lint.sh
 
-# Build both top-level testbenches first, so the cases only run them
+# Either top-level testbench alone
 tb-reduced tb-full: tb-%:
 	$(MAKE) -C dv/tb BUILD=$* OUT=$(CURDIR)/build/test/tb_$* BUILD_JOBS=$(BUILD_JOBS)
 
@@ -27,8 +27,7 @@ test:
 ifeq ($(COVERAGE),1)
 	$(PYTHON) scripts/coverage.py --prepare --out $(COVERAGE_DIR)
 endif
-	$(COVERAGE_PATH) $(MAKE) -j2 tb-reduced tb-full
-	$(COVERAGE_PATH) $(PYTHON) dv/run_tests.py --jobs $(JOBS) $(COVERAGE_ARGS)
+	$(COVERAGE_PATH) $(PYTHON) dv/run_tests.py --jobs $(JOBS) --build-jobs $(BUILD_JOBS) $(COVERAGE_ARGS)
 
 # Cases too long for a CI run, outside CI
 test-long:

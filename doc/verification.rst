@@ -18,7 +18,7 @@ You run everything from the repository root through these targets:
      - ``scripts/lint.sh``: Verilator ``-Wall`` and slang on ``szb_top`` and ``szb_top_reduced``, with ``SYNCASYNCNET`` as the one waiver
      - yes
    * - ``make test``
-     - both top-level testbenches, then every test of ``dv/tests/tests.list`` through ``dv/run_tests.py``, ``JOBS`` at a time (4 by default), with one log per test in ``build/test_logs``, and with ``COVERAGE=1`` every build instrumented for coverage
+     - every test of ``dv/tests/tests.list`` through ``dv/run_tests.py``, ``JOBS`` at a time (4 by default), with one log per test in ``build/test_logs``, and with ``COVERAGE=1`` every build instrumented for coverage. The two top-level testbenches build in the same pool (the full one first, ``BUILD_JOBS`` compile jobs each) while the unit tests run, and each case starts once its testbench is built. A case whose testbench fails to build fails.
      - yes, with ``COVERAGE=1``
    * - ``make elab``
      - ``scripts/elab.sh``: Yosys ``read_slang`` of both tops, then ``hierarchy -check``, no latch after ``proc``, and ``check -assert`` after ``flatten``

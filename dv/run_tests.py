@@ -39,17 +39,30 @@ def read_known(path):
     return known
 
 
-def start_order(test):
-    """Unit tests and full-build cases first, because they take longest and
-    would otherwise leave the other jobs idle at the end of the run."""
-    match = re.search(r"(\S+\.json)", test[1])
-    if not match:
-        return 0
+def case_build(command):
+    """Top-level testbench (reduced or full) that a case command runs, or None."""
+    match = re.search(r"(\S+\.json)", command)
+    if not match or "build/test" not in command:
+        return None
     try:
-        build = json.loads((ROOT / match.group(1)).read_text()).get("build")
+        return json.loads((ROOT / match.group(1)).read_text()).get("build")
     except (OSError, ValueError):
+        return None
+
+
+def start_order(test):
+    """Unit tests and model self-tests first, then full-build cases, because
+    they take longest and would otherwise leave the other jobs idle at the end
+    of the run. The unit tests need no testbench, so they also keep the cores
+    busy while the testbenches build."""
+    build = case_build(test[1])
+    if build is None:
         return 0
-    return 0 if build == "full" else 1
+    return 1 if build == "full" else 2
+
+
+def build_command(build, jobs):
+    return f"make -C dv/tb BUILD={build} OUT={ROOT / 'build' / 'test' / f'tb_{build}'} BUILD_JOBS={jobs}"
 
 
 def run_one(name, command, log_dir, timeout, coverage=None):
@@ -96,6 +109,8 @@ def main():
     parser.add_argument("--known", default="dv/tests/known_failures.txt")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--build-jobs", type=int, default=2,
+                        help="compile jobs of each top-level testbench build")
     parser.add_argument("--log-dir", default="build/test_logs")
     parser.add_argument("--coverage", metavar="DIR",
                         help="run every test with the coverage wrapper that scripts/coverage.py --prepare "
@@ -121,37 +136,76 @@ def main():
             return 1
         print(f"test: measuring coverage into {args.coverage}", flush=True)
 
-    print(f"test: running {len(tests)} tests with {args.jobs} jobs", flush=True)
+    # Build the top-level testbenches in the same pool, the full one first
+    # because it takes longest, and hold each case until its testbench is built
+    needs = {name: case_build(command) for name, command in tests}
+    builds = sorted(set(needs.values()) - {None}, key=lambda build: build != "full")
+    jobs = [(f"tb_{build}", build_command(build, args.build_jobs), None, True) for build in builds]
+    jobs += [(name, command, needs[name], False) for name, command in sorted(tests, key=start_order)]
+    print(f"test: running {len(tests)} tests with {args.jobs} jobs, building the "
+          f"{' and '.join(builds) or 'no'} testbench{'es' if len(builds) > 1 else ''} among them",
+          flush=True)
     passed, failed, xfailed, xpassed = [], [], [], []
+    built, build_failed = set(), set()
     cpu_total = 0.0
     started = time.monotonic()
+
+    def record(name, code, seconds, cpu, log_path):
+        if code == 0 and name in known:
+            xpassed.append(name)
+            verdict = "PASS (listed as a known failure)"
+        elif code == 0:
+            passed.append(name)
+            verdict = "PASS"
+        elif name in known:
+            xfailed.append(name)
+            verdict = f"FAIL, known issue: {known[name]}"
+        else:
+            failed.append(name)
+            verdict = "FAIL"
+        if coverage is not None:
+            with (coverage / "tests.txt").open("a") as stamp:
+                stamp.write(f"{name} {'PASS' if code == 0 else 'FAIL'}\n")
+        print(f"test: {name}: {verdict} ({seconds:.0f} s, {cpu:.0f} s CPU, "
+              f"log {log_path.relative_to(ROOT)})", flush=True)
+        if code != 0 and name not in known:
+            for line in log_path.read_text().splitlines()[-15:]:
+                print(f"    {line}")
+
+    running = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, name, command, log_dir, args.timeout, coverage)
-                   for name, command in sorted(tests, key=start_order)]
-        for future in concurrent.futures.as_completed(futures):
-            name, code, seconds, cpu, log_path = future.result()
-            cpu_total += cpu
-            if code == 0 and name in known:
-                xpassed.append(name)
-                verdict = "PASS (listed as a known failure)"
-            elif code == 0:
-                passed.append(name)
-                verdict = "PASS"
-            elif name in known:
-                xfailed.append(name)
-                verdict = f"FAIL, known issue: {known[name]}"
-            else:
-                failed.append(name)
-                verdict = "FAIL"
-            if coverage is not None:
-                with (coverage / "tests.txt").open("a") as stamp:
-                    stamp.write(f"{name} {'PASS' if code == 0 else 'FAIL'}\n")
-            print(f"test: {name}: {verdict} ({seconds:.0f} s, {cpu:.0f} s CPU, "
-                  f"log {log_path.relative_to(ROOT)})", flush=True)
-            if code != 0 and name not in known:
-                tail = log_path.read_text().splitlines()[-15:]
-                for line in tail:
-                    print(f"    {line}")
+        while jobs or running:
+            # Start the first jobs whose testbench is ready
+            for job in list(jobs):
+                if len(running) >= args.jobs:
+                    break
+                name, command, build, is_build = job
+                if build in build_failed:
+                    jobs.remove(job)
+                    log_path = log_dir / f"{name}.log"
+                    log_path.write_text(f"not run: the {build} testbench did not build\n")
+                    record(name, 1, 0.0, 0.0, log_path)
+                elif build is None or build in built:
+                    jobs.remove(job)
+                    future = pool.submit(run_one, name, command, log_dir, args.timeout, coverage)
+                    running[future] = is_build
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                is_build = running.pop(future)
+                name, code, seconds, cpu, log_path = future.result()
+                cpu_total += cpu
+                if not is_build:
+                    record(name, code, seconds, cpu, log_path)
+                    continue
+                build = name.removeprefix("tb_")
+                (built if code == 0 else build_failed).add(build)
+                print(f"test: {build} testbench {'built' if code == 0 else 'FAILED to build'} "
+                      f"({seconds:.0f} s, {cpu:.0f} s CPU, log {log_path.relative_to(ROOT)})",
+                      flush=True)
+                if code != 0:
+                    for line in log_path.read_text().splitlines()[-15:]:
+                        print(f"    {line}")
 
     for name in sorted(xfailed):
         print(f"test: known failure {name}: {known[name]}")
@@ -161,7 +215,7 @@ def main():
         print(f"test: every failure is a listed known issue ({len(xfailed)})")
     print(f"test: {time.monotonic() - started:.0f} s, {cpu_total:.0f} s CPU in all")
     print(f"{len(passed) + len(xpassed)} passed, {len(failed) + len(xfailed)} failed")
-    return 1 if failed else 0
+    return 1 if failed or build_failed else 0
 
 
 if __name__ == "__main__":
