@@ -560,8 +560,12 @@ forced full-scale samples. The echo of target ``i`` reaches element ``e`` at::
 
     a_i(e) = k (|p_i - o| + |p_i - e|) + t0,       k = 42.5 MHz / c
 
-samples after the transmit origin. AFE sample ``s`` of the channel of element
-``e``, owned by a transmit with origin ``o_j`` (below), is::
+samples after the start frame ``T_k`` of its firing, counted on the global
+sample indices. This is where the receive delays of the interface
+specification expect it, so a target at range ``R`` on a beam axis peaks at
+depth ``2 k R`` of the line. AFE sample ``s`` of the channel of element ``e``,
+owned by a transmit whose start frame is carried by AFE sample ``o_j``
+(below), is::
 
     u_i  = s - o_j - a_i(e),   then  u_i - P round(u_i / P)
     x(s) = sum over i of A g_i exp(-u_i**2 / (2 sigma**2)) cos(2 pi f u_i)
@@ -576,16 +580,34 @@ case gives another.
 
 The pulser model reports the cycle ``u_j`` of the first pulse cycle of each
 transmit. With ``b`` the cycle of AFE sample 0 (the first release of reset
-plus ``afe_start``), the transmit origin is ``o_j = (u_j - b) / 10`` and the
-transmit owns the samples from ``floor(o_j) + 4`` up to the first sample of the
-next transmit. The four samples give every lane time to learn of a transmit
-before it computes a sample that the transmit owns, and the model fails the
-run if it had already computed such a sample. Note that the echoes reach the
-receive path a few samples later than its delays assume, because the first
-pulse comes ``TxLatency`` cycles after ``10 T_k`` and the lanes take some
-samples to deliver an AFE sample to its global index (the ``LOCK`` record maps
-one to the other). The line check and the float64 reference both use the
-samples and the transmits of the run, so neither depends on this offset.
+plus ``afe_start``), the transmit owns the samples from
+``floor((u_j - b) / 10) + 4`` up to the first sample of the next transmit. The
+four samples give every lane time to learn of a transmit before it computes a
+sample that the transmit owns, and the model fails the run if it had already
+computed such a sample.
+
+The echoes are timed on the indices that the block gives the samples, so
+neither the transmit latency nor the lanes' delay moves them. Block cycle 0 is
+taken as the first cycle in which lane 0 shows ``tready`` high after a reset
+(cycle ``z``), because ``tready`` stays low while the internal reset lasts. The
+first pulse of a firing comes ``TxLatency + lead + d_min`` cycles after
+``10 T_k``, where ``lead`` is the waveform's cycles before its first pulse and
+``d_min`` the smallest delay of a pulsing channel. The builder gives this
+*launch* ``g`` for each transmit profile in the wave table and, for the
+transmits that no wave names, from the transmit profile of the stimulus
+image's first list entry. The model takes the nearest frame::
+
+    T_k = floor((u_j - z - g + 5) / 10)
+    o_j = T_k - (RX_LOCK_INDEX - m)
+
+where ``m`` is the AFE sample of the aligning marker, which the testbench
+passes to the model with the register's value when it logs the lock. Every
+reset starts a new ``z`` and a new alignment. A transmit before the first
+alignment after a reset would be timed with ``o_j = T_k``, and the testbench
+and the line check report it. The frame is rounded, so an error of up to four
+cycles in ``z`` does not move the echoes, while a pulse that comes five or more
+cycles late or early for its firing moves them by one sample, which the echo
+timing figure of the line check shows.
 
 A case whose lists use plane or diverging waves, or a ``t_w`` other than 0,
 gives the AFE model a wave table: one ``wave`` line per used transmit profile
@@ -596,7 +618,11 @@ The echo of target ``i`` then reaches element ``e`` at::
     plane:      t_w + k p_i . n + k |p_i - e|,              n = (sin alpha, cos alpha)
     diverging:  t_w + k (|p_i - v| - |v|) + k |p_i - e|
 
-samples after the transmit origin, with ``t_w`` in samples. The AFE model
+samples after ``T_k``, with ``t_w`` in samples. The receive delay of a beam
+adds its ``t0`` for every kind, so a beam that a plane or diverging wave
+serves is on its targets only with ``t0 = 0``. A receive profile that the list
+pairs with such a wave therefore takes ``t0 = 0`` where the case gives
+``"auto"``. The AFE model
 takes the wave of each transmit from the pulses of that transmit itself. It
 records the first pulse cycle of every channel within 20 cycles of the
 transmit's first pulse and looks the pattern up in the table, whose entries
@@ -624,6 +650,12 @@ lane words in 4-digit hex.
      - the cycle of AFE sample 0
    * - ``FIRE <cycle> <sample>``
      - the first pulse cycle of a transmit and the first sample that it owns
+   * - ``READY <cycle>``
+     - the cycle ``z`` taken as block cycle 0, after each reset
+   * - ``INDEX <index> <sample>``
+     - ``RX_LOCK_INDEX`` and the AFE sample of the aligning marker, after each lock
+   * - ``REF <cycle> <frame> <sample>``
+     - the start frame ``T_k`` of the transmit whose first pulse was at that cycle and its AFE sample ``o_j``
    * - ``G <lane> <sample> <w0> ... <w7>``
      - a group whose last word left the lane (accepted, or sent by the overflow fault)
    * - ``WAVE <cycle> <ident>``
@@ -635,7 +667,9 @@ lane words in 4-digit hex.
 
 The line checker takes the samples from the ``G`` records, with zero for a
 group that was not sent, and checks the lines bit for bit against them. It
-also evaluates the echo formula with NumPy at the logged transmit origins
+computes ``T_k`` and ``o_j`` of every transmit from the ``FIRE``, ``READY``,
+``INDEX`` and ``WAVE`` records itself, fails the run where a ``REF`` record
+differs, evaluates the echo formula with NumPy at those ``o_j``
 (``szb_stimulus``) and compares every sent sample. Both generators evaluate the
 same float64 expression, so their values differ by a few units in the last
 place, far below one LSB, and the rounded samples can differ by one step only

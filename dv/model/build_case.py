@@ -200,7 +200,10 @@ def make_rx_profile(spec, positions, elements, build, beams_used, waves=()):
         settings = Beam(origin_um=tuple(beam.get("origin_um", (0, 0))),
                         angle=angle_units(beam.get("angle_deg", 0.0)))
         t0 = beam.get("t0", 0.0)
-        if t0 == "auto":
+        if t0 == "auto" and any(wave.kind != FOCUSED for wave in waves):
+            # A wave is timed by t_w alone, and t0 would move the line off its targets
+            t0 = 0.0
+        elif t0 == "auto":
             # Offset the nearest element's lead so that delays start near zero
             t0 = max(lead_term(profile, positions, settings, e) for e in profile.aperture if e < elements)
             t0 = math.ceil(t0 * 256) / 256
@@ -292,6 +295,14 @@ def ring_check(profile, positions, elements, build, beams_used):
     return not ring_range_fails(positions, profile, min(beams_used, build.beams), elements)
 
 
+def transmit_launch(image, profile, channels):
+    """Cycle of a transmit's first pulse after 10 T_k, or TxLatency when it has none."""
+    plan = channel_plan(image, profile, channels)
+    if not plan:
+        return TX_LATENCY
+    return TX_LATENCY + waveform_lead(profile) + min(plan.values())
+
+
 def transmit_pattern(image, profile, channels):
     """First pulse cycle of each channel within PATTERN_CYCLES of a transmit's first pulse."""
     plan = channel_plan(image, profile, channels)
@@ -321,12 +332,13 @@ def wave_table(case):
         pattern = transmit_pattern(image, profile, case.build.channels)
         if not pattern:
             continue
+        launch = transmit_launch(image, profile, case.build.channels)
         twin = [entry for entry in table if entry.pattern == pattern]
-        if twin and twin[0].wave != profile.wave:
+        if twin and (twin[0].wave != profile.wave or twin[0].launch != launch):
             raise ValueError(f"image {index} transmit profile {tx} pulses like ident {twin[0].ident} "
-                             f"in its first {PATTERN_CYCLES} cycles but has another wave")
+                             f"in its first {PATTERN_CYCLES} cycles but has another wave or launch")
         if not twin:
-            table.append(WaveEntry(256 * index + tx, profile.wave, pattern))
+            table.append(WaveEntry(256 * index + tx, profile.wave, pattern, launch))
     if len(table) > MAX_WAVES:
         raise ValueError(f"{len(table)} distinct transmit waves, the AFE model holds {MAX_WAVES}")
     return table
@@ -556,11 +568,15 @@ def make_stimulus(case, positions, elements):
     if length % period or length % MARKER_PERIOD:
         raise ValueError("stimulus length must be a multiple of the period and of 64")
     targets = spec.get("targets", [[beam.origin_um[0], 20000]])
+    # Transmits that no wave names are timed by the first entry's transmit profile
+    launch = TX_LATENCY
+    if image.entries and image.entries[0].tx < len(image.tx_profiles):
+        launch = transmit_launch(image, image.tx_profiles[image.entries[0].tx], case.build.channels)
     return Stimulus(
         channels=case.build.channels, length=length, period=period,
         phase=spec.get("phase", 0.0), frequency=spec.get("frequency", 0.25),
         sigma_periods=spec.get("sigma_periods", 1.5), amplitude=spec.get("amplitude", 1000.0),
-        speed=profile.speed / 32.0, origin_um=beam.origin_um, t0=beam.t0 / 256.0,
+        speed=profile.speed / 32.0, origin_um=beam.origin_um, t0=beam.t0 / 256.0, launch=launch,
         targets=[tuple(target) for target in targets],
         element_map=image.element_map, positions_um=positions[:elements],
         dc={int(channel): value for channel, value in spec.get("dc", {}).items()},

@@ -28,11 +28,25 @@ class AfeLog:
     words: np.ndarray = None
     skips: list = field(default_factory=list)
     waves: list = field(default_factory=list)
+    references: list = field(default_factory=list)
+    # Block state at each transmit: cycle of the first ready cycle after reset,
+    # and index minus AFE sample of the latest alignment (None before one)
+    fire_states: list = field(default_factory=list)
     ended: bool = False
 
-    def origins(self):
-        """Origin in AFE samples and first owned sample of every transmit."""
-        return [((cycle - self.base) / FRAME_CYCLES, first) for cycle, first in self.fires]
+    def origins(self, launches):
+        """AFE sample indexed T_k and first owned sample of every transmit.
+
+        T_k is the firing's start frame, the frame whose tenth part of the first
+        pulse cycle, less the transmit's launch, is nearest. Block cycle 0 is the
+        first cycle with tready high after reset. Before the first alignment the
+        AFE sample numbers are taken as the indices.
+        """
+        result = []
+        for (cycle, first), (ready, offset), launch in zip(self.fires, self.fire_states, launches):
+            frame = (cycle - ready - launch + FRAME_CYCLES // 2) // FRAME_CYCLES
+            result.append((frame - (offset or 0), first, frame))
+        return result
 
     def fire_waves(self):
         """Wave ident of every transmit from its WAVE record, None where it has none."""
@@ -49,6 +63,7 @@ def sample_value(word):
 def read_afe_log(path):
     log = AfeLog()
     lanes, samples, words = [], [], []
+    ready, offset = None, None
     with open(path) as handle:
         for number, raw in enumerate(handle, 1):
             fields = raw.split()
@@ -64,8 +79,15 @@ def read_afe_log(path):
                     words.append((int("".join(fields[3:7]), 16), int("".join(fields[7:11]), 16)))
                 elif kind == "FIRE":
                     log.fires.append((int(fields[1]), int(fields[2])))
+                    log.fire_states.append((log.base if ready is None else ready, offset))
                 elif kind == "BASE":
                     log.base = int(fields[1])
+                elif kind == "READY":
+                    ready, offset = int(fields[1]), None
+                elif kind == "INDEX":
+                    offset = int(fields[1]) - int(fields[2])
+                elif kind == "REF":
+                    log.references.append((int(fields[1]), int(fields[2]), int(fields[3])))
                 elif kind == "WAVE":
                     log.waves.append((int(fields[1]), int(fields[2])))
                 elif kind == "SKIP":
@@ -122,6 +144,27 @@ def compare(stimulus, log, channels):
     return worst, above, compared, worst_at
 
 
+def check_references(log, origins, fail):
+    """Compare the start frame and its AFE sample of every transmit with the testbench's REF records."""
+    unaligned = sum(1 for _, offset in log.fire_states if offset is None)
+    if unaligned:
+        print(f"check_lines: {AFE_LOG}: {unaligned} transmits before the first alignment, "
+              f"timed with AFE sample numbers as indices")
+    seen = {cycle: (frame, reference) for cycle, frame, reference in log.references}
+    wrong = [(cycle, seen.get(cycle), (frame, reference))
+             for (cycle, _), (reference, _, frame) in zip(log.fires, origins)
+             if seen.get(cycle) != (frame, reference)]
+    if wrong:
+        cycle, have, want = wrong[0]
+        fail(f"{AFE_LOG}: {len(wrong)} transmits timed differently from the Python generator, first at "
+             f"cycle {cycle}: REF {have}, Python (frame, AFE sample) {want}")
+    elif origins:
+        cycle, _ = log.fires[0]
+        reference, _, frame = origins[0]
+        print(f"check_lines: {AFE_LOG}: echo timing of {len(origins)} transmits agrees with the "
+              f"testbench, first at cycle {cycle}: start frame {frame} at AFE sample {reference}")
+
+
 def afe_samples(case, run_dir, fail):
     """Samples that the AFE model sent, with the stimulus set to the run's transmits."""
     path = os.path.join(run_dir, AFE_LOG)
@@ -137,8 +180,8 @@ def afe_samples(case, run_dir, fail):
         fail(f"{AFE_LOG} has no END record")
     channels = case.build.channels
     stimulus = case.stimulus
-    stimulus.origins = log.origins()
     stimulus.fire_waves = None
+    launches = [stimulus.launch] * len(log.fires)
     if stimulus.waves:
         # Every transmit of a case with a wave table must have been identified
         idents = log.fire_waves()
@@ -152,11 +195,16 @@ def afe_samples(case, run_dir, fail):
             fail(f"{AFE_LOG}: {len(unmatched)} transmits match no transmit profile, first at cycle "
                  f"{unmatched[0]}")
         stimulus.fire_waves = [FOCUSED_FALLBACK if ident is None else ident for ident in idents]
+        by_ident = {entry.ident: entry.launch for entry in stimulus.waves}
+        launches = [by_ident.get(ident, stimulus.launch) for ident in stimulus.fire_waves]
         counts = {}
         for ident in stimulus.fire_waves:
             counts[ident] = counts.get(ident, 0) + 1
         print(f"check_lines: {AFE_LOG}: transmits per wave (image * 256 + transmit profile): "
               + ", ".join(f"{ident}: {count}" for ident, count in sorted(counts.items())))
+    origins = log.origins(launches)
+    stimulus.origins = [(reference, first) for reference, first, _ in origins]
+    check_references(log, origins, fail)
     samples = sent_samples(log, channels)
     stimulus.length = samples.shape[0]
     print(f"check_lines: {AFE_LOG}: {len(log.samples)} groups sent, {len(log.skips)} skipped, "

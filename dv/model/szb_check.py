@@ -164,6 +164,52 @@ def parse_run(path):
     return run
 
 
+# A target counts as on a beam axis within this distance
+AXIS_TOLERANCE_UM = 50.0
+# Half width in samples of the window in which a target's peak is sought
+PEAK_WINDOW = 24
+
+
+def envelope(line):
+    """Magnitude of the analytic signal of a real line."""
+    count = len(line)
+    spectrum = np.fft.fft(np.asarray(line, dtype=np.float64))
+    weights = np.zeros(count)
+    weights[0] = 1.0
+    weights[1:(count + 1) // 2] = 2.0
+    if count % 2 == 0:
+        weights[count // 2] = 1.0
+    return np.abs(np.fft.ifft(spectrum * weights))
+
+
+def axis_peaks(line, depth, profile, settings, targets):
+    """Depth of the envelope peak of every target on the beam axis, less its round trip 2 k R.
+
+    The peak is the largest envelope sample within PEAK_WINDOW of 2 k R, refined by
+    a parabola through it and its neighbours.
+    """
+    k = geometry.scale(profile)
+    origin, sin_theta, cos_theta = geometry.beam_vectors(settings)
+    values = envelope(line)
+    result = []
+    for target in targets:
+        point = np.array(target[:2], dtype=np.float64) * 1e-6 - origin
+        along = point[0] * sin_theta + point[1] * cos_theta
+        across = abs(point[0] * cos_theta - point[1] * sin_theta)
+        if along <= 0 or across * 1e6 > AXIS_TOLERANCE_UM:
+            continue
+        round_trip = 2.0 * k * math.hypot(*point)
+        window = np.nonzero(np.abs(depth - round_trip) <= PEAK_WINDOW)[0]
+        if len(window) < 3 or window[0] == 0 or window[-1] == len(depth) - 1:
+            continue
+        index = int(window[np.argmax(values[window])])
+        left, middle, right = values[index - 1], values[index], values[index + 1]
+        bend = left - 2.0 * middle + right
+        shift = 0.5 * (left - right) / bend if bend < 0 else 0.0
+        result.append(float(depth[index] + shift - round_trip))
+    return result
+
+
 class Checker:
     def __init__(self, case_path, run_dir, repo_root):
         self.case = load_case(case_path)
@@ -725,6 +771,8 @@ class Checker:
             published = self.compound(records, group, results) if len(group) > 1 else results[number]
             stats["iq"] = is_iq(profile)
             for beam in range(beams):
+                stats.setdefault("peaks", []).extend(
+                    axis_peaks(published[beam].rf, depth, profile, profile.beams[beam], stimulus.targets))
                 stats["signal"] += float(np.sum(reference[beam] ** 2))
                 stats["error"] += float(np.sum((published[beam].rf - reference[beam]) ** 2))
                 stats["lines"] += 1
@@ -756,6 +804,10 @@ class Checker:
                 self.misses.append(("points", label))
             print(f"check_lines: {label}: largest ring distance {stats.get('ring_active', 0)} on an active "
                   f"tap, {stats.get('ring_all', 0)} on any tap")
+            peaks = stats.get("peaks", [])
+            if peaks:
+                print(f"check_lines: {label}: {len(peaks)} on-axis target peaks at 2kR {np.mean(peaks):+.3f} "
+                      f"samples on average, {min(peaks):+.3f} to {max(peaks):+.3f}")
             if stats.get("iq"):
                 self.report_iq((image_index, profile_index), label)
                 if stats.get("iq_signal", 0.0) > 0:

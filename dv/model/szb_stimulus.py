@@ -9,6 +9,8 @@ from .szb_image import DIVERGING, FOCUSED, PLANE, SAMPLE_RATE, Wave
 
 SAMPLE_MIN = -8192
 SAMPLE_MAX = 8191
+# Cycles from 10 T_k to the first pulse of a transmit with no lead and no delay
+TX_LATENCY = 8
 # The AFE model knows a transmit's wave from the first pulse cycle of each
 # channel within this many cycles of the transmit's first pulse
 PATTERN_CYCLES = 20
@@ -21,11 +23,14 @@ class WaveEntry:
 
     ident is the image index times 256 plus the transmit profile, pattern maps
     each channel that pulses within PATTERN_CYCLES of the first pulse to its
-    first pulse cycle relative to the first pulse.
+    first pulse cycle relative to the first pulse, and launch is the cycle of
+    the first pulse after 10 T_k (TxLatency, the waveform lead and the
+    smallest delay of a pulsing channel).
     """
     ident: int
     wave: Wave
     pattern: dict
+    launch: int = TX_LATENCY
 
 
 @dataclass
@@ -45,19 +50,21 @@ class Stimulus:
     positions_um: list = field(default_factory=list)
     dc: dict = field(default_factory=dict)
     full_scale: list = field(default_factory=list)
-    # Transmits of a run as (origin in AFE samples, first owned sample), in order
+    # First pulse cycle after 10 T_k of a transmit that no wave names
+    launch: int = TX_LATENCY
+    # Transmits of a run as (AFE sample indexed T_k, first owned sample), in order
     origins: list = None
     # Waves of the transmit profiles, and the wave ident of every transmit of a run
     waves: list = field(default_factory=list)
     fire_waves: list = None
 
     def arrivals(self, wave=None):
-        """Echo arrival of every target at every element, in samples, shape (elements, targets).
+        """Echo arrival of every target at every element, in samples after T_k, shape (elements, targets).
 
         Without a wave, or with a focused one, the transmit leaves the beam origin
         at t0 (plus t_w). A plane wave reaches target P at t_w + k P . n and a
-        diverging wave at t_w + k |P - v| - k |v|, both in samples after the
-        transmit origin, and the echo then travels back to the element.
+        diverging wave at t_w + k |P - v| - k |v|, and the echo then travels
+        back to the element. The receive delays assume exactly these times.
         """
         k = SAMPLE_RATE / self.speed
         elements = np.array(self.positions_um, dtype=np.float64) * 1e-6
@@ -104,7 +111,7 @@ class Stimulus:
         return np.searchsorted(firsts, afe_time, side="right") - 1
 
     def firing_origin(self, afe_time):
-        """Origin of the transmit that owns each time, NaN before the first one."""
+        """AFE sample of the start frame of the transmit that owns each time, NaN before the first one."""
         starts = np.array([origin for origin, _ in self.origins], dtype=np.float64)
         index = self.firing_owner(afe_time)
         return np.where(index >= 0, starts[np.maximum(index, 0)] if len(starts) else 0.0, np.nan)
@@ -122,8 +129,9 @@ class Stimulus:
         """Analytic echo of one element at real AFE sample times, periodic in the period.
 
         Without origins the echoes start at the phase. With the transmits of a run, the
-        echoes of each transmit start at its origin, with the arrivals of its wave,
-        and hold until the next one owns the time, and there are none before the first.
+        echoes of each transmit are timed from the AFE sample that carries the index
+        of its firing's start frame, with the arrivals of its wave, and hold until
+        the next one owns the time, and there are none before the first.
         """
         afe_time = np.asarray(afe_time, dtype=np.float64)
         if self.origins is None:
@@ -184,7 +192,8 @@ def write_geometry(path, stimulus):
              f"amplitude {float(stimulus.amplitude)!r}",
              f"speed {float(stimulus.speed)!r}",
              f"origin {float(stimulus.origin_um[0])!r} {float(stimulus.origin_um[1])!r}",
-             f"t0 {float(stimulus.t0)!r}"]
+             f"t0 {float(stimulus.t0)!r}",
+             f"launch {int(stimulus.launch)}"]
     for x, z, gain in stimulus._targets():
         lines.append(f"target {float(x)!r} {float(z)!r} {float(gain)!r}")
     for entry in stimulus.waves:
@@ -192,7 +201,8 @@ def write_geometry(path, stimulus):
         alpha = wave.angle * 2.0 * math.pi / 65536.0
         pattern = " ".join(f"{int(channel)} {int(offset)}" for channel, offset in sorted(entry.pattern.items()))
         lines.append(f"wave {int(entry.ident)} {int(wave.kind)} {alpha!r} {float(wave.source_um[0])!r} "
-                     f"{float(wave.source_um[1])!r} {wave.t_w / 256.0!r} {len(entry.pattern)} {pattern}".rstrip())
+                     f"{float(wave.source_um[1])!r} {wave.t_w / 256.0!r} {int(entry.launch)} "
+                     f"{len(entry.pattern)} {pattern}".rstrip())
     for element, channel in enumerate(stimulus.element_map):
         if element < len(stimulus.positions_um):
             x, z = stimulus.positions_um[element]

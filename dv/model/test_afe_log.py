@@ -16,6 +16,12 @@ from .szb_stimulus import Stimulus, WaveEntry, write_geometry
 
 BASE = 9
 FIRES = [(1009, 104), (6009, 604)]
+# Block cycle 0 at cycle 10 and AFE sample 0 at index 4, so the first pulses
+# 8 cycles after 10 T_k give T_k = 99 and 599, at AFE samples 95 and 595
+READY = 10
+INDEX = (4, 0)
+FRAMES = [99, 599]
+REFERENCES = [(95.0, 104), (595.0, 604)]
 
 
 def stimulus():
@@ -25,12 +31,15 @@ def stimulus():
                     full_scale=[(5, 700, 8191)])
 
 
-def write_log(path, source, last=1000, change=None, end=True, waves=None):
+def write_log(path, source, last=1000, change=None, end=True, waves=None, frames=None):
     """A log as the AFE model writes it, from the Python generator itself."""
-    lines = [f"BASE {BASE}"] + [f"FIRE {cycle} {first}" for cycle, first in FIRES]
+    lines = [f"BASE {BASE}", f"READY {READY}", f"INDEX {INDEX[0]} {INDEX[1]}"]
+    lines += [f"FIRE {cycle} {first}" for cycle, first in FIRES]
     for (cycle, _), ident in zip(FIRES, waves or []):
         if ident is not None:
             lines.append(f"WAVE {cycle} {ident}")
+    for (cycle, _), frame, (reference, _) in zip(FIRES, frames or FRAMES, REFERENCES):
+        lines.append(f"REF {cycle} {frame} {int(reference) + frame - FRAMES[FIRES.index((cycle, _))]}")
     columns = [source.quantized(channel, np.arange(last)) for channel in range(16)]
     for sample in range(last):
         for lane in range(2):
@@ -60,7 +69,7 @@ def test_words_are_14_bit_samples():
 
 def test_transmits_own_their_samples():
     source = stimulus()
-    source.origins = [((cycle - BASE) / 10, first) for cycle, first in FIRES]
+    source.origins = list(REFERENCES)
     times = np.arange(1000)
     values = source.quantized(0, times)
     assert (values[:104] == 0).all()
@@ -68,17 +77,41 @@ def test_transmits_own_their_samples():
     assert source.quantized(5, [700])[0] == 8191
     assert np.abs(values[104:604]).max() > 1000
     origin = source.firing_origin(np.array([103.0, 104.0, 603.9, 604.0]))
-    assert np.isnan(origin[0]) and origin[1] == 100.0 and origin[2] == 100.0 and origin[3] == 600.0
+    assert np.isnan(origin[0]) and origin[1] == 95.0 and origin[2] == 95.0 and origin[3] == 595.0
+
+
+def test_echo_reaches_the_index_of_its_delay():
+    # A target on the axis of an element at x = 0 peaks at T_k + t0 + 2 k R on the indices
+    source = Stimulus(channels=1, length=2048, period=2048, frequency=0.25, amplitude=1000.0,
+                      targets=[(0, 5000)], element_map=[0], positions_um=[(0, 0)], t0=3.0)
+    source.origins = [(REFERENCES[0][0], REFERENCES[0][1])]
+    round_trip = 2 * 5000e-6 * 42.5e6 / 1540.0
+    peak_index = FRAMES[0] + 3.0 + round_trip
+    times = np.linspace(300, 500, 20001)
+    values = source.element_signal(0, times)
+    envelope_peak = times[np.argmax(np.abs(values))] + INDEX[0] - INDEX[1]
+    assert abs(envelope_peak - peak_index) < 0.5 / source.frequency / 2
+
+
+def test_a_transmit_timed_otherwise_fails():
+    with tempfile.TemporaryDirectory() as folder:
+        source = stimulus()
+        source.origins = list(REFERENCES)
+        write_log(os.path.join(folder, "afe.txt"), source, frames=[FRAMES[0], FRAMES[1] + 1])
+        errors = []
+        afe_samples(Case(), folder, errors.append)
+        assert any("timed differently" in error for error in errors), errors
 
 
 def test_generators_agree_and_a_change_fails():
     with tempfile.TemporaryDirectory() as folder:
         path = os.path.join(folder, "afe.txt")
         source = stimulus()
-        source.origins = [((cycle - BASE) / 10, first) for cycle, first in FIRES]
+        source.origins = list(REFERENCES)
         write_log(path, source)
         log = read_afe_log(path)
         assert log.base == BASE and log.fires == FIRES and log.ended
+        assert log.fire_states == [(READY, INDEX[0] - INDEX[1])] * 2
         errors = []
         samples = afe_samples(Case(), folder, errors.append)
         assert errors == [] and samples.shape == (1000, 16)
@@ -112,7 +145,7 @@ def test_transmits_take_their_logged_waves():
     with tempfile.TemporaryDirectory() as folder:
         path = os.path.join(folder, "afe.txt")
         source = wave_stimulus()
-        source.origins = [((cycle - BASE) / 10, first) for cycle, first in FIRES]
+        source.origins = list(REFERENCES)
         source.fire_waves = [260, 3]
         write_log(path, source, waves=[260, 3])
         assert read_afe_log(path).waves == [(FIRES[0][0], 260), (FIRES[1][0], 3)]
@@ -147,11 +180,11 @@ def test_geometry_wave_lines():
         write_geometry(path, wave_stimulus())
         with open(path) as handle:
             waves = [line.split() for line in handle if line.startswith("wave ")]
-    assert waves[0][:3] == ["wave", "3", "1"] and waves[0][7:] == ["2", "0", "0", "1", "9"]
+    assert waves[0][:3] == ["wave", "3", "1"] and waves[0][7:] == ["8", "2", "0", "0", "1", "9"]
     assert abs(float(waves[0][3]) + 2000 * 2 * np.pi / 65536) < 1e-12
     assert float(waves[0][6]) == 700 / 256
     assert waves[1][1:3] == ["260", "2"] and float(waves[1][5]) == -9000.0
-    assert waves[1][7:] == ["1", "5", "0"]
+    assert waves[1][7:] == ["8", "1", "5", "0"]
 
 
 def test_geometry_file_lists_parameters_before_elements():
@@ -162,7 +195,7 @@ def test_geometry_file_lists_parameters_before_elements():
             keys = [line.split()[0] for line in handle]
     assert keys.index("target") < keys.index("element")
     assert keys.count("target") == 2 and keys.count("element") == 16
-    assert keys[:7] == ["period", "frequency", "sigma", "amplitude", "speed", "origin", "t0"]
+    assert keys[:8] == ["period", "frequency", "sigma", "amplitude", "speed", "origin", "t0", "launch"]
 
 
 if __name__ == "__main__":

@@ -1204,11 +1204,13 @@ def test_compound_case_build():
             waves = [line.split() for line in handle if line.startswith("wave ")]
         assert [int(fields[1]) for fields in waves] == [0, 1, 2, 3]
         assert [int(fields[2]) for fields in waves] == [0, 1, 1, 2]
+        # The first pulse comes TxLatency after 10 T_k, plus the 10-cycle lead of profile 2
         focused = waves[0]
-        assert int(focused[7]) == 16 and all(focused[9::2][i] == "0" for i in range(16))
+        assert [int(fields[7]) for fields in waves] == [8, 8, 18, 8]
+        assert int(focused[8]) == 16 and all(focused[10::2][i] == "0" for i in range(16))
         for fields in waves[1:]:
-            count = int(fields[7])
-            offsets = [int(value) for value in fields[9::2]]
+            count = int(fields[8])
+            offsets = [int(value) for value in fields[10::2]]
             assert len(offsets) == count and min(offsets) == 0 and max(offsets) < 20
 
 

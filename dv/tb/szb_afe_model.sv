@@ -61,6 +61,7 @@ module szb_afe_model
   real origin_x;
   real origin_z;
   real t0;
+  int launch;
   int unsigned num_targets;
   real target_x[MaxTargets];
   real target_z[MaxTargets];
@@ -82,6 +83,7 @@ module szb_afe_model
   real wave_source_x[MaxWaves];
   real wave_source_z[MaxWaves];
   real wave_time[MaxWaves];
+  int wave_launch[MaxWaves];
   int wave_pattern[MaxWaves][NumChannels];
   real wave_arrival[MaxWaves][NumChannels][MaxTargets];
 
@@ -95,6 +97,17 @@ module szb_afe_model
   longint unsigned fire_cycle[$];
   longint fire_first[$];
   int fire_wave[$];
+  longint fire_ready[$];
+  bit fire_aligned[$];
+  longint fire_offset[$];
+  longint fire_reference[$];
+
+  // Block cycle 0 after the latest reset, and the index of AFE sample 0 from
+  // the latest alignment
+  bit awaiting_ready;
+  longint ready_cycle;
+  bit aligned;
+  longint index_offset;
   longint generated_last;
   int log_fd;
   int unsigned seed;
@@ -146,6 +159,7 @@ module szb_afe_model
         "speed": ok = $fscanf(fd, "%f", speed) == 1;
         "origin": ok = $fscanf(fd, "%f %f", origin_x, origin_z) == 2;
         "t0": ok = $fscanf(fd, "%f", t0) == 1;
+        "launch": ok = $fscanf(fd, "%d", launch) == 1;
         "target": begin
           ok = $fscanf(fd, "%f %f %f", x, z, gain) == 3 && num_targets < MaxTargets;
           if (ok) begin
@@ -228,10 +242,11 @@ module szb_afe_model
     real source_x;
     real source_z;
     real time_offset;
+    int first_pulse;
     if (num_waves >= MaxWaves) return 0;
     w = int'(num_waves);
-    if ($fscanf(fd, "%d %d %f %f %f %f %d", ident, kind, angle, source_x, source_z, time_offset,
-                count) != 7) begin
+    if ($fscanf(fd, "%d %d %f %f %f %f %d %d", ident, kind, angle, source_x, source_z, time_offset,
+                first_pulse, count) != 8) begin
       return 0;
     end
     wave_ident[w] = ident;
@@ -240,6 +255,7 @@ module szb_afe_model
     wave_source_x[w] = source_x;
     wave_source_z[w] = source_z;
     wave_time[w] = time_offset;
+    wave_launch[w] = first_pulse;
     for (int c = 0; c < NumChannels; c++) wave_pattern[w][c] = -1;
     for (int i = 0; i < count; i++) begin
       if ($fscanf(fd, "%d %d", channel, offset) != 2 || channel < 0 || channel >= NumChannels) begin
@@ -322,6 +338,7 @@ module szb_afe_model
       end
     end
     fire_wave[last] = found;
+    set_reference(last, found == WaveUnknown ? launch : wave_launch[found]);
     if (found == WaveUnknown) begin
       tb_info($sformatf("AFE model: transmit at cycle %0d matches no transmit profile", fire_cycle[last]));
     end
@@ -333,6 +350,35 @@ module szb_afe_model
       $fdisplay(log_fd, "WAVE %0d %0d", fire_cycle[last],
                 found == WaveUnknown ? WaveUnknown : wave_ident[found]);
     end
+  endfunction
+
+  // Floor of a division by a positive number
+  function automatic longint floor_div(longint value, longint divisor);
+    return value >= 0 ? value / divisor : -((-value + divisor - 1) / divisor);
+  endfunction
+
+  // Time the echoes of a transmit from the AFE sample that carries the index
+  // of its firing's start frame, the frame nearest to the first pulse less
+  // the launch. Before the first alignment the sample numbers stand for indices.
+  function automatic void set_reference(int index, int first_pulse);
+    longint frame;
+    frame = floor_div(longint'(fire_cycle[index]) - fire_ready[index] - longint'(first_pulse) +
+                      longint'(FramePeriod / 2), longint'(FramePeriod));
+    fire_reference[index] = frame - (fire_aligned[index] ? fire_offset[index] : 0);
+    if (!fire_aligned[index]) begin
+      tb_info($sformatf("AFE model: transmit at cycle %0d before the first alignment",
+                        fire_cycle[index]));
+    end
+    if (log_fd != 0) begin
+      $fdisplay(log_fd, "REF %0d %0d %0d", fire_cycle[index], frame, fire_reference[index]);
+    end
+  endfunction
+
+  // Take the alignment that the block reports, index minus AFE sample
+  function automatic void set_alignment(longint index, longint marker);
+    aligned = 1'b1;
+    index_offset = index - marker;
+    if (log_fd != 0) $fdisplay(log_fd, "INDEX %0d %0d", index, marker);
   endfunction
 
   // Take a transmit from the pulser model
@@ -349,7 +395,12 @@ module szb_afe_model
     fire_cycle.push_back(at_cycle);
     fire_first.push_back(first);
     fire_wave.push_back(num_waves == 0 ? WaveUnknown : WavePending);
+    fire_ready.push_back(awaiting_ready ? longint'(base_cycle) : ready_cycle);
+    fire_aligned.push_back(aligned);
+    fire_offset.push_back(index_offset);
+    fire_reference.push_back(0);
     if (log_fd != 0) $fdisplay(log_fd, "FIRE %0d %0d", at_cycle, first);
+    if (num_waves == 0) set_reference(fire_cycle.size() - 1, launch);
   endfunction
 
   // Echo of one channel at an AFE sample, quantized to 14 bits
@@ -362,7 +413,7 @@ module szb_afe_model
     int w;
     total = 0.0;
     if (owner >= 0 && channel_element[channel] >= 0) begin
-      origin = real'(longint'(fire_cycle[owner]) - longint'(base_cycle)) / real'(FramePeriod);
+      origin = real'(fire_reference[owner]);
       w = fire_wave[owner];
       if (w == WavePending) begin
         tb_error($sformatf("sample %0d computed before the wave of its transmit is known", sample));
@@ -416,6 +467,11 @@ module szb_afe_model
     origin_x = 0.0;
     origin_z = 0.0;
     t0 = 0.0;
+    launch = 8;
+    awaiting_ready = 1'b1;
+    ready_cycle = 0;
+    aligned = 1'b0;
+    index_offset = 0;
     num_targets = 0;
     num_waves = 0;
     capturing = 1'b0;
@@ -470,6 +526,15 @@ module szb_afe_model
       started <= 1'b1;
       base_cycle <= cycle + start_delay;
       if (log_fd != 0) $fdisplay(log_fd, "BASE %0d", cycle + start_delay);
+    end
+    // Block cycle 0 is the first cycle with tready high after reset
+    if (!rst_ni) begin
+      awaiting_ready = 1'b1;
+      aligned = 1'b0;
+    end else if (awaiting_ready && lane_rsp_i[0].tready) begin
+      awaiting_ready = 1'b0;
+      ready_cycle = longint'(cycle) - 1;
+      if (log_fd != 0) $fdisplay(log_fd, "READY %0d", ready_cycle);
     end
     if (transmit_i && started) add_transmit(transmit_cycle_i);
 

@@ -981,6 +981,7 @@ module szb_tb_top;
                         lane, u_afe.words_sent[lane], u_afe.lane_skew(lane), u_afe.first_marked[lane]));
     end
     if (marker < 0) tb_error("no marked group accepted on every lane");
+    else u_afe.set_alignment(longint'(value), longint'(marker));
     $fdisplay(lines_fd, "LOCK %0d %0d", value, marker);
     tb_info($sformatf("locked at index %0d, AFE sample %0d", value, marker));
   endtask
