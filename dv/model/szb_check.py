@@ -773,6 +773,8 @@ class Checker:
             for beam in range(beams):
                 stats.setdefault("peaks", []).extend(
                     axis_peaks(published[beam].rf, depth, profile, profile.beams[beam], stimulus.targets))
+                stats.setdefault("reference_peaks", []).extend(
+                    axis_peaks(reference[beam], depth, profile, profile.beams[beam], stimulus.targets))
                 stats["signal"] += float(np.sum(reference[beam] ** 2))
                 stats["error"] += float(np.sum((published[beam].rf - reference[beam]) ** 2))
                 stats["lines"] += 1
@@ -804,10 +806,11 @@ class Checker:
                 self.misses.append(("points", label))
             print(f"check_lines: {label}: largest ring distance {stats.get('ring_active', 0)} on an active "
                   f"tap, {stats.get('ring_all', 0)} on any tap")
-            peaks = stats.get("peaks", [])
+            peaks, ideal = stats.get("peaks", []), stats.get("reference_peaks", [])
             if peaks:
                 print(f"check_lines: {label}: {len(peaks)} on-axis target peaks at 2kR {np.mean(peaks):+.3f} "
-                      f"samples on average, {min(peaks):+.3f} to {max(peaks):+.3f}")
+                      f"samples on average, {min(peaks):+.3f} to {max(peaks):+.3f}, and at "
+                      f"{np.mean(ideal):+.3f} in the float64 delay-and-sum")
             if stats.get("iq"):
                 self.report_iq((image_index, profile_index), label)
                 if stats.get("iq_signal", 0.0) > 0:
