@@ -191,6 +191,15 @@ measures the delay, interpolation and rounding errors together. A figure below
 its target is printed as ``MISS``, and it fails the check only when the case
 lists it as required.
 
+The checker also prints where each target within 50 um of a beam axis peaks
+against its round trip ``2 k R``, with ``R`` its distance from the beam
+origin. It takes the largest sample of the line's envelope (the magnitude of
+the analytic signal) within 24 samples of ``2 k R`` and refines it with a
+parabola through its neighbours, in the published lines and in the float64
+delay-and-sum. The two agree when the delays are right. Both sit a little
+deeper than ``2 k R`` where the aperture grows with depth, because the growing
+gain skews the envelope, and a saturated line says nothing about timing.
+
 An IQ line is compared bit for bit with the model's demodulation of the model's
 RF line, and its header must carry format 1, the decimation and the IQ sample
 count. IQ lines do not carry the RF samples, so for an IQ profile the checker
