@@ -193,7 +193,9 @@ lists it as required.
 
 The checker also prints where each target within 50 um of a beam axis peaks
 against its round trip ``2 k R``, with ``R`` its distance from the beam
-origin. It takes the largest sample of the line's envelope (the magnitude of
+origin. It takes only the beams with the sound speed of the echoes and, where
+a focused transmit serves them, the origin and ``t0`` of the stimulus beam, or
+``t0 = 0`` under a plane or diverging wave. It takes the largest sample of the line's envelope (the magnitude of
 the analytic signal) within 24 samples of ``2 k R`` and refines it with a
 parabola through its neighbours, in the published lines and in the float64
 delay-and-sum. The two agree when the delays are right. Both sit a little

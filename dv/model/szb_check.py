@@ -12,7 +12,7 @@ from .build_case import load_case
 from .szb_afe_log import afe_samples
 from .szb_cmp_model import FLAG_CMP_SAT, compound_samples
 from .szb_dgen_model import DelayGenerator
-from .szb_image import FIRST, LAST, MIDDLE, SINGLE, read_image_hex
+from .szb_image import FIRST, FOCUSED, LAST, MIDDLE, SINGLE, read_image_hex
 from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, demodulate_float, is_iq, output_count
 from .szb_rx_model import (FLAG_DELAY_RANGE, FLAG_RX_ERROR, FLAG_SUM_SAT, Firing, ReceiveInput,
                            gain_at, interpolator_bias, load_coefficients, receive_line, window_before)
@@ -771,6 +771,8 @@ class Checker:
             published = self.compound(records, group, results) if len(group) > 1 else results[number]
             stats["iq"] = is_iq(profile)
             for beam in range(beams):
+                if not self.round_trip_holds(group, records, profile, profile.beams[beam]):
+                    continue
                 stats.setdefault("peaks", []).extend(
                     axis_peaks(published[beam].rf, depth, profile, profile.beams[beam], stimulus.targets))
                 stats.setdefault("reference_peaks", []).extend(
@@ -785,6 +787,26 @@ class Checker:
                     stats["iq_signal"] = stats.get("iq_signal", 0.0) + float(np.sum(np.abs(ideal) ** 2))
                     stats["iq_error"] = stats.get("iq_error", 0.0) + float(np.sum(np.abs(samples - ideal) ** 2))
         return per_profile
+
+    def round_trip_holds(self, group, records, profile, settings):
+        """True when the echoes of a beam's targets peak at 2 k R of its lines.
+
+        The beam's sound speed must be that of the echoes. A focused transmit leaves
+        the stimulus beam's origin at its t0, so a beam that it serves must share
+        both, and a plane or diverging wave needs t0 = 0.
+        """
+        stimulus = self.case.stimulus
+        if profile.speed / 32.0 != stimulus.speed:
+            return False
+        for member in group:
+            record = records[member]
+            wave = self.case.images[record["image"]].tx_profiles[record["entry"].tx].wave
+            if stimulus.waves and wave.kind != FOCUSED:
+                if settings.t0 != 0:
+                    return False
+            elif tuple(settings.origin_um) != tuple(stimulus.origin_um) or settings.t0 / 256.0 != stimulus.t0:
+                return False
+        return True
 
     def report_figures(self, per_profile):
         delay_target = self.targets.get("delay", 1.0 / 16)
