@@ -195,10 +195,10 @@ The checker also prints where each target within 50 um of a beam axis peaks
 against its round trip ``2 k R``, with ``R`` its distance from the beam
 origin. It takes only the beams with the sound speed of the echoes and, where
 a focused transmit serves them, the origin and ``t0`` of the stimulus beam, or
-``t0 = 0`` under a plane or diverging wave. It takes the largest sample of the line's envelope (the magnitude of
-the analytic signal) within 24 samples of ``2 k R`` and refines it with a
-parabola through its neighbours, in the published lines and in the float64
-delay-and-sum. The two agree when the delays are right. Both sit a little
+``t0 = 0`` under a plane or diverging wave. It takes the largest sample of
+the line's envelope (the magnitude of the analytic signal) within 24 samples of
+``2 k R`` and refines it with a parabola through its neighbours, in the
+published lines and in the float64 delay-and-sum. The two agree when the delays are right. Both sit a little
 deeper than ``2 k R`` where the aperture grows with depth, because the growing
 gain skews the envelope, and a saturated line says nothing about timing.
 
@@ -618,7 +618,10 @@ alignment after a reset would be timed with ``o_j = T_k``, and the testbench
 and the line check report it. The frame is rounded, so an error of up to four
 cycles in ``z`` does not move the echoes, while a pulse that comes five or more
 cycles late or early for its firing moves them by one sample, which the echo
-timing figure of the line check shows.
+timing figure of the line check shows. In the cases run so far the first pulse
+comes ``TxLatency - 1`` cycles after ``10 T_k`` counted from ``z``, so
+``tready`` rises one cycle after block cycle 0. The interface specification
+does not say in which cycle it rises.
 
 A case whose lists use plane or diverging waves, or a ``t_w`` other than 0,
 gives the AFE model a wave table: one ``wave`` line per used transmit profile
