@@ -623,10 +623,11 @@ comes ``TxLatency - 1`` cycles after ``10 T_k`` counted from ``z``, so
 ``tready`` rises one cycle after block cycle 0. The interface specification
 does not say in which cycle it rises.
 
-A case whose lists use plane or diverging waves, or a ``t_w`` other than 0,
-gives the AFE model a wave table: one ``wave`` line per used transmit profile
-with its kind, angle, virtual source, ``t_w`` and the pulses that identify it.
-The echo of target ``i`` then reaches element ``e`` at::
+A case whose lists use plane or diverging waves, a ``t_w`` other than 0 or
+transmit profiles with different launches gives the AFE model a wave table: one
+``wave`` line per used transmit profile with its kind, angle, virtual source,
+``t_w``, launch and the pulses that identify it. The echo of target ``i`` then reaches
+element ``e`` at::
 
     focused:    a_i(e) + t_w
     plane:      t_w + k p_i . n + k |p_i - e|,              n = (sin alpha, cos alpha)
@@ -648,8 +649,11 @@ holdoffs and firings whose transmit was cut, which a count of firings along the
 list would not. Two profiles with the same pattern must have the same wave, and
 the builder refuses a case where they do not (a plane wave at 0 degrees and a
 focused profile with zero delays pulse alike, for example). A transmit that
-matches no profile keeps the focused arrival, is reported by the testbench and
-fails the line check. Without a wave table nothing of this runs, and every
+matches no profile keeps the focused arrival and the launch of the stimulus
+image and is reported by the testbench. It fails the line check unless every
+profile of the table is focused with ``t_w = 0``, where the table only gives
+the launches. Focused profiles that pulse alike with different launches get
+no table. Without a wave table nothing of this runs, and every
 transmit is focused as before.
 
 The model writes ``afe.txt`` in the run folder, with numbers in decimal and the

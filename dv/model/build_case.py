@@ -315,15 +315,18 @@ def transmit_pattern(image, profile, channels):
 def wave_table(case):
     """Waves of the used transmit profiles of every image, for the AFE model.
 
-    Empty when every used profile is focused with t_w = 0, so that the AFE model
-    times every echo from the beam origin. Two profiles whose first pulses look
-    alike must have the same wave, because the AFE model tells them apart by
-    those pulses alone.
+    Empty when every used profile is focused with t_w = 0 and has the same
+    launch, so that the AFE model times every echo from the beam origin with
+    that launch. Two profiles whose first pulses look alike must have the same
+    wave, because the AFE model tells them apart by those pulses alone.
     """
     used = [(index, tx) for index, image in enumerate(case.images)
             for tx in sorted({entry.tx for entry in image.entries}) if tx < len(image.tx_profiles)]
-    if all(case.images[index].tx_profiles[tx].wave == Wave() for index, tx in used) \
-            and not case.model.get("waves"):
+    launches = {transmit_launch(case.images[index], case.images[index].tx_profiles[tx], case.build.channels)
+                for index, tx in used}
+    focused = all(case.images[index].tx_profiles[tx].wave == Wave() for index, tx in used) \
+        and not case.model.get("waves")
+    if focused and len(launches) <= 1:
         return []
     table = []
     for index, tx in used:
@@ -334,6 +337,11 @@ def wave_table(case):
             continue
         launch = transmit_launch(image, profile, case.build.channels)
         twin = [entry for entry in table if entry.pattern == pattern]
+        if focused and twin and twin[0].launch != launch:
+            # Focused profiles that pulse alike keep the launch of the stimulus image
+            print(f"build_case: image {index} transmit profile {tx} pulses like ident {twin[0].ident} "
+                  f"with another launch, every transmit is timed with the stimulus launch")
+            return []
         if twin and (twin[0].wave != profile.wave or twin[0].launch != launch):
             raise ValueError(f"image {index} transmit profile {tx} pulses like ident {twin[0].ident} "
                              f"in its first {PATTERN_CYCLES} cycles but has another wave or launch")

@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from .szb_image import Wave
 from .szb_stimulus import FOCUSED_FALLBACK
 
 AFE_LOG = "afe.txt"
@@ -191,9 +192,14 @@ def afe_samples(case, run_dir, fail):
                      and ident not in known]
         if missing:
             fail(f"{AFE_LOG}: {len(missing)} transmits without a WAVE record, first at cycle {missing[0]}")
-        if unmatched:
+        # A table of focused profiles only gives their launches, and a transmit
+        # that matches none of them keeps the stimulus launch
+        if unmatched and any(entry.wave != Wave() for entry in stimulus.waves):
             fail(f"{AFE_LOG}: {len(unmatched)} transmits match no transmit profile, first at cycle "
                  f"{unmatched[0]}")
+        elif unmatched:
+            print(f"check_lines: {AFE_LOG}: {len(unmatched)} transmits match no focused profile, first at "
+                  f"cycle {unmatched[0]}, timed with the launch of the stimulus image")
         stimulus.fire_waves = [FOCUSED_FALLBACK if ident is None else ident for ident in idents]
         by_ident = {entry.ident: entry.launch for entry in stimulus.waves}
         launches = [by_ident.get(ident, stimulus.launch) for ident in stimulus.fire_waves]
