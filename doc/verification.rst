@@ -505,9 +505,9 @@ the phase rounding (-42 to -50 dB). The options ``--coefficients``, ``--taps``,
 
 The top-level runs of the three cases (``top_rf48_*`` in ``make test``) are
 bit-exact against the model on the samples that the testbench's AFE model sent.
-The budget aligns its echoes with the firing, while the AFE model times them
-from the transmits of the run, which come a few samples later (see AFE and
-pulser models). The top-level runs measure 50.8, 51.4 and 53.0 dB.
+The budget aligns its echoes with the firing, and so does the AFE model, from
+the transmits of the run and the sample indices (see AFE and pulser models).
+The top-level runs measure 49.6, 50.9 and 53.1 dB.
 
 Top-level testbench
 -------------------
@@ -1478,7 +1478,7 @@ middle line, late count and final count, each of which must fail.
      - five plane waves from -8 to 8 degrees on the 128-element linear array, four beams, one receive profile per line position (RF at line 0, IQ at line 1) and one transmit profile per angle (DR-16), RF error against the compounded float64 delay-and-sum
    * - ``cmp_diverging_phased_full``
      - full
-     - three virtual sources 15 mm behind a 64-element phased array, two steered beams with ``t0`` set from the aperture, IQ at decimation 4 over 13,312 samples, one point target on the axis of each beam and two off both
+     - three virtual sources 15 mm behind a 64-element phased array, two steered beams with ``t0 = 0``, IQ at decimation 4 over 13,312 samples, one point target on the axis of each beam and two off both
    * - ``cmp_diverging_phased_rf_full``
      - full
      - the same array and virtual sources in RF at f_s/4, four beams steered from -40 to 30 degrees with ``t0 = 0``, two point targets on the axis of each beam, RF error against the compounded float64 delay-and-sum

@@ -155,16 +155,17 @@ run, and `.ci/run` has not been seen to pass on this version.
 |---|---|---|---|
 | delay error of active taps against float64 geometry | 1/16 sample (0.0625) | focused transmit 0.0236 samples worst (full build) and 0.0234 (reduced), plane waves 0.0243 (both), diverging waves 0.0411 (full) and 0.0332 (reduced) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
 | fixed-point error of the exact points | below 1/256 sample | 0.0027 samples worst (diverging waves, full build) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
-| RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 50.8 dB linear at f_s/4 (101 effective channels), 51.4 dB phased at f_s/4 and 53.0 dB at f_s/8 (111), with the echoes generated in the testbench | `make test` (`top_rf48_*`) |
+| RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 49.6 dB linear at f_s/4 (101 effective channels), 50.9 dB phased at f_s/4 and 53.1 dB at f_s/8 (111), with the echoes generated in the testbench at the sample indices that the receive delays expect | `make test` (`top_rf48_*`) |
+| envelope peak of on-axis point targets against their round trip 2kR | none given | +0.02 samples on average (-0.10 to +0.23) for the 8 targets of `cmp_diverging_phased_rf_full`, +0.03 for the 2 of `cmp_diverging_phased_full`, +0.14 and +0.07 for the RF and IQ profiles of `cmp_plane_linear_full`, +0.01 in `rf48_linear_full` and +0.18 in `rf48_phased_fs4`, each within 0.03 samples of the float64 delay-and-sum of the same echoes | `make test` (`top_cmp_*`, `top_rf48_*`, line check) |
 | published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
 | 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
 | host write stall for a whole frame | every line written whole or counted as dropped, no receive sample lost, recovery when the host resumes | a 128-line frame stalled for 330,240 cycles (129 PRIs): 250 lines dropped whole and counted as DROP_OVERFLOW, published and dropped lines equal to the firings, 0 lane errors, and the line target of 40 published lines reached after the stall, every line bit-exact | `make test` (`top_host_stall_full_frame`) |
-| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.8 to 68.8 dB at the top, apart from `iq_saturation`, which clips on purpose (6.8 dB); 61.0 dB for the compound lines of three diverging waves, and 53.5 dB against the float64 demodulation of the float64 compounded delay-and-sum | `make test` (`iqd_unit`, `top_iq_*`, `top_cmp_diverging_phased_full`) |
+| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.6 to 68.5 dB at the top, apart from `iq_saturation`, which clips on purpose (7.2 dB); 61.0 dB for the compound lines of three diverging waves, and 54.1 dB against the float64 demodulation of the float64 compounded delay-and-sum | `make test` (`iqd_unit`, `top_iq_*`, `top_cmp_diverging_phased_full`) |
 | commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 16 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
 | violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
 | compounded lines against the fixed-point model | bit-exact | every published line of the 11 reduced compounding cases (plane and diverging waves, K from 2 to 8, RF and IQ, all swap modes, cuts, stall and reset) and of `cmp_plane_linear_full`, `cmp_diverging_phased_full` (three diverging waves, IQ at decimation 4 over 13,312 samples, full build) and `cmp_diverging_phased_rf_full` (the same waves in RF, four beams); `cmp_k16_iq_full` not yet measured (known issues) | `make test` (`top_cmp_*`) |
-| RF error of plane-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 52.3 dB (5 plane waves, 128-element linear array, 4 beams, 61 effective channels) | `make test` (`top_cmp_plane_linear_full`) |
-| RF error of diverging-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 52.1 dB at f_s/4 (3 virtual sources 15 mm behind the 64-element phased array, 4 beams steered from -40 to 30 degrees, 63.8 effective channels) | `make test` (`top_cmp_diverging_phased_rf_full`) |
+| RF error of plane-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 51.9 dB (5 plane waves, 128-element linear array, 4 beams, 61 effective channels) | `make test` (`top_cmp_plane_linear_full`) |
+| RF error of diverging-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 52.3 dB at f_s/4 (3 virtual sources 15 mm behind the 64-element phased array, 4 beams steered from -40 to 30 degrees, 63.8 effective channels) | `make test` (`top_cmp_diverging_phased_rf_full`) |
 | compounding at full rate | 4 beams of IQ at decimation 1, 16,383 samples, K = 16, no lost sample | every sample of the 4 x 16,383-sample group compounded and emitted with the fixed 7-cycle latency in the unit test (full configuration); not yet at the top level | `make test` (`cmp_unit`) |
 | compound commit and cuts | first boundary, zero mixed-bank lines, no skipped firing; in GROUP mode the first boundary with no open group | `cmp_commit_cut`: swap at the first boundary, the open group cut and counted once per beam (2); `cmp_commit_group`: swap after 3 boundaries with a group open, no cut; `cmp_commit_repeat`: 3 GROUP swaps, 20 lines, no cut; `cmp_swap_to_singles`: cut counted at the swap; 0 mixed-bank lines and 0 skipped firings in all | `make test` (`check_commit`, `top_cmp_*`) |
 | compound line whole or counted | every group published whole or counted once per beam | STOP, fault and probe change mid-group each counted once with the next group whole; `cmp_host_stall`: 10 lines published and 6 dropped whole and counted | `make test` (`top_cmp_stop_run`, `top_cmp_fault_run`, `top_cmp_probe_run`, `top_cmp_host_stall`) |
@@ -341,17 +342,29 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
 
 ## Known issues
 
-- In `cmp_diverging_phased_rf_full` the echoes of the testbench reach the
-  lines about 4.9 samples later than the receive delays expect, so the lines
-  focus slightly off their targets: the envelope peak of each on-axis target
-  sits 4.75 to 5.09 samples deeper than its round trip. The focused cases
-  have not been measured for this. The AFE model times the echoes of a wave
-  from the first pulse of the transmit and adds `t_w`, which the cases count
-  from `T_k` with `TxLatency` already in it (0.8 samples). The rest lies
-  between the time at which the AFE model takes a sample and the index that
-  the block gives it (AFE sample 0 has index 4), which a host would fold into
-  `t_w` or `t0`. The float64 delay-and-sum takes the same echoes and the same
-  delays, so the RF figures still compare like with like.
+- The AFE model times the echoes of each firing from the sample index of its
+  start frame, which it takes from the first pulse, the launch of the
+  transmit profile and the first cycle with `tready` high after reset,
+  rounded to the nearest frame. A transmit that comes up to four cycles off
+  its firing therefore leaves the echoes in place, and the line check does
+  not see it. The transmit cases compare the pulser pins with the transmit
+  model cycle by cycle (`check_pulser`), the others do not. For all 1,081
+  transmits of the top-level list whose pulses follow their profile,
+  `tready` rose one cycle after the block cycle 0 that the pulses imply,
+  which the interface specification leaves open.
+- A focused transmit leaves the origin of the stimulus beam at its `t0` for
+  every beam, so only the beams with that origin, `t0` and sound speed have a
+  round trip of 2kR, and the peak figure takes only those. Where the aperture
+  grows with depth, the envelope peak lies up to about one sample deeper than
+  2kR in the float64 delay-and-sum as well (+0.54 samples in `linear16`,
+  +0.89 in `iq_decimation_full`), so the figure shows timing only next to the
+  float64 line.
+- With the echoes on their indices, the RF figure of profile 4 of
+  `beams_three_full` (RF, three beams, 44 effective channels) fell from
+  48.8 dB to 46.3 dB, below the 48 dB of the requirements. The case does not
+  require the figure and the table above does not list it, and the cause has
+  not been found. `linear16` went from 40.6 dB to 38.4 dB (16 elements,
+  not required either).
 - `cmp_k16_iq_full` (K = 16, IQ at decimation 1, 16,383 samples, four
   beams, full build) runs in `make test-long`, outside CI, because it
   simulates about 3 million cycles of the full build: at about 1,300 cycles
