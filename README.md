@@ -466,10 +466,11 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
   forcing the transmit codes inside the block from the testbench.
 - A fault or holdoff that arrives after a line's last sample cannot reach
   that line's header, so the line carries no TX_FAULT or TX_ABORTED flag.
-- The transmit starts a fixed latency after the firing start and the lanes
-  add their own latency, so the echoes of the AFE model reach the rings about
-  five samples later than a profile with no transmit offset assumes. The line
-  checks use the logged transmit instants, so they do not depend on it.
+- The AFE model places the echoes on the sample indices that the receive
+  delays assume, as an ideal front end whose sample with index n is taken in
+  frame n. A real front end adds the transmit latency, the waveform lead and
+  the delay of its lanes (about five samples in this testbench), which you
+  fold into `t0` or `t_w`.
 - The pulser model counts a transmit that pauses for 1,270 cycles or more as
   two transmits, so it checks such a burst in parts.
 - The commit figure is taken from `STATUS` polled over APB, so it resolves 28
