@@ -468,9 +468,10 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
   that line's header, so the line carries no TX_FAULT or TX_ABORTED flag.
 - The AFE model places the echoes on the sample indices that the receive
   delays assume, as an ideal front end whose sample with index n is taken in
-  frame n. A real front end adds the transmit latency, the waveform lead and
-  the delay of its lanes (about five samples in this testbench), which you
-  fold into `t0` or `t_w`.
+  frame n. With a real front end you fold the delay of its lanes (about four
+  samples in this testbench) into `t0` or `t_w`, and for a focused transmit
+  also the transmit latency and the waveform lead, which `t_w: "auto"` of a
+  plane or diverging wave already holds.
 - The pulser model counts a transmit that pauses for 1,270 cycles or more as
   two transmits, so it checks such a burst in parts.
 - The commit figure is taken from `STATUS` polled over APB, so it resolves 28
