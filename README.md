@@ -362,9 +362,12 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
 - With the echoes on their indices, the RF figure of profile 4 of
   `beams_three_full` (RF, three beams, 44 effective channels) fell from
   48.8 dB to 46.3 dB, below the 48 dB of the requirements. The case does not
-  require the figure and the table above does not list it, and the cause has
-  not been found. `linear16` went from 40.6 dB to 38.4 dB (16 elements,
-  not required either).
+  require the figure and the table above does not list it. The error budget
+  on the model alone, which also aligns the echoes with the firing
+  (`python3 dv/tests/run_rf_case.py --budget dv/tests/cases/beams_three_full.json`),
+  gives 47.4 dB in total, with phase rounding the largest share at 47.9 dB,
+  so the profile misses 48 dB with correctly timed echoes too. `linear16`
+  went from 40.6 dB to 38.4 dB (16 elements, not required either).
 - `cmp_k16_iq_full` (K = 16, IQ at decimation 1, 16,383 samples, four
   beams, full build) runs in `make test-long`, outside CI, because it
   simulates about 3 million cycles of the full build: at about 1,300 cycles
