@@ -12,7 +12,7 @@ from .build_case import load_case
 from .szb_afe_log import afe_samples
 from .szb_cmp_model import FLAG_CMP_SAT, compound_samples
 from .szb_dgen_model import DelayGenerator
-from .szb_image import FIRST, LAST, MIDDLE, SINGLE, read_image_hex
+from .szb_image import FIRST, FOCUSED, LAST, MIDDLE, SINGLE, read_image_hex
 from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, demodulate_float, is_iq, output_count
 from .szb_rx_model import (FLAG_DELAY_RANGE, FLAG_RX_ERROR, FLAG_SUM_SAT, Firing, ReceiveInput,
                            gain_at, interpolator_bias, load_coefficients, receive_line, window_before)
@@ -162,6 +162,52 @@ def parse_run(path):
     if pending is not None:
         raise RunFormatError("last LINE has no DATA")
     return run
+
+
+# A target counts as on a beam axis within this distance
+AXIS_TOLERANCE_UM = 50.0
+# Half width in samples of the window in which a target's peak is sought
+PEAK_WINDOW = 24
+
+
+def envelope(line):
+    """Magnitude of the analytic signal of a real line."""
+    count = len(line)
+    spectrum = np.fft.fft(np.asarray(line, dtype=np.float64))
+    weights = np.zeros(count)
+    weights[0] = 1.0
+    weights[1:(count + 1) // 2] = 2.0
+    if count % 2 == 0:
+        weights[count // 2] = 1.0
+    return np.abs(np.fft.ifft(spectrum * weights))
+
+
+def axis_peaks(line, depth, profile, settings, targets):
+    """Depth of the envelope peak of every target on the beam axis, less its round trip 2 k R.
+
+    The peak is the largest envelope sample within PEAK_WINDOW of 2 k R, refined by
+    a parabola through it and its neighbours.
+    """
+    k = geometry.scale(profile)
+    origin, sin_theta, cos_theta = geometry.beam_vectors(settings)
+    values = envelope(line)
+    result = []
+    for target in targets:
+        point = np.array(target[:2], dtype=np.float64) * 1e-6 - origin
+        along = point[0] * sin_theta + point[1] * cos_theta
+        across = abs(point[0] * cos_theta - point[1] * sin_theta)
+        if along <= 0 or across * 1e6 > AXIS_TOLERANCE_UM:
+            continue
+        round_trip = 2.0 * k * math.hypot(*point)
+        window = np.nonzero(np.abs(depth - round_trip) <= PEAK_WINDOW)[0]
+        if len(window) < 3 or window[0] == 0 or window[-1] == len(depth) - 1:
+            continue
+        index = int(window[np.argmax(values[window])])
+        left, middle, right = values[index - 1], values[index], values[index + 1]
+        bend = left - 2.0 * middle + right
+        shift = 0.5 * (left - right) / bend if bend < 0 else 0.0
+        result.append(float(depth[index] + shift - round_trip))
+    return result
 
 
 class Checker:
@@ -725,6 +771,12 @@ class Checker:
             published = self.compound(records, group, results) if len(group) > 1 else results[number]
             stats["iq"] = is_iq(profile)
             for beam in range(beams):
+                if not self.round_trip_holds(group, records, profile, profile.beams[beam]):
+                    continue
+                stats.setdefault("peaks", []).extend(
+                    axis_peaks(published[beam].rf, depth, profile, profile.beams[beam], stimulus.targets))
+                stats.setdefault("reference_peaks", []).extend(
+                    axis_peaks(reference[beam], depth, profile, profile.beams[beam], stimulus.targets))
                 stats["signal"] += float(np.sum(reference[beam] ** 2))
                 stats["error"] += float(np.sum((published[beam].rf - reference[beam]) ** 2))
                 stats["lines"] += 1
@@ -735,6 +787,26 @@ class Checker:
                     stats["iq_signal"] = stats.get("iq_signal", 0.0) + float(np.sum(np.abs(ideal) ** 2))
                     stats["iq_error"] = stats.get("iq_error", 0.0) + float(np.sum(np.abs(samples - ideal) ** 2))
         return per_profile
+
+    def round_trip_holds(self, group, records, profile, settings):
+        """True when the echoes of a beam's targets peak at 2 k R of its lines.
+
+        The beam's sound speed must be that of the echoes. A focused transmit leaves
+        the stimulus beam's origin at its t0, so a beam that it serves must share
+        both, and a plane or diverging wave needs t0 = 0.
+        """
+        stimulus = self.case.stimulus
+        if profile.speed / 32.0 != stimulus.speed:
+            return False
+        for member in group:
+            record = records[member]
+            wave = self.case.images[record["image"]].tx_profiles[record["entry"].tx].wave
+            if stimulus.waves and wave.kind != FOCUSED:
+                if settings.t0 != 0:
+                    return False
+            elif tuple(settings.origin_um) != tuple(stimulus.origin_um) or settings.t0 / 256.0 != stimulus.t0:
+                return False
+        return True
 
     def report_figures(self, per_profile):
         delay_target = self.targets.get("delay", 1.0 / 16)
@@ -756,6 +828,11 @@ class Checker:
                 self.misses.append(("points", label))
             print(f"check_lines: {label}: largest ring distance {stats.get('ring_active', 0)} on an active "
                   f"tap, {stats.get('ring_all', 0)} on any tap")
+            peaks, ideal = stats.get("peaks", []), stats.get("reference_peaks", [])
+            if peaks:
+                print(f"check_lines: {label}: {len(peaks)} on-axis target peaks at 2kR {np.mean(peaks):+.3f} "
+                      f"samples on average, {min(peaks):+.3f} to {max(peaks):+.3f}, and at "
+                      f"{np.mean(ideal):+.3f} in the float64 delay-and-sum")
             if stats.get("iq"):
                 self.report_iq((image_index, profile_index), label)
                 if stats.get("iq_signal", 0.0) > 0:
