@@ -47,8 +47,10 @@ waveform of the profile are ordinary transmit delays, so the transmit path and
 the safety unit treat every kind alike. You program the element delays that
 launch the wave, and the receive path assumes that the wave passes the
 coordinate origin (the point ``x = 0``, ``z = 0`` of the element positions) at
-``t_w`` after ``T_k``, or, for the focused kind, that it leaves the beam origin
-at ``t0``.
+``t0_b + t_w`` after ``T_k``, or, for the focused kind, that it leaves the beam
+origin at ``t0_b + t_w``. The beam's ``t0_b`` is added for every kind, so a
+receive profile that you pair with a plane or diverging wave normally has
+``t0_b = 0`` and carries the whole offset in ``t_w``.
 
 Delay of each kind
 ------------------
