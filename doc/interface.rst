@@ -46,8 +46,11 @@ Time base
 ---------
 
 The ADC sample period is exactly ten clock cycles. The block divides time into
-frames of ten cycles (slots 0 to 9) and counts frames from the release of
-reset. The frame count is the *global sample index* ``n`` (32 bits, wrapping).
+frames of ten cycles (slots 0 to 9) and counts frames from the end of the
+internal reset. Cycle 0, the first cycle of frame 0, is the first cycle after
+the reset synchronizer releases the block, and the lanes' ``tready`` first
+rises one cycle later. The frame count is the *global sample index* ``n`` (32
+bits, wrapping).
 Every receive unit works once per frame, and the receive path from the lanes
 to the DMA output buffer never stalls.
 
