@@ -37,8 +37,12 @@ BUILD_JOBS ?= 2
 # Optimization of the largest generated files, see compile.mk. The files are
 # not grouped, because a group would hide a large file from that rule.
 OPT_LARGE ?= -O0
+# Verilator's gate optimization took about 90% of the front end of the
+# testbench build and left the generated code the same size, so the RTL
+# builds go without it. A gate netlist keeps it, since it is made of gates.
+GATE_FLAGS := $(if $(SZB_GLS_NETLIST),,-fno-gate)
 VFLAGS    := --binary --timing --assert -j $(BUILD_JOBS) --top-module szb_tb_top --output-groups 0 \
-             --x-assign unique --x-initial unique \
+             --x-assign unique --x-initial unique $(GATE_FLAGS) \
              -Wno-fatal -Wno-lint -Wno-style \
              --timescale 1ps/1ps -O2 --Mdir $(OUT)/obj -o ../szb_tb \
              -MAKEFLAGS "-f $(ROOT)/dv/tb/compile.mk OPT_LARGE=$(OPT_LARGE)"
@@ -63,7 +67,7 @@ $(OUT)/szb_tb: $(SOURCES) $(OUT)/dut.txt
 VERILATOR_PATH := $(shell command -v $(VERILATOR))
 $(OUT)/dut.txt: FORCE
 	@mkdir -p $(OUT)
-	@echo "$(DUT_NAME) $(VERILATOR_PATH) $(OPT_LARGE)" | cmp -s - $@ || echo "$(DUT_NAME) $(VERILATOR_PATH) $(OPT_LARGE)" > $@
+	@echo "$(DUT_NAME) $(VERILATOR_PATH) $(OPT_LARGE) $(GATE_FLAGS)" | cmp -s - $@ || echo "$(DUT_NAME) $(VERILATOR_PATH) $(OPT_LARGE) $(GATE_FLAGS)" > $@
 
 FORCE:
 
