@@ -40,11 +40,12 @@ OPT_LARGE ?= -O0
 # Verilator's gate optimization took about 90% of the front end of the
 # testbench build and left the generated code the same size, so the RTL
 # builds go without it. A gate netlist keeps it, since it is made of gates.
+# The option must follow -O2, which turns every optimization back on.
 GATE_FLAGS := $(if $(SZB_GLS_NETLIST),,-fno-gate)
 VFLAGS    := --binary --timing --assert -j $(BUILD_JOBS) --top-module szb_tb_top --output-groups 0 \
-             --x-assign unique --x-initial unique $(GATE_FLAGS) \
+             --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style \
-             --timescale 1ps/1ps -O2 --Mdir $(OUT)/obj -o ../szb_tb \
+             --timescale 1ps/1ps -O2 $(GATE_FLAGS) --Mdir $(OUT)/obj -o ../szb_tb \
              -MAKEFLAGS "-f $(ROOT)/dv/tb/compile.mk OPT_LARGE=$(OPT_LARGE)"
 
 SOURCES   := $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.f $(ROOT)/dv/tb/*.sv) $(ROOT)/dv/tb/tb.f \
