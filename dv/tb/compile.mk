@@ -12,3 +12,8 @@ $(LARGE_OBJS): OPT_FAST = $(OPT_LARGE)
 
 # The precompiled header was built at OPT_FAST, so these files read the header itself
 $(LARGE_OBJS): VK_PCH_I_FAST =
+
+# The RTL is compiled at -O1 rather than Verilator's default -Os. In the
+# reduced build with coverage that took 25% less compile time and simulated
+# at the same speed.
+OPT_FAST = -O1
