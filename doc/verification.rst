@@ -37,7 +37,9 @@ You run everything from the repository root through these targets:
      - no
 
 ``.ci/run`` installs what it needs and runs the six CI targets with
-``JOBS`` set to half the cores, and to two on four cores or fewer. To run some
+``JOBS`` set to half the cores, and to two on four cores or fewer. Lint and
+elaboration are single-threaded, so they run in the background beside
+``make test`` and are reported after ``make coverage``. To run some
 tests of the list, give ``dv/run_tests.py`` parts of their names, for example
 ``python3 dv/run_tests.py top_tx``. A test gets 1,800 s before it is stopped
 and counted as failed.

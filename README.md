@@ -139,15 +139,31 @@ CPU minutes without finishing. The release's run took 54 min 14 s and about
 101 CPU minutes, 28 min of it for the two builds.
 
 The figures above come from a run before the compounding cases joined the
-list. A run of `.ci/run` on a clean clone of the merged block (113 tests, 70
-mutant rows), started on the shared eight-core machine without pinning,
-passed `make lint` (44 s) and 111 of the 113 tests of `make test COVERAGE=1`
-in about 50 min. `rxin_unit` failed because its testbench's firing
-announcement lacked the new compound position, and `cmp_diverging_phased_full`
-was still running with a host buffer too small for its lines, which drops
-them and runs into the testbench's cycle limit. Both are fixed and pass alone,
-but coverage, elaboration, the proofs and the mutants did not run in that
-run, and `.ci/run` has not been seen to pass on this version.
+list. On the merged block (113 tests, 17 formal tasks, 70 mutant rows),
+`.ci/run` passed on a clean clone with an empty HOME in 83 min 9 s (4,989 s)
+on two cores pinned with `taskset`, 154 CPU minutes in all: `make lint` 32 s,
+`make test COVERAGE=1` 3,018 s (1,004 s for the two instrumented testbench
+builds, then 2,014 s and 3,839 CPU s for the tests, of which the unit tests
+took 1,710 CPU s), `make coverage` 3 s, `make elab` 311 s, `make formal` 207 s
+and `make mutants` 1,416 s (2,695 CPU s).
+
+The changes since then, each measured on its own as CPU seconds (user and
+system) with an empty compiler cache on the shared machine, are these. Lint
+and elaboration now run beside `make test`, which should save about half of
+their 343 s, during which one core was idle. The top-level
+testbenches build in the test pool beside the unit tests. Verilator's gate
+optimization is turned off for them (`-fno-gate`), because it took most of
+their front end: 73 CPU s instead of 355 s for the full testbench and 30 s
+instead of 205 s for the reduced one, with the same amount of C++. Their RTL
+is compiled at -O1 instead of -Os, which took 408 CPU s instead of 549 s to
+compile the reduced testbench. Three reduced cases simulated in 101 CPU s
+without the gate optimization and in 96 s at -O1, against 97 s before, and
+wrote the same lines. `valid_unit` compiles its simulation code at -O1 and
+took 163 CPU s instead of 298 s, and its four mutant rows stop at the first
+failing run (133 CPU s, where the run above took 453 s). By these figures
+the run should take about 20 CPU minutes and 10 min of wall time less,
+which still leaves it above the 60-minute limit. A pinned run of this
+version has not finished yet.
 
 ## Measured results
 
@@ -381,10 +397,10 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
   published line has been compared on a netlist. A build on a machine with
   more memory free, or a simulator that compiles the netlist in parts, is
   still needed.
-- `.ci/run` has not been seen to pass on this version (see Build and test), and the 60-minute limit of `.ci/run` on two cores is not shown: the run with
-  coverage took 91 min 34 s of wall time on a machine shared with other
-  builds. Its 110 CPU minutes are within the 120 that two cores give in an
-  hour, but a run on two idle cores has not been made.
+- The 60-minute limit of `.ci/run` on two cores is not shown. On the merged
+  block, before the speedups of Build and test, the run with coverage took 83
+  min 9 s on two pinned cores and 154 CPU minutes, more than the 120 that two
+  cores give in an hour.
 - The full-build cases are measured for their covergroup bins only, not for
   lines and branches, because the line instrumentation of the full testbench
   did not build within 48 minutes in an earlier attempt, far beyond the time
