@@ -13,6 +13,7 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD_TIMEOUT = 7200
 
 
 def read_list(path):
@@ -187,7 +188,9 @@ def main():
                     record(name, 1, 0.0, 0.0, log_path)
                 elif build is None or build in built:
                     jobs.remove(job)
-                    future = pool.submit(run_one, name, command, log_dir, args.timeout, coverage)
+                    # A build gets the two hours of a whole CI run, not the time-out of a test
+                    timeout = BUILD_TIMEOUT if is_build else args.timeout
+                    future = pool.submit(run_one, name, command, log_dir, timeout, coverage)
                     running[future] = is_build
             done, _ = concurrent.futures.wait(running,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
