@@ -3,11 +3,15 @@
 # Verilator inlines every task of the host software into its initial process,
 # which comes out as one coroutine of over 100,000 lines in a file of its own.
 # Optimizing it takes most of the build, while the simulation spends its time
-# in the RTL, so files above LARGE_FILE_KB are compiled at OPT_LARGE.
+# in the RTL, so files above LARGE_FILE_KB that hold such a coroutine are
+# compiled at OPT_LARGE. A large file of RTL processes holds no coroutine and
+# stays at OPT_FAST, because the simulation spends its time there.
 LARGE_FILE_KB ?= 4096
 OPT_LARGE ?= -O0
 
-LARGE_OBJS := $(patsubst %.cpp,%.o,$(shell find . -maxdepth 1 -name '*.cpp' -size +$(LARGE_FILE_KB)k))
+LARGE_CPPS := $(shell find . -maxdepth 1 -name '*.cpp' -size +$(LARGE_FILE_KB)k \
+                -exec grep -l '^VlCoroutine .*_eval_initial__' {} +)
+LARGE_OBJS := $(patsubst %.cpp,%.o,$(LARGE_CPPS))
 $(LARGE_OBJS): OPT_FAST = $(OPT_LARGE)
 
 # The precompiled header was built at OPT_FAST, so these files read the header itself
