@@ -23,6 +23,8 @@ FLAG_NAMES = {0: "RX_ERROR", 1: "DELAY_RANGE", 2: "SUM_SAT", 3: "TX_FAULT", 4: "
 PREDICTED_FLAGS = FLAG_RX_ERROR | FLAG_DELAY_RANGE | FLAG_SUM_SAT | FLAG_CMP_SAT
 MAX_REPORTED = 8
 POSITION_NAMES = ("single", "first", "middle", "last")
+# Taps held by the delay generator cache, about 33 bytes each
+CACHED_TAPS = 1 << 24
 
 
 def compound_position(entry):
@@ -230,7 +232,16 @@ class Checker:
             wave = image.tx_profiles[transmit].wave if transmit is not None else None
             generator = DelayGenerator(image, profile, beams, self.case.build.channels,
                                        slots=self.case.build.beams, wave=wave)
-            self.generators[key] = (generator, generator.taps())
+            taps = generator.taps()
+
+            # Drop the oldest entries once the cache is full, because a long
+            # group of distinct waves would otherwise hold gigabytes
+            held = taps[0].size
+            for old_key in list(self.generators):
+                if held + sum(entry[1][0].size for entry in self.generators.values()) <= CACHED_TAPS:
+                    break
+                del self.generators[old_key]
+            self.generators[key] = (generator, taps)
         return self.generators[key]
 
     @staticmethod

@@ -267,11 +267,16 @@ def receive_line(receive, image, profile, start_frame, taps, coefficients, beams
     last = start_frame + int(q.max()) + length - 1 - before
     samples = receive.elements(first, last, elements)
     offset = q + start_frame - before - first
-    element_index = np.arange(elements)[:, None, None]
-    window = np.stack([samples[element_index, offset + j] for j in range(length)], axis=-1)
+    element_index = np.arange(elements)[:, None]
 
-    # Interpolate, apodize and sum
-    contribution, overflow = fine_delay(coefficients, window, phases, weights)
+    # Interpolate and apodize one beam at a time, to keep long lines small
+    contribution = np.zeros(q.shape, dtype=np.int64)
+    overflow = np.zeros(q.shape, dtype=bool)
+    for slot in range(q.shape[1]):
+        window = np.stack([samples[element_index, offset[:, slot, :] + j] for j in range(length)],
+                          axis=-1)
+        contribution[:, slot, :], overflow[:, slot, :] = fine_delay(
+            coefficients, window, phases[:, slot, :], weights[:, slot, :])
     contribution = np.where(good, contribution, 0)
     beam_sum = contribution.sum(axis=0)
     beam_sum, sum_saturated = sat(beam_sum, BEAM_SUM_MIN, BEAM_SUM_MAX)
@@ -295,7 +300,7 @@ def receive_line(receive, image, profile, start_frame, taps, coefficients, beams
             rf_saturations=int(rf_saturated[beam].sum()),
             delay_range_taps=int(bad_active.sum()),
             interp_overflows=int((overflow[:, beam, :] & good[:, beam, :]).sum()),
-            positions=q[:, beam, :], good=good[:, beam, :], data=rf[beam])
+            positions=q[:, beam, :].astype(np.int32), good=good[:, beam, :], data=rf[beam])
 
         # Demodulate an IQ line
         if is_iq(profile):
