@@ -1276,11 +1276,33 @@ module szb_tb_top;
     tb_info("fault cleared and transmit disabled");
   endtask
 
+  // Force the transmit codes and the HV level at the safety unit's inputs
+  // Only the reduced testbench forces them, because Verilator reads a net
+  // that is forced anywhere through its force table in every cycle, which
+  // slows the full build, and no full-build case forces.
+  task automatic force_codes();
+`ifdef SZB_REDUCED
+    force u_dut.tx_code = forced_codes;
+`else
+    tb_error("only the reduced testbench can force the transmit codes");
+`endif
+  endtask
+
+  task automatic force_hv();
+`ifdef SZB_REDUCED
+    force u_dut.tx_hv = forced_hv;
+`else
+    tb_error("only the reduced testbench can force the HV level");
+`endif
+  endtask
+
   // Release the forced transmit codes, and the HV level if it was forced
   task automatic release_force(bit with_hv);
     @(negedge clk);
+`ifdef SZB_REDUCED
     release u_dut.tx_code;
     if (with_hv) release u_dut.tx_hv;
+`endif
     force_active = 0;
     $fdisplay(pulser_fd, "RELEASE %0d", cycle + 1);
   endtask
@@ -1340,7 +1362,7 @@ module szb_tb_top;
 
       // Drive every channel at +HV for one burst
       @(negedge clk);
-      force u_dut.tx_code = forced_codes;
+      force_codes();
       $fdisplay(pulser_fd, "FORCE %0d - %h", cycle + 1, forced_codes);
       bursts++;
       repeat (force_length) @(posedge clk);
@@ -1552,14 +1574,14 @@ module szb_tb_top;
     @(negedge clk);
     if (cause == 2) begin
       forced_hv = safe_limits.hv_max;
-      force u_dut.tx_hv = forced_hv;
+      force_hv();
       $fdisplay(pulser_fd, "FORCE %0d %h -", cycle + 1, forced_hv);
       repeat (4) @(negedge clk);
     end
 
     // Drive every channel at +HV, then cross the limit
     for (int channel = 0; channel < Cfg.NumChannels; channel++) forced_codes[channel] = 2'b01;
-    force u_dut.tx_code = forced_codes;
+    force_codes();
     force_start = cycle + 1;
     force_violation = 0;
     force_drive = 0;
