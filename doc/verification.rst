@@ -1156,7 +1156,10 @@ Forced transmit faults
 The validator keeps every profile within the limits, so the ``tx_force_*``
 cases reach BURST, HV and CODE by forcing the nets ``tx_code`` and ``tx_hv``
 of ``szb_top`` (the transmit beamformer's outputs into the safety unit) from
-the testbench. The product has no switch for it. The case's profile enables no
+the testbench. The product has no switch for it. Only the reduced testbench
+contains the force, because Verilator reads a net that is forced anywhere
+through a slower path in every cycle, so a case that forces must use the
+reduced build, and the full testbench fails it. The case's profile enables no
 channel and requests HV level 1, so the firing's HV rise marks its start, and
 the force begins ``force_offset`` cycles later, far from the next announcement,
 so every burst count is 0. From cycle ``F`` every code is forced to 01. The
@@ -1424,7 +1427,7 @@ middle line, late count and final count, each of which must fail.
      - three virtual sources 15 mm behind a 64-element phased array, two steered beams, IQ at decimation 4 over 13,312 samples
    * - ``cmp_k16_iq_full``
      - full
-     - ``K = 16`` plane waves, IQ at decimation 1, 16,383 samples and four beams, no dropped line; in ``dv/tests/long.list``, run by ``make test-long`` outside CI because it simulates about 3 million cycles
+     - ``K = 16`` plane waves, IQ at decimation 1, 16,383 samples and four beams, no dropped line; in ``dv/tests/long.list``, run by ``make test-long`` outside CI because it simulates 2,733,521 cycles of the full build
    * - ``cmp_interleave``
      - reduced
      - groups of 3 and 4 between B-mode lines and a four-firing Doppler IQ ensemble, one group clipped with ``S = 0`` (CMP_SAT and ``CMP_SAT_COUNT``)

@@ -162,9 +162,9 @@ run, and `.ci/run` has not been seen to pass on this version.
 | IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.8 to 68.8 dB at the top, apart from `iq_saturation`, which clips on purpose (6.8 dB) | `make test` (`iqd_unit`, `top_iq_*`) |
 | commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 16 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
 | violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
-| compounded lines against the fixed-point model | bit-exact | every published line of the 11 reduced compounding cases (plane and diverging waves, K from 2 to 8, RF and IQ, all swap modes, cuts, stall and reset) and of `cmp_plane_linear_full` and `cmp_diverging_phased_full` (three diverging waves, IQ at decimation 4 over 13,312 samples, full build); `cmp_k16_iq_full` not yet measured (known issues) | `make test` (`top_cmp_*`) |
+| compounded lines against the fixed-point model | bit-exact | every published line of the 11 reduced compounding cases (plane and diverging waves, K from 2 to 8, RF and IQ, all swap modes, cuts, stall and reset) and of `cmp_plane_linear_full` and `cmp_diverging_phased_full` (three diverging waves, IQ at decimation 4 over 13,312 samples, full build); the 4 lines of the K = 16 group of `cmp_k16_iq_full` | `make test` (`top_cmp_*`); `make test-long` (`top_cmp_k16_iq_full`) |
 | RF error of plane-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 52.3 dB (5 plane waves, 128-element linear array, 4 beams, 61 effective channels) | `make test` (`top_cmp_plane_linear_full`) |
-| compounding at full rate | 4 beams of IQ at decimation 1, 16,383 samples, K = 16, no lost sample | every sample of the 4 x 16,383-sample group compounded and emitted with the fixed 7-cycle latency in the unit test (full configuration); not yet at the top level | `make test` (`cmp_unit`) |
+| compounding at full rate | 4 beams of IQ at decimation 1, 16,383 samples, K = 16, no lost sample | at the top level (`cmp_k16_iq_full`, full build): 16 plane-wave firings, the 4 compound lines of 16,383 IQ samples each published and bit-exact, DROP_COMPOUND 0, every other drop counter 0, 0 lane errors, in 2,733,521 cycles (37.7 CPU min of simulation, 3.6 CPU min of line check at 2.7 GB); in the unit test (full configuration) every sample of the 4 x 16,383-sample group compounded and emitted with the fixed 7-cycle latency | `make test-long` (`top_cmp_k16_iq_full`); `make test` (`cmp_unit`) |
 | compound commit and cuts | first boundary, zero mixed-bank lines, no skipped firing; in GROUP mode the first boundary with no open group | `cmp_commit_cut`: swap at the first boundary, the open group cut and counted once per beam (2); `cmp_commit_group`: swap after 3 boundaries with a group open, no cut; `cmp_commit_repeat`: 3 GROUP swaps, 20 lines, no cut; `cmp_swap_to_singles`: cut counted at the swap; 0 mixed-bank lines and 0 skipped firings in all | `make test` (`check_commit`, `top_cmp_*`) |
 | compound line whole or counted | every group published whole or counted once per beam | STOP, fault and probe change mid-group each counted once with the next group whole; `cmp_host_stall`: 10 lines published and 6 dropped whole and counted | `make test` (`top_cmp_stop_run`, `top_cmp_fault_run`, `top_cmp_probe_run`, `top_cmp_host_stall`) |
 | full bank and list validation | 65,536 cycles | 62,500 cycles worst case (full build, `pass_compound_worst_case` and `pass_worst_case`) | `make test` (`valid_unit`) |
@@ -346,12 +346,20 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
   30.7 dB, against 58 to 69 dB for single IQ lines. Why the compound IQ
   figure is lower has not been looked into.
 - `cmp_k16_iq_full` (K = 16, IQ at decimation 1, 16,383 samples, four
-  beams, full build) runs in `make test-long`, outside CI, because it
-  simulates about 3 million cycles of the full build: at about 1,300 cycles
-  per second it takes some 40 minutes without coverage, far more than the
-  1,800 s that `make test` gives a test and most of a CI run with coverage.
-  The same rate and group size are checked in CI by `cmp_unit` in the full
-  configuration, without the rest of the receive path.
+  beams, full build) passes, but runs in `make test-long`, outside CI,
+  because of its CPU time. Each of its 16 firings needs a PRI of at least
+  L + count + 160 = 16,748 frames (16,896 as the case rounds it), so the run
+  takes 2,733,521 cycles, of which 27,637 are the table fetch and validation
+  and 22,200 the rounding. The one whole run took 37.7 CPU minutes of
+  simulation (1,210 cycles per second, on the shared machine) and 3.6 CPU
+  minutes of line check, far more than a CI run can give one test. The
+  testbench build of that run compiled a file of the full build's delay
+  datapath without optimization. Compiled as the rest, the same case ran at
+  1,386 instead of 1,028 cycles per second in two 120,000-cycle runs side by
+  side, 1.35 times the rate, which would still leave about 28 CPU minutes of
+  simulation. The same rate and group size
+  are checked in CI by `cmp_unit` in the full configuration, without the
+  rest of the receive path.
 - The validator with the compounding checks was synthesized and timed alone
   (`make synth SYNTH_TOP=szb_valid`, 35 min on the shared machine): 241,300
   cells and 28,064 flops, worst setup slack +571.2 ps at the slow corner
