@@ -9,169 +9,31 @@ module tb_seq_commit;
   localparam int unsigned Slots = SlotsPerFrame;
   localparam int unsigned CheckCycles = 12;
   localparam int unsigned MaxEntries = 8;
+  localparam int unsigned ListLatency = 2;
 
+  localparam string UnitName = "seq_commit";
+  localparam int UnitErrorsShown = 50;
+  `include "szb_unit_check.svh"
   `include "tb_unit_common.svh"
 
   logic rst_n;
-  logic push;
-  logic group;
   logic run_req;
   logic stop_req;
+  logic tx_fault;
   szb_safe_limits_t limits;
-
-  // Commit logic outputs
-  logic full;
-  logic busy;
-  logic waiting;
-  logic swap_req;
-  logic swap_pending;
-  logic active_bank;
-  logic bank_valid;
-  logic holdoff;
-  logic [12:0] list_length;
-  szb_fetch_req_t fetch_req;
-  logic fetch_beat_ready;
-  logic image_req;
-  logic image_we;
-  logic [$clog2(Cfg.ImageWords)-1:0] image_addr;
-  logic [31:0] image_wdata;
-  logic list_req;
-  logic list_we;
-  logic [$clog2(Cfg.ListDepth)-1:0] list_index;
-  logic [63:0] list_wdata;
-  logic valid_start;
-  logic validating;
-  logic valid_group_swap;
-  logic valid_done;
-  logic [7:0] result_tag;
-  logic [4:0] result_code;
-  logic result_valid;
-  logic [7:0] result_count;
-  logic done;
-  logic fail;
-  logic probe_change;
-
-  // Sequencer outputs
-  szb_time_t now;
-  szb_list_req_t list_rd_req;
-  szb_list_rsp_t list_rd_rsp;
   logic swap_ack;
-  szb_firing_t firing;
-  logic boundary;
+  logic seq_boundary;
   logic seq_idle;
-  logic running;
-  logic [31:0] firing_count;
-  logic [1:0] tx_flags;
   logic group_open;
-  logic group_cut;
 
-  // Lists of both banks
-  logic [63:0] list_model[2][MaxEntries];
-  int unsigned length_model[2];
+  `include "tb_commit_setup.svh"
+  `include "tb_seq_setup.svh"
 
-  szb_cfg_commit #(
-      .Cfg(Cfg)
-  ) u_commit (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .push_i            (push),
-      .fetch_image_i     (1'b0),
-      .fetch_list_i      (1'b0),
-      .group_i           (group),
-      .tag_i             (8'h5C),
-      .image_addr_i      ('0),
-      .image_words_i     ('0),
-      .list_addr_i       ('0),
-      .list_entries_i    ('0),
-      .full_o            (full),
-      .busy_o            (busy),
-      .waiting_o         (waiting),
-      .probe_id_i        (8'h5A),
-      .run_req_i         (run_req),
-      .seq_idle_i        (seq_idle),
-      .swap_ack_i        (swap_ack),
-      .boundary_i        (boundary),
-      .group_open_i      (group_open),
-      .loader_busy_i     (1'b0),
-      .swap_req_o        (swap_req),
-      .swap_pending_o    (swap_pending),
-      .active_bank_o     (active_bank),
-      .bank_valid_o      (bank_valid),
-      .holdoff_o         (holdoff),
-      .list_length_o     (list_length),
-      .fetch_req_o       (fetch_req),
-      .fetch_ack_i       (1'b0),
-      .fetch_beat_valid_i(1'b0),
-      .fetch_beat_data_i ('0),
-      .fetch_beat_ready_o(fetch_beat_ready),
-      .fetch_done_i      (1'b0),
-      .fetch_error_i     (1'b0),
-      .image_req_o       (image_req),
-      .image_we_o        (image_we),
-      .image_addr_o      (image_addr),
-      .image_wdata_o     (image_wdata),
-      .length_i          (13'(length_model[!active_bank])),
-      .list_req_o        (list_req),
-      .list_we_o         (list_we),
-      .list_index_o      (list_index),
-      .list_wdata_o      (list_wdata),
-      .valid_start_o     (valid_start),
-      .validating_o      (validating),
-      .valid_group_swap_o(valid_group_swap),
-      .valid_done_i      (valid_done),
-      .valid_code_i      (ValPass),
-      .result_tag_o      (result_tag),
-      .result_code_o     (result_code),
-      .result_valid_o    (result_valid),
-      .result_count_o    (result_count),
-      .done_o            (done),
-      .fail_o            (fail),
-      .probe_change_o    (probe_change)
-  );
-
-  szb_seq #(
-      .Cfg(Cfg)
-  ) u_seq (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .time_o        (now),
-      .run_req_i     (run_req),
-      .stop_req_i    (stop_req),
-      .holdoff_i     (holdoff),
-      .tx_fault_i    (1'b0),
-      .safe_limits_i (limits),
-      .bank_valid_i  (bank_valid),
-      .active_bank_i (active_bank),
-      .list_length_i (list_length),
-      .list_rd_req_o (list_rd_req),
-      .list_rd_rsp_i (list_rd_rsp),
-      .swap_req_i    (swap_req),
-      .swap_ack_o    (swap_ack),
-      .firing_o      (firing),
-      .boundary_o    (boundary),
-      .seq_idle_o    (seq_idle),
-      .running_o     (running),
-      .firing_count_o(firing_count),
-      .tx_flags_o    (tx_flags),
-      .group_open_o  (group_open),
-      .group_cut_o   (group_cut)
-  );
-
-  // Answer list reads two cycles later from the active bank
-  logic [ 1:0] read_pipe;
-  logic [11:0] read_index;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_pipe   <= '0;
-      list_rd_rsp <= '0;
-    end else begin
-      read_pipe <= {read_pipe[0], list_rd_req.valid};
-      read_index <= list_rd_req.index;
-      list_rd_rsp.valid <= read_pipe[0];
-      list_rd_rsp.entry <= list_model[active_bank][read_index];
-    end
-  end
+  assign commit_tag = 8'h5C;
+  assign commit_length = 13'(length_model[!active_bank]);
+  assign loader_busy = 1'b0;
+  assign valid_code = ValPass;
+  assign tx_fault = 1'b0;
 
   // Pass every validation after a fixed time
   int unsigned starts;
@@ -209,7 +71,7 @@ module tb_seq_commit;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (boundary) begin
+      if (seq_boundary) begin
         boundary_frames.push_back(frame_model);
         swap_at_boundary.push_back(swap_ack);
       end
@@ -417,7 +279,7 @@ module tb_seq_commit;
     wait_swap(result_before);
     check(idle_swaps == 2 && seq_idle, "GROUP swap at once while idle");
 
-    finish_test("seq_commit");
+    check_verdict(checks_made);
   end
 
 endmodule

@@ -159,38 +159,38 @@ run, and `.ci/run` has not been seen to pass on this version.
 | published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
 | 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
 | host write stall for a whole frame | every line written whole or counted as dropped, no receive sample lost, recovery when the host resumes | a 128-line frame stalled for 330,240 cycles (129 PRIs): 250 lines dropped whole and counted as DROP_OVERFLOW, published and dropped lines equal to the firings, 0 lane errors, and the line target of 40 published lines reached after the stall, every line bit-exact | `make test` (`top_host_stall_full_frame`) |
-| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.8 to 68.8 dB at the top, apart from `iq_saturation`, which clips on purpose (6.8 dB) | `make test` (`iqd_unit`, `top_iq_*`) |
+| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.8 to 68.8 dB at the top, apart from `iq_saturation`, which clips on purpose (6.8 dB); 61.0 dB for the compound lines of three diverging waves, and 53.5 dB against the float64 demodulation of the float64 compounded delay-and-sum | `make test` (`iqd_unit`, `top_iq_*`, `top_cmp_diverging_phased_full`) |
 | commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 16 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
 | violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
-| compounded lines against the fixed-point model | bit-exact | every published line of the 11 reduced compounding cases (plane and diverging waves, K from 2 to 8, RF and IQ, all swap modes, cuts, stall and reset) and of `cmp_plane_linear_full` and `cmp_diverging_phased_full` (three diverging waves, IQ at decimation 4 over 13,312 samples, full build); the 4 lines of the K = 16 group of `cmp_k16_iq_full` | `make test` (`top_cmp_*`); `make test-long` (`top_cmp_k16_iq_full`) |
+| compounded lines against the fixed-point model | bit-exact | every published line of the 11 reduced compounding cases (plane and diverging waves, K from 2 to 8, RF and IQ, all swap modes, cuts, stall and reset) and of `cmp_plane_linear_full`, `cmp_diverging_phased_full` (three diverging waves, IQ at decimation 4 over 13,312 samples, full build) and `cmp_diverging_phased_rf_full` (the same waves in RF, four beams); the 4 lines of the K = 16 group of `cmp_k16_iq_full` | `make test` (`top_cmp_*`); `make test-long` (`top_cmp_k16_iq_full`) |
 | RF error of plane-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 52.3 dB (5 plane waves, 128-element linear array, 4 beams, 61 effective channels) | `make test` (`top_cmp_plane_linear_full`) |
+| RF error of diverging-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 52.1 dB at f_s/4 (3 virtual sources 15 mm behind the 64-element phased array, 4 beams steered from -40 to 30 degrees, 63.8 effective channels) | `make test` (`top_cmp_diverging_phased_rf_full`) |
 | compounding at full rate | 4 beams of IQ at decimation 1, 16,383 samples, K = 16, no lost sample | at the top level (`cmp_k16_iq_full`, full build): 16 plane-wave firings, the 4 compound lines of 16,383 IQ samples each published and bit-exact, DROP_COMPOUND 0, every other drop counter 0, 0 lane errors, in 2,733,521 cycles (37.7 CPU min of simulation, 3.6 CPU min of line check at 2.7 GB); in the unit test (full configuration) every sample of the 4 x 16,383-sample group compounded and emitted with the fixed 7-cycle latency | `make test-long` (`top_cmp_k16_iq_full`); `make test` (`cmp_unit`) |
 | compound commit and cuts | first boundary, zero mixed-bank lines, no skipped firing; in GROUP mode the first boundary with no open group | `cmp_commit_cut`: swap at the first boundary, the open group cut and counted once per beam (2); `cmp_commit_group`: swap after 3 boundaries with a group open, no cut; `cmp_commit_repeat`: 3 GROUP swaps, 20 lines, no cut; `cmp_swap_to_singles`: cut counted at the swap; 0 mixed-bank lines and 0 skipped firings in all | `make test` (`check_commit`, `top_cmp_*`) |
 | compound line whole or counted | every group published whole or counted once per beam | STOP, fault and probe change mid-group each counted once with the next group whole; `cmp_host_stall`: 10 lines published and 6 dropped whole and counted | `make test` (`top_cmp_stop_run`, `top_cmp_fault_run`, `top_cmp_probe_run`, `top_cmp_host_stall`) |
 | full bank and list validation | 65,536 cycles | 62,500 cycles worst case (full build, `pass_compound_worst_case` and `pass_worst_case`) | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
-| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 8 proof rows killed by a trace from reset; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `dv/mutants/mutants.rst` |
+| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset (rows 47 and 76 to 78 run again after the `line_bank` invariants were added, 154 s); row 79, written for the demodulator's numbering check, killed by `iqd_unit`; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `scripts/mutants.py run --id 47 --id 76 --id 77 --id 78 --jobs 1`, `scripts/mutants.py run --id 79 --jobs 1`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below); measured before the limits register and the unit port budgets, not run again since | `make synth`, `syn/time_unit.sh` |
 | reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of 59ce6f0 one coarse-delay element routed (+312.3 / +772.3 ps setup, +15.8 / +15.9 ps hold, 0 DRC), the other unchanged units still being laid out; `szb_seq` and `szb_sum` routed from earlier netlists with the earlier constraints, no negative slack, 0 DRC violations (layout table below) | `make pnr` |
 
 The six properties are proved by `make formal` at small sizes, each also
-written as concurrent SVA that runs in every simulation. The times were taken
-from `make formal JOBS=2` in the two-core run of `.ci/run` above (73 s for all
-twelve tasks, proofs and covers). The `line_bank` and `line_whole` rows, which
-now include `szb_cmp`, were timed with `python3 scripts/formal.py line_bank
-line_whole --jobs 2` on the shared machine at a load of about 21 on eight
-cores, not in CI, and their cover tasks took 26.1 s, 21.0 s and 50.7 s, and
-42.6 s and 187.7 s.
+written as concurrent SVA that runs in every simulation. The times are those
+of `make formal JOBS=2` pinned to two cores with `taskset`, on the shared
+eight-core machine at a load of about 23, not in CI: 4 min 36 s for all 17
+tasks, proofs and covers. The cover tasks took 14.6 s (`bank_swap`), 110.0 s,
+9.7 s and 20.3 s (`line_bank`), 16.4 s and 103.3 s (`line_whole`), 13.4 s
+(`pulser_clamp`) and 22.4 s (`ring_read`).
 
 | property | task | harness | method and depth | time |
 |---|---|---|---|---|
-| a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 2.4 s |
-| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | bounded, 40 cycles (an RF line; IQ lines lie beyond the bound), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 58.3 s, 28.2 s and 54.9 s (shared machine) |
-| no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 9.7 s |
-| burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 1.5 s |
-| a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 21.6 s |
-| every line is written whole or counted as dropped | `line_whole` | `szb_cmp` (two beams, two accumulator entries), then `szb_dma` (one beam, 2-beat buffer, two descriptors) | unbounded for `szb_cmp` (abc pdr; a compound line and a cut group's count reached), and 21 cycles for `szb_dma` (the smallest bound that reaches a drop of every cause; first publication at 19, overflow at 20) | 22.5 s and 168.4 s (shared machine) |
+| a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 6.6 s |
+| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | unbounded for `szb_sum` with `szb_iqd` (k-induction, depth 14, three auxiliary invariants; an RF line and the first and last sample of a two-sample IQ line reached in cycles 190 to 199), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 58.3 s, 14.5 s and 23.9 s |
+| no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 15.4 s |
+| burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 3.3 s |
+| a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 35.2 s |
+| every line is written whole or counted as dropped | `line_whole` | `szb_cmp` (two beams, two accumulator entries), then `szb_dma` (one beam, 2-beat buffer, two descriptors) | unbounded for `szb_cmp` (abc pdr; a compound line and a cut group's count reached), and 21 cycles for `szb_dma` (the smallest bound that reaches a drop of every cause; first publication at 19, overflow at 20) | 8.5 s and 67.0 s |
 
 The constraints in `syn/constraint.sdc` give the ports of the block an input
 and output delay of 700 ps (maximum) and 50 ps (minimum). A port between two
@@ -340,11 +340,17 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
 
 ## Known issues
 
-- The 48 dB RF figure of diverging-wave compounding is not measured:
-  `cmp_diverging_phased_full` publishes IQ lines only, which are bit-exact,
-  and its IQ error against the float64 demodulation of the model's RF reads
-  30.7 dB, against 58 to 69 dB for single IQ lines. Why the compound IQ
-  figure is lower has not been looked into.
+- In `cmp_diverging_phased_rf_full` the echoes of the testbench reach the
+  lines about 4.9 samples later than the receive delays expect, so the lines
+  focus slightly off their targets: the envelope peak of each on-axis target
+  sits 4.75 to 5.09 samples deeper than its round trip. The focused cases
+  have not been measured for this. The AFE model times the echoes of a wave
+  from the first pulse of the transmit and adds `t_w`, which the cases count
+  from `T_k` with `TxLatency` already in it (0.8 samples). The rest lies
+  between the time at which the AFE model takes a sample and the index that
+  the block gives it (AFE sample 0 has index 4), which a host would fold into
+  `t_w` or `t0`. The float64 delay-and-sum takes the same echoes and the same
+  delays, so the RF figures still compare like with like.
 - `cmp_k16_iq_full` (K = 16, IQ at decimation 1, 16,383 samples, four
   beams, full build) passes, but runs in `make test-long`, outside CI,
   because of its CPU time. Each of its 16 firings needs a PRI of at least
@@ -357,9 +363,8 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
   datapath without optimization. Compiled as the rest, the same case ran at
   1,386 instead of 1,028 cycles per second in two 120,000-cycle runs side by
   side, 1.35 times the rate, which would still leave about 28 CPU minutes of
-  simulation. The same rate and group size
-  are checked in CI by `cmp_unit` in the full configuration, without the
-  rest of the receive path.
+  simulation. The same rate and group size are checked in CI by `cmp_unit`
+  in the full configuration, without the rest of the receive path.
 - The validator with the compounding checks was synthesized and timed alone
   (`make synth SYNTH_TOP=szb_valid`, 35 min on the shared machine): 241,300
   cells and 28,064 flops, worst setup slack +571.2 ps at the slow corner
@@ -407,11 +412,20 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
   first firings after a swap, the list alone cannot tell which of them
   swapped, so `check_commit` takes the one whose boundary holds the swap seen
   at `STATUS`, and still checks that it is the first boundary after the pass.
-- The `szb_sum` and `szb_iqd` part of `line_bank` and the `szb_dma` parts of
-  both proofs are bounded at small sizes (40, 20 and 21 cycles). IQ lines
-  through the demodulator, several beams in the DMA, long lines, drain, halt
-  and restart are covered by simulation only. The `szb_cmp` parts are
-  unbounded.
+- The `szb_dma` parts of `line_bank` and `line_whole` are bounded at small
+  sizes (20 and 21 cycles). Several beams in the DMA, long lines, drain, halt
+  and restart are covered by simulation only. abc pdr was tried on both
+  tasks in place of the bound and stopped after 15 minutes each on the shared
+  machine, with 1 of the 2 assertions of the `line_bank` task and 3 of the 20
+  of the `line_whole` task proved. An induction proof would need invariants
+  of the descriptor ring, the line records and the AXI writer, which have not
+  been written. The `szb_sum` and `szb_iqd` part of `line_bank` and the
+  `szb_cmp` parts are unbounded.
+- The cover task of the `szb_sum` and `szb_iqd` part of `line_bank` looks
+  for its covers only in cycles 190 to 199, because a step without a trace
+  costs the solver minutes at that depth. It shows that the harness admits an
+  IQ line of two samples. That its last sample cannot come before cycle 186
+  was found once by a cover run from cycle 185, which CI does not repeat.
 - With a plane or diverging wave, the delay of a tap outside the aperture
   can fall with depth (on the side away from the steering of a steered beam,
   up to 90/256 sample per depth in the profiles of `dgen_unit`). The coarse
@@ -429,9 +443,6 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
 - The validator has its own pipelined square root (`szb_valid_sqrt`, with a
   tag and a busy output) beside `szb_sqrt` of the delay generator. One
   primitive in `rtl/prim` would serve both.
-- `tb_seq_commit` repeats about 25 lines of the set-up of `tb_cfg_commit`,
-  and the unit testbenches of `szb_dgen`, `szb_valid` and `szb_dma` keep
-  their own check and verdict tasks instead of `dv/unit/szb_unit_check.svh`.
 - Each compound accumulator word has 40 bits and the widest one-port macro
   has 39, so the RAM wrapper spends two `fakeram7_2048x39` columns per word:
   64 macros in the full build and 8 in the reduced build, about half of whose
