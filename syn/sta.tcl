@@ -1,7 +1,20 @@
 # Szolnok-BF timing of the synthesized netlist at the slow corner
 
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+# Read the netlist alone when one is given, with the slow corner libraries and
+# without the layout views or a design database, because the stitched full
+# top does not fit in memory through the flow's database. Otherwise load the
+# flow's synthesized design.
+if { [info exists ::env(SZB_STA_NETLIST)] } {
+  foreach lib $::env(SZB_STA_LIBS) {
+    read_liberty $lib
+  }
+  read_verilog $::env(SZB_STA_NETLIST)
+  link_design $::env(DESIGN_NAME)
+  read_sdc $::env(SZB_STA_SDC)
+} else {
+  source $::env(SCRIPTS_DIR)/load.tcl
+  load_design 1_synth.odb 1_synth.sdc
+}
 
 # Time data pins only. The reset net is unbuffered until placement, so its
 # recovery and removal checks are left to the placed design.

@@ -135,11 +135,6 @@ if [ -n "$units" ]; then
   stats+=(--stat "$(stat_of "$work/glue")")
   echo "[synth] stitching ${#netlists[@]} netlists under $top"
   python3 "$root/syn/stitch.py" --out "$work/stitched.v" "${netlists[@]}"
-  if ! flow "$top" "$work" SYNTH_NETLIST_FILES="$work/stitched.v" synth > "$work/synth.log" 2>&1; then
-    tail -20 "$work/synth.log"
-    echo "[synth] FAIL: stitching of $top"
-    exit 1
-  fi
 else
   # Synthesize
   echo "[synth] synthesizing $top in $work (log synth.log)"
@@ -152,12 +147,30 @@ else
 fi
 echo "[synth] synthesis done in $(($(date +%s) - start)) s"
 
-# Time at the slow corner
+# Time at the slow corner. OpenSTA reads the stitched netlist alone, without
+# the layout views and the design database that the flow builds, so that the
+# whole top fits in the memory share of the run.
 echo "[synth] timing $top at the slow corner (log sta.log)"
 export SZB_STA_DIR="$work/sta"
 rm -rf "$SZB_STA_DIR"
 mkdir -p "$SZB_STA_DIR"
-if ! flow "$top" "$work" run RUN_SCRIPT="$root/syn/sta.tcl" > "$work/sta.log" 2>&1; then
+if [ -n "$units" ]; then
+  libs=$(flow "$top" "$work" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p') || libs=""
+  if [ -z "$libs" ]; then
+    echo "[synth] FAIL: no slow corner libraries from the flow"
+    exit 1
+  fi
+  run_sta() {
+    DESIGN_NAME=$top SZB_STA_NETLIST="$work/stitched.v" SZB_STA_LIBS="$libs" \
+      SZB_STA_SDC="$root/syn/constraint.sdc" timeout "$timeout_s" \
+      sta -no_init -no_splash -threads "$cores" -exit "$root/syn/sta.tcl"
+  }
+else
+  run_sta() {
+    flow "$top" "$work" run RUN_SCRIPT="$root/syn/sta.tcl"
+  }
+fi
+if ! run_sta > "$work/sta.log" 2>&1 || ! grep -q '^\[sta\] done' "$work/sta.log"; then
   tail -20 "$work/sta.log"
   echo "[synth] FAIL: timing of $top"
   exit 1

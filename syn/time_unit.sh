@@ -31,18 +31,22 @@ for part in $parts; do
 done
 python3 "$root/syn/stitch.py" --out "$work/unit.v" "${netlists[@]}"
 
-# Time it alone, with the input and output delays of the constraints
+# Time it alone, with the input and output delays of the constraints, in
+# OpenSTA from the netlist as for the whole top
 echo "[synth] timing $unit alone (log $work/sta.log)"
 export SZB_STA_DIR="$work/sta"
 mkdir -p "$SZB_STA_DIR"
-flow() {
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" DESIGN_NAME="$unit" WORK_HOME="$work" \
-    SYNTH_NETLIST_FILES="$work/unit.v" NUM_CORES=1 "$@"
-}
+libs=$(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" DESIGN_NAME="$unit" WORK_HOME="$work" \
+  print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p') || libs=""
+if [ -z "$libs" ]; then
+  echo "[synth] FAIL: no slow corner libraries from the flow"
+  exit 1
+fi
 start=$(date +%s)
-if ! flow synth > "$work/synth.log" 2>&1 || ! flow run RUN_SCRIPT="$root/syn/sta.tcl" \
-    > "$work/sta.log" 2>&1; then
-  tail -20 "$work/sta.log" "$work/synth.log" 2>/dev/null
+if ! DESIGN_NAME=$unit SZB_STA_NETLIST="$work/unit.v" SZB_STA_LIBS="$libs" \
+    SZB_STA_SDC="$root/syn/constraint.sdc" \
+    sta -no_init -no_splash -exit "$root/syn/sta.tcl" > "$work/sta.log" 2>&1; then
+  tail -20 "$work/sta.log"
   echo "[synth] FAIL: timing of $unit"
   exit 1
 fi
