@@ -213,31 +213,39 @@ pulser outputs of `szb_safe`) keeps 700 and 50 ps. The block registers
 `safe_limits_i` once, so no safety check starts at a block port.
 
 Synthesis at the full configuration, timed on data pins only because resets
-are unbuffered before placement. The figures below were measured on the RTL
-before the limits register, with the 700 ps delays on every unit port, and
-`make synth` has not been run again since. The units were synthesized one by one and
-stitched into one netlist under `szb_top`, which OpenSTA timed whole within a
-16 GB memory limit. The last run took the netlists of the units whose RTL had
-not changed from the run before, and synthesized the coarse delay (after its
-control copies), the sequencer, the DMA and the configuration unit again
-(19 min of synthesis and stitching, 10 min of timing). The unit rows give
-each unit timed alone, from the same netlists.
+are unbuffered before placement. `make synth` synthesizes the units one by one,
+maps the repeated coarse delay element, fine delay interpolator and slice
+once, stitches the netlists into one netlist under `szb_top` and times it
+whole at the slow corner. OpenSTA reads the stitched netlist with the
+slow-corner libraries only, without the layout views and design database of
+the flow, which needed up to 16 GB for the stitched top. Each unit is
+then timed alone from the same netlists by `syn/time_unit.sh`, with the
+constraints on its own ports.
 
-| unit | cells | flops | macros | worst setup slack |
-|---|---|---|---|---|
-| `szb_top` (stitched) | 3,537,921 | 360,297 | 552 | +43.0 ps |
-| `szb_seq` | 1,689 | 247 | 0 | +837.2 ps |
-| `szb_sum` | 31,246 | 3,066 | 0 | +872.5 ps |
-| `szb_rxin` | 272,569 | 38,466 | 0 | +509 ps |
-| `szb_dma` | 52,586 | 8,790 | 16 | +708.3 ps |
-| `szb_cfg` with `szb_valid` | 106,497 | 10,404 | 24 | +455.4 ps |
-| `szb_txbf` | 109,240 | 11,269 | 0 | +596 ps |
-| `szb_iqd` | 92,781 | 8,129 | 0 | +539 ps |
-| `szb_safe` | 44,118 | 5,952 | 0 | +43.0 ps |
-| `szb_dgen` | 557,112 | 97,967 | 0 | +490.8 ps |
-| `szb_fdly` | 1,144,410 | 63,402 | 0 | +889.2 ps |
-| `szb_cdly` | 1,157,717 | 115,574 | 512 | +838.6 ps |
-| `szb_cmp` | 14,912 | 3,464 | 64 | +1,359.8 ps |
+The rows marked 35671fc are from `make synth` on the RTL of 35671fc (this
+release with compounding) and the current `syn/constraint.sdc`, with its half
+period budgets on the ports between units. The other rows are from earlier
+runs with 700 ps on every unit port: `szb_dgen` and `szb_cmp` on the RTL
+with compounding, the rest on the RTL before compounding and the limits
+register.
+
+| unit | RTL | cells | flops | macros | worst setup slack | worst path |
+|---|---|---|---|---|---|---|
+| `szb_top` (stitched) | before compounding | 3,537,921 | 360,297 | 552 | +43.0 ps | limits port into the block threshold of the safety limiter |
+| `szb_seq` | before compounding | 1,689 | 247 | 0 | +837.2 ps | not recorded |
+| `szb_sum` | before compounding | 31,246 | 3,066 | 0 | +872.5 ps | not recorded |
+| `szb_rxin` | before compounding | 272,569 | 38,466 | 0 | +509 ps | not recorded |
+| `szb_dma` | before compounding | 52,586 | 8,790 | 16 | +708.3 ps | not recorded |
+| `szb_cfg` with `szb_valid` | before compounding | 106,497 | 10,404 | 24 | +455.4 ps | not recorded |
+| `szb_txbf` | before compounding | 109,240 | 11,269 | 0 | +596 ps | not recorded |
+| `szb_iqd` | before compounding | 92,781 | 8,129 | 0 | +539 ps | not recorded |
+| `szb_safe` | before compounding | 44,118 | 5,952 | 0 | +43.0 ps | limits port into the block threshold |
+| `szb_dgen` | compounding | 557,112 | 97,967 | 0 | +490.8 ps | reciprocal scale into the high products of the exact delay |
+| `szb_fdly` | before compounding | 1,144,410 | 63,402 | 0 | +889.2 ps | tap multiplier of the interpolator |
+| `szb_cdly` | 35671fc | 1,157,717 | 115,574 | 512 | +363.6 ps | `dly_line_i[1]` (line record) through the position compare into `control_q[105]` (one of the 32 control copies, 32 loads) |
+| `szb_cmp` | compounding | 14,912 | 3,464 | 64 | +1,359.8 ps | `sum_q` through the address choice into the accumulator macros |
+
+The `szb_cdly` row took 56 min of timing alone on the shared machine (3.7 GB).
 
 The `szb_cmp` and `szb_dgen` rows come from the RTL with compounding, each
 unit synthesized and timed alone at full size (`make synth SYNTH_TOP=szb_cmp`,
