@@ -234,7 +234,7 @@ register.
 | `szb_top` (stitched) | before compounding | 3,537,921 | 360,297 | 552 | +43.0 ps | limits port into the block threshold of the safety limiter |
 | `szb_seq` | before compounding | 1,689 | 247 | 0 | +837.2 ps | not recorded |
 | `szb_sum` | before compounding | 31,246 | 3,066 | 0 | +872.5 ps | not recorded |
-| `szb_rxin` | before compounding | 272,569 | 38,466 | 0 | +509 ps | not recorded |
+| `szb_rxin` | 35671fc | 272,569 | 38,466 | 0 | +34.0 ps | `time_i[33]` (time base) through an inverter with 114 loads into the lane FIFO of lane 0 (`mem_q[3][100]`) |
 | `szb_dma` | before compounding | 52,586 | 8,790 | 16 | +708.3 ps | not recorded |
 | `szb_cfg` with `szb_valid` | before compounding | 106,497 | 10,404 | 24 | +455.4 ps | not recorded |
 | `szb_txbf` | before compounding | 109,240 | 11,269 | 0 | +596 ps | not recorded |
