@@ -237,7 +237,7 @@ register.
 | `szb_rxin` | 35671fc | 272,569 | 38,466 | 0 | +34.0 ps | `time_i[33]` (time base) through an inverter with 114 loads into the lane FIFO of lane 0 (`mem_q[3][100]`) |
 | `szb_dma` | before compounding | 52,586 | 8,790 | 16 | +708.3 ps | not recorded |
 | `szb_cfg` with `szb_valid` | before compounding | 106,497 | 10,404 | 24 | +455.4 ps | not recorded |
-| `szb_txbf` | before compounding | 109,240 | 11,269 | 0 | +596 ps | not recorded |
+| `szb_txbf` | 35671fc | 109,240 | 11,269 | 0 | +63.5 ps | `wait_q[7]` of group 5 through the OR of the 16 groups into `hv_o[0]`, which has 700 ps of the period (1,650 ps output delay) |
 | `szb_iqd` | before compounding | 92,781 | 8,129 | 0 | +539 ps | not recorded |
 | `szb_safe` | before compounding | 44,118 | 5,952 | 0 | +43.0 ps | limits port into the block threshold |
 | `szb_dgen` | compounding | 557,112 | 97,967 | 0 | +490.8 ps | reciprocal scale into the high products of the exact delay |
