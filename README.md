@@ -235,7 +235,7 @@ register.
 | `szb_seq` | before compounding | 1,689 | 247 | 0 | +837.2 ps | not recorded |
 | `szb_sum` | before compounding | 31,246 | 3,066 | 0 | +872.5 ps | not recorded |
 | `szb_rxin` | 35671fc | 272,569 | 38,466 | 0 | +34.0 ps | `time_i[33]` (time base) through an inverter with 114 loads into the lane FIFO of lane 0 (`mem_q[3][100]`) |
-| `szb_dma` | before compounding | 52,586 | 8,790 | 16 | +708.3 ps | not recorded |
+| `szb_dma` | 35671fc | 53,620 | 8,922 | 16 | -141.9 ps (total -249.7 ps), fails | `fetch_req_i[57]` into `fetch_ack_o` (port to port, see below) |
 | `szb_cfg` with `szb_valid` | 35671fc | 248,440 | 29,178 | 24 | -248.7 ps (total -513.6 ps), fails | `tx_fault_i` through the write refusal of the registers into `tx_clear_o` and `tx_kick_o` (port to port, see below) |
 | `szb_txbf` | 35671fc | 109,240 | 11,269 | 0 | +63.5 ps | `wait_q[7]` of group 5 through the OR of the 16 groups into `hv_o[0]`, which has 700 ps of the period (1,650 ps output delay) |
 | `szb_iqd` | before compounding | 92,781 | 8,129 | 0 | +539 ps | not recorded |
