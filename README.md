@@ -258,17 +258,30 @@ delay (+490.8 ps). The 64 macros of
 stage (`sum_q`) through the choice between write and read address into the
 address pins of the 16 macros of one accumulator (940.2 ps of 2,300 ps).
 
-The stitched top meets 425 MHz before placement. Its ten worst paths all
-start at the limits port of the safety limiter, which carries the 700 ps
-input delay of the constraints, and end in the limiter's block threshold,
-history sum and burst counters (+43.0 to +70.5 ps).
+The stitched top of the RTL before compounding met 425 MHz before placement.
+Its ten worst paths all started at the limits port of the safety limiter,
+which then carried the 700 ps input delay of the constraints, and ended in
+the limiter's block threshold, history sum and burst counters (+43.0 to
++70.5 ps).
+
+The configuration unit and the DMA miss 425 MHz when timed alone, on paths
+that run through gates only from an input port to an output port. Under the
+composed budgets such a path has no time at all, because the 1,175 ps input
+delay and the 1,175 ps output delay fill the period, so it fails by the delay
+of its own gates. In the configuration unit `tx_fault_i` refuses a write
+(`run_refused`), which gates `tx_kick_o` and `tx_clear_o` (-248.7 ps), and
+`group_open_i` holds `swap_req_o` (-16.3 ps). In the DMA the fetch request
+valid drives `fetch_ack_o` (-141.9 ps) and the sum of the compound drop inputs drives
+`line_drop_o` (-107.8 ps). Whether these paths meet in the stitched top,
+where they start and end at registers of the neighbouring units, has not been
+timed.
 
 The coarse delay registers a copy of every control that enters its elements
 for each group of four elements (32 copies), decoded one cycle ahead from the
 time base and the record, so that no control net reaches more than four
 elements. The largest control fanout left is 113 loads, on one copy. Timed
-alone, its worst path runs from the record input into the copies (+838.6
-ps). Before
+alone with 1,175 ps on its inputs, its worst path runs from the record input
+into the copies (+363.6 ps). Before
 the copies, the stitched top missed 425 MHz by 20,214 ps and the coarse delay
 alone by 18,057.5 ps, on two nets that fanned out into all 128 elements
 (2,818 and 1,664 loads). The copies cost 4,237 flops.
