@@ -230,31 +230,39 @@ pulser outputs of `szb_safe`) keeps 700 and 50 ps. The block registers
 `safe_limits_i` once, so no safety check starts at a block port.
 
 Synthesis at the full configuration, timed on data pins only because resets
-are unbuffered before placement. The figures below were measured on the RTL
-before the limits register, with the 700 ps delays on every unit port, and
-`make synth` has not been run again since. The units were synthesized one by one and
-stitched into one netlist under `szb_top`, which OpenSTA timed whole within a
-16 GB memory limit. The last run took the netlists of the units whose RTL had
-not changed from the run before, and synthesized the coarse delay (after its
-control copies), the sequencer, the DMA and the configuration unit again
-(19 min of synthesis and stitching, 10 min of timing). The unit rows give
-each unit timed alone, from the same netlists.
+are unbuffered before placement. `make synth` synthesizes the units one by one,
+maps the repeated coarse delay element, fine delay interpolator and slice
+once, stitches the netlists into one netlist under `szb_top` and times it
+whole at the slow corner. OpenSTA reads the stitched netlist with the
+slow-corner libraries only, without the layout views and design database of
+the flow, which needed up to 16 GB for the stitched top. Each unit is
+then timed alone from the same netlists by `syn/time_unit.sh`, with the
+constraints on its own ports.
 
-| unit | cells | flops | macros | worst setup slack |
-|---|---|---|---|---|
-| `szb_top` (stitched) | 3,537,921 | 360,297 | 552 | +43.0 ps |
-| `szb_seq` | 1,689 | 247 | 0 | +837.2 ps |
-| `szb_sum` | 31,246 | 3,066 | 0 | +872.5 ps |
-| `szb_rxin` | 272,569 | 38,466 | 0 | +509 ps |
-| `szb_dma` | 52,586 | 8,790 | 16 | +708.3 ps |
-| `szb_cfg` with `szb_valid` | 106,497 | 10,404 | 24 | +455.4 ps |
-| `szb_txbf` | 109,240 | 11,269 | 0 | +596 ps |
-| `szb_iqd` | 92,781 | 8,129 | 0 | +539 ps |
-| `szb_safe` | 44,118 | 5,952 | 0 | +43.0 ps |
-| `szb_dgen` | 557,112 | 97,967 | 0 | +490.8 ps |
-| `szb_fdly` | 1,144,410 | 63,402 | 0 | +889.2 ps |
-| `szb_cdly` | 1,157,717 | 115,574 | 512 | +838.6 ps |
-| `szb_cmp` | 14,912 | 3,464 | 64 | +1,359.8 ps |
+The rows marked 35671fc are from `make synth` on the RTL of 35671fc (this
+release with compounding) and the current `syn/constraint.sdc`, with its half
+period budgets on the ports between units. The other rows are from earlier
+runs with 700 ps on every unit port: `szb_dgen` and `szb_cmp` on the RTL
+with compounding, the rest on the RTL before compounding and the limits
+register.
+
+| unit | RTL | cells | flops | macros | worst setup slack | worst path |
+|---|---|---|---|---|---|---|
+| `szb_top` (stitched) | before compounding | 3,537,921 | 360,297 | 552 | +43.0 ps | limits port into the block threshold of the safety limiter |
+| `szb_seq` | before compounding | 1,689 | 247 | 0 | +837.2 ps | not recorded |
+| `szb_sum` | before compounding | 31,246 | 3,066 | 0 | +872.5 ps | not recorded |
+| `szb_rxin` | 35671fc | 272,569 | 38,466 | 0 | +34.0 ps | `time_i[33]` (time base) through an inverter with 114 loads into the lane FIFO of lane 0 (`mem_q[3][100]`) |
+| `szb_dma` | 35671fc | 53,620 | 8,922 | 16 | -141.9 ps (total -249.7 ps), fails | `fetch_req_i[57]` into `fetch_ack_o` (port to port, see below) |
+| `szb_cfg` with `szb_valid` | 35671fc | 248,440 | 29,178 | 24 | -248.7 ps (total -513.6 ps), fails | `tx_fault_i` through the write refusal of the registers into `tx_clear_o` and `tx_kick_o` (port to port, see below) |
+| `szb_txbf` | 35671fc | 109,240 | 11,269 | 0 | +63.5 ps | `wait_q[7]` of group 5 through the OR of the 16 groups into `hv_o[0]`, which has 700 ps of the period (1,650 ps output delay) |
+| `szb_iqd` | before compounding | 92,781 | 8,129 | 0 | +539 ps | not recorded |
+| `szb_safe` | before compounding | 44,118 | 5,952 | 0 | +43.0 ps | limits port into the block threshold |
+| `szb_dgen` | compounding | 557,112 | 97,967 | 0 | +490.8 ps | reciprocal scale into the high products of the exact delay |
+| `szb_fdly` | before compounding | 1,144,410 | 63,402 | 0 | +889.2 ps | tap multiplier of the interpolator |
+| `szb_cdly` | 35671fc | 1,157,717 | 115,574 | 512 | +363.6 ps | `dly_line_i[1]` (line record) through the position compare into `control_q[105]` (one of the 32 control copies, 32 loads) |
+| `szb_cmp` | compounding | 14,912 | 3,464 | 64 | +1,359.8 ps | `sum_q` through the address choice into the accumulator macros |
+
+The `szb_cdly` row took 56 min of timing alone on the shared machine (3.7 GB).
 
 The `szb_cmp` and `szb_dgen` rows come from the RTL with compounding, each
 unit synthesized and timed alone at full size (`make synth SYNTH_TOP=szb_cmp`,
@@ -267,17 +275,30 @@ delay (+490.8 ps). The 64 macros of
 stage (`sum_q`) through the choice between write and read address into the
 address pins of the 16 macros of one accumulator (940.2 ps of 2,300 ps).
 
-The stitched top meets 425 MHz before placement. Its ten worst paths all
-start at the limits port of the safety limiter, which carries the 700 ps
-input delay of the constraints, and end in the limiter's block threshold,
-history sum and burst counters (+43.0 to +70.5 ps).
+The stitched top of the RTL before compounding met 425 MHz before placement.
+Its ten worst paths all started at the limits port of the safety limiter,
+which then carried the 700 ps input delay of the constraints, and ended in
+the limiter's block threshold, history sum and burst counters (+43.0 to
++70.5 ps).
+
+The configuration unit and the DMA miss 425 MHz when timed alone, on paths
+that run through gates only from an input port to an output port. Under the
+composed budgets such a path has no time at all, because the 1,175 ps input
+delay and the 1,175 ps output delay fill the period, so it fails by the delay
+of its own gates. In the configuration unit `tx_fault_i` refuses a write
+(`run_refused`), which gates `tx_kick_o` and `tx_clear_o` (-248.7 ps), and
+`group_open_i` holds `swap_req_o` (-16.3 ps). In the DMA the fetch request
+valid drives `fetch_ack_o` (-141.9 ps) and the sum of the compound drop inputs drives
+`line_drop_o` (-107.8 ps). Whether these paths meet in the stitched top,
+where they start and end at registers of the neighbouring units, has not been
+timed.
 
 The coarse delay registers a copy of every control that enters its elements
 for each group of four elements (32 copies), decoded one cycle ahead from the
 time base and the record, so that no control net reaches more than four
 elements. The largest control fanout left is 113 loads, on one copy. Timed
-alone, its worst path runs from the record input into the copies (+838.6
-ps). Before
+alone with 1,175 ps on its inputs, its worst path runs from the record input
+into the copies (+363.6 ps). Before
 the copies, the stitched top missed 425 MHz by 20,214 ps and the coarse delay
 alone by 18,057.5 ps, on two nets that fanned out into all 128 elements
 (2,818 and 1,664 loads). The copies cost 4,237 flops.
