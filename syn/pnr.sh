@@ -21,10 +21,12 @@ summary_only=${PNR_SUMMARY_ONLY:-0}
 # configuration and constraints, smallest first. The coarse and the fine
 # delay are each past what routes in the memory here, so they are laid out
 # by their distinct parts: one element or interpolator, and the logic around
-# them with the repeated parts cut off at their pins. The top level logic is
-# laid out with every unit cut off in the same way.
-all_units="szb_seq szb_safe szb_sum szb_txbf szb_rxin szb_iqd szb_dma szb_cfg szb_dgen \
-szb_cdly_elem szb_cdly_logic szb_fdly_interp szb_fdly_slice_logic szb_fdly_logic szb_top_logic"
+# them with the repeated parts cut off at their pins. The configuration unit
+# is laid out with its validator cut off, and the validator alone. The top
+# level logic is laid out with every unit cut off in the same way.
+all_units="szb_seq szb_safe szb_sum szb_txbf szb_rxin szb_iqd szb_cmp szb_dma szb_cfg szb_valid \
+szb_dgen szb_cdly_elem szb_cdly_logic szb_fdly_interp szb_fdly_slice_logic szb_fdly_logic \
+szb_top_logic"
 units=${PNR_UNITS-$all_units}
 
 # Units kept as modules in the synthesized netlist, so that each can be cut
@@ -46,6 +48,7 @@ module_of() {
 }
 cut_of() {
   case $1 in
+    szb_cfg) echo szb_valid ;;
     szb_cdly_logic) echo szb_cdly_elem ;;
     szb_fdly_slice_logic) echo szb_fdly_interp ;;
     szb_fdly_logic) echo szb_fdly_slice ;;
