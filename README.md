@@ -114,7 +114,7 @@ and `.ci/run` runs it with `make test COVERAGE=1` followed by
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests named beside them, and the equivalence proofs of the rows proved equivalent, repeated with eqy and SymbiYosys |
 | `make coverage` | Verilator line, branch and covergroup coverage, merged with `verilator_coverage`, with a table per unit; `COVERAGE_FROM=test` reports what `make test COVERAGE=1` measured, otherwise it runs the list itself (`COVERAGE_TESTS` selects tests); fails on a unit below 90% of lines or branches or a bin neither hit nor excluded |
 | `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (repeated blocks mapped once), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; outside CI |
-| `make pnr` | the reduced top synthesized with its units kept as modules, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc` (the coarse and fine delay by their distinct parts, `PNR_UNITS` selects units), then setup and hold at both corners, area, wire length, DRC count and power per unit from `syn/pnr_report.py`, and a summary of every unit with the RTL commit of its netlist; a unit not laid out, a missing report or section, a negative slack or a DRC violation fails it; outside CI |
+| `make pnr` | the reduced top synthesized with its units kept as modules, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc` (the coarse and fine delay by their distinct parts, the configuration unit apart from its validator, `PNR_UNITS` selects units), then setup and hold at both corners, area, wire length, DRC count and power per unit from `syn/pnr_report.py`, and a summary of every unit with the RTL commit of its netlist; a unit not laid out, a missing report or section, a negative slack or a DRC violation fails it; outside CI |
 | `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator on the same netlist flattened by Yosys with the cell functions of the liberty files, through the case runner with every published line checked bit-exact against the model and every commit checked; outside CI |
 
 `.ci/run` installs ccache (Debian) and the Python packages (NumPy, SciPy,
@@ -172,7 +172,7 @@ run, and `.ci/run` has not been seen to pass on this version.
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 8 proof rows killed by a trace from reset; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below); measured before the limits register and the unit port budgets, not run again since | `make synth`, `syn/time_unit.sh` |
-| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of 59ce6f0 one coarse-delay element routed (+312.3 / +772.3 ps setup, +15.8 / +15.9 ps hold, 0 DRC), the other unchanged units still being laid out; `szb_seq` and `szb_sum` routed from earlier netlists with the earlier constraints, no negative slack, 0 DRC violations (layout table below) | `make pnr` |
+| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; the other units not yet routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times were taken
@@ -279,15 +279,16 @@ beside the checks instead of after the drive, and both block-end sums are
 formed from registers and only selected, so the violating cycle is still
 never driven (no added latency).
 
-The reduced top that `make pnr` synthesized from commit 59ce6f0 (this
-release's RTL with the limits register) has 450,335 cells, 52,377 flops and
-84 macros, with every unit kept as a module. Most of the cells are arithmetic
-per beam and per slice that `szb_cfg_t` does not scale with 16 channels, 2
-lanes and 2 beams kept: the delay generator (85,651), the coarse delay
-(75,307), the fine delay (72,381), the configuration unit with the validator
-(68,700) and the demodulator (46,917). The fields that do scale (profiles,
-image and list depth, ring depth, output buffer) are held in macros. The
-synthesis took 1 h 35 min on the loaded machine, with a peak of 1.5 GB.
+The reduced top that `make pnr` synthesized from commit f9092da (the RTL
+with coherent compounding) has 547,329 cells, 66,182 flops and 92 macros,
+with every unit kept as a module and none of their sub-modules. Most of the
+cells are arithmetic per beam and per slice that `szb_cfg_t` does not scale
+with 16 channels, 2 lanes and 2 beams kept: the configuration unit with the
+validator (143,848, of which the validator holds 136,388), the delay
+generator (101,112), the coarse delay (74,489), the fine delay (72,387) and
+the demodulator (47,102). The fields that do scale (profiles, image and list
+depth, ring depth, output buffer) are held in macros. The synthesis took
+75 min (4,516 s) on the shared machine, with a peak of 2.0 GB.
 
 The reduced top of the release before the limits register, synthesized whole
 (469,468 cells, 52,929 flops), met 425 MHz before placement with +234.4 ps,
@@ -295,48 +296,46 @@ its worst path running from the limits port into the safety limiter.
 Synthesized from the RTL before the coarse-delay control copies, it missed by
 1,066.3 ps (total -691,373 ps), on the element valid of the receiver driving
 the ring macros of the coarse delay through one inverter with 81 loads, which
-the copies remove. The netlist of 59ce6f0 has not been timed whole.
+the copies remove. The netlist of f9092da has not been timed whole.
 
 The reduced top is laid out unit by unit, because as one block it is about
-eight times what routes in the 24 GB here (about 60,000 cells take 18 GB),
-and routing would take about 16 hours at 30,000 cells an hour. Each unit is
+nine times what routes in the 24 GB here (about 60,000 cells take 18 GB),
+and routing would take about 18 hours at 30,000 cells an hour. Each unit is
 cut from the synthesized netlist and laid out alone with the shared
-`syn/config.mk` and `syn/constraint.sdc`. The coarse delay and the fine delay
-are each laid out by their distinct parts: one of the 16 identical coarse
-delay elements, the coarse delay logic with its elements cut off at their
-pins, one of the 4 identical interpolators, one of the 2 identical slices
-with its interpolators cut off, and the fine delay logic with its slices cut
-off. A pin wired straight from a port of the unit to a part is timed in the
-part's own layout.
+`syn/config.mk` and `syn/constraint.sdc`. A pin wired straight from a port
+of the unit to a part is timed in the part's own layout.
 
-The units whose RTL changes with coherent compounding (`szb_seq`, `szb_cfg`
-with `szb_valid`, `szb_dgen`, `szb_dma`, `szb_sum`, `szb_iqd` and the top
-level logic) are not laid out from 59ce6f0. The rows of `szb_seq` and
-`szb_sum` are from earlier netlists and the earlier constraints (700 ps on
-every port): `szb_seq` from the reduced netlist before the coarse-delay
-copies, and `szb_sum` from the reduced netlist of an earlier version whose
-RTL of this unit differs only in assertions.
+These units are laid out whole: `szb_seq`, `szb_safe`, `szb_sum`,
+`szb_txbf`, `szb_rxin`, `szb_iqd`, `szb_cmp`, `szb_dma`, `szb_valid` and
+`szb_dgen`. These are laid out by their distinct parts:
 
-| unit (reduced) | RTL of the netlist | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC |
-|---|---|---|---|---|---|---|---|---|
-| `szb_rxin` | 59ce6f0 | 26,448 | placed (+246.5 ps setup at WC in the flow's placement report), routing running when this was written | | | | | |
-| `szb_txbf` | 59ce6f0 | 16,481 | placed (+115.6 ps setup at WC in the flow's placement report), routing running when this was written | | | | | |
-| `szb_safe` | 59ce6f0 | 9,477 | clock tree built (+162.8 ps setup at WC in the flow's report), routing running when this was written | | | | | |
-| `szb_cdly_elem` (1 of 16) | 59ce6f0 | 4,510 with 4 macros | routed, `syn/pnr_report.py` PASS | +312.3 / +772.3 ps | +15.8 / +15.9 ps | 0 | 18,393 um, 3,139 um², 1,335 um² | 6.20 mW |
-| `szb_cdly_logic` | 59ce6f0 | 2,832 | placement running when this was written | | | | | |
-| `szb_fdly_interp` (1 of 4) | 59ce6f0 | 15,591 | queued behind the other parts | | | | | |
-| `szb_fdly_slice_logic` (1 of 2) | 59ce6f0 | 4,540 | placement running when this was written | | | | | |
-| `szb_fdly_logic` | 59ce6f0 | 937 | queued behind the other parts | | | | | |
-| `szb_seq` | before the coarse-delay copies, earlier constraints | 1,669 | routed, `syn/pnr_report.py` PASS | +712.3 / +838.0 ps | +6.6 / +22.5 ps | 0 | 5,160 um, 567 um², 268 um² (47 %) | 0.17 mW |
-| `szb_sum` | an earlier version, earlier constraints | 15,302 | routed, `syn/pnr_report.py` PASS | +573.1 / +1,186.0 ps | +45.8 / +23.4 ps | 0 | 51,445 um, 4,834 um², 2,142 um² (44 %) | 16.0 mW |
-| `szb_cfg`, `szb_dgen`, `szb_dma`, `szb_iqd`, top level logic | | 68,700, 85,651, 31,801, 46,917 and 193 | not laid out, RTL changing with compounding | | | | | |
+| unit | parts laid out |
+|---|---|
+| `szb_cdly` | one of the 16 identical elements (`szb_cdly_elem`), and the logic with its elements cut off at their pins (`szb_cdly_logic`) |
+| `szb_fdly` | one of the 4 identical interpolators (`szb_fdly_interp`), one of the 2 identical slices with its interpolators cut off (`szb_fdly_slice_logic`), and the logic with its slices cut off (`szb_fdly_logic`) |
+| `szb_cfg` | the configuration unit with its validator cut off (`szb_cfg`), and the validator alone (`szb_valid`) |
+| `szb_top` | the top level logic with every unit cut off (`szb_top_logic`) |
 
-The stage figures in brackets come from the flow's own report after that
-stage (slow corner, estimated wires) and are not the figures of a routed
-unit. The units were started again from their netlists with the final
-constraints, so no unit of 59ce6f0 is routed yet. The
-layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
-`report.txt` once routed and timed.
+Every figure in the table below was measured by `make pnr` with the
+`PNR_UNITS` named in its row, on the netlist of f9092da above, with
+`PNR_JOBS=1`, `PNR_CORES=2` and at most two units at a time on the shared
+machine. The run time is the wall time from the cut of the netlist to the
+last corner timed.
+
+| unit (reduced) | RTL of the netlist | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC | run time | measured by |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `szb_seq` | f9092da | 2,231 | routed, `syn/pnr_report.py` FAIL on setup (two port-to-port paths, below) | -178.5 / -86.0 ps | +8.7 / +20.5 ps | 0 | 5,326 um, 568 um², 274 um² (48 %) | 0.18 mW | 29 min | `make pnr PNR_UNITS=szb_seq` |
+
+`szb_seq` misses setup on exactly two paths, both running from the holdoff
+input through gates of the unit to an output with no register between:
+`holdoff_i` to `group_cut_o` (-178.5 ps at WC) and to `swap_ack_o` (-160.3 ps).
+The budgets of `syn/constraint.sdc` give such a path 1,175 ps outside the
+unit on each side of it, so it has no time left in the unit whatever its
+logic, and it can only be met with a register in the RTL. Every path of the
+unit that starts or ends at a register meets (+518.7 ps worst at WC).
+
+The layouts are kept in `build/pnr/units/<unit>`, each with one log per stage
+and `report.txt` once routed and timed.
 
 ## Known issues
 
@@ -360,12 +359,10 @@ layouts run on in `build/pnr/units/<unit>`, each with one log per stage and
   term pipeline (71,993 cells), its wave table (39,436 cells, 7,364 flops)
   and the pair bitmap of the list pass are held in flops, not in RAMs behind
   the wrapper.
-- `make pnr` does not pass. The unchanged units (`szb_rxin`, `szb_txbf`,
-  `szb_safe` and the parts of `szb_cdly` and `szb_fdly`) are being laid out
-  from the reduced netlist of 59ce6f0; the layout table gives the stage each
-  one reached. The units that change with coherent compounding are not laid
-  out from it, and the figures of `szb_seq` and `szb_sum` come from earlier
-  netlists and the earlier constraints.
+- `make pnr` does not pass. On the reduced netlist of f9092da, `szb_seq`
+  misses setup on two paths from its holdoff input straight to its outputs
+  `group_cut_o` and `swap_ack_o`, which the half-period port budgets leave no
+  time (layout table). The other units are not routed yet.
 - The full top has not been synthesized (`make synth`) since the limits
   register and the unit port budgets, so its figures are from the RTL and
   constraints before them.
