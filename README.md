@@ -172,7 +172,7 @@ run, and `.ci/run` has not been seen to pass on this version.
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 8 proof rows killed by a trace from reset; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below); measured before the limits register and the unit port budgets, not run again since | `make synth`, `syn/time_unit.sh` |
-| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; the other units not yet routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
+| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; `szb_cmp` stopped in the clock tree step on hold at its input registers (-514.3 ps left); the other units not yet routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times were taken
@@ -324,6 +324,7 @@ last corner timed.
 
 | unit (reduced) | RTL of the netlist | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC | run time | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
+| `szb_cmp` | f9092da | 6,374 and 8 macros (netlist) | placed, clock tree step stopped at the flow's limit of hold buffers (below) | no violation (estimated wires, after the clock tree) | -727.9 ps at WC before repair, -514.3 ps after 2,965 hold buffers (estimated wires) | | core 70,328 um², cells and macros 28,460 um² (40 %) | | 29 min to the stop | `make pnr PNR_UNITS=szb_cmp` |
 | `szb_seq` | f9092da | 2,231 | routed, `syn/pnr_report.py` FAIL on setup (two port-to-port paths, below) | -178.5 / -86.0 ps | +8.7 / +20.5 ps | 0 | 5,326 um, 568 um², 274 um² (48 %) | 0.18 mW | 29 min | `make pnr PNR_UNITS=szb_seq` |
 
 `szb_seq` misses setup on exactly two paths, both running from the holdoff
@@ -333,6 +334,18 @@ The budgets of `syn/constraint.sdc` give such a path 1,175 ps outside the
 unit on each side of it, so it has no time left in the unit whatever its
 logic, and it can only be met with a register in the RTL. Every path of the
 unit that starts or ends at a register meets (+518.7 ps worst at WC).
+
+The clock tree step of `szb_cmp` stopped with 497 endpoints below 0 ps of
+hold slack, nearly all of them the input registers of a beam (`in_q`), which
+take `beam_i` straight from the port. The eight accumulator macros spread the
+unit over a core of 267 by 267 um, and the clock reaches these registers
+several hundred picoseconds after the clock pin, while the constraints let
+the input change 50 ps after the edge. The flow inserted 2,965 hold buffers
+before it reached its limit, with 514.3 ps still missing. Clock trees built
+by hand on the placed unit with the flow's clock tree command, with smaller
+sink clusters (10 sinks, 20 um) or a buffer every 20 um, left the same miss
+before repair (-649.6 to -801.3 ps against -673.8 ps with the settings of
+`make pnr`, estimated wires), so no layout of `szb_cmp` was finished.
 
 The layouts are kept in `build/pnr/units/<unit>`, each with one log per stage
 and `report.txt` once routed and timed.
@@ -362,7 +375,8 @@ and `report.txt` once routed and timed.
 - `make pnr` does not pass. On the reduced netlist of f9092da, `szb_seq`
   misses setup on two paths from its holdoff input straight to its outputs
   `group_cut_o` and `swap_ack_o`, which the half-period port budgets leave no
-  time (layout table). The other units are not routed yet.
+  time, and `szb_cmp` stops in the clock tree step on hold at the input
+  registers of its beams (layout table). The other units are not routed yet.
 - The full top has not been synthesized (`make synth`) since the limits
   register and the unit port budgets, so its figures are from the RTL and
   constraints before them.
