@@ -2242,29 +2242,52 @@ Gate-level simulation
 ``make gls`` runs ``dv/gls/gls.sh`` outside CI on the reduced netlist that
 ``make pnr`` synthesizes (``GLS_NETLIST`` names another), with the case
 ``linear16`` unless ``GLS_CASE`` names another reduced case. It needs
-``FLOW_HOME`` for the ASAP7 cell models and works in ``build/gls``. It takes
-three steps and fails when any of them fails:
+``FLOW_HOME`` for the ASAP7 cell models and liberty files, and works in
+``build/gls``. It takes two runs and fails when either fails or was not run:
 
-* it runs the case on the RTL with a recorder bound to the ports and checks
-  the lines against the model;
-* Icarus replays the recorded inputs on the netlist, started from X, and
-  checks that every control output is known after reset and that the outputs
-  of the first ``GLS_X_CYCLES`` cycles after the release (200 by default)
-  match the RTL run;
-* Yosys flattens the netlist into plain Verilog with the cell functions of
-  the ASAP7 liberty files (RVT, typical corner), and Verilator runs the whole
-  case on that form through ``run_case.py``, which checks every published
-  line bit-exact against the model and every commit against the commit
-  target.
+* Icarus runs the case on the RTL with a recorder bound to the ports, checks
+  the lines against the model, then replays the recorded inputs on the
+  netlist, started from X, and checks that every control output is known
+  after reset and that the outputs of the first ``GLS_X_CYCLES`` cycles
+  after the release (200 by default) match the RTL run;
+* Verilator runs the whole case on the netlist through ``run_case.py``,
+  which checks every published line bit-exact against the model and every
+  commit against the commit target.
 
 Icarus reads a copy of the sequential cell models without their specify
 blocks, because it rejects their edge-sensitive paths and the run has no
-delays. Verilator does not read the cell models at all, because the library's
-sequential primitives race in Verilator, and with the cell models it was
-still elaborating the netlist of about 470,000 cells after 64 minutes. The
-flattened form is the
-same netlist, with each cell replaced by the logic function or flop that its
-liberty file gives. The RAM macros have simulation models of their own in
-``dv/gls``, used by both runs. ``GLS_TIMEOUT`` (3,600 s) limits each run, and
-a run stopped by it fails. The state of the last run is given in the README
-(Known issues).
+delays.
+
+Verilator does not read the cell models, because the library's sequential
+primitives race in Verilator. The netlist is simulated in this form:
+
+* ``dv/gls/split_netlist.py`` cuts the netlist into one file per unit below
+  ``szb_top``, with the modules inside each unit, and gives each unit a plain
+  module name (``szb_cdly`` becomes ``gls_szb_cdly``). The validator inside
+  ``szb_cfg`` is cut apart as a unit of its own (``GLS_NESTED_UNITS``). The
+  logic above the units stays in the top file.
+* Yosys reads each file with the cell functions of the ASAP7 liberty files
+  (RVT, typical corner), flattens it and writes it as plain Verilog
+  (``dv/gls/map_unit.tcl``). Each cell becomes the logic function or flop
+  that its liberty file gives. Yosys removes the names of the cell pins and
+  the nets and gates that drive nothing, and nothing else. The RAM macros
+  and the units inside a unit stay instances.
+* Verilator converts and compiles each unit alone into a library
+  (``--lib-create``), whose generated wrapper module stands in for the unit.
+  The testbench is then built around the top level logic, the wrappers and
+  the libraries.
+
+The wrapper evaluates its unit on every edge of the clock or reset and on
+every change of the other inputs. After a clock edge its outputs change in
+the nonblocking-assignment region, as the outputs of flops do, so a unit
+never sees the new state of another unit at the same edge. The whole netlist
+does not fit in one Verilator build or one Yosys run within 5 GB, and this
+split keeps every step to one unit. The C++ of the units is compiled at
+``-O0`` (``GLS_UNIT_OPT`` chooses another level), because the gate-level
+code takes several times longer to compile at ``-O1``. The RAM macros have
+simulation models of their own in ``dv/gls``, used by both runs.
+
+``GLS_STEPS`` selects the runs (``icarus verilator`` by default), and a run
+that is not selected fails the target. ``GLS_TIMEOUT`` (3,600 s) limits each
+simulation, and a run stopped by it fails. The figures of the last run are
+given in the README.
