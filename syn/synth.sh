@@ -12,6 +12,7 @@ jobs=${SYNTH_JOBS:-2}
 config=${SYNTH_CONFIG:-$root/syn/config.mk}
 timeout_s=${SYNTH_TIMEOUT:-0}
 reuse=${SYNTH_REUSE:-0}
+units_only=${SYNTH_UNITS_ONLY:-0}
 
 # The full top does not fit in memory as one run, so its units are
 # synthesized one by one, in stages split by "/", each unit with the units of
@@ -122,6 +123,13 @@ if [ -n "$units" ]; then
     exit 1
   fi
 
+  # Stop before the top level logic when asked to, so that a later run with
+  # SYNTH_REUSE=1 takes these netlists
+  if [ "$units_only" = 1 ]; then
+    echo "[synth] units synthesized in $(($(date +%s) - start)) s, top level not synthesized or timed"
+    exit 0
+  fi
+
   # Synthesize the top level logic around the units
   synth_unit "$top" "$work/glue" "$boxes"
 
@@ -187,6 +195,17 @@ for unit in $boxes; do
   case $unit in
     szb_cdly_elem | szb_fdly_interp | szb_fdly_slice) continue ;;
   esac
+  # Take a finished timing of the same netlist when reusing
+  timing=$work/units/$unit.timing.txt
+  if [ "$reuse" = 1 ] && [ "$timing" -nt "$(netlist_of "$work/units/$unit")" ] &&
+    grep -q "worst setup slack" "$timing"; then
+    echo "[synth] $unit: timing taken from the earlier run in $timing"
+    grep "worst setup slack\|FAIL\|PASS" "$timing" | sed "s/^/[synth] $unit: /"
+    if grep -q FAIL "$timing"; then
+      status=1
+    fi
+    continue
+  fi
   bash "$root/syn/time_unit.sh" "$unit" "$work/units" > "$work/units/$unit.timing.txt" 2>&1 ||
     status=1
   grep "worst setup slack\|FAIL\|PASS" "$work/units/$unit.timing.txt" | sed "s/^/[synth] $unit: /"
