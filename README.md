@@ -113,7 +113,7 @@ and `.ci/run` runs it with `make test COVERAGE=1` followed by
 | `make formal` | the SymbiYosys tasks of `dv/formal`, one file per property; a failed, undecided or timed-out task fails it |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests named beside them, and the equivalence proofs of the rows proved equivalent, repeated with eqy and SymbiYosys |
 | `make coverage` | Verilator line, branch and covergroup coverage, merged with `verilator_coverage`, with a table per unit; `COVERAGE_FROM=test` reports what `make test COVERAGE=1` measured, otherwise it runs the list itself (`COVERAGE_TESTS` selects tests); fails on a unit below 90% of lines or branches or a bin neither hit nor excluded |
-| `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (repeated blocks mapped once), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; outside CI |
+| `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (repeated blocks mapped once), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; `SYNTH_UNITS` selects the units of the top, `SYNTH_UNITS_ONLY=1` stops before the top level logic, and `SYNTH_REUSE=1` takes the netlists and unit timings left by an earlier run; outside CI |
 | `make pnr` | the reduced top synthesized with its units kept as modules, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc` (the coarse and fine delay by their distinct parts, the configuration unit apart from its validator, `PNR_UNITS` selects units), then setup and hold at both corners, area, wire length, DRC count and power per unit from `syn/pnr_report.py`, and a summary of every unit with the RTL commit of its netlist; a unit not laid out, a missing report or section, a negative slack or a DRC violation fails it; outside CI |
 | `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator on the same netlist flattened by Yosys with the cell functions of the liberty files, through the case runner with every published line checked bit-exact against the model and every commit checked; outside CI |
 
@@ -239,30 +239,31 @@ the flow, which needed up to 16 GB for the stitched top. Each unit is
 then timed alone from the same netlists by `syn/time_unit.sh`, with the
 constraints on its own ports.
 
-The rows marked 35671fc are from `make synth` on the RTL of 35671fc (this
-release with compounding) and the current `syn/constraint.sdc`, with its half
-period budgets on the ports between units. The other rows are from earlier
-runs with 700 ps on every unit port: `szb_dgen` and `szb_cmp` on the RTL
-with compounding, the rest on the RTL before compounding and the limits
-register.
+The rows marked 373f624 are from `make synth` on the RTL of 373f624 and the
+current `syn/constraint.sdc`, with the units that this commit shares with the
+later RTL synthesized alone first (`SYNTH_UNITS_ONLY=1`) and timed alone by
+`syn/time_unit.sh`. The run time is the wall time of the unit's synthesis
+and of its timing alone, on the shared machine with a load average of about
+25. The rows marked 35671fc are from `make synth` on the RTL of 35671fc with
+the same constraints. The other rows are from earlier runs with 700 ps on
+every unit port: `szb_dgen` and `szb_cmp` on the RTL with compounding, the
+rest on the RTL before compounding and the limits register.
 
-| unit | RTL | cells | flops | macros | worst setup slack | worst path |
-|---|---|---|---|---|---|---|
-| `szb_top` (stitched) | before compounding | 3,537,921 | 360,297 | 552 | +43.0 ps | limits port into the block threshold of the safety limiter |
-| `szb_seq` | before compounding | 1,689 | 247 | 0 | +837.2 ps | not recorded |
-| `szb_sum` | before compounding | 31,246 | 3,066 | 0 | +872.5 ps | not recorded |
-| `szb_rxin` | 35671fc | 272,569 | 38,466 | 0 | +34.0 ps | `time_i[33]` (time base) through an inverter with 114 loads into the lane FIFO of lane 0 (`mem_q[3][100]`) |
-| `szb_dma` | 35671fc | 53,620 | 8,922 | 16 | -141.9 ps (total -249.7 ps), fails | `fetch_req_i[57]` into `fetch_ack_o` (port to port, see below) |
-| `szb_cfg` with `szb_valid` | 35671fc | 248,440 | 29,178 | 24 | -248.7 ps (total -513.6 ps), fails | `tx_fault_i` through the write refusal of the registers into `tx_clear_o` and `tx_kick_o` (port to port, see below) |
-| `szb_txbf` | 35671fc | 109,240 | 11,269 | 0 | +63.5 ps | `wait_q[7]` of group 5 through the OR of the 16 groups into `hv_o[0]`, which has 700 ps of the period (1,650 ps output delay) |
-| `szb_iqd` | before compounding | 92,781 | 8,129 | 0 | +539 ps | not recorded |
-| `szb_safe` | before compounding | 44,118 | 5,952 | 0 | +43.0 ps | limits port into the block threshold |
-| `szb_dgen` | compounding | 557,112 | 97,967 | 0 | +490.8 ps | reciprocal scale into the high products of the exact delay |
-| `szb_fdly` | before compounding | 1,144,410 | 63,402 | 0 | +889.2 ps | tap multiplier of the interpolator |
-| `szb_cdly` | 35671fc | 1,157,717 | 115,574 | 512 | +363.6 ps | `dly_line_i[1]` (line record) through the position compare into `control_q[105]` (one of the 32 control copies, 32 loads) |
-| `szb_cmp` | compounding | 14,912 | 3,464 | 64 | +1,359.8 ps | `sum_q` through the address choice into the accumulator macros |
-
-The `szb_cdly` row took 56 min of timing alone on the shared machine (3.7 GB).
+| unit | RTL | cells | flops | macros | worst setup slack | worst path | run time | measured by |
+|---|---|---|---|---|---|---|---|---|
+| `szb_top` (stitched) | before compounding | 3,537,921 | 360,297 | 552 | +43.0 ps | limits port into the block threshold of the safety limiter | not recorded | `make synth` |
+| `szb_seq` | before compounding | 1,689 | 247 | 0 | +837.2 ps | not recorded | not recorded | `make synth` |
+| `szb_sum` | before compounding | 31,246 | 3,066 | 0 | +872.5 ps | not recorded | not recorded | `make synth` |
+| `szb_rxin` | 373f624 | 272,569 | 38,466 | 0 | +34.0 ps | `time_i[33]` (time base) through an inverter with 114 loads into the lane FIFO of lane 0 (`mem_q[3][100]`) | 26 min 11 s and 2 min 37 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_rxin` |
+| `szb_dma` | 35671fc | 53,620 | 8,922 | 16 | -141.9 ps (total -249.7 ps), fails | `fetch_req_i[57]` into `fetch_ack_o` (port to port, see below) | not recorded | `make synth` |
+| `szb_cfg` with `szb_valid` | 35671fc | 248,440 | 29,178 | 24 | -248.7 ps (total -513.6 ps), fails | `tx_fault_i` through the write refusal of the registers into `tx_clear_o` and `tx_kick_o` (port to port, see below) | not recorded | `make synth` |
+| `szb_txbf` | 373f624 | 109,240 | 11,269 | 0 | +63.5 ps | `wait_q[7]` of group 5 through the OR of the 16 groups into `hv_o[0]`, which has 700 ps of the period (1,650 ps output delay) | 21 min 12 s and 1 min 25 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_txbf` |
+| `szb_iqd` | before compounding | 92,781 | 8,129 | 0 | +539 ps | not recorded | not recorded | `make synth` |
+| `szb_safe` | before compounding | 44,118 | 5,952 | 0 | +43.0 ps | limits port into the block threshold | not recorded | `make synth` |
+| `szb_dgen` | compounding | 557,112 | 97,967 | 0 | +490.8 ps | reciprocal scale into the high products of the exact delay | 60 min | `make synth SYNTH_TOP=szb_dgen` |
+| `szb_fdly` | before compounding | 1,144,410 | 63,402 | 0 | +889.2 ps | tap multiplier of the interpolator | not recorded | `make synth` |
+| `szb_cdly` | 35671fc | 1,157,717 | 115,574 | 512 | +363.6 ps | `dly_line_i[1]` (line record) through the position compare into `control_q[105]` (one of the 32 control copies, 32 loads) | 56 min of timing alone | `make synth` |
+| `szb_cmp` | compounding | 14,912 | 3,464 | 64 | +1,359.8 ps | `sum_q` through the address choice into the accumulator macros | 2 min | `make synth SYNTH_TOP=szb_cmp` |
 
 The `szb_cmp` and `szb_dgen` rows come from the RTL with compounding, each
 unit synthesized and timed alone at full size (`make synth SYNTH_TOP=szb_cmp`,
