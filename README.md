@@ -253,17 +253,17 @@ rest on the RTL before compounding and the limits register.
 |---|---|---|---|---|---|---|---|---|
 | `szb_top` (stitched) | before compounding | 3,537,921 | 360,297 | 552 | +43.0 ps | limits port into the block threshold of the safety limiter | not recorded | `make synth` |
 | `szb_seq` | before compounding | 1,689 | 247 | 0 | +837.2 ps | not recorded | not recorded | `make synth` |
-| `szb_sum` | before compounding | 31,246 | 3,066 | 0 | +872.5 ps | not recorded | not recorded | `make synth` |
+| `szb_sum` | 373f624 | 31,782 | 3,076 | 0 | +493.8 ps | `part_line_i[45]` (line record of the partial sums) into the gain registers of the depth gain curve (`gain_high_q`) | 9 min 26 s and 17 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_sum` |
 | `szb_rxin` | 373f624 | 272,569 | 38,466 | 0 | +34.0 ps | `time_i[33]` (time base) through an inverter with 114 loads into the lane FIFO of lane 0 (`mem_q[3][100]`) | 26 min 11 s and 2 min 37 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_rxin` |
 | `szb_dma` | 35671fc | 53,620 | 8,922 | 16 | -141.9 ps (total -249.7 ps), fails | `fetch_req_i[57]` into `fetch_ack_o` (port to port, see below) | not recorded | `make synth` |
 | `szb_cfg` with `szb_valid` | 35671fc | 248,440 | 29,178 | 24 | -248.7 ps (total -513.6 ps), fails | `tx_fault_i` through the write refusal of the registers into `tx_clear_o` and `tx_kick_o` (port to port, see below) | not recorded | `make synth` |
 | `szb_txbf` | 373f624 | 109,240 | 11,269 | 0 | +63.5 ps | `wait_q[7]` of group 5 through the OR of the 16 groups into `hv_o[0]`, which has 700 ps of the period (1,650 ps output delay) | 21 min 12 s and 1 min 25 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_txbf` |
-| `szb_iqd` | before compounding | 92,781 | 8,129 | 0 | +539 ps | not recorded | not recorded | `make synth` |
+| `szb_iqd` | 373f624 | 93,208 | 8,249 | 0 | +553.5 ps | input register `in_q[327]` through the NCO mix into `mix_q` of the FIR of beam 3 | 34 min 12 s and 1 min 38 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_iqd` |
 | `szb_safe` | before compounding | 44,118 | 5,952 | 0 | +43.0 ps | limits port into the block threshold | not recorded | `make synth` |
 | `szb_dgen` | compounding | 557,112 | 97,967 | 0 | +490.8 ps | reciprocal scale into the high products of the exact delay | 60 min | `make synth SYNTH_TOP=szb_dgen` |
 | `szb_fdly` | before compounding | 1,144,410 | 63,402 | 0 | +889.2 ps | tap multiplier of the interpolator | not recorded | `make synth` |
 | `szb_cdly` | 35671fc | 1,157,717 | 115,574 | 512 | +363.6 ps | `dly_line_i[1]` (line record) through the position compare into `control_q[105]` (one of the 32 control copies, 32 loads) | 56 min of timing alone | `make synth` |
-| `szb_cmp` | compounding | 14,912 | 3,464 | 64 | +1,359.8 ps | `sum_q` through the address choice into the accumulator macros | 2 min | `make synth SYNTH_TOP=szb_cmp` |
+| `szb_cmp` | 373f624 | 14,912 | 3,464 | 64 | +1,071.5 ps | output register `beam_o` of beam 0 to its port, which has 1,175 ps output delay | 1 min 38 s and 11 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cmp` |
 
 The `szb_cmp` and `szb_dgen` rows come from the RTL with compounding, each
 unit synthesized and timed alone at full size (`make synth SYNTH_TOP=szb_cmp`,
@@ -363,7 +363,7 @@ last corner timed.
 
 | unit (reduced) | RTL of the netlist | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC | run time | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `szb_cmp` | f9092da | 6,374 and 8 macros (netlist) | placed, clock tree step stopped at the flow's limit of hold buffers (below) | no violation (estimated wires, after the clock tree) | -727.9 ps at WC before repair, -514.3 ps after 2,965 hold buffers (estimated wires) | | core 70,328 um², cells and macros 28,460 um² (40 %) | | 29 min to the stop | `make pnr PNR_UNITS=szb_cmp` |
+| `szb_cmp` | 373f624 | 14,912 | 3,464 | 64 | +1,071.5 ps | output register `beam_o` of beam 0 to its port, which has 1,175 ps output delay | 1 min 38 s and 11 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cmp` |
 | `szb_seq` | f9092da | 2,231 | routed, `syn/pnr_report.py` FAIL on setup (two port-to-port paths, below) | -178.5 / -86.0 ps | +8.7 / +20.5 ps | 0 | 5,326 um, 568 um², 274 um² (48 %) | 0.18 mW | 29 min | `make pnr PNR_UNITS=szb_seq` |
 
 `szb_seq` misses setup on exactly two paths, both running from the holdoff
