@@ -1,4 +1,3 @@
-rtl/dgen/szb_sqrt.sv
 rtl/dgen/szb_dgen_recip.sv
 rtl/dgen/szb_dgen_cordic.sv
 rtl/dgen/szb_dgen_load.sv

@@ -222,6 +222,8 @@ module szb_dgen_exact #(
     logic        [           SquareWidth-1:0] square_z_q;
     logic        [           SquareWidth-1:0] radicand_q;
     logic        [             RootWidth-1:0] root;
+    logic                                     unused_root_busy;
+    logic                                     unused_root_tag;
     logic        [             TermWidth-1:0] line_q;
     logic        [             TermWidth-1:0] source_q;
     logic        [             TermWidth-1:0] tau_q;
@@ -273,14 +275,17 @@ module szb_dgen_exact #(
     end
 
     szb_sqrt #(
-        .InWidth(SquareWidth)
+        .RootWidth(RootWidth)
     ) u_sqrt (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .valid_i   (side_q[StageSum+1].valid || side_q[StageSum+1].wave),
         .radicand_i(radicand_q),
+        .tag_i     (1'b0),
+        .busy_o    (unused_root_busy),
         .valid_o   (root_valid[b]),
-        .root_o    (root)
+        .root_o    (root),
+        .tag_o     (unused_root_tag)
     );
 
     // Take the plane or focused term one stage ahead of the wave slot's root

@@ -405,7 +405,7 @@ module szb_valid_pair #(
   logic final_busy, final_valid;
   logic unused_final_tag;
 
-  szb_valid_sqrt #(
+  szb_sqrt #(
       .RootWidth(RootWidth),
       .TagWidth (TagWidth)
   ) u_sqrt_first (
@@ -420,7 +420,7 @@ module szb_valid_pair #(
       .tag_o(root_tag)
   );
 
-  szb_valid_sqrt #(
+  szb_sqrt #(
       .RootWidth(RootWidth),
       .TagWidth (1)
   ) u_sqrt_final (

@@ -129,7 +129,7 @@ module szb_valid_txwave #(
     end
   end
 
-  szb_valid_sqrt #(
+  szb_sqrt #(
       .RootWidth(MagWidth),
       .TagWidth (TxWidth)
   ) u_sqrt (

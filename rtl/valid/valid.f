@@ -7,7 +7,6 @@ rtl/valid/szb_valid_head.sv
 rtl/valid/szb_valid_list.sv
 rtl/valid/szb_valid_rx.sv
 rtl/valid/szb_valid_tx.sv
-rtl/valid/szb_valid_sqrt.sv
 rtl/valid/szb_valid_txwave.sv
 rtl/valid/szb_valid_pair.sv
 rtl/valid/szb_valid_wave.sv

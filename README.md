@@ -504,9 +504,6 @@ and `report.txt` once routed and timed.
   `burst_max` each, because neither the validator nor the commit logic knows
   how many firings the open group still has. A list near the duty limit can
   therefore be rejected in GROUP mode and pass in the default mode.
-- The validator has its own pipelined square root (`szb_valid_sqrt`, with a
-  tag and a busy output) beside `szb_sqrt` of the delay generator. One
-  primitive in `rtl/prim` would serve both.
 - Each compound accumulator word has 40 bits and the widest one-port macro
   has 39, so the RAM wrapper spends two `fakeram7_2048x39` columns per word:
   64 macros in the full build and 8 in the reduced build, about half of whose
