@@ -30,4 +30,18 @@ package szb_valid_pkg;
     logic signed [LimitWidth-1:0] newest_base;
   } szb_valid_beam_t;
 
+  // Range of a 32-bit offset word
+  localparam logic signed [31:0] OffsetMax = 32'sd33554431;
+  localparam logic signed [31:0] OffsetMin = -32'sd33554432;
+
+  // Saturate an offset word to the limit width
+  function automatic logic [LimitWidth-1:0] offset_clamped(logic [31:0] offset);
+    if (signed'(offset) > OffsetMax) begin
+      return LimitWidth'(OffsetMax);
+    end else if (signed'(offset) < OffsetMin) begin
+      return LimitWidth'(OffsetMin);
+    end
+    return LimitWidth'(signed'(offset));
+  endfunction
+
 endpackage

@@ -46,8 +46,6 @@ module szb_valid_rx #(
   // Ring limits on the window position: lo = N - 1020, hi = N - 5
   localparam int unsigned RingLow = 1020;
   localparam int unsigned RingHigh = 5;
-  localparam logic signed [31:0] OffsetMax = 32'sd33554431;
-  localparam logic signed [31:0] OffsetMin = -32'sd33554432;
 
   logic [15:0] speed_q;
   logic [7:0] fnumber_q;
@@ -162,22 +160,13 @@ module szb_valid_rx #(
     assign beams_o[b].newest_base = newest_base_q[b];
   end
 
-  function automatic logic [LimitWidth-1:0] offset_clamped(logic [31:0] offset);
-    if (signed'(offset) > OffsetMax) begin
-      return LimitWidth'(OffsetMax);
-    end else if (signed'(offset) < OffsetMin) begin
-      return LimitWidth'(OffsetMin);
-    end
-    return LimitWidth'(signed'(offset));
-  endfunction
-
   // Clamp the offsets at the launch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offset_sat_q <= '0;
     end else if (launch_i) begin
       for (int b = 0; b < Cfg.NumBeams; b++) begin
-        offset_sat_q[b] <= offset_clamped(offset_q[b]);
+        offset_sat_q[b] <= szb_valid_pkg::offset_clamped(offset_q[b]);
       end
     end
   end

@@ -26,8 +26,6 @@ module szb_valid_txwave #(
   import szb_pkg::*;
 
   localparam logic signed [15:0] AngleMax = 16'sd8192;
-  localparam logic signed [31:0] OffsetMax = 32'sd33554431;
-  localparam logic signed [31:0] OffsetMin = -32'sd33554432;
   localparam int unsigned SourceFrac = 4;
 
   // Capture of the wave words
@@ -70,15 +68,6 @@ module szb_valid_txwave #(
       end
     end
   end
-
-  function automatic logic [LimitWidth-1:0] offset_clamped(logic [31:0] offset);
-    if (signed'(offset) > OffsetMax) begin
-      return LimitWidth'(OffsetMax);
-    end else if (signed'(offset) < OffsetMin) begin
-      return LimitWidth'(OffsetMin);
-    end
-    return LimitWidth'(signed'(offset));
-  endfunction
 
   // Plane-wave direction
   logic cordic_start;
@@ -156,7 +145,7 @@ module szb_valid_txwave #(
       if (offset_word) begin
         // Kind 3 fails on its own and adds no transmit term
         kind_o[word_profile_i]   <= (kind_q == 2'd3) ? 2'(WaveFocused) : kind_q;
-        offset_o[word_profile_i] <= offset_clamped(word_i);
+        offset_o[word_profile_i] <= szb_valid_pkg::offset_clamped(word_i);
         a_o[word_profile_i]      <= UnitWidth'(source_x_q);
         b_o[word_profile_i]      <= UnitWidth'(source_z_q);
       end
