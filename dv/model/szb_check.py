@@ -782,15 +782,23 @@ class Checker:
             published = self.compound(records, group, results) if len(group) > 1 else results[number]
             stats["iq"] = is_iq(profile)
             for beam in range(beams):
-                if not self.round_trip_holds(group, records, profile, profile.beams[beam]):
-                    continue
-                stats.setdefault("peaks", []).extend(
-                    axis_peaks(published[beam].rf, depth, profile, profile.beams[beam], stimulus.targets))
-                stats.setdefault("reference_peaks", []).extend(
-                    axis_peaks(reference[beam], depth, profile, profile.beams[beam], stimulus.targets))
-                stats["signal"] += float(np.sum(reference[beam] ** 2))
-                stats["error"] += float(np.sum((published[beam].rf - reference[beam]) ** 2))
+                # Time the peaks only where the echoes follow the beam's own round trip
+                if self.round_trip_holds(group, records, profile, profile.beams[beam]):
+                    stats.setdefault("peaks", []).extend(
+                        axis_peaks(published[beam].rf, depth, profile, profile.beams[beam], stimulus.targets))
+                    stats.setdefault("reference_peaks", []).extend(
+                        axis_peaks(reference[beam], depth, profile, profile.beams[beam], stimulus.targets))
+
+                # Take the RF error over every line of the profile
+                line_signal = float(np.sum(reference[beam] ** 2))
+                line_error = float(np.sum((published[beam].rf - reference[beam]) ** 2))
+                stats["signal"] += line_signal
+                stats["error"] += line_error
                 stats["lines"] += 1
+                if line_signal > 0:
+                    ratio = 10 * math.log10(line_signal / max(line_error, 1e-30))
+                    if "lowest" not in stats or ratio < stats["lowest"][0]:
+                        stats["lowest"] = (ratio, beam, number)
                 if stats["iq"]:
                     # Compare the IQ samples with the float64 demodulation of the float64 line
                     ideal = demodulate_float(reference[beam], profile)
@@ -860,6 +868,9 @@ class Checker:
             verdict = "ok" if ratio >= rf_target else "MISS"
             print(f"check_lines: {label}: RF error {ratio:.1f} dB below signal (target {rf_target:.1f}) "
                   f"over {stats['lines']} lines, effective channels {channels:.1f} {verdict}")
+            lowest, beam, number = stats["lowest"]
+            print(f"check_lines: {label}: lowest RF error of one line {lowest:.1f} dB below its signal "
+                  f"(beam {beam} of firing {number})")
             if verdict == "MISS":
                 self.misses.append(("rf", label))
 
