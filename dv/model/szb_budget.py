@@ -8,6 +8,7 @@ import numpy as np
 from . import szb_geometry as geometry
 from .build_case import load_case
 from .szb_dgen_model import SEGMENT, DelayGenerator
+from .szb_iqd_model import is_iq
 from .szb_rx_model import (BEAM_SUM_MAX, BEAM_SUM_MIN, RF_MAX, RF_MIN, Firing, ReceiveInput, gain_at,
                            interpolator_bias, receive_line, window_before)
 
@@ -39,6 +40,11 @@ class BudgetResult:
     lines: int
     frequency: float = 0.0
     bias: float = 0.0
+    profile: int = 0
+    beam_figures: list = None
+    regions: dict = None
+    estimates: dict = None
+    delay_spread: dict = None
 
 
 def db_below(signal, error):
@@ -62,7 +68,7 @@ class Budget:
     so the echoes are aligned with the firing as in the second pass of the RF runner.
     """
 
-    def __init__(self, case_path, coefficients):
+    def __init__(self, case_path, coefficients, profile=None):
         self.case = load_case(case_path)
         self.coefficients = np.asarray(coefficients, dtype=np.int64)
         self.phases, self.taps = self.coefficients.shape
@@ -73,7 +79,7 @@ class Budget:
         stimulus = self.case.stimulus
         self.start = 4 * stimulus.period
         self.image = self.case.images[0]
-        self.entry = self.image.entries[0]
+        self.entry = self.select_entry(profile)
         self.profile = self.image.rx_profiles[self.entry.rx]
         self.beams = min(self.entry.beams, self.case.build.beams)
         self.elements = self.case.build.channels
@@ -86,6 +92,19 @@ class Budget:
         self.depth = geometry.depths(self.profile)
         self.gain = gain_at(self.profile.gain, self.depth)
         self.unmasked = set(self.image.mask)
+
+    def select_entry(self, profile):
+        """List entry of the given receive profile, or of the first RF profile, or the first entry."""
+        entries = self.image.entries
+        if profile is not None:
+            for entry in entries:
+                if entry.rx == profile:
+                    return entry
+            raise ValueError(f"{self.case.name}: no list entry uses receive profile {profile}")
+        for entry in entries:
+            if not is_iq(self.image.rx_profiles[entry.rx]):
+                return entry
+        return entries[0]
 
     # Element signals
     def analytic(self, element, index, targets=None):
@@ -141,6 +160,155 @@ class Budget:
             outputs["response"] += weight * response
         return outputs
 
+    def slope(self, element, index, targets=None):
+        """Time derivative of the analytic echo, by a central difference."""
+        step = 1e-3
+        index = np.asarray(index, dtype=np.float64)
+        return (self.analytic(element, index + step, targets)
+                - self.analytic(element, index - step, targets)) / (2.0 * step)
+
+    def response(self, phase):
+        """Response of the table rows at the echo frequency relative to the ideal delay, and its slope.
+
+        Returns H - 1 and dH / d omega for each phase given.
+        """
+        omega = 2.0 * math.pi * self.case.stimulus.frequency
+        lags = (np.arange(self.taps) - self.before)[None, :] - np.arange(self.phases)[:, None] / self.phases
+        terms = self.coefficients.astype(np.float64) / 16384.0 * np.exp(1j * omega * lags)
+        return terms.sum(axis=-1)[phase] - 1.0, (1j * lags * terms).sum(axis=-1)[phase]
+
+    def complex_echo(self, element, index):
+        """Complex echo of an element whose real part is the analytic echo, zero on a masked channel."""
+        stimulus = self.case.stimulus
+        index = np.asarray(index, dtype=np.float64)
+        total = np.zeros(index.shape, dtype=np.complex128)
+        if self.image.element_map[element] not in self.unmasked:
+            return total
+        arrivals = stimulus.arrivals()[element]
+        for number, (_, _, gain) in enumerate(stimulus._targets()):
+            offset = index - stimulus.phase - arrivals[number]
+            offset = offset - stimulus.period * np.round(offset / stimulus.period)
+            total += stimulus.amplitude * gain * np.exp(-0.5 * (offset / stimulus.sigma) ** 2
+                                                        + 2j * math.pi * stimulus.frequency * offset)
+        return total
+
+    def estimates(self, beam, weights):
+        """Error of each step from a first-order or statistical model, independent of the chained steps.
+
+        The delay steps take the echo's slope times the delay change, and the interpolator
+        response the error of each row and its slope over frequency at the echo frequency,
+        applied to the complex echo. A rounding step takes a uniform error of one step
+        (variance 1/12) where its input exceeds one step, and the input's own square below
+        that, because a rounded zero has no error. Elements that see the same echo with the
+        same delay and weight (mirrored about the beam origin) round alike, so their errors
+        add in amplitude. Returns error power per depth in ADC units before gain.
+        """
+        settings = self.profile.beams[beam]
+        exact = geometry.delay(self.profile, self.image.positions_um, settings, self.depth, self.elements)
+        chord = self.chord(beam)
+        generated = self.fine[:, beam, :] / 256.0
+        rounded = self.delay[:, beam, :] + self.phase[:, beam, :] / self.phases
+        omega = 2.0 * math.pi * self.case.stimulus.frequency
+        linear = {name: np.zeros(len(self.depth)) for name in ("chord", "points", "phase", "response",
+                                                                 "delay_phase")}
+        noise = {name: np.zeros(len(self.depth)) for name in ("adc", "interp_round", "apodization")}
+        for element in range(self.elements):
+            weight = weights[element] / 65536.0
+            if not weight.any():
+                continue
+            for name, before, after in (("chord", exact, chord), ("points", chord, generated),
+                                        ("phase", generated, rounded), ("delay_phase", chord, rounded)):
+                linear[name] += weight * self.slope(element, self.start + before[element]) \
+                    * (after[element] - before[element])
+            time = self.start + rounded[element]
+            error, slope = self.response(self.phase[element, beam])
+            echo = self.complex_echo(element, time)
+            step = 1e-3
+            change = (self.complex_echo(element, time + step) - self.complex_echo(element, time - step)) \
+                / (2.0 * step)
+            linear["response"] += weight * np.real(error * echo - 1j * slope * (change - 1j * omega * echo))
+
+        # Take the echoes one at a time, and round alike the elements that see the same echo
+        # with the same delay and weight
+        arrivals = self.case.stimulus.arrivals()
+        for number, target in enumerate(self.case.stimulus.targets):
+            groups = {}
+            for element in range(self.elements):
+                if not weights[element].any() or self.image.element_map[element] not in self.unmasked:
+                    continue
+                key = (self.fine[element, beam].tobytes(), weights[element].tobytes(),
+                       round(float(arrivals[element, number]), 9))
+                groups.setdefault(key, []).append(element)
+            for members in groups.values():
+                element = members[0]
+                weight = weights[element] / 65536.0
+                rows = self.coefficients[self.phase[element, beam]].astype(np.float64) / 16384.0
+                taps = self.start + self.delay[element, beam][:, None] + np.arange(self.taps)[None, :] \
+                    - self.before
+                inputs = self.analytic(element, taps.ravel(), [target]).reshape(taps.shape)
+                value = np.abs(self.analytic(element, self.start + rounded[element], [target]))
+                alike = len(members) ** 2
+                noise["adc"] += alike * weight ** 2 * (rows ** 2 * np.minimum(inputs ** 2, 1.0 / 12.0)).sum(axis=-1)
+                noise["interp_round"] += alike * weight ** 2 * np.minimum(value ** 2, 1.0 / 12.0)
+                noise["apodization"] += alike * np.minimum((weight * value) ** 2, 1.0 / 12.0)
+        result = {name: value ** 2 for name, value in linear.items()}
+        result.update(noise)
+        return result
+
+    def line_position(self, target, settings):
+        """Depth at which a target's echo reaches a beam's line, with the transmit from the stimulus origin."""
+        stimulus = self.case.stimulus
+        k = geometry.scale(self.profile) * 1e-6
+        point = np.array(target[:2], dtype=np.float64)
+        transmit = np.hypot(*(point - np.array(stimulus.origin_um, dtype=np.float64)))
+        receive = np.hypot(*(point - np.array(settings.origin_um, dtype=np.float64)))
+        return k * (transmit + receive) + stimulus.t0 - settings.t0 / 256.0
+
+    def regions(self, beam):
+        """Per depth: 0 near an echo of a target on the beam's axis, 1 near another echo, 2 elsewhere."""
+        settings = self.profile.beams[beam]
+        reach = 4.0 * self.case.stimulus.sigma
+        region = np.full(len(self.depth), 2)
+        for side in (1, 0):
+            for target in self.case.stimulus.targets:
+                if on_axis(target, settings) == (side == 0):
+                    near = np.abs(self.depth - self.line_position(target, settings)) <= reach
+                    region[near] = side
+        return region
+
+    def delay_spread(self, beam, weights):
+        """Weighted mean delay error over the aperture at the beam's on-axis echoes, in samples.
+
+        Returns the mean and the rms of the weighted mean over those depths, with the rms that
+        independent roundings would give and the rms when elements with equal delays (mirrored
+        about the origin of an unsteered beam) round alike.
+        """
+        settings = self.profile.beams[beam]
+        sigma = self.case.stimulus.sigma
+        near = np.zeros(len(self.depth), dtype=bool)
+        for target in self.case.stimulus.targets:
+            if on_axis(target, settings):
+                near |= np.abs(self.depth - self.line_position(target, settings)) <= sigma
+        weights = weights.astype(np.float64)
+        total = weights.sum(axis=0)
+        near &= total > 0
+        if not near.any():
+            return None
+        exact = geometry.delay(self.profile, self.image.positions_um, settings, self.depth, self.elements)
+        rounded = self.delay[:, beam, :] + self.phase[:, beam, :] / self.phases
+        mean = (weights * (rounded - exact)).sum(axis=0)[near] / total[near]
+        step = (1.0 / self.phases) / math.sqrt(12.0)
+        independent = step * np.sqrt((weights ** 2).sum(axis=0)[near]) / total[near]
+        _, alike = np.unique(self.fine[:, beam, :], axis=0, return_inverse=True)
+        alike = np.ravel(alike)
+        grouped = np.zeros(int(near.sum()))
+        for group in np.unique(alike):
+            grouped += weights[alike == group][:, near].sum(axis=0) ** 2
+        mirrored = step * np.sqrt(grouped) / total[near]
+        return {"mean": float(mean.mean()), "rms": float(np.sqrt(np.mean(mean ** 2))),
+                "independent": float(np.sqrt(np.mean(independent ** 2))),
+                "mirrored": float(np.sqrt(np.mean(mirrored ** 2)))}
+
     def window(self, samples, offset):
         return np.stack([samples[offset + j] for j in range(self.taps)], axis=-1)
 
@@ -186,6 +354,10 @@ class Budget:
         bit_exact = True
         axis = {"on": 0.0, "off": 0.0}
         combined = {"delay_phase": 0.0}
+        beam_figures = []
+        regions = {"signal": np.zeros(3), "total": np.zeros(3), "delay_phase": np.zeros(3)}
+        estimates = {}
+        spreads = []
         for beam in range(self.beams):
             say(f"budget: {self.case.name} beam {beam}")
             weights = self.weight[:, beam, :] * results[beam].good
@@ -201,8 +373,27 @@ class Budget:
                 previous = scaled[name]
             combined["delay_phase"] += float(np.sum((scaled["phase"] - scaled["chord"]) ** 2))
             total += float(np.sum((scaled["output"] - reference) ** 2))
-            model_total += float(np.sum((results[beam].rf - reference) ** 2))
+            line_error = float(np.sum((results[beam].rf - reference) ** 2))
+            model_total += line_error
+            beam_figures.append(db_below(float(np.sum(reference ** 2)), line_error))
             bit_exact &= bool((results[beam].rf == outputs["output"]).all())
+
+            # Split the error by depth, near the echoes on and off the beam's axis
+            region = self.regions(beam)
+            for index in range(3):
+                chosen = region == index
+                regions["signal"][index] += float(np.sum(reference[chosen] ** 2))
+                regions["total"][index] += float(np.sum((results[beam].rf - reference)[chosen] ** 2))
+                regions["delay_phase"][index] += float(np.sum((scaled["phase"] - scaled["chord"])[chosen] ** 2))
+
+            # Estimate every step independently
+            for name, power in self.estimates(beam, weights).items():
+                estimates[name] = estimates.get(name, 0.0) + float(np.sum(power * scale ** 2))
+            estimates["output"] = estimates.get("output", 0.0) + float(np.sum(np.minimum(reference ** 2,
+                                                                                        1.0 / 12.0)))
+            spread = self.delay_spread(beam, weights)
+            if spread is not None:
+                spreads.append(spread)
 
             # Split the linear steps by the targets on and off the beam's axis
             settings = self.profile.beams[beam]
@@ -212,23 +403,37 @@ class Budget:
             for side, chosen in (("on", centred), ("off", [t for t in targets if not on_axis(t, settings)])):
                 part = self.linear_outputs(beam, weights, chosen)
                 axis[side] += float(np.sum(((part["response"] - part["ideal"]) * scale) ** 2))
+        delay_spread = None
+        if spreads:
+            delay_spread = {key: float(np.sqrt(np.mean([spread[key] ** 2 for spread in spreads])))
+                            for key in ("rms", "independent", "mirrored")}
+            delay_spread["mean"] = float(np.mean([spread["mean"] for spread in spreads]))
         return BudgetResult(name=self.case.name, signal=signal, errors=errors, total_float=total,
                             total_model=model_total, bit_exact=bit_exact, axis=axis,
                             combined=combined, lines=self.beams,
                             frequency=self.case.stimulus.frequency,
-                            bias=interpolator_bias(self.coefficients, self.case.stimulus.frequency))
+                            bias=interpolator_bias(self.coefficients, self.case.stimulus.frequency),
+                            profile=self.entry.rx, beam_figures=beam_figures, regions=regions,
+                            estimates=estimates, delay_spread=delay_spread)
 
 
 def report(results, say=print):
     """Table of dB below signal, one row per step and one column per case."""
     names = [result.name for result in results]
-    width = max(len(label) for _, label in STEPS) + 2
+    width = 60
     say("budget: " + "step".ljust(width) + "".join(name.rjust(20) for name in names))
 
-    def row(label, values):
-        cells = "".join((f"{value:.1f}" if math.isfinite(value) else "exact").rjust(20) for value in values)
-        say("budget: " + label.ljust(width) + cells)
+    def cell(value):
+        if value is None:
+            return "".rjust(20)
+        if isinstance(value, int):
+            return str(value).rjust(20)
+        return (f"{value:.1f}" if math.isfinite(value) else "exact").rjust(20)
 
+    def row(label, values):
+        say("budget: " + label.ljust(width) + "".join(cell(value) for value in values))
+
+    row("receive profile", [r.profile for r in results])
     for name, label in STEPS:
         row(label, [db_below(r.signal, r.errors[name]) for r in results])
     row("fixed-point arithmetic and phase rounding together",
@@ -237,6 +442,34 @@ def report(results, say=print):
     row("linear steps, off-axis targets", [db_below(r.signal, r.axis["off"]) for r in results])
     row("total, steps chained", [db_below(r.signal, r.total_float) for r in results])
     row("total, fixed-point model", [db_below(r.signal, r.total_model) for r in results])
+
+    # Lines one by one
+    for beam in range(max(len(r.beam_figures) for r in results)):
+        row(f"total, line of beam {beam} alone",
+            [r.beam_figures[beam] if beam < len(r.beam_figures) else None for r in results])
+
+    # Depths near the echoes
+    for index, place in enumerate(("near on-axis echoes", "near off-axis echoes", "elsewhere")):
+        row(f"signal {place}, percent", [100.0 * r.regions["signal"][index] / r.signal for r in results])
+        row(f"total, samples {place}", [db_below(r.signal, r.regions["total"][index]) for r in results])
+        row(f"arithmetic and phase rounding, samples {place}",
+            [db_below(r.signal, r.regions["delay_phase"][index]) for r in results])
+
+    # Independent estimates of the steps
+    for name, label in STEPS + [("delay_phase", "fixed-point arithmetic and phase rounding together")]:
+        if name in results[0].estimates:
+            row(f"estimate, {label}", [db_below(r.signal, r.estimates[name]) for r in results])
+    for r in results:
+        spread = r.delay_spread
+        if spread is None:
+            say(f"budget: {r.name}: no on-axis echo in the lines, delay spread not measured")
+            continue
+        omega = 2.0 * math.pi * r.frequency
+        say(f"budget: {r.name}: delay error averaged over the aperture at the on-axis echoes "
+            f"{spread['mean'] * 256:+.3f}/256 sample on average, rms {spread['rms'] * 256:.3f}/256 "
+            f"({db_below(1.0, (omega * spread['rms']) ** 2):.1f} dB), "
+            f"{spread['independent'] * 256:.3f}/256 for independent roundings and "
+            f"{spread['mirrored'] * 256:.3f}/256 where elements with equal delays round alike")
     for r in results:
         say(f"budget: {r.name}: interpolator response averaged over the phases at {r.frequency:g} f_s "
             f"is {r.bias:.1f} dB, the same on every channel")

@@ -68,7 +68,12 @@ def budget(args):
     results = []
     for case in args.case:
         say(f"budget: case {case}")
-        results.append(Budget(case, coefficients).run(say))
+        try:
+            results.append(Budget(case, coefficients, args.profile).run(say))
+        except ValueError as error:
+            say(f"budget: {error}")
+            say("FAIL")
+            return 1
     report(results, say)
     if not all(result.bit_exact for result in results):
         say("FAIL (the chained steps do not reproduce the model's output)")
@@ -87,6 +92,8 @@ def main(argv=None):
     parser.add_argument("--coefficients", help="coefficient page to use instead of the committed one")
     parser.add_argument("--taps", type=int, default=TAPS)
     parser.add_argument("--phases", type=int, default=PHASES)
+    parser.add_argument("--profile", type=int,
+                        help="receive profile to budget (default: the first RF profile of the list)")
     parser.add_argument("--all-rows", action="store_true",
                         help="the page lists every phase instead of the mirrored half")
     args = parser.parse_args(argv)
