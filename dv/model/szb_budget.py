@@ -7,7 +7,7 @@ import numpy as np
 
 from . import szb_geometry as geometry
 from .build_case import load_case
-from .szb_dgen_model import SEGMENT, DelayGenerator
+from .szb_dgen_model import SEGMENT, DelayGenerator, to_int16
 from .szb_iqd_model import is_iq
 from .szb_rx_model import (BEAM_SUM_MAX, BEAM_SUM_MIN, RF_MAX, RF_MIN, Firing, ReceiveInput, gain_at,
                            interpolator_bias, receive_line, window_before)
@@ -45,6 +45,7 @@ class BudgetResult:
     regions: dict = None
     estimates: dict = None
     delay_spread: dict = None
+    ties: str = "up"
 
 
 def db_below(signal, error):
@@ -68,7 +69,7 @@ class Budget:
     so the echoes are aligned with the firing as in the second pass of the RF runner.
     """
 
-    def __init__(self, case_path, coefficients, profile=None):
+    def __init__(self, case_path, coefficients, profile=None, ties="up"):
         self.case = load_case(case_path)
         self.coefficients = np.asarray(coefficients, dtype=np.int64)
         self.phases, self.taps = self.coefficients.shape
@@ -89,9 +90,36 @@ class Budget:
                                    slots=self.case.build.beams)
         self.generator = generator
         self.delay, self.phase, self.weight, self.fine, self.active = generator.taps(self.phase_bits)
+        self.ties = ties
+        if ties == "even":
+            self.round_ties_to_even()
+        elif ties != "up":
+            raise ValueError(f"unknown rounding of ties {ties}")
         self.depth = geometry.depths(self.profile)
         self.gain = gain_at(self.profile.gain, self.depth)
         self.unmasked = set(self.image.mask)
+
+    def round_ties_to_even(self):
+        """Round the delay to the phase step with ties to even instead of up (not the specification).
+
+        The specification rounds E, which has 12 fraction bits, half up to the phase step.
+        This variant lets the budget show what an unbiased rounding of ties would give.
+        """
+        count = self.profile.count
+        offset = np.arange(count, dtype=np.int64)
+        segment = offset // SEGMENT
+        step = offset % SEGMENT
+        shift = 12 - self.phase_bits
+        half = 1 << (shift - 1)
+        for beam in range(self.delay.shape[1]):
+            points = self.generator.exact_points(beam)
+            slope = points[:, 1:] - points[:, :-1]
+            value = 16 * points[:, segment] + step[None, :] * slope[:, segment]
+            low = value & ((1 << shift) - 1)
+            quantized = value >> shift
+            quantized = quantized + ((low > half) | ((low == half) & (quantized & 1 == 1)))
+            self.delay[:, beam, :] = to_int16(quantized >> self.phase_bits)
+            self.phase[:, beam, :] = quantized & (self.phases - 1)
 
     def select_entry(self, profile):
         """List entry of the given receive profile, or of the first RF profile, or the first entry."""
@@ -414,7 +442,7 @@ class Budget:
                             frequency=self.case.stimulus.frequency,
                             bias=interpolator_bias(self.coefficients, self.case.stimulus.frequency),
                             profile=self.entry.rx, beam_figures=beam_figures, regions=regions,
-                            estimates=estimates, delay_spread=delay_spread)
+                            estimates=estimates, delay_spread=delay_spread, ties=self.ties)
 
 
 def report(results, say=print):
@@ -434,6 +462,9 @@ def report(results, say=print):
         say("budget: " + label.ljust(width) + "".join(cell(value) for value in values))
 
     row("receive profile", [r.profile for r in results])
+    for r in results:
+        if r.ties != "up":
+            say(f"budget: {r.name}: ties of the phase rounding go {r.ties}, which is not the specification")
     for name, label in STEPS:
         row(label, [db_below(r.signal, r.errors[name]) for r in results])
     row("fixed-point arithmetic and phase rounding together",

@@ -69,7 +69,7 @@ def budget(args):
     for case in args.case:
         say(f"budget: case {case}")
         try:
-            results.append(Budget(case, coefficients, args.profile).run(say))
+            results.append(Budget(case, coefficients, args.profile, args.ties).run(say))
         except ValueError as error:
             say(f"budget: {error}")
             say("FAIL")
@@ -94,6 +94,8 @@ def main(argv=None):
     parser.add_argument("--phases", type=int, default=PHASES)
     parser.add_argument("--profile", type=int,
                         help="receive profile to budget (default: the first RF profile of the list)")
+    parser.add_argument("--ties", choices=("up", "even"), default="up",
+                        help="round ties of the phase up (the specification) or to even")
     parser.add_argument("--all-rows", action="store_true",
                         help="the page lists every phase instead of the mirrored half")
     args = parser.parse_args(argv)
