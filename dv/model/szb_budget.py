@@ -69,7 +69,7 @@ class Budget:
     so the echoes are aligned with the firing as in the second pass of the RF runner.
     """
 
-    def __init__(self, case_path, coefficients, profile=None, ties="up"):
+    def __init__(self, case_path, coefficients, profile=None, ties="up", beam=None):
         self.case = load_case(case_path)
         self.coefficients = np.asarray(coefficients, dtype=np.int64)
         self.phases, self.taps = self.coefficients.shape
@@ -83,6 +83,9 @@ class Budget:
         self.entry = self.select_entry(profile)
         self.profile = self.image.rx_profiles[self.entry.rx]
         self.beams = min(self.entry.beams, self.case.build.beams)
+        if beam is not None and not 0 <= beam < self.beams:
+            raise ValueError(f"{self.case.name}: the firing has no beam {beam}")
+        self.chosen = list(range(self.beams)) if beam is None else [beam]
         self.elements = self.case.build.channels
         self.receive = ReceiveInput(samples=stimulus.samples(), lock_index=0, lock_afe=0, periodic=True,
                                     firings=[Firing(1, self.start, 1, self.image)])
@@ -382,11 +385,11 @@ class Budget:
         bit_exact = True
         axis = {"on": 0.0, "off": 0.0}
         combined = {"delay_phase": 0.0}
-        beam_figures = []
+        beam_figures = {}
         regions = {"signal": np.zeros(3), "total": np.zeros(3), "delay_phase": np.zeros(3)}
         estimates = {}
         spreads = []
-        for beam in range(self.beams):
+        for beam in self.chosen:
             say(f"budget: {self.case.name} beam {beam}")
             weights = self.weight[:, beam, :] * results[beam].good
             outputs = self.linear_outputs(beam, weights)
@@ -403,7 +406,7 @@ class Budget:
             total += float(np.sum((scaled["output"] - reference) ** 2))
             line_error = float(np.sum((results[beam].rf - reference) ** 2))
             model_total += line_error
-            beam_figures.append(db_below(float(np.sum(reference ** 2)), line_error))
+            beam_figures[beam] = db_below(float(np.sum(reference ** 2)), line_error)
             bit_exact &= bool((results[beam].rf == outputs["output"]).all())
 
             # Split the error by depth, near the echoes on and off the beam's axis
@@ -438,7 +441,7 @@ class Budget:
             delay_spread["mean"] = float(np.mean([spread["mean"] for spread in spreads]))
         return BudgetResult(name=self.case.name, signal=signal, errors=errors, total_float=total,
                             total_model=model_total, bit_exact=bit_exact, axis=axis,
-                            combined=combined, lines=self.beams,
+                            combined=combined, lines=len(self.chosen),
                             frequency=self.case.stimulus.frequency,
                             bias=interpolator_bias(self.coefficients, self.case.stimulus.frequency),
                             profile=self.entry.rx, beam_figures=beam_figures, regions=regions,
@@ -475,9 +478,8 @@ def report(results, say=print):
     row("total, fixed-point model", [db_below(r.signal, r.total_model) for r in results])
 
     # Lines one by one
-    for beam in range(max(len(r.beam_figures) for r in results)):
-        row(f"total, line of beam {beam} alone",
-            [r.beam_figures[beam] if beam < len(r.beam_figures) else None for r in results])
+    for beam in sorted({beam for r in results for beam in r.beam_figures}):
+        row(f"total, line of beam {beam} alone", [r.beam_figures.get(beam) for r in results])
 
     # Depths near the echoes
     for index, place in enumerate(("near on-axis echoes", "near off-axis echoes", "elsewhere")):

@@ -69,7 +69,7 @@ def budget(args):
     for case in args.case:
         say(f"budget: case {case}")
         try:
-            results.append(Budget(case, coefficients, args.profile, args.ties).run(say))
+            results.append(Budget(case, coefficients, args.profile, args.ties, args.beam).run(say))
         except ValueError as error:
             say(f"budget: {error}")
             say("FAIL")
@@ -94,6 +94,7 @@ def main(argv=None):
     parser.add_argument("--phases", type=int, default=PHASES)
     parser.add_argument("--profile", type=int,
                         help="receive profile to budget (default: the first RF profile of the list)")
+    parser.add_argument("--beam", type=int, help="budget the line of this beam alone")
     parser.add_argument("--ties", choices=("up", "even"), default="up",
                         help="round ties of the phase up (the specification) or to even")
     parser.add_argument("--all-rows", action="store_true",
