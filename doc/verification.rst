@@ -189,9 +189,13 @@ tap against the float64 delay, the largest ring distance of an active tap and
 of any tap, and the RF error against a float64 delay-and-sum of the same
 analytic echoes, timed by the transmits in the AFE model's log, with the effective channel count of the deepest aperture.
 The delay-and-sum uses the generated weights and the exact delays, so it
-measures the delay, interpolation and rounding errors together. A figure below
-its target is printed as ``MISS``, and it fails the check only when the case
-lists it as required.
+measures the delay, interpolation and rounding errors together. The RF error
+of a profile is the error energy of all its lines over the energy of their
+float64 lines, whichever beam they belong to, because each line is compared
+with the float64 delay-and-sum of the echoes it actually received. The checker
+also prints the lowest figure of a single line, which has no target. A figure
+below its target is printed as ``MISS``, and it fails the check only when the
+case lists it as required.
 
 The checker also prints where each target within 50 um of a beam axis peaks
 against its round trip ``2 k R``, with ``R`` its distance from the beam
@@ -385,7 +389,9 @@ Error budget
 
 The RF target of 48 dB is measured end to end by the ``rf48`` cases. To see
 where the error comes from, the budget runs the receive path of the model one
-step at a time on the line of one firing of each case, without a simulation::
+step at a time on the lines of one firing of each case, without a simulation.
+It takes the first RF profile of the case's list (the first entry if the list
+has none), or the profile that ``--profile`` names::
 
     python3 dv/tests/run_rf_case.py --budget dv/tests/cases/rf48_linear_full.json \
         dv/tests/cases/rf48_phased_fs4.json dv/tests/cases/rf48_phased_fs8.json
@@ -424,11 +430,35 @@ After the last step the output equals the model's lines bit for bit, and the
 command fails if it does not. The rows add up in amplitude to the total, not in
 power. The floor in ``D(m) = E >>> 4`` lowers the delay by 0.43/256 sample on
 average, and the half-up rounding to 1/64 raises it by 0.5/256, so these two
-rows largely cancel, and their sum is given as a row of its own. The interpolator
+rows largely cancel, and their sum is given as a row of its own. Together they
+round ``E`` half up to the phase step. At a segment start ``E`` holds only
+multiples of 16 of its 4,096ths, and a few depths after it only coarse ones,
+so ties are frequent, and on the three cases below the rounded delay is still
+0.12/256 to 0.13/256 sample late on average at the on-axis echoes. The interpolator
 response of a table averaged over its phases is the same on every channel, so it
-adds coherently over the aperture. That average is printed for each case. The
-on-axis and off-axis rows split the four linear steps by the targets on each
-beam's axis and the others.
+adds coherently over the aperture. That average is printed for each case. A row
+gives the four linear steps (chord to interpolator response) together, and
+the on-axis and off-axis rows split them by the targets on each beam's axis
+and the others.
+
+The budget then gives the total of each line alone, and splits the total and
+the delay rows by depth: the samples within four standard deviations of the
+echo envelope of a target on the line's own axis, those near an echo of
+another target, and the rest. An echo off the axis adds its rounding errors to the line at nearly the
+full level of an on-axis echo, while its own energy is small, so these samples
+can carry a large part of a line's error. Each step is also estimated
+independently of the chained model. The delay steps are estimated from the
+echo's slope times the change of delay, and the interpolator response from the
+error of each row and its slope over frequency at the echo frequency. The
+rounding steps are estimated as a uniform error of one step wherever the
+rounded value exceeds one step, with the elements that see the same echo with
+the same delay and weight (mirrored about the origin of an unsteered beam)
+rounding alike. The last line gives the delay error averaged over the aperture
+at the on-axis echoes, with its mean and its spread against the spread that
+independent roundings would give. A mean that is not zero is common to every
+element and does not average out. ``--ties even`` rounds the phase with ties
+to even instead of up, which is not the specification and shows what the bias
+of the ties costs. ``--beam`` budgets the line of one beam alone.
 
 With the committed table of 8 taps at 1/64 sample, the command above gives
 these rows, in dB below signal:
@@ -509,7 +539,8 @@ The top-level runs of the three cases (``top_rf48_*`` in ``make test``) are
 bit-exact against the model on the samples that the testbench's AFE model sent.
 The budget aligns its echoes with the firing, and so does the AFE model, from
 the transmits of the run and the sample indices (see AFE and pulser models).
-The top-level runs measure 49.6, 50.9 and 53.1 dB.
+The top-level runs measure 50.9, 50.9 and 53.1 dB over their 8 lines each,
+equal to the budget, and their lowest single lines 49.6, 49.6 and 52.6 dB.
 
 Top-level testbench
 -------------------

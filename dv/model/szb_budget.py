@@ -384,7 +384,7 @@ class Budget:
         total = model_total = 0.0
         bit_exact = True
         axis = {"on": 0.0, "off": 0.0}
-        combined = {"delay_phase": 0.0}
+        combined = {"delay_phase": 0.0, "linear": 0.0}
         beam_figures = {}
         regions = {"signal": np.zeros(3), "total": np.zeros(3), "delay_phase": np.zeros(3)}
         estimates = {}
@@ -403,6 +403,7 @@ class Budget:
                 errors[name] += float(np.sum((scaled[name] - previous) ** 2))
                 previous = scaled[name]
             combined["delay_phase"] += float(np.sum((scaled["phase"] - scaled["chord"]) ** 2))
+            combined["linear"] += float(np.sum((scaled["response"] - reference) ** 2))
             total += float(np.sum((scaled["output"] - reference) ** 2))
             line_error = float(np.sum((results[beam].rf - reference) ** 2))
             model_total += line_error
@@ -472,6 +473,7 @@ def report(results, say=print):
         row(label, [db_below(r.signal, r.errors[name]) for r in results])
     row("fixed-point arithmetic and phase rounding together",
         [db_below(r.signal, r.combined["delay_phase"]) for r in results])
+    row("linear steps together", [db_below(r.signal, r.combined["linear"]) for r in results])
     row("linear steps, on-axis targets", [db_below(r.signal, r.axis["on"]) for r in results])
     row("linear steps, off-axis targets", [db_below(r.signal, r.axis["off"]) for r in results])
     row("total, steps chained", [db_below(r.signal, r.total_float) for r in results])

@@ -171,7 +171,7 @@ version has not finished yet.
 |---|---|---|---|
 | delay error of active taps against float64 geometry | 1/16 sample (0.0625) | focused transmit 0.0236 samples worst (full build) and 0.0234 (reduced), plane waves 0.0243 (both), diverging waves 0.0411 (full) and 0.0332 (reduced) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
 | fixed-point error of the exact points | below 1/256 sample | 0.0027 samples worst (diverging waves, full build) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
-| RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 49.6 dB linear at f_s/4 (101 effective channels), 50.9 dB phased at f_s/4 and 53.1 dB at f_s/8 (111), with the echoes generated in the testbench at the sample indices that the receive delays expect | `make test` (`top_rf48_*`) |
+| RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 50.9 dB linear at f_s/4 (101 effective channels), 50.9 dB phased at f_s/4 and 53.1 dB at f_s/8 (111), each over the 8 lines of the case, with the echoes generated in the testbench at the sample indices that the receive delays expect; lowest single line 49.6, 49.6 and 52.6 dB | `make test` (`top_rf48_*`) |
 | envelope peak of on-axis point targets against their round trip 2kR | none given | +0.02 samples on average (-0.10 to +0.23) for the 8 targets of `cmp_diverging_phased_rf_full`, +0.03 for the 2 of `cmp_diverging_phased_full`, +0.14 and +0.07 for the RF and IQ profiles of `cmp_plane_linear_full`, +0.01 in `rf48_linear_full` and +0.18 in `rf48_phased_fs4`, each within 0.03 samples of the float64 delay-and-sum of the same echoes | `make test` (`top_cmp_*`, `top_rf48_*`, line check) |
 | published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
 | 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
@@ -407,15 +407,57 @@ and `report.txt` once routed and timed.
   2kR in the float64 delay-and-sum as well (+0.54 samples in `linear16`,
   +0.89 in `iq_decimation_full`), so the figure shows timing only next to the
   float64 line.
-- With the echoes on their indices, the RF figure of profile 4 of
-  `beams_three_full` (RF, three beams, 44 effective channels) fell from
-  48.8 dB to 46.3 dB, below the 48 dB of the requirements. The case does not
-  require the figure and the table above does not list it. The error budget
-  on the model alone, which also aligns the echoes with the firing
-  (`python3 dv/tests/run_rf_case.py --budget dv/tests/cases/beams_three_full.json`),
-  gives 47.4 dB in total, with phase rounding the largest share at 47.9 dB,
-  so the profile misses 48 dB with correctly timed echoes too. `linear16`
-  went from 40.6 dB to 38.4 dB (16 elements, not required either).
+- Profile 4 of `beams_three_full` (RF, three beams with origins at -450,
+  -150 and 150 um on elements, 44 effective channels at the deepest
+  aperture) meets 48 dB over its three lines with 49.1 dB, in the top-level
+  run (`make test`, `top_beams_three_full`) and in the error budget alike
+  (`python3 dv/tests/run_rf_case.py --budget dv/tests/cases/beams_three_full.json`).
+  The line of beam 0 alone gives 46.3 dB, which the line check prints as the
+  lowest line, and beams 1 and 2 give 50.4 and 49.7 dB. The requirements do
+  not say whether the 48 dB holds per profile or per line, and the design
+  review measures it per profile. The echo timing does not decide it: with
+  the echoes 4.9 samples later the model gives 48.8 dB for the profile and
+  46.3 dB for beam 0.
+- The line of beam 0 misses because it has the least to average and the
+  most error without signal. The budget of that line (`--beam 0`) gives
+  49.3 dB for the delay arithmetic and phase rounding together, 53.8 dB for
+  the interpolator response, 58.6 dB for the output rounding, 59.4 dB for
+  the apodization rounding, 60.2 dB for the 16-sample chord, 62.9 dB for the
+  ADC and 64.6 dB for the interpolator rounding, each confirmed within 1 dB
+  by the budget's independent estimate. Its own target is the shallowest (an
+  echo at depth 662, where the aperture has 26 effective channels), and the
+  echoes of the two deeper targets, 300 and 600 um off its axis, bring 37 %
+  of its error with 0.1 % of its signal. At its on-axis echo the delay error
+  averaged over the aperture is 0.36/256 sample late, with an rms of
+  0.46/256 against 0.23/256 for independent roundings. The elements mirrored
+  about the beam origin have equal delays and round alike (0.32/256), and
+  the central elements, whose delay grows by almost exactly one sample per
+  depth, keep the same rounding error over the whole echo. Of the lateness,
+  0.11/256 comes from the chord of the convex delay curve, 0.09/256 from
+  ties of `E` that round up, and most of the rest from these frozen
+  roundings of the central elements. The chord, the delay arithmetic, the
+  phase rounding and the interpolator response together give 47.3 dB on
+  that line, so no change of the roundings after the interpolator (ADC,
+  interpolator output, apodization, output) can bring it to 48 dB.
+- The specification would reach 48 dB on the line of beam 0 with a phase
+  step of 1/128 sample. A 128-phase table (65 stored rows instead of 33 in
+  the constant lookup of every interpolator, 64 in the full build, and a
+  7-bit phase in the delay records, with `E` unchanged) gives 48.1 dB for
+  the line and 50.3 dB for the profile, and the coefficient generator gives
+  it -46.7 dB per channel for a sinusoid at f_s/4 with rounded delays,
+  against -42.3 dB at 64 phases. Rounding ties of the phase to even instead
+  of up gives 46.8 and 49.7 dB at 64 phases, and 48.4 and 51.0 dB at 128
+  phases. The 128-phase table for these figures was made by the coefficient
+  generator with its phase count set to 128 and is not committed. The
+  budget took it with `--coefficients <page> --phases 128`, and the ties
+  with `--ties even`. The specification keeps 64 phases and ties up.
+- `linear16` (16 elements, not required) gives 38.4 dB over its two lines
+  in the top-level run and in the budget, and 38.1 dB for the line of beam
+  0. With the echoes 4.9 samples later the model gives 40.6 dB, so on so few
+  elements the figure depends on where the echo falls against the rounding.
+  At its on-axis echo the delay averaged over the aperture is 0.98/256
+  sample late, and the phase rounding row is 39.7 dB. This has not been
+  analysed further.
 - `cmp_k16_iq_full` (K = 16, IQ at decimation 1, 16,383 samples, four
   beams, full build) passes, but runs in `make test-long`, outside CI,
   because of its CPU time. Each of its 16 firings needs a PRI of at least
