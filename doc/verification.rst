@@ -193,9 +193,12 @@ measures the delay, interpolation and rounding errors together. The RF error
 of a profile is the error energy of all its lines over the energy of their
 float64 lines, whichever beam they belong to, because each line is compared
 with the float64 delay-and-sum of the echoes it actually received. The checker
-also prints the lowest figure of a single line, which has no target. A figure
-below its target is printed as ``MISS``, and it fails the check only when the
-case lists it as required.
+also prints the lowest figure of a single line, which has no target. A line or
+profile counts as holding an echo only when its float64 energy exceeds that of
+the output rounding (1/12 per sample, and 1/6 per IQ sample), and a figure is
+printed only then, because below it the ratio says nothing about the receive
+path. A figure below its target is printed as ``MISS``, and it fails the check
+only when the case lists it as required.
 
 The checker also prints where each target within 50 um of a beam axis peaks
 against its round trip ``2 k R``, with ``R`` its distance from the beam

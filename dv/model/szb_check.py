@@ -212,6 +212,14 @@ def axis_peaks(line, depth, profile, settings, targets):
     return result
 
 
+def rounding_floor(samples):
+    """Energy of the output rounding over a number of samples (variance 1/12 each).
+
+    A line or profile whose float64 energy is not above it holds no measurable echo.
+    """
+    return samples / 12.0
+
+
 class Checker:
     def __init__(self, case_path, run_dir, repo_root):
         self.case = load_case(case_path)
@@ -795,7 +803,8 @@ class Checker:
                 stats["signal"] += line_signal
                 stats["error"] += line_error
                 stats["lines"] += 1
-                if line_signal > 0:
+                stats["floor"] = stats.get("floor", 0.0) + rounding_floor(len(reference[beam]))
+                if line_signal > rounding_floor(len(reference[beam])):
                     ratio = 10 * math.log10(line_signal / max(line_error, 1e-30))
                     if "lowest" not in stats or ratio < stats["lowest"][0]:
                         stats["lowest"] = (ratio, beam, number)
@@ -804,6 +813,7 @@ class Checker:
                     ideal = demodulate_float(reference[beam], profile)
                     samples = published[beam].data[0::2] + 1j * published[beam].data[1::2]
                     stats["iq_signal"] = stats.get("iq_signal", 0.0) + float(np.sum(np.abs(ideal) ** 2))
+                    stats["iq_floor"] = stats.get("iq_floor", 0.0) + 2 * rounding_floor(len(ideal))
                     stats["iq_error"] = stats.get("iq_error", 0.0) + float(np.sum(np.abs(samples - ideal) ** 2))
         return per_profile
 
@@ -854,13 +864,14 @@ class Checker:
                       f"{np.mean(ideal):+.3f} in the float64 delay-and-sum")
             if stats.get("iq"):
                 self.report_iq((image_index, profile_index), label)
-                if stats.get("iq_signal", 0.0) > 0:
+                if stats.get("iq_signal", 0.0) > stats.get("iq_floor", 0.0):
                     ratio = 10 * math.log10(stats["iq_signal"] / max(stats["iq_error"], 1e-30))
                     print(f"check_lines: {label}: IQ error {ratio:.1f} dB below the float64 demodulation of "
                           f"the float64 delay-and-sum over {stats['lines']} lines")
                 continue
-            if stats["signal"] <= 0 or stats["lines"] == 0:
-                print(f"check_lines: {label}: no echo energy in the lines, RF error not measured MISS")
+            if stats["lines"] == 0 or stats["signal"] <= stats["floor"]:
+                print(f"check_lines: {label}: no echo energy above the output rounding in the lines, "
+                      f"RF error not measured MISS")
                 self.misses.append(("rf", label))
                 continue
             ratio = 10 * math.log10(stats["signal"] / max(stats["error"], 1e-30))
@@ -868,9 +879,12 @@ class Checker:
             verdict = "ok" if ratio >= rf_target else "MISS"
             print(f"check_lines: {label}: RF error {ratio:.1f} dB below signal (target {rf_target:.1f}) "
                   f"over {stats['lines']} lines, effective channels {channels:.1f} {verdict}")
-            lowest, beam, number = stats["lowest"]
-            print(f"check_lines: {label}: lowest RF error of one line {lowest:.1f} dB below its signal "
-                  f"(beam {beam} of firing {number})")
+            if "lowest" in stats:
+                lowest, beam, number = stats["lowest"]
+                print(f"check_lines: {label}: lowest RF error of one line {lowest:.1f} dB below its signal "
+                      f"(beam {beam} of firing {number}, lines with echo energy above the output rounding)")
+            else:
+                print(f"check_lines: {label}: no single line has echo energy above the output rounding")
             if verdict == "MISS":
                 self.misses.append(("rf", label))
 
