@@ -41,7 +41,7 @@ class BudgetResult:
     frequency: float = 0.0
     bias: float = 0.0
     profile: int = 0
-    beam_figures: list = None
+    beam_figures: dict = None
     regions: dict = None
     estimates: dict = None
     delay_spread: dict = None
@@ -279,7 +279,8 @@ class Budget:
                 inputs = self.analytic(element, taps.ravel(), [target]).reshape(taps.shape)
                 value = np.abs(self.analytic(element, self.start + rounded[element], [target]))
                 alike = len(members) ** 2
-                noise["adc"] += alike * weight ** 2 * (rows ** 2 * np.minimum(inputs ** 2, 1.0 / 12.0)).sum(axis=-1)
+                quantized = rows ** 2 * np.minimum(inputs ** 2, 1.0 / 12.0)
+                noise["adc"] += alike * weight ** 2 * quantized.sum(axis=-1)
                 noise["interp_round"] += alike * weight ** 2 * np.minimum(value ** 2, 1.0 / 12.0)
                 noise["apodization"] += alike * np.minimum((weight * value) ** 2, 1.0 / 12.0)
         result = {name: value ** 2 for name, value in linear.items()}
@@ -287,7 +288,7 @@ class Budget:
         return result
 
     def line_position(self, target, settings):
-        """Depth at which a target's echo reaches a beam's line, with the transmit from the stimulus origin."""
+        """Depth at which a target's echo reaches a beam's line, transmitted from the stimulus origin."""
         stimulus = self.case.stimulus
         k = geometry.scale(self.profile) * 1e-6
         point = np.array(target[:2], dtype=np.float64)
@@ -416,7 +417,8 @@ class Budget:
                 chosen = region == index
                 regions["signal"][index] += float(np.sum(reference[chosen] ** 2))
                 regions["total"][index] += float(np.sum((results[beam].rf - reference)[chosen] ** 2))
-                regions["delay_phase"][index] += float(np.sum((scaled["phase"] - scaled["chord"])[chosen] ** 2))
+                delay_error = (scaled["phase"] - scaled["chord"])[chosen]
+                regions["delay_phase"][index] += float(np.sum(delay_error ** 2))
 
             # Estimate every step independently
             for name, power in self.estimates(beam, weights).items():
