@@ -121,17 +121,20 @@ progress when the lock is taken.
 Swap and holdoff
 ----------------
 
-``swap_req_o`` rises three cycles after the validator's pass, so a pass in the
-cycle of a boundary swaps at the following boundary. The swap takes place in
+``swap_req_o`` rises three cycles after the validator's pass. The sequencer
+answers at a boundary the request of the cycle before it, so a pass in the
+cycle of a boundary or in the three cycles before it swaps at the following
+boundary. The swap takes place in
 the cycle of ``swap_ack_i``, or at once while ``seq_idle_i`` is high and the
 loader is not streaming, except in the cycle of a ``run_req_o`` pulse and the
 cycle after it, in which the sequencer may be leaving idle. The active bank
 bit, ``BANK_VALID`` and the list length change at the edge that ends that
 cycle, and the result is posted at the same edge.
 
-For a command with the GROUP bit the request is also held low while
-``group_open_i`` is high, so the sequencer acknowledges it only at a boundary
-with no group open. ``STATUS.SWAP_PENDING`` shows the pending swap either way.
+For a command with the GROUP bit the request is also held low in the cycle
+after one with ``group_open_i`` high, so the sequencer acknowledges it only at
+a boundary with no group open. The open group changes only at boundaries and
+announcements, so the registered copy is exact at every boundary. ``STATUS.SWAP_PENDING`` shows the pending swap either way.
 The commit logic counts the boundaries from the duty estimate that the
 validator checked, and runs the validation again when the latest swap of the
 check passes without the swap. That is the second boundary for a default
@@ -216,6 +219,8 @@ only the magic, both CRCs, the header counts, the list length and the probe.
      - two fetches, swap held until a boundary, loads from the new bank
    * - pass in the cycle of a boundary
      - no swap at that boundary, swap at the next, a commit written in the cycle of a line end and of a boundary
+   * - boundary in the cycle in which the swap request rises
+     - no acknowledge at that boundary, request still pending, swap at the next
    * - failing commits
      - ``BAD_MAGIC``, ``BAD_IMAGE_CRC``, ``BAD_LIST_CRC``, active bank untouched
    * - waiting command behind a failing one
@@ -242,6 +247,8 @@ only the magic, both CRCs, the header counts, the list length and the probe.
      - ``STATUS.GROUP_OPEN``, no swap request at three boundaries with a group open, swap at the first boundary after it closes
    * - compound saturations
      - ``CMP_SAT_COUNT`` adds every beam of a cycle, ``STICKY.CMP_SAT``, clearing both
+   * - transmit safety registers
+     - one kick and one clear per accepted key, wrong keys and strobes refused, a clear refused for a violation in the cycle before its access and in its access cycle, and taken for one after it, RUN refused under a fault
 
 ``tb_cfg_commit`` drives the commit logic alone with a validator that answers
 after a fixed time. It checks the swap at the first and second boundary, the
@@ -256,7 +263,9 @@ of RUN, STOP, swaps and the duty wait, it checks the compound position of
 every announcement, ``group_open`` after each announcement and at the next
 boundary, one cut at the boundary of a STOP, a fault, the holdoff, a lost
 bank and a swap with a group open, no cut with no group open or at reset, and
-that a run after a cut starts at entry 0.
+that a run after a cut starts at entry 0. A swap request and a holdoff raised
+in the boundary cycle itself take effect at the following boundary, the
+holdoff after one more firing, which is flagged.
 
 ``tb_seq_commit`` connects the sequencer to the commit logic as ``szb_cfg``
 and ``szb_top`` do, with a list model for each bank and a validator that

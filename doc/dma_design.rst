@@ -123,7 +123,11 @@ bring one buffer more than the pool holds. ``RING_FETCH`` counts the
 descriptors that reached the pool. The low four bits of a buffer address are
 ignored.
 
-A table fetch is accepted with ``fetch_ack_o`` when no other table fetch runs.
+A table fetch is accepted with ``fetch_ack_o`` when no other table fetch runs,
+at the earliest in the cycle after ``fetch_req_i`` rises, because the
+acknowledge is formed from the registered request valid. The address and beat
+count are taken from ``fetch_req_i`` in the cycle of the acknowledge, which the
+requester still holds then.
 Its reads share AR with the prefetch and go first. Beats pass through the
 2-beat buffer to ``fetch_beat_*``, and RREADY is held low while that buffer is
 full and the oldest read is a table read. ``fetch_done_o`` follows the last
@@ -191,7 +195,7 @@ A compound drop never reaches the line path, because ``szb_cmp`` keeps the
 lines of a group to itself. ``cmp_drop_i`` carries one pulse per beam and
 event, and ``DROP_COMPOUND`` adds every bit that is set in a cycle, so two
 beams that lose a group at the same cut count twice. ``line_drop_o`` is high in
-every cycle with a compound drop, beside the other causes.
+the cycle after every cycle with a compound drop, beside the other causes.
 
 Setting DRAIN, or clearing ENABLE, stops the prefetch and the start of new
 lines. Lines already started are finished and published. ``idle_o`` (and
@@ -282,7 +286,7 @@ Ports
      - levels
    * - ``line_done_o``, ``line_drop_o``, ``halt_o``
      - out
-     - one-cycle events
+     - one-cycle events, registered, so each comes one cycle after the publication, drop or halt it reports
 
 Write stalls
 ------------

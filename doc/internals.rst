@@ -224,7 +224,8 @@ Firing and load bus
 -------------------
 
 At the boundary ``szb_seq`` applies a pending swap (``swap_req`` from
-``szb_cfg``, answered by ``swap_ack`` in the boundary cycle), reads the next
+``szb_cfg``, answered by ``swap_ack`` in the boundary cycle when it was high
+in the cycle before), reads the next
 list entry and then drives ``firing`` (``szb_firing_t``) with ``valid`` high for
 one cycle. ``szb_cfg`` then streams the load bus: image words 16 to 255, the
 transmit profile to load addresses 256 to 383 and the receive profile to 384
@@ -259,6 +260,7 @@ Configuration and DMA
 ---------------------
 
 Table fetches use ``fetch_req`` (valid, host address, beat count, target image
-or list) with ``fetch_ack``, then ``fetch_beat`` (valid, 128-bit data) with
+or list, held until acknowledged) with ``fetch_ack``, which answers at the
+earliest in the cycle after the request rises, then ``fetch_beat`` (valid, 128-bit data) with
 ``fetch_beat_ready`` from ``szb_cfg``, and ``fetch_done`` with ``fetch_error``.
 The DMA register block is inside ``szb_dma``.

@@ -1883,18 +1883,18 @@ applied to a copy of the repository and never to the product.
      - new text
      - task
      - result
-   * - ``rtl/cfg/szb_cfg_commit.sv`` 272
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 273
      - ``if (valid_code_i == ValPass) begin``
      - ``if (valid_code_i != ValFetchError) begin``
      - ``bank_swap/prove``
      - fails, ``a_swap_after_pass`` in step 9
-   * - ``rtl/seq/szb_seq.sv`` 221
-     - ``assign swap_ack_o = (state_q == StSwap) && swap_req_i ...``
-     - ``assign swap_ack_o = (state_q == StRead) && swap_req_i ...``
+   * - ``rtl/seq/szb_seq.sv`` 241
+     - ``assign swap_ack_o = (state_q == StSwap) && swap_req_q ...``
+     - ``assign swap_ack_o = (state_q == StRead) && swap_req_q ...``
      - ``bank_swap/prove``
-     - fails, ``a_swap_at_boundary`` in step 15
-   * - ``rtl/cfg/szb_cfg_commit.sv`` 465
-     - ``assign swap_req_o = swap_pending && !(exec_q.group && group_open_i);``
+     - fails, ``a_swap_at_boundary`` in step 25
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 475
+     - ``assign swap_req_o = swap_pending && !(exec_q.group && group_open_q);``
      - ``assign swap_req_o = swap_pending;``
      - ``bank_swap/prove``
      - fails, ``a_group_swap_closed`` in step 24

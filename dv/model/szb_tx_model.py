@@ -235,6 +235,7 @@ class SafetyModel:
         self.causes = 0
         self.count = 0
         self.count_before = 0
+        self.violation_before = False
         self.gate = False
         self.burst = np.zeros(channels, dtype=np.int64)
         self.on = np.zeros(channels, dtype=np.int64)
@@ -337,7 +338,8 @@ class SafetyModel:
                 kick = item.data == KICK_KEY
                 error = 0 if kick else 1
             elif item.addr == REG_TX_CLEAR:
-                clear = item.data == CLEAR_KEY and not violation
+                # Refused on a violation in the cycle before or in this one
+                clear = item.data == CLEAR_KEY and not violation and not self.violation_before
                 error = 0 if clear else 1
             elif item.addr == REG_CTRL and item.data & CTRL_RUN and (self.fault or causes):
                 error = 1
@@ -355,6 +357,7 @@ class SafetyModel:
             self.causes |= causes
         self.gate = self.enable and not self.holdoff and not latched
         self.count_before = self.count
+        self.violation_before = violation
         self.count = 0 if (kick or not self.enable) else min(self.count + 1, limits.watchdog_timeout)
         self.enable = enable_next
         while self.holdoff_pointer < len(self.holdoff_changes) and \
@@ -380,7 +383,8 @@ class SafetyModel:
         if request.any() or hv:
             return cycle
 
-        # Nothing is driven or counted in between, and the registers hold
+        # Nothing is driven or counted in between, the registers hold and no violation persists
+        self.violation_before = False
         if self.enable:
             self.count_before = min(self.count + target - 1 - cycle, self.limits.watchdog_timeout)
             self.count = min(self.count + target - cycle, self.limits.watchdog_timeout)

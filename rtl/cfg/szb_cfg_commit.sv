@@ -142,6 +142,7 @@ module szb_cfg_commit
   logic probe_change;
   logic probe_stale_q;
   logic run_pending_q;
+  logic group_open_q;
   logic swap;
   logic [DutySampleAge-1:0] boundary_history_q;
   logic [BoundaryWidth-1:0] latest_swap;
@@ -460,9 +461,18 @@ module szb_cfg_commit
   end
 
   // Swap at a boundary, or at once while the sequencer is idle. A GROUP command asks only while
-  // no group is open, so its swap never cuts one.
+  // no group is open, so its swap never cuts one. The group state is taken a cycle late, which
+  // is exact at a boundary because it changes only at boundaries and announcements.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_open_q <= 1'b0;
+    end else begin
+      group_open_q <= group_open_i;
+    end
+  end
+
   assign swap_pending = (state_q == StSwap);
-  assign swap_req_o = swap_pending && !(exec_q.group && group_open_i);
+  assign swap_req_o = swap_pending && !(exec_q.group && group_open_q);
   assign swap_pending_o = swap_pending;
   assign swap = swap_req_o && (swap_ack_i
       || (seq_idle_i && !run_pending_q && !run_req_i && !loader_busy_i));

@@ -120,6 +120,9 @@ module szb_cfg_regs
   logic key_refused;
   logic read_only;
   logic known;
+  logic write_ok;
+  logic tx_violation_q;
+  logic clear_late;
 
   logic [31:0] image_addr_lo_q;
   logic [7:0] image_addr_hi_q;
@@ -176,11 +179,23 @@ module szb_cfg_regs
   assign run_refused = ctrl_run && (holdoff_i || !bank_valid_i || tx_fault_i || stop_waiting_q);
   assign commit_refused = (word_i == WordCommit) && full_i;
 
-  // Take a key only when it is whole, and a clear only when no violation persists
+  // Take a key only when it is whole, and a clear only when no violation persisted in the cycle
+  // before. The violation is registered here so that no port of the unit drives the clear. The
+  // safety unit drops a clear that meets a violation in its own cycle, so such a write is
+  // answered with PSLVERR too.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_violation_q <= 1'b0;
+    end else begin
+      tx_violation_q <= tx_violation_i;
+    end
+  end
+
   assign key_refused = ((word_i == WordTxKick) && (wdata != KickKey))
-      || ((word_i == WordTxClear) && ((wdata != ClearKey) || tx_violation_i));
-  assign do_write = access_i && write_i && known && !read_only && !run_refused && !commit_refused
-      && !key_refused;
+      || ((word_i == WordTxClear) && ((wdata != ClearKey) || tx_violation_q));
+  assign clear_late = (word_i == WordTxClear) && tx_violation_i;
+  assign write_ok = access_i && write_i && known && !read_only;
+  assign do_write = write_ok && !run_refused && !commit_refused && !key_refused;
   assign do_read = access_i && !write_i && known;
 
   // Queue a commit with the fetch registers as they stand
@@ -194,10 +209,12 @@ module szb_cfg_regs
   assign list_addr_o = {list_addr_hi_q, list_addr_lo_q};
   assign list_entries_o = list_entries_q;
 
-  // Pass kicks and clears to the safety unit in the access cycle
+  // Pass kicks and clears to the safety unit in the access cycle. They are decoded apart from
+  // the RUN and COMMIT refusals, which cannot apply to them, to keep the transmit fault and the
+  // queue state off these outputs.
   assign tx_enable_o = tx_enable_q;
-  assign tx_kick_o = do_write && (word_i == WordTxKick);
-  assign tx_clear_o = do_write && (word_i == WordTxClear);
+  assign tx_kick_o = write_ok && (word_i == WordTxKick) && (wdata == KickKey);
+  assign tx_clear_o = write_ok && (word_i == WordTxClear) && (wdata == ClearKey) && !tx_violation_q;
 
   // Collect the interrupt events
   assign irq_events = {
@@ -341,7 +358,8 @@ module szb_cfg_regs
       rdata_q <= '0;
       error_q <= 1'b0;
     end else if (access_i) begin
-      error_q <= !known || (write_i && (read_only || run_refused || commit_refused || key_refused));
+      error_q <= !known
+          || (write_i && (read_only || run_refused || commit_refused || key_refused || clear_late));
       rdata_q <= '0;
       if (do_read) begin
         unique case (word_i)
@@ -408,12 +426,21 @@ module szb_cfg_regs
   a_run_not_held :
   assert property (p_run_not_held);
 
-  // A clear reaches the safety unit only while no violation persists
+  // A clear reaches the safety unit only after a cycle with no violation
   property p_clear_clean;
-    @(posedge clk_i) disable iff (!rst_ni) tx_clear_o |-> !tx_violation_i;
+    @(posedge clk_i) disable iff (!rst_ni) tx_clear_o |-> !$past(tx_violation_i);
   endproperty
   a_clear_clean :
   assert property (p_clear_clean);
+
+  // The separate decode of the keys agrees with the write decode
+  property p_key_decode;
+    @(posedge clk_i) disable iff (!rst_ni)
+      (tx_kick_o == (do_write && word_i == WordTxKick))
+          && (tx_clear_o == (do_write && word_i == WordTxClear));
+  endproperty
+  a_key_decode :
+  assert property (p_key_decode);
 `endif
 
 endmodule

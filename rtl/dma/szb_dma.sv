@@ -46,6 +46,7 @@ module szb_dma
   logic hold;
   logic restart;
   logic halted;
+  logic halt;
   logic epoch;
   logic accept;
 
@@ -105,6 +106,11 @@ module szb_dma
   // Compound groups dropped in this cycle
   logic [CmpDropWidth-1:0] cmp_drops;
 
+  // Registered events
+  logic line_done_q;
+  logic line_drop_q;
+  logic halt_q;
+
   // Reads
   logic [15:0] fetch_count;
   logic desc_error;
@@ -134,7 +140,7 @@ module szb_dma
       .hold_o         (hold),
       .restart_o      (restart),
       .halted_o       (halted),
-      .halt_o         (halt_o),
+      .halt_o         (halt),
       .epoch_o        (epoch),
       .idle_i         (idle_o),
       .restart_ready_i(fetch_desc_idle && writer_desc_idle && !lines_stale),
@@ -342,8 +348,24 @@ module szb_dma
   // Status and events
   assign idle_o = !lines_busy && writer_idle && fetch_idle;
   assign halted_o = halted;
-  assign line_done_o = published;
-  assign line_drop_o = line_drop || wb_drop || wb_error || (cmp_drops != '0);
+
+  // Register the events, which the compound drop inputs and the write responses would
+  // otherwise reach through gates only
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_done_q <= 1'b0;
+      line_drop_q <= 1'b0;
+      halt_q      <= 1'b0;
+    end else begin
+      line_done_q <= published;
+      line_drop_q <= line_drop || wb_drop || wb_error || (cmp_drops != '0);
+      halt_q      <= halt;
+    end
+  end
+
+  assign line_done_o = line_done_q;
+  assign line_drop_o = line_drop_q;
+  assign halt_o = halt_q;
 
 `ifndef SYNTHESIS
   // Count lines seen at the port and lines published or dropped, per beam. The two
@@ -400,9 +422,12 @@ module szb_dma
       $stable(
       axi_req_o.ar
   ));
-  // A compound drop raises LINE_DROP in its cycle
+  // A compound drop raises LINE_DROP in the next cycle
   a_compound_drop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_drop_i != '0 |-> line_drop_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmp_drop_i != '0 |=> line_drop_o);
+  // A halt event comes once, with the writer halted after it
+  a_halt_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) halt_o |-> halted_o && !$past(halted_o));
   a_idle_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       idle_o |-> !axi_req_o.aw_valid && !axi_req_o.w_valid && !axi_req_o.ar_valid);

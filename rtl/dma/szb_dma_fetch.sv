@@ -45,6 +45,9 @@ module szb_dma_fetch
   localparam int unsigned SkidDepth = 2;
   localparam int unsigned RoomWidth = PoolCountWidth + 2;
 
+  // Table request
+  logic request_q;
+
   // Address channel
   logic ar_valid_q;
   szb_pkg::szb_axi_ax_t ar_q;
@@ -142,8 +145,19 @@ module szb_dma_fetch
     end
   end
 
-  // Accept and walk a table fetch
-  assign fetch_ack_o = fetch_req_i.valid && !table_active_q;
+  // Accept and walk a table fetch. The acknowledge answers the request valid of the cycle
+  // before, so that it leaves the unit from registers. The requester holds its request until
+  // acknowledged, and the table turns active at the acknowledge, so the late valid never
+  // acknowledges a request twice.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q <= 1'b0;
+    end else begin
+      request_q <= fetch_req_i.valid;
+    end
+  end
+
+  assign fetch_ack_o = request_q && !table_active_q;
   assign table_finish = table_active_q && (table_left_q == '0) && (table_handed_q == table_total_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -309,6 +323,11 @@ module szb_dma_fetch
       $stable(
       fetch_beat_data_o
   ));
+  // An acknowledge finds the request still held
+  a_ack_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_ack_o |-> fetch_req_i.valid);
+  a_ack_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_ack_o |=> !fetch_ack_o);
   a_table_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_handed_q <= table_total_q);
 `endif

@@ -65,6 +65,10 @@ module szb_seq
   logic [QuietWidth-1:0] quiet_q;
   logic quiet;
   logic stopping;
+  logic holdoff_q;
+  logic tx_fault_q;
+  logic bank_valid_q;
+  logic swap_req_q;
   logic group_open_q;
   logic group_cut;
   logic announce;
@@ -126,8 +130,24 @@ module szb_seq
   assign entry = list_rd_rsp_i.entry;
   assign announce = (state_q == StFetch) && list_rd_rsp_i.valid;
 
-  // Stop at this boundary
-  assign stopping = stop_pending_q || holdoff_i || tx_fault_i || !bank_valid_i;
+  // Register the stop and swap inputs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holdoff_q    <= 1'b1;
+      tx_fault_q   <= 1'b0;
+      bank_valid_q <= 1'b0;
+      swap_req_q   <= 1'b0;
+    end else begin
+      holdoff_q    <= holdoff_i;
+      tx_fault_q   <= tx_fault_i;
+      bank_valid_q <= bank_valid_i;
+      swap_req_q   <= swap_req_i;
+    end
+  end
+
+  // Stop at this boundary. The boundary decides on the inputs of the cycle before it, so that
+  // the acknowledge and the cut leave the unit from registers.
+  assign stopping = stop_pending_q || holdoff_q || tx_fault_q || !bank_valid_q;
 
   // Firing control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,7 +197,7 @@ module szb_seq
           if (stopping) begin
             state_q <= StIdle;
           end else begin
-            if (swap_req_i) begin
+            if (swap_req_q) begin
               index_q <= '0;
             end
             state_q <= StRead;
@@ -218,7 +238,7 @@ module szb_seq
 
   assign list_rd_req_o.valid = (state_q == StRead);
   assign list_rd_req_o.index = index_q;
-  assign swap_ack_o = (state_q == StSwap) && swap_req_i && !stopping;
+  assign swap_ack_o = (state_q == StSwap) && swap_req_q && !stopping;
   assign boundary_o = (state_q == StSwap);
   assign firing_o = firing_q;
   assign seq_idle_o = (state_q == StIdle);
@@ -226,7 +246,7 @@ module szb_seq
   assign firing_count_o = firing_count_q;
 
   // Cut an open group at a boundary that stops the run or swaps the banks
-  assign group_cut = (state_q == StSwap) && group_open_q && (stopping || swap_req_i);
+  assign group_cut = (state_q == StSwap) && group_open_q && (stopping || swap_req_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,9 +298,9 @@ module szb_seq
   a_list_answer :
   assert property (p_list_answer);
 
-  // A swap is acknowledged only at a boundary
+  // A swap is acknowledged only at a boundary, for a request of the cycle before
   property p_swap_at_boundary;
-    @(posedge clk_i) disable iff (!rst_ni) swap_ack_o |-> boundary_o && swap_req_i;
+    @(posedge clk_i) disable iff (!rst_ni) swap_ack_o |-> boundary_o && $past(swap_req_i);
   endproperty
   a_swap_at_boundary :
   assert property (p_swap_at_boundary);

@@ -487,8 +487,12 @@ module tb_cfg;
     if (stop_req) stop_pulses++;
   end
 
-  // Sequencer stand-in: one firing boundary with the list read and the setup load
+  // Sequencer stand-in: one firing boundary with the list read and the setup load. Like the
+  // sequencer, it answers the swap request of the cycle before the boundary.
   int seq_index = 0;
+  logic swap_req_before = 1'b0;
+
+  always @(posedge clk) swap_req_before <= swap_req;
 
   task automatic boundary(input bit expect_swap, input string what);
     bit swapped;
@@ -496,8 +500,9 @@ module tb_cfg;
     int tx, rx, expect_addr, cycles;
     logic [31:0] expect_data;
 
-    swapped = swap_req;
-    check(swapped == expect_swap, $sformatf("%s: swap request %0d at the boundary", what, swapped));
+    swapped = swap_req_before;
+    check(swapped == expect_swap, $sformatf("%s: swap request %0d before the boundary", what,
+                                            swapped));
     swap_ack = swapped;
     seq_boundary = 1'b1;
     step();
@@ -888,6 +893,19 @@ module tb_cfg;
     rd_check(AddrIrqStatus, 32'h5, 32'h5);
 
     // ------------------------------------------------------------------
+    $display("case: a boundary in the cycle in which the swap request rises");
+    commit(8'h33, 0, 0);
+    model_fetch(0, 0);
+    while (!dut.u_valid.done_o) step();
+    step(3);
+    check(swap_req && !swap_req_before, "swap request rises three cycles after the pass");
+    boundary(0, "boundary in the cycle in which the request rises");
+    check(swap_req, "request still pending after that boundary");
+    step(20);
+    boundary(1, "boundary after the request");
+    expect_result(8'h33, ValPass, "request raised at a boundary");
+
+    // ------------------------------------------------------------------
     $display("case: a GROUP commit swaps at the first boundary with no group open");
     group_open = 1'b1;
     wr(AddrCommit, {16'b0, 8'h24, 8'h04});
@@ -1229,6 +1247,34 @@ module tb_cfg;
       step(2);
       check(clears == clears_before + 1, $sformatf(
             "%0d clears for one accepted key", clears - clears_before));
+
+      // A violation up to the cycle before the access holds the clear back, one in the access
+      // cycle refuses it as the safety unit drops it, and one after it changes nothing
+      for (int offset = -1; offset <= 1; offset++) begin
+        bit clear_in_violation;
+        clears_before = clears;
+        clear_in_violation = 1'b0;
+        tx_violation = (offset == -1);
+        fork
+          wr(AddrTxClear, ClearKey, offset <= 0);
+          begin
+            while (!dut.u_regs.access_i) step();
+            tx_violation = (offset == 0);
+            if (tx_clear && tx_violation) clear_in_violation = 1'b1;
+            step();
+            tx_violation = (offset == 1);
+            step();
+            tx_violation = 1'b0;
+          end
+        join
+        step(2);
+        check(clears == clears_before + int'(offset >= 0), $sformatf(
+              "violation %0d cycles from the access: %0d clears sent", offset,
+              clears - clears_before));
+        check(clear_in_violation == (offset == 0), $sformatf(
+              "violation %0d cycles from the access: clear sent in a violation %0d", offset,
+              clear_in_violation));
+      end
       tx_fault = 1'b1;
       tx_violation = 1'b1;
       tx_cause = 5'b10101;

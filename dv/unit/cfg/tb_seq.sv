@@ -585,6 +585,34 @@ module tb_seq;
     do_reset();
     check(!group_open && cut_frames.size() == number, "reset closes the group without a cut");
 
+    // The boundary decides on the inputs of the cycle before it, so a swap request or a
+    // holdoff that rises in the boundary cycle itself is taken at the following boundary
+    $display("seq: swap request and holdoff raised in a boundary cycle");
+    pulse_run();
+    wait_firings(1);
+    clear_records();
+    number = swaps;
+    while (!seq_boundary) step();
+    swap_req = 1'b1;
+    step();
+    check(swaps == number, "no acknowledge for a request raised in the boundary cycle");
+    wait_firings(2);
+    check(swaps == number + 1 && acks_off_boundary == 0 && firings[0].bank != firings[1].bank,
+          "swap at the following boundary");
+    check(firings[1].bank == active_bank && firings[1].line == list_model[active_bank][0][31:16],
+          "new list from entry 0 at the following boundary");
+
+    clear_records();
+    while (!seq_boundary) step();
+    holdoff = 1'b1;
+    step();
+    wait_idle();
+    step(4);
+    holdoff = 1'b0;
+    check(firings.size() == 1 && boundaries.size() == 2,
+          "holdoff raised in the boundary cycle: one more firing, stop at the following boundary");
+    check(tx_flags[1], "the firing announced under the holdoff is flagged");
+
     check_verdict(checks_made);
   end
 

@@ -293,6 +293,22 @@ valid drives `fetch_ack_o` (-141.9 ps) and the sum of the compound drop inputs d
 where they start and end at registers of the neighbouring units, has not been
 timed.
 
+These paths, and the two of `szb_seq` in the layout section below, are now
+broken by registers in the RTL, and the rows above predate that change. The
+sequencer registers its holdoff, fault, bank valid and swap request inputs,
+the commit logic registers `group_open_i`, the registers unit registers
+`tx_violation_i` and decodes the kick and clear apart from the RUN refusal,
+and the DMA registers its fetch request valid and its `line_done_o`,
+`line_drop_o` and `halt_o` events. The cycles that moved at the block ports
+are given in the specification (firing timeline, watchdog and DMA events).
+`python3 scripts/port_paths.py` elaborates both builds with Yosys, keeps each
+unit whole and follows every input bit through the combinational cells to the
+outputs, stopping at flip-flops and synchronous RAM reads. It found the paths
+above, plus the AXI response into `line_done_o`, `line_drop_o` and `halt_o`
+of the DMA and `tx_violation_i` into `tx_kick_o` and `tx_clear_o`, and none
+in the other units. It finds none after the change. The units have not been
+synthesized or laid out again since.
+
 The coarse delay registers a copy of every control that enters its elements
 for each group of four elements (32 copies), decoded one cycle ahead from the
 time base and the record, so that no control net reaches more than four
