@@ -1847,7 +1847,7 @@ responses at the AXI port, and asserts that:
 * a drop names exactly one cause, and each drop counter and
   ``LINES_PUBLISHED`` hold exactly their events;
 * ``DROP_COMPOUND`` holds exactly the compound drops of ``cmp_drop_i``, which
-  is free, and each of them raises LINE_DROP;
+  is free, and each of them raises LINE_DROP in the next cycle;
 * lines resolved never pass lines started, and equal them when the unit is
   idle.
 

@@ -217,6 +217,7 @@ module szb_line_whole_formal
   logic [31:0] published_expect_q;
   logic [31:0] compound_expect_q;
   logic [2:0] compound_step;
+  logic compound_seen_q;
 
   always_comb begin
     compound_step = '0;
@@ -232,7 +233,9 @@ module szb_line_whole_formal
       for (int cause = 0; cause < NumCauses; cause++) drop_expect_q[cause] <= '0;
       published_expect_q <= '0;
       compound_expect_q  <= '0;
+      compound_seen_q    <= 1'b0;
     end else begin
+      compound_seen_q <= (cmp_drop_i != '0);
       for (int cause = 0; cause < NumCauses; cause++) begin
         if (reg_access && reg_req.addr == AddrDropBase + 12'(4 * cause)) begin
           drop_expect_q[cause] <= '0;
@@ -419,12 +422,13 @@ module szb_line_whole_formal
   a_published_counted :
   assert property (@(posedge clk_i) !rst_ni || u_dma.u_regs.published_q == published_expect_q);
 
-  // Every compound drop of every beam is counted in DROP_COMPOUND and raises LINE_DROP
+  // Every compound drop of every beam is counted in DROP_COMPOUND and raises LINE_DROP in the
+  // next cycle
   a_compound_counted :
   assert property (@(posedge clk_i) !rst_ni || u_dma.u_regs.drop_compound_q == compound_expect_q);
 
   a_compound_raised :
-  assert property (@(posedge clk_i) !rst_ni || cmp_drop_i == '0 || line_drop);
+  assert property (@(posedge clk_i) !rst_ni || !compound_seen_q || line_drop);
 
   // The chosen line is resolved once, by exactly one event, before the unit is idle
   a_one_event :
