@@ -307,7 +307,14 @@ outputs, stopping at flip-flops and synchronous RAM reads. It found the paths
 above, plus the AXI response into `line_done_o`, `line_drop_o` and `halt_o`
 of the DMA and `tx_violation_i` into `tx_kick_o` and `tx_clear_o`, and none
 in the other units. It finds none after the change. The units have not been
-synthesized or laid out again since.
+synthesized or laid out again since. After the change the 55 reduced cases
+that commit, cut, stop, fault, fetch or drop (`top_commit_*`, `top_cmp_*`,
+`top_tx_*`, `top_tb_*`, the host stall, drop and lane cases of
+`dv/tests/tests.list`) passed, with every swap of a default commit at the
+first boundary after its pass, at worst 10,084 cycles after it in a PRI of
+10,240 (`commit_reject_queued`), 0 mixed-bank lines and 0 skipped firings
+(`python3 dv/run_tests.py --list <those lines> --jobs 2`). The full-build
+cases were not run again.
 
 The coarse delay registers a copy of every control that enters its elements
 for each group of four elements (32 copies), decoded one cycle ahead from the
