@@ -428,7 +428,9 @@ module szb_cfg_regs
 
   // A clear reaches the safety unit only after a cycle with no violation
   property p_clear_clean;
-    @(posedge clk_i) disable iff (!rst_ni) tx_clear_o |-> !$past(tx_violation_i);
+    @(posedge clk_i) disable iff (!rst_ni) tx_clear_o |-> !$past(
+        tx_violation_i
+    );
   endproperty
   a_clear_clean :
   assert property (p_clear_clean);

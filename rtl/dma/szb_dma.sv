@@ -346,7 +346,7 @@ module szb_dma
   end
 
   // Status and events
-  assign idle_o = !lines_busy && writer_idle && fetch_idle;
+  assign idle_o   = !lines_busy && writer_idle && fetch_idle;
   assign halted_o = halted;
 
   // Register the events, which the compound drop inputs and the write responses would

@@ -300,7 +300,9 @@ module szb_seq
 
   // A swap is acknowledged only at a boundary, for a request of the cycle before
   property p_swap_at_boundary;
-    @(posedge clk_i) disable iff (!rst_ni) swap_ack_o |-> boundary_o && $past(swap_req_i);
+    @(posedge clk_i) disable iff (!rst_ni) swap_ack_o |-> boundary_o && $past(
+        swap_req_i
+    );
   endproperty
   a_swap_at_boundary :
   assert property (p_swap_at_boundary);

@@ -489,7 +489,7 @@ module tb_cfg;
 
   // Sequencer stand-in: one firing boundary with the list read and the setup load. Like the
   // sequencer, it answers the swap request of the cycle before the boundary.
-  int seq_index = 0;
+  int   seq_index = 0;
   logic swap_req_before = 1'b0;
 
   always @(posedge clk) swap_req_before <= swap_req;
@@ -501,8 +501,8 @@ module tb_cfg;
     logic [31:0] expect_data;
 
     swapped = swap_req_before;
-    check(swapped == expect_swap, $sformatf("%s: swap request %0d before the boundary", what,
-                                            swapped));
+    check(swapped == expect_swap, $sformatf(
+          "%s: swap request %0d before the boundary", what, swapped));
     swap_ack = swapped;
     seq_boundary = 1'b1;
     step();
@@ -1268,12 +1268,15 @@ module tb_cfg;
           end
         join
         step(2);
-        check(clears == clears_before + int'(offset >= 0), $sformatf(
-              "violation %0d cycles from the access: %0d clears sent", offset,
-              clears - clears_before));
+        check(
+            clears == clears_before + int'(offset >= 0), $sformatf(
+            "violation %0d cycles from the access: %0d clears sent", offset, clears - clears_before
+            ));
         check(clear_in_violation == (offset == 0), $sformatf(
-              "violation %0d cycles from the access: clear sent in a violation %0d", offset,
-              clear_in_violation));
+              "violation %0d cycles from the access: clear sent in a violation %0d",
+              offset,
+              clear_in_violation
+              ));
       end
       tx_fault = 1'b1;
       tx_violation = 1'b1;
