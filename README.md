@@ -301,12 +301,12 @@ the commit logic registers `group_open_i`, the registers unit registers
 and the DMA registers its fetch request valid and its `line_done_o`,
 `line_drop_o` and `halt_o` events. The cycles that moved at the block ports
 are given in the specification (firing timeline, watchdog and DMA events).
-`python3 scripts/port_paths.py` elaborates both builds with Yosys, keeps each
-unit whole and follows every input bit through the combinational cells to the
-outputs, stopping at flip-flops and synchronous RAM reads. It found the paths
-above, plus the AXI response into `line_done_o`, `line_drop_o` and `halt_o`
+A search of both builds elaborated by Yosys, each unit kept whole, that
+followed every input bit through the combinational cells to the outputs and
+stopped at flip-flops and synchronous RAM reads, found the paths above, plus the AXI response into `line_done_o`, `line_drop_o` and `halt_o`
 of the DMA and `tx_violation_i` into `tx_kick_o` and `tx_clear_o`, and none
-in the other units. It finds none after the change. The units have not been
+in the other units. It found none after the change. The search is not part of the project,
+because the unit timing of `make synth` finds such a path. The units have not been
 synthesized or laid out again since. After the change the 55 reduced cases
 that commit, cut, stop, fault, fetch or drop (`top_commit_*`, `top_cmp_*`,
 `top_tx_*`, `top_tb_*`, the host stall, drop and lane cases of
