@@ -259,7 +259,7 @@ rest on the RTL before compounding and the limits register.
 | `szb_cfg` with `szb_valid` | 35671fc | 248,440 | 29,178 | 24 | -248.7 ps (total -513.6 ps), fails | `tx_fault_i` through the write refusal of the registers into `tx_clear_o` and `tx_kick_o` (port to port, see below) | not recorded | `make synth` |
 | `szb_txbf` | 373f624 | 109,240 | 11,269 | 0 | +63.5 ps | `wait_q[7]` of group 5 through the OR of the 16 groups into `hv_o[0]`, which has 700 ps of the period (1,650 ps output delay) | 21 min 12 s and 1 min 25 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_txbf` |
 | `szb_iqd` | 373f624 | 93,208 | 8,249 | 0 | +553.5 ps | input register `in_q[327]` through the NCO mix into `mix_q` of the FIR of beam 3 | 34 min 12 s and 1 min 38 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_iqd` |
-| `szb_safe` | before compounding | 44,118 | 5,952 | 0 | +43.0 ps | limits port into the block threshold | not recorded | `make synth` |
+| `szb_safe` | 373f624 | 44,118 | 5,952 | 0 | +43.0 ps | `limits_i[72]` (limits port, 700 ps input delay) into the block threshold (`threshold_q[28]`) | 79 min 27 s and 25 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_safe` |
 | `szb_dgen` | compounding | 557,112 | 97,967 | 0 | +490.8 ps | reciprocal scale into the high products of the exact delay | 60 min | `make synth SYNTH_TOP=szb_dgen` |
 | `szb_fdly` | before compounding | 1,144,410 | 63,402 | 0 | +889.2 ps | tap multiplier of the interpolator | not recorded | `make synth` |
 | `szb_cdly` | 373f624 | 1,157,717 | 115,574 | 512 | +363.6 ps | `dly_line_i[1]` (line record) through the position compare into `control_q[105]` (one of the 32 control copies, 32 loads) | 57 s for the element and 1 min 27 s for the rest, and 7 min 46 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cdly` |
