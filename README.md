@@ -252,7 +252,7 @@ rest on the RTL before compounding and the limits register.
 | unit | RTL | cells | flops | macros | worst setup slack | worst path | run time | measured by |
 |---|---|---|---|---|---|---|---|---|
 | `szb_top` (stitched) | before compounding | 3,537,921 | 360,297 | 552 | +43.0 ps | limits port into the block threshold of the safety limiter | not recorded | `make synth` |
-| `szb_seq` | before compounding | 1,689 | 247 | 0 | +837.2 ps | not recorded | not recorded | `make synth` |
+| `szb_seq` | 853b097 | 1,728 | 253 | 0 | +513.0 ps | `list_rd_rsp_i[64]` (list entry read) into the firing record register `firing_o[101]` | 30 s and 10 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_seq` |
 | `szb_sum` | 373f624 | 31,782 | 3,076 | 0 | +493.8 ps | `part_line_i[45]` (line record of the partial sums) into the gain registers of the depth gain curve (`gain_high_q`) | 9 min 26 s and 17 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_sum` |
 | `szb_rxin` | 373f624 | 272,569 | 38,466 | 0 | +34.0 ps | `time_i[33]` (time base) through an inverter with 114 loads into the lane FIFO of lane 0 (`mem_q[3][100]`) | 26 min 11 s and 2 min 37 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_rxin` |
 | `szb_dma` | 35671fc | 53,620 | 8,922 | 16 | -141.9 ps (total -249.7 ps), fails | `fetch_req_i[57]` into `fetch_ack_o` (port to port, see below) | not recorded | `make synth` |
@@ -387,7 +387,7 @@ last corner timed.
 | unit (reduced) | RTL of the netlist | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC | run time | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `szb_cmp` | 373f624 | 14,912 | 3,464 | 64 | +1,071.5 ps | output register `beam_o` of beam 0 to its port, which has 1,175 ps output delay | 1 min 38 s and 11 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cmp` |
-| `szb_seq` | f9092da | 2,231 | routed, `syn/pnr_report.py` FAIL on setup (two port-to-port paths, below) | -178.5 / -86.0 ps | +8.7 / +20.5 ps | 0 | 5,326 um, 568 um², 274 um² (48 %) | 0.18 mW | 29 min | `make pnr PNR_UNITS=szb_seq` |
+| `szb_seq` | 853b097 | 1,728 | 253 | 0 | +513.0 ps | `list_rd_rsp_i[64]` (list entry read) into the firing record register `firing_o[101]` | 30 s and 10 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_seq` |
 
 `szb_seq` misses setup on exactly two paths, both running from the holdoff
 input through gates of the unit to an output with no register between:
