@@ -255,8 +255,8 @@ rest on the RTL before compounding and the limits register.
 | `szb_seq` | 853b097 | 1,728 | 253 | 0 | +513.0 ps | `list_rd_rsp_i[64]` (list entry read) into the firing record register `firing_o[101]` | 30 s and 10 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_seq` |
 | `szb_sum` | 373f624 | 31,782 | 3,076 | 0 | +493.8 ps | `part_line_i[45]` (line record of the partial sums) into the gain registers of the depth gain curve (`gain_high_q`) | 9 min 26 s and 17 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_sum` |
 | `szb_rxin` | 373f624 | 272,569 | 38,466 | 0 | +34.0 ps | `time_i[33]` (time base) through an inverter with 114 loads into the lane FIFO of lane 0 (`mem_q[3][100]`) | 26 min 11 s and 2 min 37 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_rxin` |
-| `szb_dma` | 35671fc | 53,620 | 8,922 | 16 | -141.9 ps (total -249.7 ps), fails | `fetch_req_i[57]` into `fetch_ack_o` (port to port, see below) | not recorded | `make synth` |
-| `szb_cfg` with `szb_valid` | 35671fc | 248,440 | 29,178 | 24 | -248.7 ps (total -513.6 ps), fails | `tx_fault_i` through the write refusal of the registers into `tx_clear_o` and `tx_kick_o` (port to port, see below) | not recorded | `make synth` |
+| `szb_dma` | 853b097 | 53,342 | 8,926 | 16 | +623.5 ps | `fetch_beat_ready_i` into the handed table count of the fetch (`table_handed_q[15]`) | 5 min 24 s and 15 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_dma` |
+| `szb_cfg` with `szb_valid` | 853b097 | 246,912 | 29,219 | 24 | +174.5 ps | `duty_used_i[1]` into the duty total of a swap in the validator (`swap_total_q[33]`) | 41 min 25 s and 39 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cfg` |
 | `szb_txbf` | 373f624 | 109,240 | 11,269 | 0 | +63.5 ps | `wait_q[7]` of group 5 through the OR of the 16 groups into `hv_o[0]`, which has 700 ps of the period (1,650 ps output delay) | 21 min 12 s and 1 min 25 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_txbf` |
 | `szb_iqd` | 373f624 | 93,208 | 8,249 | 0 | +553.5 ps | input register `in_q[327]` through the NCO mix into `mix_q` of the FIR of beam 3 | 34 min 12 s and 1 min 38 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_iqd` |
 | `szb_safe` | 373f624 | 44,118 | 5,952 | 0 | +43.0 ps | `limits_i[72]` (limits port, 700 ps input delay) into the block threshold (`threshold_q[28]`) | 79 min 27 s and 25 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_safe` |
