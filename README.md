@@ -261,7 +261,7 @@ rest on the RTL before compounding and the limits register.
 | `szb_iqd` | 373f624 | 93,208 | 8,249 | 0 | +553.5 ps | input register `in_q[327]` through the NCO mix into `mix_q` of the FIR of beam 3 | 34 min 12 s and 1 min 38 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_iqd` |
 | `szb_safe` | 373f624 | 44,118 | 5,952 | 0 | +43.0 ps | `limits_i[72]` (limits port, 700 ps input delay) into the block threshold (`threshold_q[28]`) | 79 min 27 s and 25 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_safe` |
 | `szb_dgen` | compounding | 557,112 | 97,967 | 0 | +490.8 ps | reciprocal scale into the high products of the exact delay | 60 min | `make synth SYNTH_TOP=szb_dgen` |
-| `szb_fdly` | before compounding | 1,144,410 | 63,402 | 0 | +889.2 ps | tap multiplier of the interpolator | not recorded | `make synth` |
+| `szb_fdly` | 373f624 | 1,144,410 | 63,402 | 0 | +439.0 ps | `win_valid_i` (window valid of the coarse delay) into the tap select registers of every slice (`select_q[30]`) | 3 min 24 s for the interpolator, 1 min 18 s for the slice and 47 s for the rest, and 46 min | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_fdly` |
 | `szb_cdly` | 373f624 | 1,157,717 | 115,574 | 512 | +363.6 ps | `dly_line_i[1]` (line record) through the position compare into `control_q[105]` (one of the 32 control copies, 32 loads) | 57 s for the element and 1 min 27 s for the rest, and 7 min 46 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cdly` |
 | `szb_cmp` | 373f624 | 14,912 | 3,464 | 64 | +1,071.5 ps | output register `beam_o` of beam 0 to its port, which has 1,175 ps output delay | 1 min 38 s and 11 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cmp` |
 
@@ -374,7 +374,7 @@ These units are laid out whole: `szb_seq`, `szb_safe`, `szb_sum`,
 | unit | parts laid out |
 |---|---|
 | `szb_cdly` | 373f624 | 1,157,717 | 115,574 | 512 | +363.6 ps | `dly_line_i[1]` (line record) through the position compare into `control_q[105]` (one of the 32 control copies, 32 loads) | 57 s for the element and 1 min 27 s for the rest, and 7 min 46 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cdly` |
-| `szb_fdly` | one of the 4 identical interpolators (`szb_fdly_interp`), one of the 2 identical slices with its interpolators cut off (`szb_fdly_slice_logic`), and the logic with its slices cut off (`szb_fdly_logic`) |
+| `szb_fdly` | 373f624 | 1,144,410 | 63,402 | 0 | +439.0 ps | `win_valid_i` (window valid of the coarse delay) into the tap select registers of every slice (`select_q[30]`) | 3 min 24 s for the interpolator, 1 min 18 s for the slice and 47 s for the rest, and 46 min | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_fdly` |
 | `szb_cfg` | the configuration unit with its validator cut off (`szb_cfg`), and the validator alone (`szb_valid`) |
 | `szb_top` | the top level logic with every unit cut off (`szb_top_logic`) |
 
