@@ -229,25 +229,32 @@ the APB port and interrupt of `szb_cfg`, the AXI4 port of `szb_dma`, the
 pulser outputs of `szb_safe`) keeps 700 and 50 ps. The block registers
 `safe_limits_i` once, so no safety check starts at a block port.
 
-Synthesis at the full configuration, timed on data pins only because resets
-are unbuffered before placement. `make synth` synthesizes the units one by one,
-maps the repeated coarse delay element, fine delay interpolator and slice
-once, stitches the netlists into one netlist under `szb_top` and times it
-whole at the slow corner. OpenSTA reads the stitched netlist with the
-slow-corner libraries only, without the layout views and design database of
-the flow, which needed up to 16 GB for the stitched top. Each unit is
-then timed alone from the same netlists by `syn/time_unit.sh`, with the
-constraints on its own ports.
+Synthesis at the full configuration is timed on data pins only, because
+resets are unbuffered before placement. `make synth` synthesizes the units
+one by one, maps the repeated coarse delay element, fine delay interpolator
+and slice once, stitches the netlists into one netlist under `szb_top` and
+times it whole at the slow corner. OpenSTA reads the stitched netlist with
+the slow-corner libraries only, without the layout views and design database
+of the flow. Each unit is then timed alone from the same netlists by
+`syn/time_unit.sh`, with the constraints on its own ports.
 
-The rows marked 373f624 are from `make synth` on the RTL of 373f624 and the
-current `syn/constraint.sdc`, with the units that this commit shares with the
-later RTL synthesized alone first (`SYNTH_UNITS_ONLY=1`) and timed alone by
-`syn/time_unit.sh`. The run time is the wall time of the unit's synthesis
-and of its timing alone, on the shared machine with a load average of about
-25. The rows marked 35671fc are from `make synth` on the RTL of 35671fc with
-the same constraints. The other rows are from earlier runs with 700 ps on
-every unit port: `szb_dgen` and `szb_cmp` on the RTL with compounding, the
-rest on the RTL before compounding and the limits register.
+The rows marked 373f624 and 853b097 come from the current
+`syn/constraint.sdc` and from RTL files equal to those of 853b097. The
+stitched top and `szb_dgen` rows are older, from runs with 700 ps on every
+unit port, the top on the RTL before compounding and the delay generator on
+the RTL with compounding before the shared square root. The units were synthesized by `make synth
+SYNTH_UNITS_ONLY=1`, with `SYNTH_UNITS` naming them, while the RTL of the
+others was still changing. The rows marked 373f624 were synthesized from that
+commit, whose files of these units are the same as in 853b097, because the
+changes between the two touch only the delay generator, the square-root
+primitive, the validator, the configuration unit, the sequencer and the DMA.
+The other units were synthesized from files that `diff -r` found equal to
+the `rtl` folder of 853b097. The top level logic was synthesized alone
+(4 min 24 s) for a `make synth SYNTH_REUSE=1` on 853b097, which takes these
+netlists, stitches them and times the top. The run time is the wall time of the unit's
+synthesis and then of its timing alone, on the shared machine at a load
+average of 23 to 27, with up to three synthesis runs and two timing runs of
+this flow at a time.
 
 | unit | RTL | cells | flops | macros | worst setup slack | worst path | run time | measured by |
 |---|---|---|---|---|---|---|---|---|
@@ -265,81 +272,69 @@ rest on the RTL before compounding and the limits register.
 | `szb_cdly` | 373f624 | 1,157,717 | 115,574 | 512 | +363.6 ps | `dly_line_i[1]` (line record) through the position compare into `control_q[105]` (one of the 32 control copies, 32 loads) | 57 s for the element and 1 min 27 s for the rest, and 7 min 46 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cdly` |
 | `szb_cmp` | 373f624 | 14,912 | 3,464 | 64 | +1,071.5 ps | output register `beam_o` of beam 0 to its port, which has 1,175 ps output delay | 1 min 38 s and 11 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cmp` |
 
-The `szb_cmp` and `szb_dgen` rows come from the RTL with compounding, each
-unit synthesized and timed alone at full size (`make synth SYNTH_TOP=szb_cmp`,
-2 min, and `make synth SYNTH_TOP=szb_dgen`, 60 min). The stitched top and the
-other rows were synthesized before compounding. The worst path of the delay
-generator runs from the reciprocal scale into the high products of the exact
-delay (+490.8 ps). The 64 macros of
-`szb_cmp` are its four accumulators of 16,384 x 40 bits, 16
-`fakeram7_2048x39` each. Its worst path runs from the valid bit of the write
-stage (`sum_q`) through the choice between write and read address into the
-address pins of the 16 macros of one accumulator (940.2 ps of 2,300 ps).
-
 The stitched top of the RTL before compounding met 425 MHz before placement.
 Its ten worst paths all started at the limits port of the safety limiter,
 which then carried the 700 ps input delay of the constraints, and ended in
 the limiter's block threshold, history sum and burst counters (+43.0 to
 +70.5 ps).
 
-The configuration unit and the DMA miss 425 MHz when timed alone, on paths
-that run through gates only from an input port to an output port. Under the
-composed budgets such a path has no time at all, because the 1,175 ps input
-delay and the 1,175 ps output delay fill the period, so it fails by the delay
-of its own gates. In the configuration unit `tx_fault_i` refuses a write
-(`run_refused`), which gates `tx_kick_o` and `tx_clear_o` (-248.7 ps), and
-`group_open_i` holds `swap_req_o` (-16.3 ps). In the DMA the fetch request
-valid drives `fetch_ack_o` (-141.9 ps) and the sum of the compound drop inputs drives
-`line_drop_o` (-107.8 ps). Whether these paths meet in the stitched top,
-where they start and end at registers of the neighbouring units, has not been
-timed.
-
-These paths, and the two of `szb_seq` in the layout section below, are now
-broken by registers in the RTL, and the rows above predate that change. The
-sequencer registers its holdoff, fault, bank valid and swap request inputs,
-the commit logic registers `group_open_i`, the registers unit registers
-`tx_violation_i` and decodes the kick and clear apart from the RUN refusal,
-and the DMA registers its fetch request valid and its `line_done_o`,
-`line_drop_o` and `halt_o` events. The cycles that moved at the block ports
-are given in the specification (firing timeline, watchdog and DMA events).
-A search of both builds elaborated by Yosys, each unit kept whole, that
-followed every input bit through the combinational cells to the outputs and
-stopped at flip-flops and synchronous RAM reads, found the paths above, plus the AXI response into `line_done_o`, `line_drop_o` and `halt_o`
-of the DMA and `tx_violation_i` into `tx_kick_o` and `tx_clear_o`, and none
-in the other units. It found none after the change. The search is not part of the project,
-because the unit timing of `make synth` finds such a path. The units have not been
-synthesized or laid out again since. After the change the 55 reduced cases
-that commit, cut, stop, fault, fetch or drop (`top_commit_*`, `top_cmp_*`,
-`top_tx_*`, `top_tb_*`, the host stall, drop and lane cases of
-`dv/tests/tests.list`) passed, with every swap of a default commit at the
-first boundary after its pass, at worst 10,084 cycles after it in a PRI of
-10,240 (`commit_reject_queued`), 0 mixed-bank lines and 0 skipped firings
+Every unit meets 425 MHz timed alone. In the run before this one, on the RTL
+of 35671fc, the configuration unit and the DMA missed on paths that ran
+through gates only from an input port to an output port, which the
+half-period budgets leave no time: `tx_fault_i` into `tx_kick_o` and
+`tx_clear_o` (-248.7 ps) and `group_open_i` into `swap_req_o` (-16.3 ps) in
+the configuration unit, the fetch request valid into `fetch_ack_o`
+(-141.9 ps) and the compound drop inputs into `line_drop_o` (-107.8 ps) in
+the DMA. The sequencer missed in the same way in its layout below. These
+paths are now broken by registers in the RTL. The sequencer registers its
+holdoff, fault, bank valid and swap request inputs, the commit logic
+registers `group_open_i`, the registers unit registers `tx_violation_i` and
+decodes the kick and clear apart from the RUN refusal, and the DMA registers
+its fetch request valid and its `line_done_o`, `line_drop_o` and `halt_o`
+events. The cycles that moved at the block ports are given in the
+specification (firing timeline, watchdog and DMA events). A search of both
+builds elaborated by Yosys, each unit kept whole, that followed every input
+bit through the combinational cells to the outputs and stopped at flip-flops
+and synchronous RAM reads, found the paths above, plus the AXI response into
+`line_done_o`, `line_drop_o` and `halt_o` of the DMA and `tx_violation_i`
+into `tx_kick_o` and `tx_clear_o`, and none in the other units. It found
+none after the change. The search is not part of the project, because the
+unit timing of `make synth` finds such a path. The reduced top has not been
+laid out again since. After the change the 55 reduced cases that commit,
+cut, stop, fault, fetch or drop (`top_commit_*`, `top_cmp_*`, `top_tx_*`,
+`top_tb_*`, the host stall, drop and lane cases of `dv/tests/tests.list`)
+passed, with every swap of a default commit at the first boundary after its
+pass, at worst 10,084 cycles after it in a PRI of 10,240
+(`commit_reject_queued`), 0 mixed-bank lines and 0 skipped firings
 (`python3 dv/run_tests.py --list <those lines> --jobs 2`). The full-build
 cases were not run again.
 
 The coarse delay registers a copy of every control that enters its elements
 for each group of four elements (32 copies), decoded one cycle ahead from the
 time base and the record, so that no control net reaches more than four
-elements. The largest control fanout left is 113 loads, on one copy. Timed
-alone with 1,175 ps on its inputs, its worst path runs from the record input
-into the copies (+363.6 ps). Before
+elements. The largest control fanout left is 113 loads, on one copy. Before
 the copies, the stitched top missed 425 MHz by 20,214 ps and the coarse delay
 alone by 18,057.5 ps, on two nets that fanned out into all 128 elements
 (2,818 and 1,664 loads). The copies cost 4,237 flops.
 
-The fine delay timed alone has no negative slack. Its worst path is the tap
-multiplier of the interpolator (+889.2 ps), as for the interpolator (15,523
-cells) and the slice with its four interpolators (71,149 cells) timed alone.
-The figure of the whole fine delay is the top of its complete path report,
-because the summary line of that run was lost; a run with the corrected
-summary was stopped after 75 min on the loaded machine. Timing it takes 20 min
-or more, most of it spent placing the input delays on its 68,608 input bits.
+The worst path of the fine delay timed alone runs from its window valid input
+through one OR gate with 128 loads in all 16 slices (250 ps), because each
+slice is mapped once and the net is left unbuffered between them, and then
+into the tap select registers. Its timing alone took 46 min, against 7 min
+46 s for the coarse delay of the same size.
 
 The safety limiter meets 425 MHz with its block maximum restructured: the
 compare of each channel with the maximum and its OR over the 128 channels run
 beside the checks instead of after the drive, and both block-end sums are
 formed from registers and only selected, so the violating cycle is still
-never driven (no added latency).
+never driven (no added latency). Its worst path starts at the limits port,
+which the unit sees with a 700 ps input delay, while the block registers
+`safe_limits_i` once before it.
+
+The 64 macros of `szb_cmp` are its four accumulators of 16,384 x 40 bits, 16
+`fakeram7_2048x39` each. Timed alone, its worst path is an output register to
+its port, which leaves the 1,175 ps of the port budget and 1,071.5 ps of
+slack.
 
 The reduced top that `make pnr` synthesized from commit f9092da (the RTL
 with coherent compounding) has 547,329 cells, 66,182 flops and 92 macros,
