@@ -504,9 +504,14 @@ and `report.txt` once routed and timed.
   `group_cut_o` and `swap_ack_o`, which the half-period port budgets leave no
   time, and `szb_cmp` stops in the clock tree step on hold at the input
   registers of its beams (layout table). The other units are not routed yet.
-- The full top has not been synthesized (`make synth`) since the limits
-  register and the unit port budgets, so its figures are from the RTL and
-  constraints before them.
+- The stitched full top of 853b097 has not been timed. `make synth
+  SYNTH_REUSE=1` stitched its units into one netlist (187 MB), and OpenSTA
+  was killed at 7.3 GB resident by the 7 GB memory limit of the run, while
+  it built the timing for the first path report. Every unit meets 425 MHz
+  timed alone under the half-period port budgets, which are meant to let the
+  paths between units fit in the cycle, but no whole-top figure on the
+  current RTL and constraints confirms it. The stitched top row of the
+  synthesis table is from the RTL before compounding.
 - `make gls` has not finished a whole case on the netlist, so the
   requirement that the synthesized netlist pass one top-level test is not
   met. On the netlist of 59ce6f0 its Icarus part passed: every control
