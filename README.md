@@ -189,7 +189,7 @@ version has not finished yet.
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset (rows 47 and 76 to 78 run again after the `line_bank` invariants were added, 154 s); row 79, written for the demodulator's numbering check, killed by `iqd_unit`; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `scripts/mutants.py run --id 47 --id 76 --id 77 --id 78 --jobs 1`, `scripts/mutants.py run --id 79 --jobs 1`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below); measured before the limits register and the unit port budgets, not run again since | `make synth`, `syn/time_unit.sh` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | every unit of 853b097 timed alone +43.0 ps or more (`szb_safe`, from the limits port), with the port budgets of `syn/constraint.sdc` (table below); the stitched top of 853b097 not timed, because OpenSTA needed more than the 7 GB of its run; +43.0 ps for the stitched top before compounding and the port budgets (3,537,921 cells) | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh`; `make synth` |
 | reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; `szb_cmp` stopped in the clock tree step on hold at its input registers (-514.3 ps left); the other units not yet routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
 
 The six properties are proved by `make formal` at small sizes, each also
@@ -238,20 +238,21 @@ the slow-corner libraries only, without the layout views and design database
 of the flow. Each unit is then timed alone from the same netlists by
 `syn/time_unit.sh`, with the constraints on its own ports.
 
-The rows marked 373f624 and 853b097 come from the current
-`syn/constraint.sdc` and from RTL files equal to those of 853b097. The
-stitched top and `szb_dgen` rows are older, from runs with 700 ps on every
-unit port, the top on the RTL before compounding and the delay generator on
-the RTL with compounding before the shared square root. The units were synthesized by `make synth
-SYNTH_UNITS_ONLY=1`, with `SYNTH_UNITS` naming them, while the RTL of the
+Every unit row comes from the current `syn/constraint.sdc` and from RTL
+files equal to those of 853b097. The stitched top row is older, from the RTL
+before compounding with 700 ps on every unit port, because the stitched top
+of 853b097 could not be timed in the memory of its run (known issues). The
+units were synthesized by `make synth SYNTH_UNITS_ONLY=1`, with `SYNTH_UNITS` naming them, while the RTL of the
 others was still changing. The rows marked 373f624 were synthesized from that
 commit, whose files of these units are the same as in 853b097, because the
 changes between the two touch only the delay generator, the square-root
 primitive, the validator, the configuration unit, the sequencer and the DMA.
 The other units were synthesized from files that `diff -r` found equal to
 the `rtl` folder of 853b097. The top level logic was synthesized alone
-(4 min 24 s) for a `make synth SYNTH_REUSE=1` on 853b097, which takes these
-netlists, stitches them and times the top. The run time is the wall time of the unit's
+(4 min 24 s), and `make synth SYNTH_REUSE=1` on 853b097 took these netlists
+and stitched them under `szb_top` (3,662 s, most of it waiting for the delay
+generator), but OpenSTA was killed at 7.3 GB by the 7 GB memory limit of the
+run before its first report. The run time is the wall time of the unit's
 synthesis and then of its timing alone, on the shared machine at a load
 average of 23 to 27, with up to three synthesis runs and two timing runs of
 this flow at a time.
@@ -267,12 +268,13 @@ this flow at a time.
 | `szb_txbf` | 373f624 | 109,240 | 11,269 | 0 | +63.5 ps | `wait_q[7]` of group 5 through the OR of the 16 groups into `hv_o[0]`, which has 700 ps of the period (1,650 ps output delay) | 21 min 12 s and 1 min 25 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_txbf` |
 | `szb_iqd` | 373f624 | 93,208 | 8,249 | 0 | +553.5 ps | input register `in_q[327]` through the NCO mix into `mix_q` of the FIR of beam 3 | 34 min 12 s and 1 min 38 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_iqd` |
 | `szb_safe` | 373f624 | 44,118 | 5,952 | 0 | +43.0 ps | `limits_i[72]` (limits port, 700 ps input delay) into the block threshold (`threshold_q[28]`) | 79 min 27 s and 25 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_safe` |
-| `szb_dgen` | compounding | 557,112 | 97,967 | 0 | +490.8 ps | reciprocal scale into the high products of the exact delay | 60 min | `make synth SYNTH_TOP=szb_dgen` |
+| `szb_dgen` | 853b097 | 557,823 | 98,075 | 0 | +295.9 ps | `time_i[0]` (time base) into the relative time register `rel_q[31]` | 61 min 2 s and 1 min 5 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_dgen` |
 | `szb_fdly` | 373f624 | 1,144,410 | 63,402 | 0 | +439.0 ps | `win_valid_i` (window valid of the coarse delay) into the tap select registers of every slice (`select_q[30]`) | 3 min 24 s for the interpolator, 1 min 18 s for the slice and 47 s for the rest, and 46 min | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_fdly` |
 | `szb_cdly` | 373f624 | 1,157,717 | 115,574 | 512 | +363.6 ps | `dly_line_i[1]` (line record) through the position compare into `control_q[105]` (one of the 32 control copies, 32 loads) | 57 s for the element and 1 min 27 s for the rest, and 7 min 46 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cdly` |
 | `szb_cmp` | 373f624 | 14,912 | 3,464 | 64 | +1,071.5 ps | output register `beam_o` of beam 0 to its port, which has 1,175 ps output delay | 1 min 38 s and 11 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cmp` |
 
-The stitched top of the RTL before compounding met 425 MHz before placement.
+The stitched top of the RTL before compounding met 425 MHz before placement,
+timed by OpenSTA within a 16 GB memory limit.
 Its ten worst paths all started at the limits port of the safety limiter,
 which then carried the 700 ps input delay of the constraints, and ended in
 the limiter's block threshold, history sum and burst counters (+43.0 to
@@ -322,6 +324,11 @@ through one OR gate with 128 loads in all 16 slices (250 ps), because each
 slice is mapped once and the net is left unbuffered between them, and then
 into the tap select registers. Its timing alone took 46 min, against 7 min
 46 s for the coarse delay of the same size.
+
+The worst path of the delay generator runs from the time base input into
+the relative time of the exact points (+295.9 ps). Its path from the
+reciprocal scale into the high products of the exact delay, the worst one
+in the run before the shared square root, is the ninth (+490.8 ps).
 
 The safety limiter meets 425 MHz with its block maximum restructured: the
 compare of each channel with the maximum and its OR over the 128 channels run
@@ -491,11 +498,10 @@ and `report.txt` once routed and timed.
   side, 1.35 times the rate, which would still leave about 28 CPU minutes of
   simulation. The same rate and group size are checked in CI by `cmp_unit`
   in the full configuration, without the rest of the receive path.
-- The validator with the compounding checks was synthesized and timed alone
-  (`make synth SYNTH_TOP=szb_valid`, 35 min on the shared machine): 241,300
-  cells and 28,064 flops, worst setup slack +571.2 ps at the slow corner
-  before placement, none of its ten worst paths in the new units. The
-  `szb_cfg` row of the synthesis table predates these checks. The transmit
+- The validator with the compounding checks and the shared square root
+  takes 238,160 cells and 28,103 flops of the `szb_cfg` row of the synthesis
+  table (853b097). In a run of the validator alone before the shared square
+  root (`make synth SYNTH_TOP=szb_valid`), the transmit
   term pipeline (71,993 cells), its wave table (39,436 cells, 7,364 flops)
   and the pair bitmap of the list pass are held in flops, not in RAMs behind
   the wrapper.
