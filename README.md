@@ -242,20 +242,20 @@ Every unit row comes from the current `syn/constraint.sdc` and from RTL
 files equal to those of 853b097. The stitched top row is older, from the RTL
 before compounding with 700 ps on every unit port, because the stitched top
 of 853b097 could not be timed in the memory of its run (known issues). The
-units were synthesized by `make synth SYNTH_UNITS_ONLY=1`, with `SYNTH_UNITS` naming them, while the RTL of the
-others was still changing. The rows marked 373f624 were synthesized from that
-commit, whose files of these units are the same as in 853b097, because the
-changes between the two touch only the delay generator, the square-root
-primitive, the validator, the configuration unit, the sequencer and the DMA.
-The other units were synthesized from files that `diff -r` found equal to
-the `rtl` folder of 853b097. The top level logic was synthesized alone
-(4 min 24 s), and `make synth SYNTH_REUSE=1` on 853b097 took these netlists
-and stitched them under `szb_top` (3,662 s, most of it waiting for the delay
-generator), but OpenSTA was killed at 7.3 GB by the 7 GB memory limit of the
-run before its first report. The run time is the wall time of the unit's
-synthesis and then of its timing alone, on the shared machine at a load
-average of 23 to 27, with up to three synthesis runs and two timing runs of
-this flow at a time.
+units were synthesized by `make synth SYNTH_UNITS_ONLY=1`, with
+`SYNTH_UNITS` naming them, while the RTL of the others was still changing.
+The rows marked 373f624 were synthesized from that commit, whose files of
+these units are the same as in 853b097, because the changes between the two
+touch only the delay generator, the square-root primitive, the validator,
+the configuration unit, the sequencer and the DMA. The other units were
+synthesized from files that `diff -r` found equal to the `rtl` folder of
+853b097. The top level logic was synthesized alone (4 min 24 s), and `make
+synth SYNTH_REUSE=1` on 853b097 took these netlists and stitched them under
+`szb_top` (369 s, most of it waiting for the delay generator to finish), but
+OpenSTA was killed at 7.3 GB by the 7 GB memory limit of the run before its
+first report. The run time is the wall time of the unit's synthesis and then
+of its timing alone, on the shared machine at a load average of 23 to 27,
+with up to three synthesis runs and two timing runs of this flow at a time.
 
 | unit | RTL | cells | flops | macros | worst setup slack | worst path | run time | measured by |
 |---|---|---|---|---|---|---|---|---|
