@@ -513,7 +513,8 @@ and `report.txt` once routed and timed.
 - The stitched full top of 853b097 has not been timed. `make synth
   SYNTH_REUSE=1` stitched its units into one netlist (187 MB), and OpenSTA
   was killed at 7.3 GB resident by the 7 GB memory limit of the run, while
-  it built the timing for the first path report. Every unit meets 425 MHz
+  it built the timing for the first path report, with two threads and again
+  with one (after 57 s). Every unit meets 425 MHz
   timed alone under the half-period port budgets, which are meant to let the
   paths between units fit in the cycle, but no whole-top figure on the
   current RTL and constraints confirms it. The stitched top row of the
