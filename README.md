@@ -413,6 +413,16 @@ and `report.txt` once routed and timed.
 
 ## Known issues
 
+- The equivalence proof of mutant row 20 (`total_q` reset value in
+  `szb_cfg_commit`) did not finish within its 1,200 s limit in two runs of
+  `scripts/mutants.py run --id 20` after the group state input of the commit
+  logic was registered, so `make mutants` reports that row as not proved. Run
+  in the working tree with `dv/mutants/eqy/seq_prove.py --id 20`, the same
+  proof passed in 405 s (203 CPU s), and the RTL before the change passed in
+  244 s through `scripts/mutants.py`. The miters differ by one flip-flop, so
+  the time of `abc pdr` on this miter appears to depend on its construction
+  rather than on the change. The set-up has not been narrowed to the outputs
+  that `total_q` reaches, and its limit has not been changed.
 - The AFE model times the echoes of each firing from the sample index of its
   start frame, which it takes from the first pulse, the launch of the
   transmit profile and the first cycle with `tready` high after reset,
