@@ -418,7 +418,8 @@ and `report.txt` once routed and timed.
   `scripts/mutants.py run --id 20` after the group state input of the commit
   logic was registered, so `make mutants` reports that row as not proved. Run
   in the working tree with `dv/mutants/eqy/seq_prove.py --id 20`, the same
-  proof passed in 405 s (203 CPU s), and the RTL before the change passed in
+  proof passed in 405 s (203 CPU s), and again in 549 s beside two other
+  proofs on the shared machine, and the RTL before the change passed in
   244 s through `scripts/mutants.py`. The miters differ by one flip-flop, so
   the time of `abc pdr` on this miter appears to depend on its construction
   rather than on the change. The set-up has not been narrowed to the outputs
