@@ -2378,7 +2378,8 @@ primitives race in Verilator. The netlist is simulated in this form:
   (``dv/gls/map_unit.tcl``). Each cell becomes the logic function or flop
   that its liberty file gives. Yosys removes the names of the cell pins and
   the nets and gates that drive nothing, and nothing else. The RAM macros
-  and the units inside a unit stay instances.
+  and the units inside a unit stay instances. A cell left without a
+  function fails the mapping, because it would simulate as an empty box.
 * Verilator converts and compiles each unit alone into a library
   (``--lib-create``), whose generated wrapper module stands in for the unit.
   The testbench is then built around the top level logic, the wrappers and
@@ -2395,6 +2396,8 @@ code takes several times longer to compile at ``-O1``. The RAM macros have
 simulation models of their own in ``dv/gls``, used by both runs.
 
 ``GLS_STEPS`` selects the runs (``icarus verilator`` by default), and a run
-that is not selected fails the target. ``GLS_TIMEOUT`` (3,600 s) limits each
-simulation, and a run stopped by it fails. The figures of the last run are
-given in the README.
+that is not selected fails the target. With ``GLS_PARALLEL=1`` the Icarus run
+goes on in the background beside the Verilator run, which saves the time of
+the replay when the memory allows both. Its lines are then marked
+``[gls icarus]``. ``GLS_TIMEOUT`` (3,600 s) limits each simulation, and a run
+stopped by it fails. The figures of the last run are given in the README.

@@ -12,6 +12,7 @@ timeout_s=${GLS_TIMEOUT:-3600}
 build_jobs=${BUILD_JOBS:-2}
 unit_opt=${GLS_UNIT_OPT:--O0}
 steps=${GLS_STEPS:-icarus verilator}
+parallel=${GLS_PARALLEL:-0}
 # Modules inside a unit that are compiled apart from it, because the unit
 # would not compile whole in the memory of the run
 nested_units=${GLS_NESTED_UNITS:-szb_valid}
@@ -103,7 +104,8 @@ icarus_run() {
         split(/\s*,\s*/, $2));
     }' > "$work/seq_cells.v"
   start=$(date +%s)
-  iverilog -g2012 -o "$work/replay.vvp" -s szb_gls_replay dv/gls/szb_gls_replay.sv \
+  /usr/bin/time -v -o "$work/compile.time" \
+    iverilog -g2012 -o "$work/replay.vvp" -s szb_gls_replay dv/gls/szb_gls_replay.sv \
     dv/gls/szb_gls_ram.v dv/gls/fakeram_macros.v \
     $(ls "$cells"/*RVT*.v | grep -v _SEQ_) "$work/seq_cells.v" "$cells/empty.v" "$netlist" \
     > "$work/compile.log" 2>&1 || {
@@ -111,18 +113,19 @@ icarus_run() {
     echo "[gls] FAIL: netlist compile for Icarus"
     return 1
   }
-  echo "[gls] compiled in $(($(date +%s) - start)) s"
+  echo "[gls] compiled in $(($(date +%s) - start)) s, peak $(peak_mb "$work/compile.time") MB"
 
   # Replay the start of the recording on the netlist in Icarus, from X
   echo "[gls] replaying reset and $x_cycles cycles of $name on the netlist in Icarus, from X" \
     "(log $run_dir/replay.log)"
   start=$(date +%s)
   status=0
-  timeout "$timeout_s" vvp -n "$work/replay.vvp" "+trace=$trace" "+check_cycles=$x_cycles" \
+  /usr/bin/time -v -o "$run_dir/replay.time" \
+    timeout "$timeout_s" vvp -n "$work/replay.vvp" "+trace=$trace" "+check_cycles=$x_cycles" \
     > "$run_dir/replay.log" 2>&1 || status=$?
   grep '^replay: [0-9]* cycles\|^replay: [0-9]* write\|^replay: cycle [0-9]* differs\|^  output' \
     "$run_dir/replay.log" | head -40 || true
-  echo "[gls] replay ran $(($(date +%s) - start)) s"
+  echo "[gls] replay ran $(($(date +%s) - start)) s, peak $(peak_mb "$run_dir/replay.time") MB"
   if [ "$status" -eq 124 ]; then
     echo "[gls] FAIL: Icarus replay stopped by the ${timeout_s} s time limit"
   elif grep -qx PASS "$run_dir/replay.log"; then
@@ -305,13 +308,16 @@ verilator_run() {
   mkdir -p "$work/netlist"
   start=$(date +%s)
   status=0
-  SZB_GLS_NETLIST="${dut_files[*]}" BUILD_JOBS=$build_jobs python3 dv/tests/run_case.py \
-    --build-root "$work/netlist" --timeout "$timeout_s" "$case_file" \
+  SZB_GLS_NETLIST="${dut_files[*]}" BUILD_JOBS=$build_jobs /usr/bin/time -v -o "$work/netlist/run_case.time" \
+    python3 dv/tests/run_case.py --build-root "$work/netlist" --timeout "$timeout_s" "$case_file" \
     > "$work/netlist/run_case.log" 2>&1 || status=$?
   grep -v '^  %Warning\|^  \s' "$work/netlist/run_case.log" |
     grep 'run_case: \|cycles [0-9]*, lines\|check_lines: [0-9]* of\|check_lines: PASS\|check_commit: PASS\|FAIL' |
     tail -30 || true
-  echo "[gls] Verilator build and run took $(($(date +%s) - start)) s"
+  echo "[gls] Verilator build and run took $(($(date +%s) - start)) s" \
+    "(testbench build $(sed -n 's/^run_case: make: done (\([0-9]*\) s)/\1/p' "$work/netlist/run_case.log") s," \
+    "simulation $(sed -n 's/^run_case: simulate: done (\([0-9]*\) s)/\1/p' "$work/netlist/run_case.log") s)," \
+    "peak $(peak_mb "$work/netlist/run_case.time") MB"
   if [ "$status" -eq 0 ] && grep -q "^run_case: PASS ($name)" "$work/netlist/run_case.log"; then
     case_ok=1
     echo "[gls] Verilator: $name passed on the netlist," \
@@ -322,11 +328,22 @@ verilator_run() {
   fi
 }
 
-# Run the selected steps
+# Run the selected steps. With GLS_PARALLEL=1 the Icarus run goes on beside
+# the Verilator run, and leaves its verdict in a file.
 replay_ok=0
 case_ok=0
+icarus_pid=""
 if [[ " $steps " == *" icarus "* ]]; then
-  icarus_run || true
+  if [ "$parallel" = 1 ]; then
+    rm -f "$work/icarus.pass"
+    (
+      icarus_run || true
+      if [ "$replay_ok" -eq 1 ]; then touch "$work/icarus.pass"; fi
+    ) 2>&1 | sed -u 's/^\[gls\]/[gls icarus]/' &
+    icarus_pid=$!
+  else
+    icarus_run || true
+  fi
 else
   echo "[gls] the Icarus run from X was not selected (GLS_STEPS), so it counts as failed"
 fi
@@ -334,6 +351,10 @@ if [[ " $steps " == *" verilator "* ]]; then
   verilator_run || true
 else
   echo "[gls] the Verilator run of the whole case was not selected (GLS_STEPS), so it counts as failed"
+fi
+if [ -n "$icarus_pid" ]; then
+  wait "$icarus_pid" || true
+  if [ -f "$work/icarus.pass" ]; then replay_ok=1; fi
 fi
 
 if [ "$replay_ok" -eq 1 ] && [ "$case_ok" -eq 1 ]; then

@@ -21,5 +21,8 @@ hierarchy -check -top $unit
 flatten
 opt_clean -purge
 check -assert
+
+# Fail on a cell left without a function, which would simulate as an empty box
+select -assert-none t:*_ASAP7_75t_*
 stat
 write_verilog -noattr $::env(GLS_OUT)

@@ -99,8 +99,13 @@ def main(argv=None):
             header = next(index for index, line in enumerate(lines) if line.rstrip().endswith(");"))
             for line in lines[:header + 1]:
                 handle.write(rename(line))
+
+            # Take the declarations of the header's ports only, not those of
+            # the functions inside the module
+            names = set(re.findall(r"\\\S+|[\w$]+", "".join(lines[:header + 1]).split("(", 1)[1]))
             for line in lines[header + 1:]:
-                if re.match(r"\s*(input|output|inout)\b", line):
+                match = re.match(r"\s*(?:input|output|inout)\b.*?(\\\S+|[\w$]+)\s*;", line)
+                if match and match.group(1) in names:
                     handle.write(line)
             handle.write("endmodule\n")
 
