@@ -115,7 +115,7 @@ and `.ci/run` runs it with `make test COVERAGE=1` followed by
 | `make coverage` | Verilator line, branch and covergroup coverage, merged with `verilator_coverage`, with a table per unit; `COVERAGE_FROM=test` reports what `make test COVERAGE=1` measured, otherwise it runs the list itself (`COVERAGE_TESTS` selects tests); fails on a unit below 90% of lines or branches or a bin neither hit nor excluded |
 | `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (repeated blocks mapped once), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; outside CI |
 | `make pnr` | the reduced top synthesized with its units kept as modules, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc` (the coarse and fine delay by their distinct parts, the configuration unit apart from its validator, `PNR_UNITS` selects units), then setup and hold at both corners, area, wire length, DRC count and power per unit from `syn/pnr_report.py`, and a summary of every unit with the RTL commit of its netlist; a unit not laid out, a missing report or section, a negative slack or a DRC violation fails it; outside CI |
-| `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator on the same netlist flattened by Yosys with the cell functions of the liberty files, through the case runner with every published line checked bit-exact against the model and every commit checked; outside CI |
+| `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator on the same netlist, each unit mapped by Yosys to the cell functions of the liberty files and compiled as a library of its own, through the case runner with every published line checked bit-exact against the model and every commit checked; outside CI |
 
 `.ci/run` installs ccache (Debian) and the Python packages (NumPy, SciPy,
 pytest), shares one compiler cache between all Verilator builds of the run and
@@ -190,6 +190,7 @@ version has not finished yet.
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset (rows 47 and 76 to 78 run again after the `line_bank` invariants were added, 154 s); row 79, written for the demodulator's numbering check, killed by `iqd_unit`; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `scripts/mutants.py run --id 47 --id 76 --id 77 --id 78 --jobs 1`, `scripts/mutants.py run --id 79 --jobs 1`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below); measured before the limits register and the unit port budgets, not run again since | `make synth`, `syn/time_unit.sh` |
+| synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 373f624 (547,329 cells, 66,182 flops, 92 macros) in Verilator: the whole `linear16` case, 53,457 cycles, 8 of 8 lines bit-exact, 0 lane errors, 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time); the Icarus run from X, which `make gls` also requires, did not run, because compiling the netlist took more than the 4 GB the run was given (see known issues) | `make gls` |
 | reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; `szb_cmp` stopped in the clock tree step on hold at its input registers (-514.3 ps left); the other units not yet routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
 
 The six properties are proved by `make formal` at small sizes, each also
@@ -446,18 +447,34 @@ and `report.txt` once routed and timed.
 - The full top has not been synthesized (`make synth`) since the limits
   register and the unit port budgets, so its figures are from the RTL and
   constraints before them.
-- `make gls` has not finished a whole case on the netlist, so the
-  requirement that the synthesized netlist pass one top-level test is not
-  met. On the netlist of 59ce6f0 its Icarus part passed: every control
-  output known after reset, and the 200 cycles after the release equal to
-  the RTL run (replay 1,132 s on the loaded machine). Yosys flattened the
-  netlist with the cell functions in 19 min into 1,722,519 gates and 52,377
-  flops (a 188 MB file). The Verilator build of the testbench around that
-  form was still in Verilator's front end after 15 min at 11.2 GB, and was
-  stopped to keep the run within its memory share of the machine, so no
-  published line has been compared on a netlist. A build on a machine with
-  more memory free, or a simulator that compiles the netlist in parts, is
-  still needed.
+- `make gls` does not pass, because its Icarus run from X cannot run in the
+  4 GB that the run was given. On the reduced netlist of 373f624 the
+  Icarus compiler, run alone, was stopped by the memory limit at 4.17 GB
+  after 37 s, before it had written the compiled netlist. It was stopped by
+  the limit beside the Verilator run (`GLS_PARALLEL=1`) as well, and a third
+  attempt beside the testbench build was ended by hand at 3.9 GB so that the
+  build could go on. The Icarus part last passed on the
+  netlist of 59ce6f0: every control output known after reset, and the 200
+  cycles after the release equal to the RTL run (replay 1,132 s on the
+  loaded machine). It needs a run with more memory free before the
+  requirement that the synthesized netlist pass one top-level test can be
+  called met by `make gls` as a whole.
+
+  The Verilator run of `make gls` passed the whole `linear16` case on the
+  reduced netlist of 373f624, the netlist that `make pnr` synthesized from
+  this RTL (547,237 cells and 92 RAM macros, 66,182 flops): 53,457 cycles,
+  8 of 8 published lines bit-exact against the model, the commit before the
+  run checked with code 0, and `check_commit` passed with no commit written
+  while running, so the case does not time a swap. Split into 13 units and
+  the top level logic, the netlist became 1,585,925 cells of the liberty
+  functions (gates, flops and the instances left), 435,069 of them in the
+  validator. Mapping took 666 s and conversion 1,241 s in all, and the whole
+  library stage 2,118 s, with the C++ of one unit compiling while the next
+  was converted. The largest step was the conversion of the validator, at a
+  peak of 2,247 MB. The testbench build took 554 s and the simulation 511 s
+  (105 cycles per second), with 1,636 MB for the largest process of the two.
+  The Verilator run took 54 min in all, in wall time on the shared machine
+  at a load average of 12 to 28, pinned to six cores with two build jobs.
 - The 60-minute limit of `.ci/run` on two cores is not shown. On the merged
   block, before the speedups of Build and test, the run with coverage took 83
   min 9 s on two pinned cores and 154 CPU minutes, more than the 120 that two
