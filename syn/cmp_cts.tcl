@@ -1,0 +1,12 @@
+# Szolnok-BF hold repair of the compounding unit after its clock tree
+
+# Repair setup and hold as the clock tree step of the flow does, with a
+# higher limit on the buffers inserted, then legalize the new cells
+repair_timing_helper -max_buffer_percent $::env(SZB_HOLD_BUFFER_PERCENT)
+
+set result [catch { detailed_placement } message]
+if { $result != 0 } {
+  save_progress 4_1_error
+  error "Detailed placement failed after the hold repair: $message"
+}
+check_placement -verbose
