@@ -190,7 +190,7 @@ version has not finished yet.
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset (rows 47 and 76 to 78 run again after the `line_bank` invariants were added, 154 s); row 79, written for the demodulator's numbering check, killed by `iqd_unit`; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `scripts/mutants.py run --id 47 --id 76 --id 77 --id 78 --jobs 1`, `scripts/mutants.py run --id 79 --jobs 1`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below); measured before the limits register and the unit port budgets, not run again since | `make synth`, `syn/time_unit.sh` |
-| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; `szb_cmp` stopped in the clock tree step on hold at its input registers (-514.3 ps left); the other units not yet routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
+| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; from the netlist of 373f624: `szb_cmp` globally routed with setup and hold met at both corners on global-route parasitics (hold +57.8 / +20.2 ps), its detailed routing stopped at the 3 GB memory limit of the run; the other units not yet routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times are those
@@ -355,14 +355,15 @@ These units are laid out whole: `szb_seq`, `szb_safe`, `szb_sum`,
 | `szb_top` | the top level logic with every unit cut off (`szb_top_logic`) |
 
 Every figure in the table below was measured by `make pnr` with the
-`PNR_UNITS` named in its row, on the netlist of f9092da above, with
-`PNR_JOBS=1`, `PNR_CORES=2` and at most two units at a time on the shared
-machine. The run time is the wall time from the cut of the netlist to the
-last corner timed.
+`PNR_UNITS` named in its row, on the netlist of the RTL commit in its row
+(f9092da above, or 373f624 synthesized by `make pnr` in the same way and
+given as `PNR_NETLIST`), with `PNR_JOBS=1`, `PNR_CORES=2` and at most two
+units at a time on the shared machine. The run time is the wall time from
+the cut of the netlist to the last corner timed.
 
 | unit (reduced) | RTL of the netlist | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC | run time | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `szb_cmp` | f9092da | 6,374 and 8 macros (netlist) | placed, clock tree step stopped at the flow's limit of hold buffers (below) | no violation (estimated wires, after the clock tree) | -727.9 ps at WC before repair, -514.3 ps after 2,965 hold buffers (estimated wires) | | core 70,328 um², cells and macros 28,460 um² (40 %) | | 29 min to the stop | `make pnr PNR_UNITS=szb_cmp` |
+| `szb_cmp` | 373f624 | 6,374 and 8 macros (netlist), 13,236 after global routing, of which 4,145 hold buffers | globally routed, detailed routing stopped at the 3 GB memory limit of the run (below) | +706.2 / +918.4 ps (global-route parasitics) | +57.8 / +20.2 ps (global-route parasitics) | not routed | 127,212 um (global routes), 37,319 um², 28,659 um² (77 %) | 12.4 mW (global-route parasitics) | 19 min to the global routes | `make pnr PNR_UNITS=szb_cmp`, then `syn/pnr_grt_corner.tcl` at each corner (below) |
 | `szb_seq` | f9092da | 2,231 | routed, `syn/pnr_report.py` FAIL on setup (two port-to-port paths, below) | -178.5 / -86.0 ps | +8.7 / +20.5 ps | 0 | 5,326 um, 568 um², 274 um² (48 %) | 0.18 mW | 29 min | `make pnr PNR_UNITS=szb_seq` |
 
 `szb_seq` misses setup on exactly two paths, both running from the holdoff
@@ -373,17 +374,50 @@ unit on each side of it, so it has no time left in the unit whatever its
 logic, and it can only be met with a register in the RTL. Every path of the
 unit that starts or ends at a register meets (+518.7 ps worst at WC).
 
-The clock tree step of `szb_cmp` stopped with 497 endpoints below 0 ps of
-hold slack, nearly all of them the input registers of a beam (`in_q`), which
-take `beam_i` straight from the port. The eight accumulator macros spread the
-unit over a core of 267 by 267 um, and the clock reaches these registers
-several hundred picoseconds after the clock pin, while the constraints let
-the input change 50 ps after the edge. The flow inserted 2,965 hold buffers
-before it reached its limit, with 514.3 ps still missing. Clock trees built
-by hand on the placed unit with the flow's clock tree command, with smaller
-sink clusters (10 sinks, 20 um) or a buffer every 20 um, left the same miss
-before repair (-649.6 to -801.3 ps against -673.8 ps with the settings of
-`make pnr`, estimated wires), so no layout of `szb_cmp` was finished.
+`szb_cmp` has a floorplan of its own, set in `syn/config.mk`. Its eight
+accumulator macros (20.3 by 166.6 um each) stand in two rows of four, those
+of beam 0 on the left with their pins to the right and those of beam 1 on
+the right with their pins to the left, so that both face one channel of
+24 um in the middle, which holds every cell. The core (218.7 by 170.6 um) is
+only as large as the macros, their 2 um halos and the channel. The clock pin
+is placed on the top edge above the channel, the inputs beside it and the
+outputs on the bottom edge. The clock tree clusters up to 60 registers
+within 100 um.
+
+In the square core that `make pnr` sizes from the utilization, the macro
+placer spread the macros over 267 by 267 um, the clock pin was placed in a
+corner below them, and the clock reached the input registers (`in_q`) about
+750 ps after the clock pin at WC. With the floorplan above no register
+sees the clock later than 254 ps after the pin, and hold at the input registers is
+-211.5 ps before repair instead of -727.9 ps (estimated wires, after the
+clock tree). The 750 ps and the effect of each setting were measured on a
+netlist of the same RTL with `szb_cmp` synthesized alone in its reduced
+configuration, not on the netlist of the table.
+
+The input registers take `beam_i` straight from the port, and the
+constraints let it change 50 ps after the edge, so hold there still needs
+about 210 ps of buffers at WC. The smallest buffer that the flow may use
+adds about 25 ps, so the repair after the clock tree inserted 3,557 hold
+buffers on 343 endpoints (with a margin of 20 ps), and the repair after
+global routing another 588. The flow stops its own repair at 20 % of the
+instances, about 1,700 buffers in this core, so the unit skips it and
+repairs hold after the clock tree with a limit of 50 % (`syn/cmp_cts.tcl`).
+
+Timed on its global routes at each corner (by `syn/pnr_grt_corner.tcl`
+through the flow's `run` target, with the corner in `CORNERS`, as
+`syn/pnr.sh` runs `syn/pnr_corner.tcl`), the unit meets setup and hold at
+both corners. The worst hold slack at BC is +20.2 ps, at the chip enable and
+address of one macro, and the worst setup slack is on the outputs
+(`beam_o`, +706.2 ps at WC). The outputs change no earlier than 347 ps (WC)
+and 201 ps (BC) after the clock pin, where the constraints ask for 50 ps.
+
+Detailed routing did not finish. The 3 GB memory limit of the run stopped it
+twice early in its first pass, at 3.17 GB with two threads and at 3.18 GB
+with one (after 1.3 to 1.5 GB at 10 % of the pass), so there is no DRC
+count, extracted timing or routed wire length for the unit yet. A run with
+a larger memory share can go on from the global routes with
+`PNR_RESUME=1 PNR_STAGES="route finish"` and the same `PNR_UNITS` and
+`PNR_NETLIST`.
 
 The layouts are kept in `build/pnr/units/<unit>`, each with one log per stage
 and `report.txt` once routed and timed.
