@@ -190,7 +190,7 @@ version has not finished yet.
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset (rows 47 and 76 to 78 run again after the `line_bank` invariants were added, 154 s); row 79, written for the demodulator's numbering check, killed by `iqd_unit`; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `scripts/mutants.py run --id 47 --id 76 --id 77 --id 78 --jobs 1`, `scripts/mutants.py run --id 79 --jobs 1`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below); measured before the limits register and the unit port budgets, not run again since | `make synth`, `syn/time_unit.sh` |
-| synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 373f624 (547,329 cells, 66,182 flops, 92 macros) in Verilator: the whole `linear16` case, 53,457 cycles, 8 of 8 lines bit-exact, 0 lane errors, 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time); the Icarus run from X, which `make gls` also requires, did not run, because compiling the netlist took more than the 4 GB the run was given (see known issues) | `make gls` |
+| synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 373f624 (547,329 cells, 66,182 flops, 92 macros) in Verilator: the whole `linear16` case, 53,457 cycles, 8 of 8 lines bit-exact, 0 lane errors, 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time); in Icarus from X: every control output known after reset and 200 cycles equal to the RTL run; the two parts run by two calls (known issues) | `make gls GLS_STEPS=verilator`, `make gls GLS_STEPS=icarus` |
 | reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; from the netlist of 373f624: `szb_cmp` globally routed with setup and hold met at both corners on global-route parasitics (hold +57.8 / +20.2 ps), its detailed routing stopped at the 3 GB memory limit of the run; the other units not yet routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
 
 The six properties are proved by `make formal` at small sizes, each also
@@ -557,18 +557,16 @@ and `report.txt` once routed and timed.
 - The full top has not been synthesized (`make synth`) since the limits
   register and the unit port budgets, so its figures are from the RTL and
   constraints before them.
-- `make gls` does not pass, because its Icarus run from X cannot run in the
-  4 GB that the run was given. On the reduced netlist of 373f624 the
-  Icarus compiler, run alone, was stopped by the memory limit at 4.17 GB
-  after 37 s, before it had written the compiled netlist. It was stopped by
-  the limit beside the Verilator run (`GLS_PARALLEL=1`) as well, and a third
-  attempt beside the testbench build was ended by hand at 3.9 GB so that the
-  build could go on. The Icarus part last passed on the
-  netlist of 59ce6f0: every control output known after reset, and the 200
-  cycles after the release equal to the RTL run (replay 1,132 s on the
-  loaded machine). It needs a run with more memory free before the
-  requirement that the synthesized netlist pass one top-level test can be
-  called met by `make gls` as a whole.
+- `make gls` has passed on the reduced netlist of 373f624 in two calls, one
+  per part, because the two parts together did not fit the memory that the
+  run was given. The Icarus part (`GLS_STEPS=icarus make gls`) compiled the
+  netlist in 117 s at a peak of 6.4 GB and replayed reset and 207 cycles
+  from X in 234 s at 2.4 GB: every control output known after reset, and
+  the 200 cycles after the release equal to the RTL run. Given 4 GB, the
+  Icarus compiler had been stopped by the limit. Since 373f624 the RTL of
+  `szb_seq`, `szb_cfg`, `szb_dma` (registered unit outputs), `szb_dgen` and
+  `szb_valid` (one square-root primitive) has changed, and no netlist of
+  the current RTL has been simulated.
 
   The Verilator run of `make gls` passed the whole `linear16` case on the
   reduced netlist of 373f624, the netlist that `make pnr` synthesized from
