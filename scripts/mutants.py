@@ -318,6 +318,13 @@ def judge(row, args):
     return run_row(row, args.timeout)
 
 
+def build_key(row):
+    """Test whose build a row shares with other rows, or None for a proof."""
+    if row["status"].startswith("equivalent") or row["test"].startswith("formal_"):
+        return None
+    return row["test"]
+
+
 def run(args):
     rows = read_table_rows()
     check_rows(rows)
@@ -338,20 +345,44 @@ def run(args):
     print(f"mutants: running {len(active)} with {args.jobs} jobs, proofs repeated", flush=True)
     started = time.monotonic()
     cpu_total = 0.0
+    # Hold the other rows of a test until its first row has built the test
+    # once, so that they find its unchanged files in the compiler cache rather
+    # than compiling them side by side
+    leaders = {}
+    for row in active:
+        key = build_key(row)
+        if key is not None:
+            leaders.setdefault(key, row["id"])
+    warmed = set()
+    waiting = list(active)
+    running = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = pool.map(lambda row: (row, *judge(row, args)), active)
-        for row, verdict, cpu, log in verdicts:
-            cpu_total += cpu
-            print(f"mutants: {row['id']} {row['kind']} {row['file']}:{row['line']} ({row['test']}) "
-                  f"-> {verdict} ({cpu:.0f} s CPU)", flush=True)
-            if verdict in counts and verdict != "not judged":
-                counts[verdict] += 1
-            else:
-                # A tool error, a time-out or a missing proof is neither a kill nor a survivor
-                counts["not judged"] += 1
-            if verdict not in ("killed", "proved"):
-                for line in log.splitlines()[-12:]:
-                    print(f"mutants:   {line}")
+        while waiting or running:
+            for row in list(waiting):
+                if len(running) >= args.jobs:
+                    break
+                key = build_key(row)
+                if key is None or key in warmed or leaders[key] == row["id"]:
+                    waiting.remove(row)
+                    running[pool.submit(judge, row, args)] = row
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                row = running.pop(future)
+                verdict, cpu, log = future.result()
+                if build_key(row) is not None:
+                    warmed.add(build_key(row))
+                cpu_total += cpu
+                print(f"mutants: {row['id']} {row['kind']} {row['file']}:{row['line']} ({row['test']}) "
+                      f"-> {verdict} ({cpu:.0f} s CPU)", flush=True)
+                if verdict in counts and verdict != "not judged":
+                    counts[verdict] += 1
+                else:
+                    # A tool error, a time-out or a missing proof is neither a kill nor a survivor
+                    counts["not judged"] += 1
+                if verdict not in ("killed", "proved"):
+                    for line in log.splitlines()[-12:]:
+                        print(f"mutants:   {line}")
     waived = len(selected) - len(active)
     print(f"mutants: {time.monotonic() - started:.0f} s, {cpu_total:.0f} s CPU in all")
     print(f"mutants: {len(selected)} rows, {counts['killed']} killed, {counts['proved']} proved "
