@@ -143,9 +143,12 @@ def main():
     builds = sorted(set(needs.values()) - {None}, key=lambda build: build != "full")
     jobs = [(f"tb_{build}", build_command(build, args.build_jobs), None, True) for build in builds]
     jobs += [(name, command, needs[name], False) for name, command in sorted(tests, key=start_order)]
-    print(f"test: running {len(tests)} tests with {args.jobs} jobs, building the "
-          f"{' and '.join(builds) or 'no'} testbench{'es' if len(builds) > 1 else ''} among them",
-          flush=True)
+    if builds:
+        print(f"test: running {len(tests)} tests with {args.jobs} jobs, building the "
+              f"{' and '.join(builds)} testbench{'es' if len(builds) > 1 else ''} among them",
+              flush=True)
+    else:
+        print(f"test: running {len(tests)} tests with {args.jobs} jobs", flush=True)
     passed, failed, xfailed, xpassed = [], [], [], []
     built, build_failed = set(), set()
     cpu_total = 0.0
