@@ -278,7 +278,10 @@ def run_row(row, timeout):
         # Same folder rule as the test runner, since Verilator makes only the last level
         (work / "build" / "mut" / row["test"].removesuffix("_unit")).mkdir(parents=True,
                                                                          exist_ok=True)
-        code, test_cpu, log = run_measured(test_command(row["test"]), work, timeout)
+        # Ask the unit builds for one file per class, so that the compiler cache
+        # returns every file that the change left alone
+        code, test_cpu, log = run_measured(test_command(row["test"]), work, timeout,
+                                           dict(os.environ, SZB_UNIT_SPLIT="1"))
         cpu = lint_cpu + test_cpu
         if code is None:
             return "timeout", cpu, log
@@ -287,10 +290,10 @@ def run_row(row, timeout):
         return ("killed" if code != 0 else "survived"), cpu, log
 
 
-def run_measured(command, cwd, timeout):
+def run_measured(command, cwd, timeout, env=None):
     """Exit code (None on timeout), CPU seconds and output of a command and its children."""
     with tempfile.TemporaryFile("w+", errors="replace") as output:
-        process = subprocess.Popen(command, shell=isinstance(command, str), cwd=cwd,
+        process = subprocess.Popen(command, shell=isinstance(command, str), cwd=cwd, env=env,
                                    stdout=output, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         deadline = None if timeout is None else time.monotonic() + timeout

@@ -1,9 +1,11 @@
 # Coarse delay unit test
 
+include ../build.mk
+
 REPO_ROOT ?= $(abspath ../../..)
 BUILD_DIR ?= $(REPO_ROOT)/build/slice/cdly
 VERILATOR ?= verilator
-VFLAGS = +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS = $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
          --top-module tb_szb_cdly -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cdly/cdly.f
 
 .PHONY: test test_full test_reduced clean

@@ -1,6 +1,8 @@
 # Configuration unit test
 
-ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+HERE := $(dir $(lastword $(MAKEFILE_LIST)))
+ROOT ?= $(abspath $(HERE)/../../..)
+include $(ROOT)/dv/unit/build.mk
 BUILD ?= $(ROOT)/build/cfg
 VALID ?= real
 
@@ -11,7 +13,7 @@ VALID_FILES = dv/unit/cfg/szb_valid_test_double.sv
 endif
 
 SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f $(VALID_FILES) dv/unit/cfg/tb_cfg.sv
-VFLAGS = -Idv/unit -Idv/unit/cfg --binary --timing --assert -CFLAGS -O0 -Wno-fatal -Wno-DECLFILENAME \
+VFLAGS = $(UNIT_OUTPUT) -Idv/unit -Idv/unit/cfg --binary --timing --assert -CFLAGS -O0 -Wno-fatal -Wno-DECLFILENAME \
 	-Wno-WIDTH -Wno-UNUSED -O2 --x-assign unique --x-initial unique -j 2
 
 .PHONY: test test-full test-reduced test-commit test-seq test-seq-commit lint clean

@@ -1,5 +1,7 @@
 # Compounding unit test
 
+include ../build.mk
+
 REPO_ROOT ?= $(abspath ../../..)
 BUILD ?= $(REPO_ROOT)/build/cmp
 VERILATOR ?= verilator
@@ -7,7 +9,7 @@ SEED ?= 17
 SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cmp/cmp.f
 # The test feeds lines that break the group order on purpose, so the two assertions that
 # flag them are replaced by the test's own count of those lines
-VFLAGS = +incdir+dv/unit --binary --timing --assert -CFLAGS -O1 --x-assign unique --x-initial unique -j 2 \
+VFLAGS = $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert -CFLAGS -O1 --x-assign unique --x-initial unique -j 2 \
          -Wno-fatal -Wno-lint -Wno-style -DSZB_CMP_ORDER_EXPECTED --top-module tb_szb_cmp
 
 .PHONY: test test_full test_reduced lint clean

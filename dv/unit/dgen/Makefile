@@ -1,9 +1,11 @@
 # Delay generator unit test
 
+include ../build.mk
+
 REPO   ?= $(abspath ../../..)
 BUILD  ?= $(REPO)/build/dgen
 SIZES  ?= reduced
-VFLAGS  = +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 -Wno-fatal -O2 --x-assign unique --x-initial unique
+VFLAGS  = $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 -Wno-fatal -O2 --x-assign unique --x-initial unique
 SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/dgen/dgen.f dv/unit/dgen/tb_dgen.sv
 PYTHON ?= python3
 

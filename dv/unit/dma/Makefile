@@ -1,8 +1,11 @@
 # DMA unit test
+
+include ../build.mk
+
 ROOT := ../../..
 BUILD := build/dma
 SOURCES := -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/dma/dma.f
-VERILATOR_FLAGS := +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VERILATOR_FLAGS := $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-SYNCASYNCNET --top-module tb_szb_dma
 
 .PHONY: test test_full test_reduced lint clean

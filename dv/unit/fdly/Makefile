@@ -1,9 +1,11 @@
 # Fine delay unit test
 
+include ../build.mk
+
 REPO_ROOT ?= $(abspath ../../..)
 BUILD_DIR ?= $(REPO_ROOT)/build/slice/fdly
 VERILATOR ?= verilator
-VFLAGS = +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS = $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
          --top-module tb_szb_fdly -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/fdly/fdly.f
 
 .PHONY: test test_full test_reduced coef_check clean

@@ -1,12 +1,14 @@
 # IQ demodulator unit test
 
+include ../build.mk
+
 REPO_ROOT ?= $(abspath ../../..)
 BUILD ?= $(REPO_ROOT)/build/iqd
 PYTHON ?= python3
 VERILATOR ?= verilator
 SEED ?= 5
 SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/iqd/iqd.f
-VFLAGS = +incdir+dv/unit --binary --timing --assert --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint \
+VFLAGS = $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint \
          -Wno-style --top-module tb_szb_iqd
 
 .PHONY: test test_full test_reduced sine_check lint clean

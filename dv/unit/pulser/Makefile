@@ -1,9 +1,11 @@
 # Pulser model self-test
 
+include ../build.mk
+
 REPO_ROOT ?= $(abspath ../../..)
 BUILD ?= $(REPO_ROOT)/build/pulser
 VERILATOR ?= verilator
-VFLAGS = +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS = $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 -j 2 -Wno-fatal -Wno-lint -Wno-style \
          --top-module tb_szb_pulser_model -f rtl/pkg/pkg.f
 
 .PHONY: test clean

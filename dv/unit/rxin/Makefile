@@ -1,10 +1,12 @@
 # Receiver unit test and lint
 
+include ../build.mk
+
 SHELL := /bin/bash
 ROOT := $(abspath ../../..)
 BUILD := $(ROOT)/build/rxin
 FILES := -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/rxin/rxin.f
-VFLAGS := +incdir+dv/unit --binary --timing --assert -O2 -Wno-lint -Wno-style -Wno-fatal --x-assign unique --x-initial unique
+VFLAGS := $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert -O2 -Wno-lint -Wno-style -Wno-fatal --x-assign unique --x-initial unique
 CONFIGS := full reduced
 reduced_PARAM := -GReduced=1
 full_PARAM := -GReduced=0

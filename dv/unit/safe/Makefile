@@ -1,9 +1,11 @@
 # Safety limiter unit test
 
+include ../build.mk
+
 REPO_ROOT ?= $(abspath ../../..)
 BUILD ?= $(REPO_ROOT)/build/safe
 VERILATOR ?= verilator
-VFLAGS = +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
+VFLAGS = $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
          --top-module tb_szb_safe -f rtl/pkg/pkg.f -f rtl/safe/safe.f
 
 .PHONY: test test_full test_reduced formal clean
