@@ -1,8 +1,10 @@
 # Square-root primitive unit test
 
+include ../build.mk
+
 REPO  ?= $(abspath ../../..)
 BUILD ?= $(REPO)/build/sqrt
-VFLAGS = +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 -Wall -Wno-fatal -Wno-DECLFILENAME \
+VFLAGS = $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 -Wall -Wno-fatal -Wno-DECLFILENAME \
          --x-assign unique --x-initial unique
 
 .PHONY: test clean
