@@ -476,50 +476,17 @@ and `report.txt` once routed and timed.
   2kR in the float64 delay-and-sum as well (+0.54 samples in `linear16`,
   +0.89 in `iq_decimation_full`), so the figure shows timing only next to the
   float64 line.
-- Profile 4 of `beams_three_full` (RF, three beams with origins at -450,
-  -150 and 150 um on elements, 44 effective channels at the deepest
-  aperture) meets 48 dB over its three lines with 49.1 dB, in the top-level
-  run (`make test`, `top_beams_three_full`) and in the error budget alike
-  (`python3 dv/tests/run_rf_case.py --budget dv/tests/cases/beams_three_full.json`).
-  The line of beam 0 alone gives 46.3 dB, which the line check prints as the
-  lowest line, and beams 1 and 2 give 50.4 and 49.7 dB. The requirements do
-  not say whether the 48 dB holds per profile or per line, and the design
-  review measures it per profile. The echo timing does not decide it: with
-  the echoes 4.9 samples later the model gives 48.8 dB for the profile and
-  46.3 dB for beam 0.
-- The line of beam 0 misses because it has the least to average and the
-  most error without signal. The budget of that line (`--beam 0`) gives
-  49.3 dB for the delay arithmetic and phase rounding together, 53.8 dB for
-  the interpolator response, 58.6 dB for the output rounding, 59.4 dB for
-  the apodization rounding, 60.2 dB for the 16-sample chord, 62.9 dB for the
-  ADC and 64.6 dB for the interpolator rounding, each confirmed within 1 dB
-  by the budget's independent estimate. Its own target is the shallowest (an
-  echo at depth 662, where the aperture has 26 effective channels), and the
-  echoes of the two deeper targets, 300 and 600 um off its axis, bring 37 %
-  of its error with 0.1 % of its signal. At its on-axis echo the delay error
-  averaged over the aperture is 0.36/256 sample late, with an rms of
-  0.46/256 against 0.23/256 for independent roundings. The elements mirrored
-  about the beam origin have equal delays and round alike (0.32/256), and
-  the central elements, whose delay grows by almost exactly one sample per
-  depth, keep the same rounding error over the whole echo. Of the lateness,
-  0.11/256 comes from the chord of the convex delay curve, 0.09/256 from
-  ties of `E` that round up, and most of the rest from these frozen
-  roundings of the central elements. The chord, the delay arithmetic, the
-  phase rounding and the interpolator response together give 47.3 dB on
-  that line, so no change of the roundings after the interpolator (ADC,
-  interpolator output, apodization, output) can bring it to 48 dB.
-- The specification would reach 48 dB on the line of beam 0 with a phase
-  step of 1/128 sample. A 128-phase table (65 stored rows instead of 33 in
-  the constant lookup of every interpolator, 64 in the full build, and a
-  7-bit phase in the delay records, with `E` unchanged) gives 48.1 dB for
-  the line and 50.3 dB for the profile, and the coefficient generator gives
-  it -46.7 dB per channel for a sinusoid at f_s/4 with rounded delays,
-  against -42.3 dB at 64 phases. Rounding ties of the phase to even instead
-  of up gives 46.8 and 49.7 dB at 64 phases, and 48.4 and 51.0 dB at 128
-  phases. The 128-phase table for these figures was made by the coefficient
-  generator with its phase count set to 128 and is not committed. The
-  budget took it with `--coefficients <page> --phases 128`, and the ties
-  with `--ties even`. The specification keeps 64 phases and ties up.
+- One line of profile 4 of `beams_three_full` (RF, three beams, the line
+  of beam 0, whose echo is the shallowest and has 26 effective channels)
+  gives 46.3 dB, below 48 dB, while the profile gives 49.1 dB over its three
+  lines (`make test`, `top_beams_three_full`, and the error budget of
+  `python3 dv/tests/run_rf_case.py --budget`). The requirements do not say
+  whether the 48 dB holds per profile or per line, and the figure is taken
+  per profile. The delay arithmetic and the phase rounding alone give
+  47.3 dB on that line, so only a finer phase step would bring it to 48 dB:
+  a 1/128-sample step gives 48.1 dB in the budget, with a table that is not
+  committed. The specification keeps 64 phases. The verification
+  specification (Error budget, three-beam profile) gives the analysis.
 - `linear16` (16 elements, not required) gives 38.4 dB over its two lines
   in the top-level run and in the budget, and 38.1 dB for the line of beam
   0. With the echoes 4.9 samples later the model gives 40.6 dB, so on so few
