@@ -278,7 +278,10 @@ def run_row(row, timeout):
         # Same folder rule as the test runner, since Verilator makes only the last level
         (work / "build" / "mut" / row["test"].removesuffix("_unit")).mkdir(parents=True,
                                                                          exist_ok=True)
-        code, test_cpu, log = run_measured(test_command(row["test"]), work, timeout)
+        # Ask the unit builds for one file per class, so that the compiler cache
+        # returns every file that the change left alone
+        code, test_cpu, log = run_measured(test_command(row["test"]), work, timeout,
+                                           dict(os.environ, SZB_UNIT_SPLIT="1"))
         cpu = lint_cpu + test_cpu
         if code is None:
             return "timeout", cpu, log
@@ -287,10 +290,10 @@ def run_row(row, timeout):
         return ("killed" if code != 0 else "survived"), cpu, log
 
 
-def run_measured(command, cwd, timeout):
+def run_measured(command, cwd, timeout, env=None):
     """Exit code (None on timeout), CPU seconds and output of a command and its children."""
     with tempfile.TemporaryFile("w+", errors="replace") as output:
-        process = subprocess.Popen(command, shell=isinstance(command, str), cwd=cwd,
+        process = subprocess.Popen(command, shell=isinstance(command, str), cwd=cwd, env=env,
                                    stdout=output, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         deadline = None if timeout is None else time.monotonic() + timeout
@@ -318,6 +321,13 @@ def judge(row, args):
     return run_row(row, args.timeout)
 
 
+def build_key(row):
+    """Test whose build a row shares with other rows, or None for a proof."""
+    if row["status"].startswith("equivalent") or row["test"].startswith("formal_"):
+        return None
+    return row["test"]
+
+
 def run(args):
     rows = read_table_rows()
     check_rows(rows)
@@ -338,20 +348,44 @@ def run(args):
     print(f"mutants: running {len(active)} with {args.jobs} jobs, proofs repeated", flush=True)
     started = time.monotonic()
     cpu_total = 0.0
+    # Hold the other rows of a test until its first row has built the test
+    # once, so that they find its unchanged files in the compiler cache rather
+    # than compiling them side by side
+    leaders = {}
+    for row in active:
+        key = build_key(row)
+        if key is not None:
+            leaders.setdefault(key, row["id"])
+    warmed = set()
+    waiting = list(active)
+    running = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = pool.map(lambda row: (row, *judge(row, args)), active)
-        for row, verdict, cpu, log in verdicts:
-            cpu_total += cpu
-            print(f"mutants: {row['id']} {row['kind']} {row['file']}:{row['line']} ({row['test']}) "
-                  f"-> {verdict} ({cpu:.0f} s CPU)", flush=True)
-            if verdict in counts and verdict != "not judged":
-                counts[verdict] += 1
-            else:
-                # A tool error, a time-out or a missing proof is neither a kill nor a survivor
-                counts["not judged"] += 1
-            if verdict not in ("killed", "proved"):
-                for line in log.splitlines()[-12:]:
-                    print(f"mutants:   {line}")
+        while waiting or running:
+            for row in list(waiting):
+                if len(running) >= args.jobs:
+                    break
+                key = build_key(row)
+                if key is None or key in warmed or leaders[key] == row["id"]:
+                    waiting.remove(row)
+                    running[pool.submit(judge, row, args)] = row
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                row = running.pop(future)
+                verdict, cpu, log = future.result()
+                if build_key(row) is not None:
+                    warmed.add(build_key(row))
+                cpu_total += cpu
+                print(f"mutants: {row['id']} {row['kind']} {row['file']}:{row['line']} ({row['test']}) "
+                      f"-> {verdict} ({cpu:.0f} s CPU)", flush=True)
+                if verdict in counts and verdict != "not judged":
+                    counts[verdict] += 1
+                else:
+                    # A tool error, a time-out or a missing proof is neither a kill nor a survivor
+                    counts["not judged"] += 1
+                if verdict not in ("killed", "proved"):
+                    for line in log.splitlines()[-12:]:
+                        print(f"mutants:   {line}")
     waived = len(selected) - len(active)
     print(f"mutants: {time.monotonic() - started:.0f} s, {cpu_total:.0f} s CPU in all")
     print(f"mutants: {len(selected)} rows, {counts['killed']} killed, {counts['proved']} proved "

@@ -115,7 +115,7 @@ and `.ci/run` runs it with `make test COVERAGE=1` followed by
 | `make coverage` | Verilator line, branch and covergroup coverage, merged with `verilator_coverage`, with a table per unit; `COVERAGE_FROM=test` reports what `make test COVERAGE=1` measured, otherwise it runs the list itself (`COVERAGE_TESTS` selects tests); fails on a unit below 90% of lines or branches or a bin neither hit nor excluded |
 | `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (repeated blocks mapped once), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; `SYNTH_UNITS` selects the units of the top, `SYNTH_UNITS_ONLY=1` stops before the top level logic, and `SYNTH_REUSE=1` takes the netlists and unit timings left by an earlier run; outside CI |
 | `make pnr` | the reduced top synthesized with its units kept as modules, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc` (the coarse and fine delay by their distinct parts, the configuration unit apart from its validator, `PNR_UNITS` selects units), then setup and hold at both corners, area, wire length, DRC count and power per unit from `syn/pnr_report.py`, and a summary of every unit with the RTL commit of its netlist; a unit not laid out, a missing report or section, a negative slack or a DRC violation fails it; outside CI |
-| `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator on the same netlist flattened by Yosys with the cell functions of the liberty files, through the case runner with every published line checked bit-exact against the model and every commit checked; outside CI |
+| `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator on the same netlist, each unit mapped by Yosys to the cell functions of the liberty files and compiled as a library of its own, through the case runner with every published line checked bit-exact against the model and every commit checked; outside CI |
 
 `.ci/run` installs ccache (Debian) and the Python packages (NumPy, SciPy,
 pytest), shares one compiler cache between all Verilator builds of the run and
@@ -190,7 +190,8 @@ version has not finished yet.
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset (rows 47 and 76 to 78 run again after the `line_bank` invariants were added, 154 s); row 79, written for the demodulator's numbering check, killed by `iqd_unit`; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `scripts/mutants.py run --id 47 --id 76 --id 77 --id 78 --jobs 1`, `scripts/mutants.py run --id 79 --jobs 1`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | every unit of 853b097 timed alone +43.0 ps or more (`szb_safe`, from the limits port), with the port budgets of `syn/constraint.sdc` (table below); the stitched top of 853b097 not timed, because OpenSTA needed more than the 7 GB of its run; +43.0 ps for the stitched top before compounding and the port budgets (3,537,921 cells) | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh`; `make synth` |
-| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; `szb_cmp` stopped in the clock tree step on hold at its input registers (-514.3 ps left); the other units not yet routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
+| synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 373f624 (547,329 cells, 66,182 flops, 92 macros) in Verilator: the whole `linear16` case, 53,457 cycles, 8 of 8 lines bit-exact, 0 lane errors, 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time); in Icarus from X: every control output known after reset and 200 cycles equal to the RTL run; the two parts run by two calls (known issues) | `make gls` (its Verilator part), `make gls GLS_STEPS=icarus` |
+| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; from the netlist of 373f624: `szb_cmp` globally routed with setup and hold met at both corners on global-route parasitics (hold +57.8 / +20.2 ps), its detailed routing stopped at the 3 GB memory limit of the run; the other units not yet routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times are those
@@ -375,21 +376,22 @@ These units are laid out whole: `szb_seq`, `szb_safe`, `szb_sum`,
 
 | unit | parts laid out |
 |---|---|
-| `szb_cdly` | 373f624 | 1,157,717 | 115,574 | 512 | +363.6 ps | `dly_line_i[1]` (line record) through the position compare into `control_q[105]` (one of the 32 control copies, 32 loads) | 57 s for the element and 1 min 27 s for the rest, and 7 min 46 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cdly` |
-| `szb_fdly` | 373f624 | 1,144,410 | 63,402 | 0 | +439.0 ps | `win_valid_i` (window valid of the coarse delay) into the tap select registers of every slice (`select_q[30]`) | 3 min 24 s for the interpolator, 1 min 18 s for the slice and 47 s for the rest, and 46 min | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_fdly` |
+| `szb_cdly` | one of the 16 identical elements (`szb_cdly_elem`), and the logic with its elements cut off at their pins (`szb_cdly_logic`) |
+| `szb_fdly` | one of the 4 identical interpolators (`szb_fdly_interp`), one of the 2 identical slices with its interpolators cut off (`szb_fdly_slice_logic`), and the logic with its slices cut off (`szb_fdly_logic`) |
 | `szb_cfg` | the configuration unit with its validator cut off (`szb_cfg`), and the validator alone (`szb_valid`) |
 | `szb_top` | the top level logic with every unit cut off (`szb_top_logic`) |
 
 Every figure in the table below was measured by `make pnr` with the
-`PNR_UNITS` named in its row, on the netlist of f9092da above, with
-`PNR_JOBS=1`, `PNR_CORES=2` and at most two units at a time on the shared
-machine. The run time is the wall time from the cut of the netlist to the
-last corner timed.
+`PNR_UNITS` named in its row, on the netlist of the RTL commit in its row
+(f9092da above, or 373f624 synthesized by `make pnr` in the same way and
+given as `PNR_NETLIST`), with `PNR_JOBS=1`, `PNR_CORES=2` and at most two
+units at a time on the shared machine. The run time is the wall time from
+the cut of the netlist to the last corner timed.
 
 | unit (reduced) | RTL of the netlist | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC | run time | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `szb_cmp` | 373f624 | 14,912 | 3,464 | 64 | +1,071.5 ps | output register `beam_o` of beam 0 to its port, which has 1,175 ps output delay | 1 min 38 s and 11 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_cmp` |
-| `szb_seq` | 853b097 | 1,728 | 253 | 0 | +513.0 ps | `list_rd_rsp_i[64]` (list entry read) into the firing record register `firing_o[101]` | 30 s and 10 s | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh szb_seq` |
+| `szb_cmp` | 373f624 | 6,374 and 8 macros (netlist), 13,236 after global routing, of which 4,145 hold buffers | globally routed, detailed routing stopped at the 3 GB memory limit of the run (below) | +706.2 / +918.4 ps (global-route parasitics) | +57.8 / +20.2 ps (global-route parasitics) | not routed | 127,212 um (global routes), 37,319 um², 28,659 um² (77 %) | 12.4 mW (global-route parasitics) | 19 min to the global routes | `make pnr PNR_UNITS=szb_cmp`, then `syn/pnr_grt_corner.tcl` at each corner (below) |
+| `szb_seq` | f9092da | 2,231 | routed, `syn/pnr_report.py` FAIL on setup (two port-to-port paths, below) | -178.5 / -86.0 ps | +8.7 / +20.5 ps | 0 | 5,326 um, 568 um², 274 um² (48 %) | 0.18 mW | 29 min | `make pnr PNR_UNITS=szb_seq` |
 
 `szb_seq` misses setup on exactly two paths, both running from the holdoff
 input through gates of the unit to an output with no register between:
@@ -399,23 +401,67 @@ unit on each side of it, so it has no time left in the unit whatever its
 logic, and it can only be met with a register in the RTL. Every path of the
 unit that starts or ends at a register meets (+518.7 ps worst at WC).
 
-The clock tree step of `szb_cmp` stopped with 497 endpoints below 0 ps of
-hold slack, nearly all of them the input registers of a beam (`in_q`), which
-take `beam_i` straight from the port. The eight accumulator macros spread the
-unit over a core of 267 by 267 um, and the clock reaches these registers
-several hundred picoseconds after the clock pin, while the constraints let
-the input change 50 ps after the edge. The flow inserted 2,965 hold buffers
-before it reached its limit, with 514.3 ps still missing. Clock trees built
-by hand on the placed unit with the flow's clock tree command, with smaller
-sink clusters (10 sinks, 20 um) or a buffer every 20 um, left the same miss
-before repair (-649.6 to -801.3 ps against -673.8 ps with the settings of
-`make pnr`, estimated wires), so no layout of `szb_cmp` was finished.
+`szb_cmp` has a floorplan of its own, set in `syn/config.mk`. Its eight
+accumulator macros (20.3 by 166.6 um each) stand in two rows of four, those
+of beam 0 on the left with their pins to the right and those of beam 1 on
+the right with their pins to the left, so that both face one channel of
+24 um in the middle, which holds every cell. The core (218.7 by 170.6 um) is
+only as large as the macros, their 2 um halos and the channel. The clock pin
+is placed on the top edge above the channel, the inputs beside it and the
+outputs on the bottom edge. The clock tree clusters up to 60 registers
+within 100 um.
+
+In the square core that `make pnr` sizes from the utilization, the macro
+placer spread the macros over 267 by 267 um, the clock pin was placed in a
+corner below them, and the clock reached the input registers (`in_q`) about
+750 ps after the clock pin at WC. With the floorplan above no register
+sees the clock later than 254 ps after the pin, and hold at the input registers is
+-211.5 ps before repair instead of -727.9 ps (estimated wires, after the
+clock tree). The 750 ps and the effect of each setting were measured on a
+netlist of the same RTL with `szb_cmp` synthesized alone in its reduced
+configuration, not on the netlist of the table.
+
+The input registers take `beam_i` straight from the port, and the
+constraints let it change 50 ps after the edge, so hold there still needs
+about 210 ps of buffers at WC. The smallest buffer that the flow may use
+adds about 25 ps, so the repair after the clock tree inserted 3,557 hold
+buffers on 343 endpoints (with a margin of 20 ps), and the repair after
+global routing another 588. The flow stops its own repair at 20 % of the
+instances, about 1,700 buffers in this core, so the unit skips it and
+repairs hold after the clock tree with a limit of 50 % (`syn/cmp_cts.tcl`).
+
+Timed on its global routes at each corner (by `syn/pnr_grt_corner.tcl`
+through the flow's `run` target, with the corner in `CORNERS`, as
+`syn/pnr.sh` runs `syn/pnr_corner.tcl`), the unit meets setup and hold at
+both corners. The worst hold slack at BC is +20.2 ps, at the chip enable and
+address of one macro, and the worst setup slack is on the outputs
+(`beam_o`, +706.2 ps at WC). The outputs change no earlier than 347 ps (WC)
+and 201 ps (BC) after the clock pin, where the constraints ask for 50 ps.
+
+Detailed routing did not finish. The 3 GB memory limit of the run stopped it
+twice early in its first pass, at 3.17 GB with two threads and at 3.18 GB
+with one (after 1.3 to 1.5 GB at 10 % of the pass), so there is no DRC
+count, extracted timing or routed wire length for the unit yet. A run with
+a larger memory share can go on from the global routes with
+`PNR_RESUME=1 PNR_STAGES="route finish"` and the same `PNR_UNITS` and
+`PNR_NETLIST`.
 
 The layouts are kept in `build/pnr/units/<unit>`, each with one log per stage
 and `report.txt` once routed and timed.
 
 ## Known issues
 
+- The equivalence proof of mutant row 20 (`total_q` reset value in
+  `szb_cfg_commit`) did not finish within its 1,200 s limit in two runs of
+  `scripts/mutants.py run --id 20` after the group state input of the commit
+  logic was registered, so `make mutants` reports that row as not proved. Run
+  in the working tree with `dv/mutants/eqy/seq_prove.py --id 20`, the same
+  proof passed in 405 s (203 CPU s), and again in 549 s beside two other
+  proofs on the shared machine, and the RTL before the change passed in
+  244 s through `scripts/mutants.py`. The miters differ by one flip-flop, so
+  the time of `abc pdr` on this miter appears to depend on its construction
+  rather than on the change. The set-up has not been narrowed to the outputs
+  that `total_q` reaches, and its limit has not been changed.
 - The AFE model times the echoes of each firing from the sample index of its
   start frame, which it takes from the first pulse, the launch of the
   transmit profile and the first cycle with `tready` high after reset,
@@ -433,50 +479,17 @@ and `report.txt` once routed and timed.
   2kR in the float64 delay-and-sum as well (+0.54 samples in `linear16`,
   +0.89 in `iq_decimation_full`), so the figure shows timing only next to the
   float64 line.
-- Profile 4 of `beams_three_full` (RF, three beams with origins at -450,
-  -150 and 150 um on elements, 44 effective channels at the deepest
-  aperture) meets 48 dB over its three lines with 49.1 dB, in the top-level
-  run (`make test`, `top_beams_three_full`) and in the error budget alike
-  (`python3 dv/tests/run_rf_case.py --budget dv/tests/cases/beams_three_full.json`).
-  The line of beam 0 alone gives 46.3 dB, which the line check prints as the
-  lowest line, and beams 1 and 2 give 50.4 and 49.7 dB. The requirements do
-  not say whether the 48 dB holds per profile or per line, and the design
-  review measures it per profile. The echo timing does not decide it: with
-  the echoes 4.9 samples later the model gives 48.8 dB for the profile and
-  46.3 dB for beam 0.
-- The line of beam 0 misses because it has the least to average and the
-  most error without signal. The budget of that line (`--beam 0`) gives
-  49.3 dB for the delay arithmetic and phase rounding together, 53.8 dB for
-  the interpolator response, 58.6 dB for the output rounding, 59.4 dB for
-  the apodization rounding, 60.2 dB for the 16-sample chord, 62.9 dB for the
-  ADC and 64.6 dB for the interpolator rounding, each confirmed within 1 dB
-  by the budget's independent estimate. Its own target is the shallowest (an
-  echo at depth 662, where the aperture has 26 effective channels), and the
-  echoes of the two deeper targets, 300 and 600 um off its axis, bring 37 %
-  of its error with 0.1 % of its signal. At its on-axis echo the delay error
-  averaged over the aperture is 0.36/256 sample late, with an rms of
-  0.46/256 against 0.23/256 for independent roundings. The elements mirrored
-  about the beam origin have equal delays and round alike (0.32/256), and
-  the central elements, whose delay grows by almost exactly one sample per
-  depth, keep the same rounding error over the whole echo. Of the lateness,
-  0.11/256 comes from the chord of the convex delay curve, 0.09/256 from
-  ties of `E` that round up, and most of the rest from these frozen
-  roundings of the central elements. The chord, the delay arithmetic, the
-  phase rounding and the interpolator response together give 47.3 dB on
-  that line, so no change of the roundings after the interpolator (ADC,
-  interpolator output, apodization, output) can bring it to 48 dB.
-- The specification would reach 48 dB on the line of beam 0 with a phase
-  step of 1/128 sample. A 128-phase table (65 stored rows instead of 33 in
-  the constant lookup of every interpolator, 64 in the full build, and a
-  7-bit phase in the delay records, with `E` unchanged) gives 48.1 dB for
-  the line and 50.3 dB for the profile, and the coefficient generator gives
-  it -46.7 dB per channel for a sinusoid at f_s/4 with rounded delays,
-  against -42.3 dB at 64 phases. Rounding ties of the phase to even instead
-  of up gives 46.8 and 49.7 dB at 64 phases, and 48.4 and 51.0 dB at 128
-  phases. The 128-phase table for these figures was made by the coefficient
-  generator with its phase count set to 128 and is not committed. The
-  budget took it with `--coefficients <page> --phases 128`, and the ties
-  with `--ties even`. The specification keeps 64 phases and ties up.
+- One line of profile 4 of `beams_three_full` (RF, three beams, the line
+  of beam 0, whose echo is the shallowest and has 26 effective channels)
+  gives 46.3 dB, below 48 dB, while the profile gives 49.1 dB over its three
+  lines (`make test`, `top_beams_three_full`, and the error budget of
+  `python3 dv/tests/run_rf_case.py --budget`). The requirements do not say
+  whether the 48 dB holds per profile or per line, and the figure is taken
+  per profile. The delay arithmetic and the phase rounding alone give
+  47.3 dB on that line, so only a finer phase step would bring it to 48 dB:
+  a 1/128-sample step gives 48.1 dB in the budget, with a table that is not
+  committed. The specification keeps 64 phases. The verification
+  specification (Error budget, three-beam profile) gives the analysis.
 - `linear16` (16 elements, not required) gives 38.4 dB over its two lines
   in the top-level run and in the budget, and 38.1 dB for the line of beam
   0. With the echoes 4.9 samples later the model gives 40.6 dB, so on so few
@@ -514,23 +527,37 @@ and `report.txt` once routed and timed.
   SYNTH_REUSE=1` stitched its units into one netlist (187 MB), and OpenSTA
   was killed at 7.3 GB resident by the 7 GB memory limit of the run, while
   it built the timing for the first path report, with two threads and again
-  with one (after 57 s). Every unit meets 425 MHz
-  timed alone under the half-period port budgets, which are meant to let the
-  paths between units fit in the cycle, but no whole-top figure on the
-  current RTL and constraints confirms it. The stitched top row of the
+  with one (after 57 s). Every unit meets 425 MHz timed alone under the
+  half-period port budgets, which are meant to let the paths between units
+  fit in the cycle, but no whole-top figure on the current RTL and
+  constraints confirms it. The stitched top row of the
   synthesis table is from the RTL before compounding.
-- `make gls` has not finished a whole case on the netlist, so the
-  requirement that the synthesized netlist pass one top-level test is not
-  met. On the netlist of 59ce6f0 its Icarus part passed: every control
-  output known after reset, and the 200 cycles after the release equal to
-  the RTL run (replay 1,132 s on the loaded machine). Yosys flattened the
-  netlist with the cell functions in 19 min into 1,722,519 gates and 52,377
-  flops (a 188 MB file). The Verilator build of the testbench around that
-  form was still in Verilator's front end after 15 min at 11.2 GB, and was
-  stopped to keep the run within its memory share of the machine, so no
-  published line has been compared on a netlist. A build on a machine with
-  more memory free, or a simulator that compiles the netlist in parts, is
-  still needed.
+- `make gls` has passed on the reduced netlist of 373f624 in two calls, one
+  per part, because the two parts together did not fit the memory that the
+  run was given. The Icarus part (`GLS_STEPS=icarus make gls`) compiled the
+  netlist in 117 s at a peak of 6.4 GB and replayed reset and 207 cycles
+  from X in 234 s at 2.4 GB: every control output known after reset, and
+  the 200 cycles after the release equal to the RTL run. Given 4 GB, the
+  Icarus compiler had been stopped by the limit. Since 373f624 the RTL of
+  `szb_seq`, `szb_cfg`, `szb_dma` (registered unit outputs), `szb_dgen` and
+  `szb_valid` (one square-root primitive) has changed, and no netlist of
+  the current RTL has been simulated.
+
+  The Verilator run of `make gls` passed the whole `linear16` case on the
+  reduced netlist of 373f624, the netlist that `make pnr` synthesized from
+  this RTL (547,237 cells and 92 RAM macros, 66,182 flops): 53,457 cycles,
+  8 of 8 published lines bit-exact against the model, the commit before the
+  run checked with code 0, and `check_commit` passed with no commit written
+  while running, so the case does not time a swap. Split into 13 units and
+  the top level logic, the netlist became 1,585,925 cells of the liberty
+  functions (gates, flops and the instances left), 435,069 of them in the
+  validator. Mapping took 666 s and conversion 1,241 s in all, and the whole
+  library stage 2,118 s, with the C++ of one unit compiling while the next
+  was converted. The largest step was the conversion of the validator, at a
+  peak of 2,247 MB. The testbench build took 554 s and the simulation 511 s
+  (105 cycles per second), with 1,636 MB for the largest process of the two.
+  The Verilator run took 54 min in all, in wall time on the shared machine
+  at a load average of 12 to 28, pinned to six cores with two build jobs.
 - The 60-minute limit of `.ci/run` on two cores is not shown. On the merged
   block, before the speedups of Build and test, the run with coverage took 83
   min 9 s on two pinned cores and 154 CPU minutes, more than the 120 that two
