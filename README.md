@@ -122,48 +122,29 @@ pytest), shares one compiler cache between all Verilator builds of the run and
 runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list is empty at present.
-On a clean clone with an empty HOME, `.ci/run` with coverage passed in 91 min
-34 s on two cores pinned with `taskset`, on an eight-core machine shared with
-other builds at a load average of 13 to 19, with 97 tests, 12 formal tasks and
-43 mutant rows, 110 CPU minutes in all. `make test COVERAGE=1` took 52 min 48
-s of it: 28 min 6 s for the two instrumented testbench builds with an empty
-compiler cache, and 24 min 42 s (40 CPU minutes) for the tests, of which the
-unit tests took 18 CPU minutes and the 9 full-build cases 10.5. `make coverage
-COVERAGE_FROM=test` took 9 s. Built alone from an empty cache and without
-coverage, the reduced testbench takes 7.2 CPU minutes (`make tb-reduced
-BUILD_JOBS=2`) and the full one 23.3 CPU minutes (`make tb-full
-BUILD_JOBS=2`). Most of a build used to be the host software of the testbench,
-two generated files of 10 MB each. They are now compiled at -O0, which took 50
-CPU seconds for one of them compiled alone, where -Os had taken more than 8.7
-CPU minutes without finishing. The release's run took 54 min 14 s and about
-101 CPU minutes, 28 min of it for the two builds.
+On a clean clone with an empty HOME, `.ci/run` with coverage passed in 51 min
+14 s on two cores pinned with `taskset`, on an eight-core machine shared with
+other builds, with 115 tests, 17 formal tasks and 74 mutant rows (72 run, 2
+waived). It took 99.9 CPU minutes in all (user and system, as `times` reports
+at the end of the run). The steps took these times.
 
-The figures above come from a run before the compounding cases joined the
-list. On the merged block (113 tests, 17 formal tasks, 70 mutant rows),
-`.ci/run` passed on a clean clone with an empty HOME in 83 min 9 s (4,989 s)
-on two cores pinned with `taskset`, 154 CPU minutes in all: `make lint` 32 s,
-`make test COVERAGE=1` 3,018 s (1,004 s for the two instrumented testbench
-builds, then 2,014 s and 3,839 CPU s for the tests, of which the unit tests
-took 1,710 CPU s), `make coverage` 3 s, `make elab` 311 s, `make formal` 207 s
-and `make mutants` 1,416 s (2,695 CPU s).
+| step | wall time | CPU time |
+|---|---|---|
+| `make test COVERAGE=1` | 1,770 s | 3,241 s: 1,053 s for the two instrumented testbench builds from an empty compiler cache (reduced 415 s, full 638 s), 931 s for the unit tests and model self-tests, 1,253 s for the 97 top-level cases |
+| `make lint`, beside `make test` | 133 s | not counted apart |
+| `make elab`, beside `make test` | 346 s | not counted apart |
+| `make coverage COVERAGE_FROM=test` | 2 s | |
+| `make formal` | 180 s | |
+| `make mutants` | 1,118 s | 2,156 s |
 
-The changes since then, each measured on its own as CPU seconds (user and
-system) with an empty compiler cache on the shared machine, are these. Lint
-and elaboration now run beside `make test`, which should save about half of
-their 343 s, during which one core was idle. The top-level
-testbenches build in the test pool beside the unit tests. Verilator's gate
-optimization is turned off for them (`-fno-gate`), because it took most of
-their front end: 73 CPU s instead of 355 s for the full testbench and 30 s
-instead of 205 s for the reduced one, with the same amount of C++. Their RTL
-is compiled at -O1 instead of -Os, which took 408 CPU s instead of 549 s to
-compile the reduced testbench. Three reduced cases simulated in 101 CPU s
-without the gate optimization and in 96 s at -O1, against 97 s before, and
-wrote the same lines. `valid_unit` compiles its simulation code at -O1 and
-took 163 CPU s instead of 298 s, and its four mutant rows stop at the first
-failing run (133 CPU s, where the run above took 453 s). By these figures
-the run should take about 20 CPU minutes and 10 min of wall time less,
-which still leaves it above the 60-minute limit. A pinned run of this
-version has not finished yet.
+Lint and elaboration run in the background while `make test` keeps both
+cores busy, so their time is part of that of `make test`. The top-level
+testbenches build in the test pool beside the unit tests, without Verilator's
+gate optimization (`-fno-gate`), with their RTL compiled at -O1 and the host
+software at -O0. A unit testbench compiles as one file, and in `make mutants`
+as one file per class, so that a mutant rebuild takes every file that its
+change left alone from the compiler cache. `make mutants` also starts the
+other rows of a test only after its first row has built it.
 
 ## Measured results
 
@@ -558,10 +539,6 @@ and `report.txt` once routed and timed.
   (105 cycles per second), with 1,636 MB for the largest process of the two.
   The Verilator run took 54 min in all, in wall time on the shared machine
   at a load average of 12 to 28, pinned to six cores with two build jobs.
-- The 60-minute limit of `.ci/run` on two cores is not shown. On the merged
-  block, before the speedups of Build and test, the run with coverage took 83
-  min 9 s on two pinned cores and 154 CPU minutes, more than the 120 that two
-  cores give in an hour.
 - The full-build cases are measured for their covergroup bins only, not for
   lines and branches, because the line instrumentation of the full testbench
   did not build within 48 minutes in an earlier attempt, far beyond the time
