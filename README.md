@@ -433,16 +433,16 @@ and `report.txt` once routed and timed.
 ## Known issues
 
 - The equivalence proof of mutant row 20 (`total_q` reset value in
-  `szb_cfg_commit`) did not finish within its 1,200 s limit in two runs of
-  `scripts/mutants.py run --id 20` after the group state input of the commit
-  logic was registered, so `make mutants` reports that row as not proved. Run
-  in the working tree with `dv/mutants/eqy/seq_prove.py --id 20`, the same
-  proof passed in 405 s (203 CPU s), and again in 549 s beside two other
-  proofs on the shared machine, and the RTL before the change passed in
-  244 s through `scripts/mutants.py`. The miters differ by one flip-flop, so
-  the time of `abc pdr` on this miter appears to depend on its construction
-  rather than on the change. The set-up has not been narrowed to the outputs
-  that `total_q` reaches, and its limit has not been changed.
+  `szb_cfg_commit`) takes longer since the group state input of the commit
+  logic was registered, and it is close to its 1,200 s limit on a loaded
+  machine. In the pinned CI run above it passed in 166 CPU s, but two runs of
+  `scripts/mutants.py run --id 20` on the shared machine at a load of about
+  25 stopped at the limit, where `make mutants` counts the row as not
+  proved, and a run beside two other proofs took 549 s. The RTL before the
+  change passed in 244 s. The miters differ by one flip-flop, so the time of
+  `abc pdr` on this miter appears to depend on its construction rather than
+  on the change. Nearly every output of the commit logic is in the cone of
+  `total_q`, so narrowing the set-up to that cone would not shrink it.
 - The AFE model times the echoes of each firing from the sample index of its
   start frame, which it takes from the first pulse, the launch of the
   transmit profile and the first cycle with `tready` high after reset,
