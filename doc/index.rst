@@ -25,6 +25,7 @@ host memory. The design notes describe the units behind it.
    iqd
    cfg
    dma_design
+   implementation
 
 .. toctree::
    :maxdepth: 1
