@@ -2481,4 +2481,19 @@ that is not selected fails the target. With ``GLS_PARALLEL=1`` the Icarus run
 goes on in the background beside the Verilator run, which saves the time of
 the replay when the memory allows both. Its lines are then marked
 ``[gls icarus]``. ``GLS_TIMEOUT`` (3,600 s) limits each simulation, and a run
-stopped by it fails. The figures of the last run are given in the README.
+stopped by it fails.
+
+On the reduced netlist of 373f624 (547,329 cells, 66,182 flops, 92 RAM macros)
+the two runs were made by two calls, because together they did not fit the
+memory of the run. The Verilator run passed the whole ``linear16`` case: 53,457
+cycles, 8 of 8 published lines bit-exact against the model, and the commit check
+passed, with no commit written while running, so the case times no swap. Split
+into 13 units and the top level logic, the netlist became 1,585,925 cells of the
+liberty functions, 435,069 of them in the validator. Mapping took 666 s,
+conversion 1,241 s and the whole library stage 2,118 s, with a peak of 2.2 GB
+for the validator. The testbench build took 554 s and the simulation 511 s (105
+cycles per second) at 1.6 GB. The Icarus run (``GLS_STEPS=icarus``) compiled the
+netlist in 117 s at a peak of 6.4 GB and replayed reset and 207 cycles from X in
+234 s at 2.4 GB, with every control output known after reset and the 200 cycles
+after the release equal to the RTL run. The times are wall times on a shared
+machine.

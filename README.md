@@ -302,189 +302,99 @@ and `report.txt` once routed and timed.
 
 ## Known issues
 
-- The equivalence proof of mutant row 20 (`total_q` reset value in
-  `szb_cfg_commit`) takes longer since the group state input of the commit
-  logic was registered, and it is close to its 1,200 s limit on a loaded
-  machine. In the pinned CI run above it passed in 166 CPU s, but two runs of
-  `scripts/mutants.py run --id 20` on the shared machine at a load of about
-  25 stopped at the limit, where `make mutants` counts the row as not
-  proved, and a run beside two other proofs took 549 s. The RTL before the
-  change passed in 244 s. The miters differ by one flip-flop, so the time of
-  `abc pdr` on this miter appears to depend on its construction rather than
-  on the change. Nearly every output of the commit logic is in the cone of
-  `total_q`, so narrowing the set-up to that cone would not shrink it.
-- The AFE model times the echoes of each firing from the sample index of its
-  start frame, which it takes from the first pulse, the launch of the
-  transmit profile and the first cycle with `tready` high after reset,
-  rounded to the nearest frame. A transmit that comes up to four cycles off
-  its firing therefore leaves the echoes in place, and the line check does
-  not see it. The transmit cases compare the pulser pins with the transmit
-  model cycle by cycle (`check_pulser`), the others do not. For all 1,081
-  transmits of the top-level list whose pulses follow their profile,
-  `tready` rose one cycle after the block cycle 0 that the pulses imply,
-  which the interface specification leaves open.
-- A focused transmit leaves the origin of the stimulus beam at its `t0` for
-  every beam, so only the beams with that origin, `t0` and sound speed have a
-  round trip of 2kR, and the peak figure takes only those. Where the aperture
-  grows with depth, the envelope peak lies up to about one sample deeper than
-  2kR in the float64 delay-and-sum as well (+0.54 samples in `linear16`,
-  +0.89 in `iq_decimation_full`), so the figure shows timing only next to the
-  float64 line.
-- One line of profile 4 of `beams_three_full` (RF, three beams, the line
-  of beam 0, whose echo is the shallowest and has 26 effective channels)
-  gives 46.3 dB, below 48 dB, while the profile gives 49.1 dB over its three
-  lines (`make test`, `top_beams_three_full`, and the error budget of
-  `python3 dv/tests/run_rf_case.py --budget`). The requirements do not say
-  whether the 48 dB holds per profile or per line, and the figure is taken
-  per profile. The delay arithmetic and the phase rounding alone give
-  47.3 dB on that line, so only a finer phase step would bring it to 48 dB:
-  a 1/128-sample step gives 48.1 dB in the budget, with a table that is not
-  committed. The specification keeps 64 phases. The verification
-  specification (Error budget, three-beam profile) gives the analysis.
-- `linear16` (16 elements, not required) gives 38.4 dB over its two lines
-  in the top-level run and in the budget, and 38.1 dB for the line of beam
-  0. With the echoes 4.9 samples later the model gives 40.6 dB, so on so few
-  elements the figure depends on where the echo falls against the rounding.
-  At its on-axis echo the delay averaged over the aperture is 0.98/256
-  sample late, and the phase rounding row is 39.7 dB. This has not been
-  analysed further.
-- `cmp_k16_iq_full` (K = 16, IQ at decimation 1, 16,383 samples, four
-  beams, full build) passes, but runs in `make test-long`, outside CI,
-  because of its CPU time. Each of its 16 firings needs a PRI of at least
-  L + count + 160 = 16,748 frames (16,896 as the case rounds it), so the run
-  takes 2,733,521 cycles, of which 27,637 are the table fetch and validation
-  and 22,200 the rounding. The one whole run took 37.7 CPU minutes of
-  simulation (1,210 cycles per second, on the shared machine) and 3.6 CPU
-  minutes of line check, far more than a CI run can give one test. The
-  testbench build of that run compiled a file of the full build's delay
-  datapath without optimization. Compiled as the rest, the same case ran at
-  1,386 instead of 1,028 cycles per second in two 120,000-cycle runs side by
-  side, 1.35 times the rate, which would still leave about 28 CPU minutes of
-  simulation. The same rate and group size are checked in CI by `cmp_unit`
-  in the full configuration, without the rest of the receive path.
-- The validator with the compounding checks and the shared square root
-  takes 238,160 cells and 28,103 flops of the `szb_cfg` row of the synthesis
-  table (853b097). In a run of the validator alone before the shared square
-  root (`make synth SYNTH_TOP=szb_valid`), the transmit
-  term pipeline (71,993 cells), its wave table (39,436 cells, 7,364 flops)
-  and the pair bitmap of the list pass are held in flops, not in RAMs behind
-  the wrapper.
-- `make pnr` does not pass. On the reduced netlist of f9092da, `szb_seq`
-  misses setup on two paths from its holdoff input straight to its outputs
-  `group_cut_o` and `swap_ack_o`, which the half-period port budgets leave no
-  time, and `szb_cmp` stops in the clock tree step on hold at the input
-  registers of its beams (layout table). The other units are not routed yet.
-- The stitched full top of 853b097 has not been timed. `make synth
-  SYNTH_REUSE=1` stitched its units into one netlist (187 MB), and OpenSTA
-  was killed at 7.3 GB resident by the 7 GB memory limit of the run, while
-  it built the timing for the first path report, with two threads and again
-  with one (after 57 s). Every unit meets 425 MHz timed alone under the
-  half-period port budgets, which are meant to let the paths between units
-  fit in the cycle, but no whole-top figure on the current RTL and
-  constraints confirms it. The stitched top row of the
-  synthesis table is from the RTL before compounding.
-- `make gls` has passed on the reduced netlist of 373f624 in two calls, one
-  per part, because the two parts together did not fit the memory that the
-  run was given. The Icarus part (`GLS_STEPS=icarus make gls`) compiled the
-  netlist in 117 s at a peak of 6.4 GB and replayed reset and 207 cycles
-  from X in 234 s at 2.4 GB: every control output known after reset, and
-  the 200 cycles after the release equal to the RTL run. Given 4 GB, the
-  Icarus compiler had been stopped by the limit. Since 373f624 the RTL of
-  `szb_seq`, `szb_cfg`, `szb_dma` (registered unit outputs), `szb_dgen` and
-  `szb_valid` (one square-root primitive) has changed, and no netlist of
-  the current RTL has been simulated.
+Each item gives the issue and its reason. The specification documents give
+the analysis where there is one.
 
-  The Verilator run of `make gls` passed the whole `linear16` case on the
-  reduced netlist of 373f624, the netlist that `make pnr` synthesized from
-  this RTL (547,237 cells and 92 RAM macros, 66,182 flops): 53,457 cycles,
-  8 of 8 published lines bit-exact against the model, the commit before the
-  run checked with code 0, and `check_commit` passed with no commit written
-  while running, so the case does not time a swap. Split into 13 units and
-  the top level logic, the netlist became 1,585,925 cells of the liberty
-  functions (gates, flops and the instances left), 435,069 of them in the
-  validator. Mapping took 666 s and conversion 1,241 s in all, and the whole
-  library stage 2,118 s, with the C++ of one unit compiling while the next
-  was converted. The largest step was the conversion of the validator, at a
-  peak of 2,247 MB. The testbench build took 554 s and the simulation 511 s
-  (105 cycles per second), with 1,636 MB for the largest process of the two.
-  The Verilator run took 54 min in all, in wall time on the shared machine
-  at a load average of 12 to 28, pinned to six cores with two build jobs.
-- The full-build cases are measured for their covergroup bins only, not for
-  lines and branches, because the line instrumentation of the full testbench
-  did not build within 48 minutes in an earlier attempt, far beyond the time
-  of a CI run. The line and branch figures come from the unit tests and the
-  reduced cases.
-- The host software of the top-level testbench is compiled at -O0, because
-  Verilator inlines all of its tasks into one coroutine of over 100,000 lines
-  whose optimization took most of each testbench build. The RTL is still
-  compiled at -Os.
-- The checks of `check_commit` and `check_pulser` know the firings from the
-  published lines and the list. Where a write stall drops the lines of the
-  first firings after a swap, the list alone cannot tell which of them
-  swapped, so `check_commit` takes the one whose boundary holds the swap seen
-  at `STATUS`, and still checks that it is the first boundary after the pass.
-- The `szb_dma` parts of `line_bank` and `line_whole` are bounded at small
-  sizes (20 and 21 cycles). Several beams in the DMA, long lines, drain, halt
-  and restart are covered by simulation only. abc pdr was tried on both
-  tasks in place of the bound and stopped after 15 minutes each on the shared
-  machine, with 1 of the 2 assertions of the `line_bank` task and 3 of the 20
-  of the `line_whole` task proved. An induction proof would need invariants
-  of the descriptor ring, the line records and the AXI writer, which have not
-  been written. The `szb_sum` and `szb_iqd` part of `line_bank` and the
-  `szb_cmp` parts are unbounded.
-- The cover task of the `szb_sum` and `szb_iqd` part of `line_bank` looks
-  for its covers only in cycles 190 to 199, because a step without a trace
-  costs the solver minutes at that depth. It shows that the harness admits an
-  IQ line of two samples. That its last sample cannot come before cycle 186
-  was found once by a cover run from cycle 185, which CI does not repeat.
-- With a plane or diverging wave, the delay of a tap outside the aperture
-  can fall with depth (on the side away from the steering of a steered beam,
-  up to 90/256 sample per depth in the profiles of `dgen_unit`). The coarse
-  delay keeps such a window where it is, so if the element entered the
-  aperture while its delay was still below the highest delay it had, the tap
-  would stay at zero weight with DELAY_RANGE set until its delay caught up.
-  Inside the aperture the delay never falls (steering within 45 degrees and
-  F-number 1.0 or more). No active tap fell in the wave profiles of
-  `dgen_unit` or in the compounding cases, but the validator has no rule that
-  excludes it.
+- Mutant row 20 (the reset value of `total_q` in `szb_cfg_commit`) is proved
+  equivalent by `abc pdr` close to its 1,200 s limit on a loaded machine: in
+  166 CPU s in the pinned CI run, but twice past the limit at a load of
+  about 25, where `make mutants` fails. Nearly every output of the commit
+  logic is in the cone of `total_q`, so the set-up cannot be narrowed.
+- `make pnr` does not pass. Only the units in the layout table are laid
+  out, and `szb_seq` and `szb_cmp` come from netlists older than the
+  registered unit outputs and the shared square root (Implementation,
+  Layout of the reduced top).
+- The stitched full top of the current RTL has not been timed, because
+  OpenSTA needed more than the 7 GB that its run was given. Every unit meets
+  425 MHz alone, and the stitched top row is from the RTL before
+  compounding (Implementation, Synthesis at full size).
+- `make gls` ran its Icarus and Verilator parts in two calls on the reduced
+  netlist of 373f624, because both together did not fit the memory of the
+  run, and no netlist of the current RTL has been simulated (Verification,
+  Gate-level simulation).
+- The input registers of `szb_cmp` need about 4,000 hold buffers in its
+  reduced layout, because the unit budget lets an input change 50 ps after
+  the edge while the clock reaches these registers up to 254 ps later. A
+  budget in which the driving unit holds its outputs longer would need far
+  fewer, and has not been decided.
+- `cmp_k16_iq_full` (K = 16, IQ at decimation 1, 16,383 samples, four beams,
+  full build) passes, but runs only in `make test-long`, because it
+  simulates 2.7 million cycles of the full build (about 38 CPU minutes). In
+  CI, `cmp_unit` checks the same rate and group size in the full
+  configuration without the rest of the receive path.
+- One line of profile 4 of `beams_three_full` (beam 0, 26 effective
+  channels at its echo) is 46.3 dB below signal, under the 48 dB target,
+  while the profile gives 49.1 dB over its three lines, which is how the
+  figure is taken. Only a 1/128-sample phase step would bring that line to
+  48 dB (48.1 dB in the error budget), and the specification keeps 64 phases
+  (Verification, Error budget, Three-beam profile).
+- `linear16` (16 elements, no target) gives 38.4 dB. It has not been
+  analysed further.
+- The delay rounding to 1/64 sample costs -53.2 and -53.7 dB on
+  `rf48_linear_full` and `rf48_phased_fs4`, just above the -54 dB share that
+  the error budget gives one source. The totals meet 48 dB.
+- With a plane or diverging wave the delay of a tap outside the aperture can
+  fall with depth, and a tap that entered the aperture before its delay
+  caught up would stay at zero weight with DELAY_RANGE set. The validator has
+  no rule against it, and no test profile shows it.
 - The DUTY check before a GROUP-mode swap counts 17 old firings at twice
-  `burst_max` each, because neither the validator nor the commit logic knows
-  how many firings the open group still has. A list near the duty limit can
-  therefore be rejected in GROUP mode and pass in the default mode.
-- Each compound accumulator word has 40 bits and the widest one-port macro
-  has 39, so the RAM wrapper spends two `fakeram7_2048x39` columns per word:
-  64 macros in the full build and 8 in the reduced build, about half of whose
-  bits are unused.
-- The ring property has no proof row in the mutant table. Its planted fault
-  fails the induction step only, and a bounded check from reset to the depth
-  of the fault (55 cycles) did not finish in CI time.
-- Mutant row 58 writes one element past the end of the compounding unit's
-  accumulator register array. The language ignores that write, so the row's
-  kill by `cmp_unit` rests on Verilator's handling of it, not on a defined
-  change of the design.
-- The rounding of the delay to 1/64 sample costs -53.2 dB on
-  `rf48_linear_full` and -53.7 dB on `rf48_phased_fs4`, just above the
-  -54 dB share that the error budget gives one source
-  (`python3 dv/tests/run_rf_case.py --budget`). The totals meet the 48 dB
-  target.
+  `burst_max`, because nothing knows how many firings the open group still
+  has, so a list near the duty limit can be rejected in GROUP mode only.
+- The validator keeps its transmit term pipeline, wave table and pair
+  bitmap in flops, not in RAMs behind the wrapper (111,429 cells at full
+  size in a run before the shared square root).
+- A compound accumulator word has 40 bits and the widest one-port macro 39,
+  so half the bits of its 64 macros (8 in the reduced build) are unused.
+- The `szb_dma` parts of `line_bank` and `line_whole` are bounded at 20 and
+  21 cycles, because the invariants that an induction proof of the
+  descriptor ring, the line records and the writer needs are not written.
+  Several beams, long lines, drain, halt and restart are simulated only.
+- The cover task of the summation and demodulator part of `line_bank` looks
+  only at cycles 190 to 199, because each step without a trace costs the
+  solver minutes at that depth.
+- The ring property has no proof row in the mutant table, because its
+  planted fault fails only the induction step and a bounded check to its
+  depth of 55 cycles does not finish in CI time.
+- Mutant row 58 writes past the end of an array, which the language
+  ignores, so its kill rests on Verilator's handling of that write.
+- The full-build cases are measured for covergroup bins only, because the
+  line instrumentation of the full testbench did not build within 48
+  minutes.
 - BURST, HV, CODE and DUTY faults cannot be reached from the ports, because
-  the validator rejects such profiles, a validated list never trips DUTY and
-  the limits port is static. At the top level they are reached only by
-  forcing the transmit codes inside the block from the testbench.
-- A fault or holdoff that arrives after a line's last sample cannot reach
-  that line's header, so the line carries no TX_FAULT or TX_ABORTED flag.
-- The AFE model places the echoes on the sample indices that the receive
-  delays assume, as an ideal front end whose sample with index n is taken in
-  frame n. With a real front end you fold the delay of its lanes (about four
-  samples in this testbench) into `t0` or `t_w`, and for a focused transmit
-  also the transmit latency and the waveform lead, which `t_w: "auto"` of a
-  plane or diverging wave already holds.
-- The pulser model counts a transmit that pauses for 1,270 cycles or more as
-  two transmits, so it checks such a burst in parts.
-- The commit figure is taken from `STATUS` polled over APB, so it resolves 28
-  to 40 cycles, and a pass one or two cycles before a boundary cannot be told
-  from a pass at the boundary.
+  the validator rejects such profiles and the limits port is static, so the
+  top-level cases force the transmit codes inside the block.
+- A fault or holdoff after a line's last sample cannot reach that line's
+  header, so the line carries no TX_FAULT or TX_ABORTED flag.
+- The AFE model takes each firing's start frame from its pulses, rounded to
+  the nearest frame, so only the cycle-by-cycle pulser check of the transmit
+  cases (`check_pulser`) sees a transmit up to four cycles off its firing.
+- The AFE model is an ideal front end whose sample n is taken in frame n.
+  With a real front end the host folds the lane delay (about four samples
+  here) into `t0` or `t_w`.
+- The peak-timing figure takes only the beams whose origin, `t0` and sound
+  speed match the stimulus, because a focused transmit has one origin for
+  every beam.
+- Where a write stall drops the first lines after a swap, `check_commit`
+  takes the swapped firing from the boundary seen at `STATUS`, because the
+  list alone cannot tell it.
+- The commit figure comes from `STATUS` polled over APB, so it resolves 28
+  to 40 cycles.
+- The pulser model checks a transmit that pauses for 1,270 cycles or more as
+  two transmits.
 - An APB access to a unit register block that never answers waits for ever.
-- `coef_check` in `fdly_unit` compares the regenerated coefficient table with
-  the committed one byte for byte, so a machine whose floating-point library
-  rounds one coefficient differently fails it.
+- `coef_check` in `fdly_unit` compares the regenerated coefficient table
+  byte for byte, so a floating-point library that rounds one coefficient
+  differently fails it.
+- The host software of the top-level testbench is compiled at -O0, because
+  Verilator inlines it into one coroutine of over 100,000 lines whose
+  optimization took most of each build.
