@@ -140,6 +140,8 @@ def main():
     parser.add_argument("--name", help="name of the cut netlist's top (default: the unit)")
     parser.add_argument("--cut", default="",
                         help="modules below the unit to leave out, their pins made ports")
+    parser.add_argument("--within", default="",
+                        help="part of the instance path that the unit's module must contain")
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--utilization", type=Path, help="file for the core utilization in %%")
     args = parser.parse_args()
@@ -153,9 +155,11 @@ def main():
 
     # Find the unit. A module repeated with the same parameters, such as the
     # coarse delay element, is laid out once, from its first instance.
-    tops = sorted(module for module in modules if base_name(module) == args.unit)
+    tops = sorted(module for module in modules
+                  if base_name(module) == args.unit and args.within in module)
     if not tops:
-        print(f"[extract] FAIL: {args.unit} not kept as a module in {args.netlist}")
+        where = f" under {args.within}" if args.within else ""
+        print(f"[extract] FAIL: {args.unit} not kept as a module{where} in {args.netlist}")
         return 1
     if len(tops) > 1:
         print(f"[extract] {args.unit} kept {len(tops)} times, laying out {tops[0]}")

@@ -21,17 +21,24 @@ summary_only=${PNR_SUMMARY_ONLY:-0}
 # configuration and constraints, smallest first. The coarse and the fine
 # delay are each past what routes in the memory here, so they are laid out
 # by their distinct parts: one element or interpolator, and the logic around
-# them with the repeated parts cut off at their pins. The configuration unit
-# is laid out with its validator cut off, and the validator alone. The top
-# level logic is laid out with every unit cut off in the same way.
+# them with the repeated parts cut off at their pins. The delay generator is
+# laid out by its distinct sub-modules, one of each where they repeat: a
+# square-root lane, the exact-point logic with its lanes cut off, and the
+# logic around the sub-modules. The square roots hold only a fifth of the
+# unit, so cutting them alone would leave past 70,000 cells. The
+# configuration unit is laid out with its validator cut off, and the
+# validator alone. The top level logic is laid out with every unit cut off
+# in the same way.
 all_units="szb_seq szb_safe szb_sum szb_txbf szb_rxin szb_iqd szb_cmp szb_dma szb_cfg szb_valid \
-szb_dgen szb_cdly_elem szb_cdly_logic szb_fdly_interp szb_fdly_slice_logic szb_fdly_logic \
+szb_dgen_sqrt szb_dgen_exact_logic szb_dgen_wave szb_dgen_focus szb_dgen_interp szb_dgen_cordic \
+szb_dgen_logic szb_cdly_elem szb_cdly_logic szb_fdly_interp szb_fdly_slice_logic szb_fdly_logic \
 szb_top_logic"
 units=${PNR_UNITS-$all_units}
 
 # Units kept as modules in the synthesized netlist, so that each can be cut
-kept_units="szb_top szb_seq szb_cfg szb_valid szb_rxin szb_dgen szb_cdly szb_cdly_elem szb_fdly \
-szb_fdly_slice szb_fdly_interp szb_sum szb_iqd szb_cmp szb_dma szb_txbf szb_safe"
+kept_units="szb_top szb_seq szb_cfg szb_valid szb_rxin szb_dgen szb_dgen_exact szb_sqrt szb_dgen_wave \
+szb_dgen_focus szb_dgen_interp szb_dgen_cordic szb_cdly szb_cdly_elem szb_fdly szb_fdly_slice \
+szb_fdly_interp szb_sum szb_iqd szb_cmp szb_dma szb_txbf szb_safe"
 top_units="szb_seq szb_cfg szb_rxin szb_dgen szb_cdly szb_fdly szb_sum szb_iqd szb_cmp szb_dma \
 szb_txbf szb_safe"
 
@@ -39,6 +46,9 @@ szb_txbf szb_safe"
 # that are left out
 module_of() {
   case $1 in
+    szb_dgen_sqrt) echo szb_sqrt ;;
+    szb_dgen_exact_logic) echo szb_dgen_exact ;;
+    szb_dgen_logic) echo szb_dgen ;;
     szb_cdly_logic) echo szb_cdly ;;
     szb_fdly_slice_logic) echo szb_fdly_slice ;;
     szb_fdly_logic) echo szb_fdly ;;
@@ -49,10 +59,19 @@ module_of() {
 cut_of() {
   case $1 in
     szb_cfg) echo szb_valid ;;
+    szb_dgen_exact_logic) echo szb_sqrt ;;
+    szb_dgen_logic) echo szb_dgen_exact szb_dgen_wave szb_dgen_focus szb_dgen_interp szb_dgen_cordic ;;
     szb_cdly_logic) echo szb_cdly_elem ;;
     szb_fdly_slice_logic) echo szb_fdly_interp ;;
     szb_fdly_logic) echo szb_fdly_slice ;;
     szb_top_logic) echo "$top_units" ;;
+    *) echo "" ;;
+  esac
+}
+# Part of the instance path of a module that more than one unit uses
+within_of() {
+  case $1 in
+    szb_dgen_sqrt) echo .u_dgen. ;;
     *) echo "" ;;
   esac
 }
@@ -126,7 +145,7 @@ layout_unit() {
     rm -rf "$home/results" "$home/logs" "$home/reports" "$home/objects" "$home/corners"
     printf '%s\n%s\n' "$rtl" "$netlist" > "$home/source.txt"
     python3 "$root/syn/extract_unit.py" --netlist "$netlist" --unit "$(module_of "$unit")" \
-      --name "$unit" --cut "$(cut_of "$unit")" --out "$home/unit.v" \
+      --name "$unit" --cut "$(cut_of "$unit")" --within "$(within_of "$unit")" --out "$home/unit.v" \
       --utilization "$home/utilization.txt" > "$home/extract.log" 2>&1 || {
       cat "$home/extract.log"
       echo "[pnr] FAIL: not cut from the netlist" | tee "$home/report.txt"
