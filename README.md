@@ -349,7 +349,10 @@ validator (143,848, of which the validator holds 136,388), the delay
 generator (101,112), the coarse delay (74,489), the fine delay (72,387) and
 the demodulator (47,102). The fields that do scale (profiles, image and list
 depth, ring depth, output buffer) are held in macros. The synthesis took
-75 min (4,516 s) on the shared machine, with a peak of 2.0 GB.
+75 min (4,516 s) on the shared machine, with a peak of 2.0 GB. No RTL
+changed from f9092da to 373f624, and the netlist that `make pnr` synthesized
+from 373f624 has the same 547,329 cells. It took 76 min (4,580 s), with the
+same peak.
 
 The reduced top of the release before the limits register, synthesized whole
 (469,468 cells, 52,929 flops), met 425 MHz before placement with +234.4 ps,
@@ -367,25 +370,40 @@ cut from the synthesized netlist and laid out alone with the shared
 of the unit to a part is timed in the part's own layout.
 
 These units are laid out whole: `szb_seq`, `szb_safe`, `szb_sum`,
-`szb_txbf`, `szb_rxin`, `szb_iqd`, `szb_cmp`, `szb_dma`, `szb_valid` and
-`szb_dgen`. These are laid out by their distinct parts:
+`szb_txbf`, `szb_rxin`, `szb_iqd`, `szb_cmp`, `szb_dma` and `szb_valid`.
+These are laid out by their distinct parts:
 
 | unit | parts laid out |
 |---|---|
 | `szb_cdly` | one of the 16 identical elements (`szb_cdly_elem`), and the logic with its elements cut off at their pins (`szb_cdly_logic`) |
 | `szb_fdly` | one of the 4 identical interpolators (`szb_fdly_interp`), one of the 2 identical slices with its interpolators cut off (`szb_fdly_slice_logic`), and the logic with its slices cut off (`szb_fdly_logic`) |
+| `szb_dgen` | one of the 2 identical square-root lanes (`szb_dgen_sqrt`), the exact-point logic with its lanes cut off (`szb_dgen_exact_logic`), one of each pair of identical sub-modules (`szb_dgen_wave`, `szb_dgen_focus`, `szb_dgen_interp`, `szb_dgen_cordic`), and the logic with all of these cut off (`szb_dgen_logic`) |
 | `szb_cfg` | the configuration unit with its validator cut off (`szb_cfg`), and the validator alone (`szb_valid`) |
 | `szb_top` | the top level logic with every unit cut off (`szb_top_logic`) |
 
+The delay generator is cut at every sub-module, not only at its two
+square-root lanes, because the lanes are a small part of it. Mapped to
+generic gates by Yosys (`synth -run :fine`, `techmap` and `abc -g` on the
+unit's module of the canonical RTL that `make pnr` read for 373f624, with
+its sub-modules kept), the unit has 79,077 gates, of which each lane has
+5,358 and the exact-point logic around the lanes 37,293. Scaled to the 101,112 cells of the unit in the netlist, the
+exact-point logic with its lanes cut off comes to about 47,700 cells, as
+large as `szb_iqd`, and the rest of the unit with the lanes cut off to
+about 87,400. A layout of the exact-point logic therefore needs the memory
+of `szb_iqd` (below).
+
 Every figure in the table below was measured by `make pnr` with the
-`PNR_UNITS` named in its row, on the netlist of f9092da above, with
-`PNR_JOBS=1`, `PNR_CORES=2` and at most two units at a time on the shared
-machine. The run time is the wall time from the cut of the netlist to the
-last corner timed.
+`PNR_UNITS` named in its row and `PNR_JOBS=1`, on the shared machine. The
+rows of f9092da were run with `PNR_CORES=2` and at most two units at a time,
+and the rows of 373f624 with `PNR_CORES=3` (2 for `szb_fdly_interp`), two or
+three units at a time and a synthesis beside them, at a load average of 12
+to 15 on the eight cores. The run time is the wall time from the cut of the
+netlist to the last corner timed, or to the stage reached.
 
 | unit (reduced) | RTL of the netlist | cells | stage reached | setup WC / BC | hold WC / BC | DRC | wire, core, cells | power at WC | run time | measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `szb_cmp` | f9092da | 6,374 and 8 macros (netlist) | placed, clock tree step stopped at the flow's limit of hold buffers (below) | no violation (estimated wires, after the clock tree) | -727.9 ps at WC before repair, -514.3 ps after 2,965 hold buffers (estimated wires) | | core 70,328 um², cells and macros 28,460 um² (40 %) | | 29 min to the stop | `make pnr PNR_UNITS=szb_cmp` |
+| `szb_fdly_interp` | 373f624 | 15,591 (netlist) | clock tree built and hold repaired (406 hold buffers), stopped at the start of routing to leave memory to the routes of `szb_rxin` and `szb_txbf` | +566.8 ps, worst of both corners (estimated wires, after the clock tree) | +0.0 ps, worst of both corners (estimated wires, after repair) | | core 4,822 um², cells 1,981 um² (41 %) | 12.2 mW (estimated wires) | 26 min to the clock tree | `make pnr PNR_UNITS=szb_fdly_interp` |
 | `szb_seq` | f9092da | 2,231 | routed, `syn/pnr_report.py` FAIL on setup (two port-to-port paths, below) | -178.5 / -86.0 ps | +8.7 / +20.5 ps | 0 | 5,326 um, 568 um², 274 um² (48 %) | 0.18 mW | 29 min | `make pnr PNR_UNITS=szb_seq` |
 
 `szb_seq` misses setup on exactly two paths, both running from the holdoff
