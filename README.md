@@ -404,6 +404,7 @@ netlist to the last corner timed, or to the stage reached.
 |---|---|---|---|---|---|---|---|---|---|---|
 | `szb_cmp` | f9092da | 6,374 and 8 macros (netlist) | placed, clock tree step stopped at the flow's limit of hold buffers (below) | no violation (estimated wires, after the clock tree) | -727.9 ps at WC before repair, -514.3 ps after 2,965 hold buffers (estimated wires) | | core 70,328 um², cells and macros 28,460 um² (40 %) | | 29 min to the stop | `make pnr PNR_UNITS=szb_cmp` |
 | `szb_fdly_interp` | 373f624 | 15,591 (netlist) | clock tree built and hold repaired (406 hold buffers), stopped at the start of routing to leave memory to the routes of `szb_rxin` and `szb_txbf` | +566.8 ps, worst of both corners (estimated wires, after the clock tree) | +0.0 ps, worst of both corners (estimated wires, after repair) | | core 4,822 um², cells 1,981 um² (41 %) | 12.2 mW (estimated wires) | 26 min to the clock tree | `make pnr PNR_UNITS=szb_fdly_interp` |
+| `szb_rxin` | 373f624 | 26,449 (netlist) | global route with no overflow, setup and hold repaired after it; detailed route stopped in its first iteration to keep the route of `szb_txbf` within the memory share (below) | +198.5 ps at WC, the worse corner (global-route parasitics) | +19.0 ps at BC, the worse corner (global-route parasitics) | | 142,241 um (global route), core 9,156 um², cells 4,002 um² (44 %) | 6.21 mW (global-route parasitics) | 80 min to the stop | `make pnr PNR_UNITS=szb_rxin` |
 | `szb_seq` | f9092da | 2,231 | routed, `syn/pnr_report.py` FAIL on setup (two port-to-port paths, below) | -178.5 / -86.0 ps | +8.7 / +20.5 ps | 0 | 5,326 um, 568 um², 274 um² (48 %) | 0.18 mW | 29 min | `make pnr PNR_UNITS=szb_seq` |
 
 `szb_seq` misses setup on exactly two paths, both running from the holdoff
