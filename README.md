@@ -190,7 +190,7 @@ version has not finished yet.
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset (rows 47 and 76 to 78 run again after the `line_bank` invariants were added, 154 s); row 79, written for the demodulator's numbering check, killed by `iqd_unit`; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `scripts/mutants.py run --id 47 --id 76 --id 77 --id 78 --jobs 1`, `scripts/mutants.py run --id 79 --jobs 1`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below); measured before the limits register and the unit port budgets, not run again since | `make synth`, `syn/time_unit.sh` |
-| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; `szb_cmp` stopped in the clock tree step on hold at its input registers (-514.3 ps left); the other units not yet routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
+| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; `szb_cmp` stopped in the clock tree step on hold at its input registers (-514.3 ps left). From the netlist of 373f624, with estimated parasitics only: `szb_rxin` +198.5 ps setup and +19.0 ps hold after global route, `szb_fdly_interp` +566.8 ps and +0.0 ps after the clock tree; `szb_txbf` not through detailed route. The other units not routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times are those
@@ -427,6 +427,18 @@ sink clusters (10 sinks, 20 um) or a buffer every 20 um, left the same miss
 before repair (-649.6 to -801.3 ps against -673.8 ps with the settings of
 `make pnr`, estimated wires), so no layout of `szb_cmp` was finished.
 
+The memory of a layout run peaks in the detailed route. There `szb_txbf`
+(16,839 cells in the netlist) took 6.0 GB in its first iteration, while no
+earlier stage of `szb_txbf`, `szb_rxin` or `szb_fdly_interp` took more than
+1.1 GB. At that rate of 0.36 GB per thousand cells of the netlist,
+`szb_rxin` needs about 9.5 GB, and `szb_iqd` (47,102 cells) and the
+exact-point logic of the delay generator (about 47,700) about 17 GB each.
+The runs of 373f624 shared a memory limit of 10 GB with a synthesis of
+1.8 GB, so the route of `szb_rxin` was stopped in its first iteration when
+the group reached 9.5 GB, and `szb_fdly_interp` was stopped before its
+route. Each can go on from the stage it reached with `PNR_RESUME=1` and
+`PNR_STAGES="route finish"`, given the netlist in `PNR_NETLIST`.
+
 The layouts are kept in `build/pnr/units/<unit>`, each with one log per stage
 and `report.txt` once routed and timed.
 
@@ -522,11 +534,20 @@ and `report.txt` once routed and timed.
   term pipeline (71,993 cells), its wave table (39,436 cells, 7,364 flops)
   and the pair bitmap of the list pass are held in flops, not in RAMs behind
   the wrapper.
-- `make pnr` does not pass. On the reduced netlist of f9092da, `szb_seq`
-  misses setup on two paths from its holdoff input straight to its outputs
-  `group_cut_o` and `swap_ack_o`, which the half-period port budgets leave no
-  time, and `szb_cmp` stops in the clock tree step on hold at the input
-  registers of its beams (layout table). The other units are not routed yet.
+- `make pnr` does not pass, and `szb_seq` is the only unit that has been
+  routed and timed. It was routed from the netlist of f9092da, before its
+  inputs were registered, and missed setup on the two paths from its
+  holdoff input straight to `group_cut_o` and `swap_ack_o`. On the same
+  netlist `szb_cmp` stopped in the clock tree step on hold at the input
+  registers of its beams. From the netlist of 373f624 (the same RTL),
+  `szb_txbf` did not finish its detailed route, `szb_rxin` was globally
+  routed and `szb_fdly_interp` reached its clock tree (layout table). Not
+  laid out from a current netlist: `szb_safe`, `szb_sum`, the coarse delay
+  element and logic, the fine delay slice logic and logic, `szb_iqd`, and
+  every unit whose RTL has changed since, with the registered unit ports and
+  the shared square root (`szb_seq`, `szb_cfg`, `szb_valid`, `szb_dma`, the
+  parts of `szb_dgen` and `szb_top_logic`). `szb_iqd` and the exact-point
+  logic of the delay generator need about 17 GB in detailed route.
 - The full top has not been synthesized (`make synth`) since the limits
   register and the unit port budgets, so its figures are from the RTL and
   constraints before them.
