@@ -190,7 +190,7 @@ version has not finished yet.
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset (rows 47 and 76 to 78 run again after the `line_bank` invariants were added, 154 s); row 79, written for the demodulator's numbering check, killed by `iqd_unit`; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `scripts/mutants.py run --id 47 --id 76 --id 77 --id 78 --jobs 1`, `scripts/mutants.py run --id 79 --jobs 1`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +43.0 ps for the stitched full top (3,537,921 cells), on the limits port of the safety limiter; every unit timed alone +43.0 ps or more (table below); measured before the limits register and the unit port budgets, not run again since | `make synth`, `syn/time_unit.sh` |
-| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; `szb_cmp` stopped in the clock tree step on hold at its input registers (-514.3 ps left). From the netlist of 373f624, with estimated parasitics only: `szb_rxin` +198.5 ps setup and +19.0 ps hold after global route, `szb_fdly_interp` +566.8 ps and +0.0 ps after the clock tree; `szb_txbf` not through detailed route. The other units not routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
+| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port; `szb_cmp` stopped in the clock tree step on hold at its input registers (-514.3 ps left). From the netlist of 373f624, with estimated parasitics only: `szb_rxin` +198.5 ps setup and +19.0 ps hold after global route, `szb_txbf` +28.8 ps and +18.7 ps after global route and not through detailed route, `szb_fdly_interp` +566.8 ps and +0.0 ps after the clock tree. The other units not routed (layout table below) | `make pnr PNR_UNITS=<unit>` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times are those
@@ -405,6 +405,7 @@ netlist to the last corner timed, or to the stage reached.
 | `szb_cmp` | f9092da | 6,374 and 8 macros (netlist) | placed, clock tree step stopped at the flow's limit of hold buffers (below) | no violation (estimated wires, after the clock tree) | -727.9 ps at WC before repair, -514.3 ps after 2,965 hold buffers (estimated wires) | | core 70,328 um², cells and macros 28,460 um² (40 %) | | 29 min to the stop | `make pnr PNR_UNITS=szb_cmp` |
 | `szb_fdly_interp` | 373f624 | 15,591 (netlist) | clock tree built and hold repaired (406 hold buffers), stopped at the start of routing to leave memory to the routes of `szb_rxin` and `szb_txbf` | +566.8 ps, worst of both corners (estimated wires, after the clock tree) | +0.0 ps, worst of both corners (estimated wires, after repair) | | core 4,822 um², cells 1,981 um² (41 %) | 12.2 mW (estimated wires) | 26 min to the clock tree | `make pnr PNR_UNITS=szb_fdly_interp` |
 | `szb_rxin` | 373f624 | 26,449 (netlist) | global route with no overflow, setup and hold repaired after it; detailed route stopped in its first iteration to keep the route of `szb_txbf` within the memory share (below) | +198.5 ps at WC, the worse corner (global-route parasitics) | +19.0 ps at BC, the worse corner (global-route parasitics) | | 142,241 um (global route), core 9,156 um², cells 4,002 um² (44 %) | 6.21 mW (global-route parasitics) | 80 min to the stop | `make pnr PNR_UNITS=szb_rxin` |
+| `szb_txbf` | 373f624 | 16,839 (netlist) | global route with no overflow, setup and hold repaired after it; detailed route still running in its fourth iteration when this row was written (violations 5,972, 622 and 404 after the first three iterations, 214 at 70 % of the fourth) | +28.8 ps at WC, the worse corner (global-route parasitics) | +18.7 ps at BC, the worse corner (global-route parasitics) | | 111,762 um (global route), core 5,760 um², cells 2,502 um² (43 %) | 3.43 mW (global-route parasitics) | 108 min to the fourth iteration | `make pnr PNR_UNITS=szb_txbf` |
 | `szb_seq` | f9092da | 2,231 | routed, `syn/pnr_report.py` FAIL on setup (two port-to-port paths, below) | -178.5 / -86.0 ps | +8.7 / +20.5 ps | 0 | 5,326 um, 568 um², 274 um² (48 %) | 0.18 mW | 29 min | `make pnr PNR_UNITS=szb_seq` |
 
 `szb_seq` misses setup on exactly two paths, both running from the holdoff
@@ -428,11 +429,11 @@ before repair (-649.6 to -801.3 ps against -673.8 ps with the settings of
 `make pnr`, estimated wires), so no layout of `szb_cmp` was finished.
 
 The memory of a layout run peaks in the detailed route. There `szb_txbf`
-(16,839 cells in the netlist) took 6.0 GB in its first iteration, while no
-earlier stage of `szb_txbf`, `szb_rxin` or `szb_fdly_interp` took more than
-1.1 GB. At that rate of 0.36 GB per thousand cells of the netlist,
-`szb_rxin` needs about 9.5 GB, and `szb_iqd` (47,102 cells) and the
-exact-point logic of the delay generator (about 47,700) about 17 GB each.
+(16,839 cells in the netlist) took 6.5 GB in its first three iterations,
+while no earlier stage of `szb_txbf`, `szb_rxin` or `szb_fdly_interp` took
+more than 1.1 GB. At that rate of 0.39 GB per thousand cells of the netlist,
+`szb_rxin` needs about 10 GB, and `szb_iqd` (47,102 cells) and the
+exact-point logic of the delay generator (about 47,700) about 18 GB each.
 The runs of 373f624 shared a memory limit of 10 GB with a synthesis of
 1.8 GB, so the route of `szb_rxin` was stopped in its first iteration when
 the group reached 9.5 GB, and `szb_fdly_interp` was stopped before its
@@ -547,7 +548,7 @@ and `report.txt` once routed and timed.
   every unit whose RTL has changed since, with the registered unit ports and
   the shared square root (`szb_seq`, `szb_cfg`, `szb_valid`, `szb_dma`, the
   parts of `szb_dgen` and `szb_top_logic`). `szb_iqd` and the exact-point
-  logic of the delay generator need about 17 GB in detailed route.
+  logic of the delay generator need about 18 GB in detailed route.
 - The full top has not been synthesized (`make synth`) since the limits
   register and the unit port budgets, so its figures are from the RTL and
   constraints before them.
