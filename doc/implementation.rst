@@ -269,3 +269,229 @@ before it.
 The 64 macros of ``szb_cmp`` are its four accumulators of 16,384 x 40 bits, 16
 ``fakeram7_2048x39`` each. Timed alone, its worst path is an output register to
 its port, which leaves the 1,175 ps of the port budget and 1,071.5 ps of slack.
+
+Layout of the reduced top
+-------------------------
+
+The reduced top that ``make pnr`` synthesized from commit f9092da (the RTL with
+coherent compounding) has 547,329 cells, 66,182 flops and 92 macros, with every
+unit kept as a module and none of their sub-modules. Most of the cells are
+arithmetic per beam and per slice that ``szb_cfg_t`` does not scale with 16
+channels, 2 lanes and 2 beams kept: the configuration unit with the validator
+(143,848, of which the validator holds 136,388), the delay generator (101,112),
+the coarse delay (74,489), the fine delay (72,387) and the demodulator (47,102).
+The fields that do scale (profiles, image and list depth, ring depth, output
+buffer) are held in macros. The synthesis took 75 min (4,516 s) on the shared
+machine, with a peak of 2.0 GB. No RTL changed from f9092da to 373f624, and the
+netlist that ``make pnr`` synthesized from 373f624 has the same 547,329 cells.
+It took 76 min (4,580 s), with the same peak.
+
+The reduced top of the release before the limits register, synthesized whole
+(469,468 cells, 52,929 flops), met 425 MHz before placement with +234.4 ps, its
+worst path running from the limits port into the safety limiter. Synthesized
+from the RTL before the coarse-delay control copies, it missed by 1,066.3 ps
+(total -691,373 ps), on the element valid of the receiver driving the ring
+macros of the coarse delay through one inverter with 81 loads, which the copies
+remove. The netlist of f9092da has not been timed whole.
+
+The reduced top is laid out unit by unit, because as one block it is about nine
+times what routes in the 24 GB here (about 60,000 cells take 18 GB), and routing
+would take about 18 hours at 30,000 cells an hour. Each unit is cut from the
+synthesized netlist and laid out alone with the shared ``syn/config.mk`` and
+``syn/constraint.sdc``. A pin wired straight from a port of the unit to a part
+is timed in the part's own layout.
+
+These units are laid out whole: ``szb_seq``, ``szb_safe``, ``szb_sum``,
+``szb_txbf``, ``szb_rxin``, ``szb_iqd``, ``szb_cmp``, ``szb_dma`` and
+``szb_valid``. These are laid out by their distinct parts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parts laid out
+   * - ``szb_cdly``
+     - one of the 16 identical elements (``szb_cdly_elem``), and the logic with
+       its elements cut off at their pins (``szb_cdly_logic``)
+   * - ``szb_fdly``
+     - one of the 4 identical interpolators (``szb_fdly_interp``), one of the 2
+       identical slices with its interpolators cut off
+       (``szb_fdly_slice_logic``), and the logic with its slices cut off
+       (``szb_fdly_logic``)
+   * - ``szb_dgen``
+     - one of the 2 identical square-root lanes (``szb_dgen_sqrt``), the exact-
+       point logic with its lanes cut off (``szb_dgen_exact_logic``), one of each
+       pair of identical sub-modules (``szb_dgen_wave``, ``szb_dgen_focus``,
+       ``szb_dgen_interp``, ``szb_dgen_cordic``), and the logic with all of these
+       cut off (``szb_dgen_logic``)
+   * - ``szb_cfg``
+     - the configuration unit with its validator cut off (``szb_cfg``), and the
+       validator alone (``szb_valid``)
+   * - ``szb_top``
+     - the top level logic with every unit cut off (``szb_top_logic``)
+
+The delay generator is cut at every sub-module, not only at its two square-root
+lanes, because the lanes are a small part of it. Mapped to generic gates by
+Yosys (``synth -run :fine``, ``techmap`` and ``abc -g`` on the unit's module of
+the canonical RTL that ``make pnr`` read for 373f624, with its sub-modules
+kept), the unit has 79,077 gates, of which each lane has 5,358 and the
+exact-point logic around the lanes 37,293. Scaled to the 101,112 cells of the
+unit in the netlist, the exact-point logic with its lanes cut off comes to about
+47,700 cells, as large as ``szb_iqd``, and the rest of the unit with the lanes
+cut off to about 87,400. A layout of the exact-point logic therefore needs the
+memory of ``szb_iqd`` (below).
+
+Every figure in the table below was measured by ``make pnr`` with the
+``PNR_UNITS`` named in its row and ``PNR_JOBS=1``, on the shared machine. The
+rows of f9092da were run with ``PNR_CORES=2`` and at most two units at a time,
+and the rows of 373f624 with ``PNR_CORES=3`` (2 for ``szb_fdly_interp``), two or
+three units at a time and a synthesis beside them, at a load average of 12 to 15
+on the eight cores. The run time is the wall time from the cut of the netlist to
+the last corner timed, or to the stage reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit (reduced)
+     - RTL of the netlist
+     - cells
+     - stage reached
+     - setup WC / BC
+     - hold WC / BC
+     - DRC
+     - wire, core, cells
+     - power at WC
+     - run time
+     - measured by
+   * - ``szb_cmp``
+     - 373f624
+     - 6,374 and 8 macros (netlist), 13,236 after global routing, of which 4,145
+       hold buffers
+     - globally routed, detailed routing stopped at the 3 GB memory limit of the
+       run (below)
+     - +706.2 / +918.4 ps (global-route parasitics)
+     - +57.8 / +20.2 ps (global-route parasitics)
+     - not routed
+     - 127,212 um (global routes), 37,319 um², 28,659 um² (77 %)
+     - 12.4 mW (global-route parasitics)
+     - 19 min to the global routes
+     - ``make pnr PNR_UNITS=szb_cmp``, then ``syn/pnr_grt_corner.tcl`` at each
+       corner (below)
+   * - ``szb_fdly_interp``
+     - 373f624
+     - 15,591 (netlist)
+     - clock tree built and hold repaired (406 hold buffers), stopped at the
+       start of routing to leave memory to the routes of ``szb_rxin`` and
+       ``szb_txbf``
+     - +566.8 ps, worst of both corners (estimated wires, after the clock tree)
+     - +0.0 ps, worst of both corners (estimated wires, after repair)
+     - 
+     - core 4,822 um², cells 1,981 um² (41 %)
+     - 12.2 mW (estimated wires)
+     - 26 min to the clock tree
+     - ``make pnr PNR_UNITS=szb_fdly_interp``
+   * - ``szb_rxin``
+     - 373f624
+     - 26,449 (netlist)
+     - global route with no overflow, setup and hold repaired after it; detailed
+       route stopped in its first iteration to keep the route of ``szb_txbf``
+       within the memory share (below)
+     - +198.5 ps at WC, the worse corner (global-route parasitics)
+     - +19.0 ps at BC, the worse corner (global-route parasitics)
+     - 
+     - 142,241 um (global route), core 9,156 um², cells 4,002 um² (44 %)
+     - 6.21 mW (global-route parasitics)
+     - 80 min to the stop
+     - ``make pnr PNR_UNITS=szb_rxin``
+   * - ``szb_txbf``
+     - 373f624
+     - 16,839 (netlist)
+     - global route with no overflow, setup and hold repaired after it; detailed
+       route still running in its fourth iteration when this row was written
+       (violations 5,972, 622 and 404 after the first three iterations, 214 at 70
+       % of the fourth)
+     - +28.8 ps at WC, the worse corner (global-route parasitics)
+     - +18.7 ps at BC, the worse corner (global-route parasitics)
+     - 
+     - 111,762 um (global route), core 5,760 um², cells 2,502 um² (43 %)
+     - 3.43 mW (global-route parasitics)
+     - 108 min to the fourth iteration
+     - ``make pnr PNR_UNITS=szb_txbf``
+   * - ``szb_seq``
+     - f9092da
+     - 2,231
+     - routed, ``syn/pnr_report.py`` FAIL on setup (two port-to-port paths,
+       below)
+     - -178.5 / -86.0 ps
+     - +8.7 / +20.5 ps
+     - 0
+     - 5,326 um, 568 um², 274 um² (48 %)
+     - 0.18 mW
+     - 29 min
+     - ``make pnr PNR_UNITS=szb_seq``
+
+``szb_seq`` misses setup on exactly two paths, both running from the holdoff
+input through gates of the unit to an output with no register between:
+``holdoff_i`` to ``group_cut_o`` (-178.5 ps at WC) and to ``swap_ack_o`` (-160.3
+ps). The budgets of ``syn/constraint.sdc`` give such a path 1,175 ps outside the
+unit on each side of it, so it has no time left in the unit whatever its logic,
+and it can only be met with a register in the RTL. Every path of the unit that
+starts or ends at a register meets (+518.7 ps worst at WC).
+
+``szb_cmp`` has a floorplan of its own, set in ``syn/config.mk``. Its eight
+accumulator macros (20.3 by 166.6 um each) stand in two rows of four, those of
+beam 0 on the left with their pins to the right and those of beam 1 on the right
+with their pins to the left, so that both face one channel of 24 um in the
+middle, which holds every cell. The core (218.7 by 170.6 um) is only as large as
+the macros, their 2 um halos and the channel. The clock pin is placed on the top
+edge above the channel, the inputs beside it and the outputs on the bottom edge.
+The clock tree clusters up to 60 registers within 100 um.
+
+In the square core that ``make pnr`` sizes from the utilization, the macro
+placer spread the macros over 267 by 267 um, the clock pin was placed in a
+corner below them, and the clock reached the input registers (``in_q``) about
+750 ps after the clock pin at WC. With the floorplan above no register sees the
+clock later than 254 ps after the pin, and hold at the input registers is -211.5
+ps before repair instead of -727.9 ps (estimated wires, after the clock tree).
+The 750 ps and the effect of each setting were measured on a netlist of the same
+RTL with ``szb_cmp`` synthesized alone in its reduced configuration, not on the
+netlist of the table.
+
+The input registers take ``beam_i`` straight from the port, and the constraints
+let it change 50 ps after the edge, so hold there still needs about 210 ps of
+buffers at WC. The smallest buffer that the flow may use adds about 25 ps, so
+the repair after the clock tree inserted 3,557 hold buffers on 343 endpoints
+(with a margin of 20 ps), and the repair after global routing another 588. The
+flow stops its own repair at 20 % of the instances, about 1,700 buffers in this
+core, so the unit skips it and repairs hold after the clock tree with a limit of
+50 % (``syn/cmp_cts.tcl``).
+
+Timed on its global routes at each corner (by ``syn/pnr_grt_corner.tcl`` through
+the flow's ``run`` target, with the corner in ``CORNERS``, as ``syn/pnr.sh``
+runs ``syn/pnr_corner.tcl``), the unit meets setup and hold at both corners. The
+worst hold slack at BC is +20.2 ps, at the chip enable and address of one macro,
+and the worst setup slack is on the outputs (``beam_o``, +706.2 ps at WC). The
+outputs change no earlier than 347 ps (WC) and 201 ps (BC) after the clock pin,
+where the constraints ask for 50 ps.
+
+Detailed routing did not finish. The 3 GB memory limit of the run stopped it
+twice early in its first pass, at 3.17 GB with two threads and at 3.18 GB with
+one (after 1.3 to 1.5 GB at 10 % of the pass), so there is no DRC count,
+extracted timing or routed wire length for the unit yet. A run with a larger
+memory share can go on from the global routes with ``PNR_RESUME=1
+PNR_STAGES="route finish"`` and the same ``PNR_UNITS`` and ``PNR_NETLIST``.
+
+The memory of a layout run peaks in the detailed route. There ``szb_txbf``
+(16,839 cells in the netlist) took 6.5 GB in its first three iterations, while
+no earlier stage of ``szb_txbf``, ``szb_rxin`` or ``szb_fdly_interp`` took more
+than 1.1 GB. At that rate of 0.39 GB per thousand cells of the netlist,
+``szb_rxin`` needs about 10 GB, and ``szb_iqd`` (47,102 cells) and the
+exact-point logic of the delay generator (about 47,700) about 18 GB each. The
+runs of 373f624 shared a memory limit of 10 GB with a synthesis of 1.8 GB, so
+the route of ``szb_rxin`` was stopped in its first iteration when the group
+reached 9.5 GB, and ``szb_fdly_interp`` was stopped before its route. Each can
+go on from the stage it reached with ``PNR_RESUME=1`` and ``PNR_STAGES="route
+finish"``, given the netlist in ``PNR_NETLIST``.
+
+The layouts are kept in ``build/pnr/units/<unit>``, each with one log per stage
+and ``report.txt`` once routed and timed.
