@@ -42,24 +42,21 @@ slow-corner libraries only, without the layout views and design database of the
 flow. Each unit is then timed alone from the same netlists by
 ``syn/time_unit.sh``, with the constraints on its own ports.
 
-Every unit row comes from the current ``syn/constraint.sdc`` and from RTL files
-equal to those of 853b097. The stitched top row is older, from the RTL before
-compounding with 700 ps on every unit port, because the stitched top of 853b097
-could not be timed in the memory of its run (known issues). The units were
-synthesized by ``make synth SYNTH_UNITS_ONLY=1``, with ``SYNTH_UNITS`` naming
-them, while the RTL of the others was still changing. The rows marked 373f624
-were synthesized from that commit, whose files of these units are the same as in
-853b097, because the changes between the two touch only the delay generator, the
-square-root primitive, the validator, the configuration unit, the sequencer and
-the DMA. The other units were synthesized from files that ``diff -r`` found
-equal to the ``rtl`` folder of 853b097. The top level logic was synthesized
-alone (4 min 24 s), and ``make synth SYNTH_REUSE=1`` on 853b097 took these
-netlists and stitched them under ``szb_top`` (369 s, most of it waiting for the
-delay generator to finish), but OpenSTA was killed at 7.3 GB by the 7 GB memory
-limit of the run before its first report. The run time is the wall time of the
-unit's synthesis and then of its timing alone, on the shared machine at a load
-average of 23 to 27, with up to three synthesis runs and two timing runs of this
-flow at a time.
+Every row comes from the current ``syn/constraint.sdc`` and from RTL files equal
+to those of 853b097, the current RTL. The units were synthesized by ``make synth
+SYNTH_UNITS_ONLY=1``, with ``SYNTH_UNITS`` naming them, while the RTL of the
+others was still changing. The rows marked 373f624 were synthesized from that
+commit, whose files of these units are the same as in 853b097, because the
+changes between the two touch only the delay generator, the square-root
+primitive, the validator, the configuration unit, the sequencer and the DMA. The
+other units were synthesized from files that ``diff -r`` found equal to the
+``rtl`` folder of 853b097. The top level logic was synthesized alone (4 min 24
+s). ``make synth SYNTH_REUSE=1`` then took these netlists, stitched them under
+``szb_top`` and timed the stitched top whole with OpenSTA in 291 s within a 13
+GB memory limit (a first attempt within 7 GB was stopped by the limit). The run
+time is the wall time of the unit's synthesis and then of its timing alone, on
+the shared machine at a load average of 23 to 27, with up to three synthesis
+runs and two timing runs of this flow at a time.
 
 .. list-table::
    :header-rows: 1
@@ -74,14 +71,15 @@ flow at a time.
      - run time
      - measured by
    * - ``szb_top`` (stitched)
-     - before compounding
-     - 3,537,921
-     - 360,297
-     - 552
-     - +43.0 ps
-     - limits port into the block threshold of the safety limiter
-     - not recorded
-     - ``make synth``
+     - 853b097
+     - 3,727,956
+     - 386,021
+     - 616
+     - +455.4 ps
+     - the beam register of the validator's geometry check (``beam_q[7]``)
+       into its sine and cosine products (``xs_lo_5_q[36]``)
+     - 291 s (stitching and timing)
+     - ``make synth SYNTH_REUSE=1``
    * - ``szb_seq``
      - 853b097
      - 1,728
@@ -203,11 +201,13 @@ flow at a time.
      - 1 min 38 s and 11 s
      - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_cmp``
 
-The stitched top of the RTL before compounding met 425 MHz before placement,
-timed by OpenSTA within a 16 GB memory limit. Its ten worst paths all started at
-the limits port of the safety limiter, which then carried the 700 ps input delay
-of the constraints, and ended in the limiter's block threshold, history sum and
-burst counters (+43.0 to +70.5 ps).
+The stitched top meets 425 MHz before placement with +455.4 ps. Its ten worst
+paths run inside the geometry check of the validator (+455.4 to +491.8 ps),
+apart from one in the delay generator, from the reciprocal scale into the high
+products of the exact delay (+490.8 ps). The limits port, which set the worst
+paths of the stitched top before compounding (+43.0 ps, 3,537,921 cells), is
+registered once inside the block, so the 700 ps input delay that ``szb_safe``
+sees on its own ports is not a path of the stitched top.
 
 Every unit meets 425 MHz timed alone. In the run before this one, on the RTL of
 35671fc, the configuration unit and the DMA missed on paths that ran through

@@ -170,7 +170,7 @@ other rows of a test only after its first row has built it.
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset (rows 47 and 76 to 78 run again after the `line_bank` invariants were added, 154 s); row 79, written for the demodulator's numbering check, killed by `iqd_unit`; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `scripts/mutants.py run --id 47 --id 76 --id 77 --id 78 --jobs 1`, `scripts/mutants.py run --id 79 --jobs 1`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | every unit of 853b097 timed alone +43.0 ps or more (`szb_safe`, from the limits port), with the port budgets of `syn/constraint.sdc` (table in `doc/implementation.rst`); the stitched top of 853b097 not timed, because OpenSTA needed more than the 7 GB of its run; +43.0 ps for the stitched top before compounding and the port budgets (3,537,921 cells) | `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh`; `make synth` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | +455.4 ps for the stitched full top of 853b097 (3,727,956 cells, 386,021 flops, 616 macros), in the validator's geometry check; every unit timed alone +43.0 ps or more (`szb_safe`, from the limits port, which the block registers), with the port budgets of `syn/constraint.sdc` (table in `doc/implementation.rst`) | `make synth SYNTH_REUSE=1`; `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 373f624 (547,329 cells, 66,182 flops, 92 macros) in Verilator: the whole `linear16` case, 53,457 cycles, 8 of 8 lines bit-exact, 0 lane errors, 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time); in Icarus from X: every control output known after reset and 200 cycles equal to the RTL run; the two parts run by two calls (known issues) | `make gls` (its Verilator part), `make gls GLS_STEPS=icarus` |
 | reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port (since registered in the RTL). From the netlist of 373f624, on estimated or global-route parasitics only: `szb_cmp` +706.2 ps setup and +20.2 ps hold after global route, its detailed route stopped by memory; `szb_rxin` +198.5 ps and +19.0 ps and `szb_txbf` +28.8 ps and +18.7 ps after global route, their detailed routes not finished; `szb_fdly_interp` +566.8 ps and +0.0 ps after the clock tree. The other units not laid out (layout table in `doc/implementation.rst`) | `make pnr PNR_UNITS=<unit>` |
 
@@ -214,10 +214,6 @@ the analysis where there is one.
   The units whose RTL changed since 373f624 (`szb_seq`, `szb_cfg`,
   `szb_valid`, `szb_dma`, `szb_dgen`) need a new netlist (Implementation,
   Layout of the reduced top).
-- The stitched full top of the current RTL has not been timed, because
-  OpenSTA needed more than the 7 GB that its run was given. Every unit meets
-  425 MHz alone, and the stitched top row is from the RTL before
-  compounding (Implementation, Synthesis at full size).
 - `make gls` ran its Icarus and Verilator parts in two calls on the reduced
   netlist of 373f624, because both together did not fit the memory of the
   run, and no netlist of the current RTL has been simulated (Verification,
