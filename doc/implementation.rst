@@ -365,18 +365,17 @@ the last corner timed, or to the stage reached.
      - measured by
    * - ``szb_cmp``
      - 373f624
-     - 6,374 and 8 macros (netlist), 13,236 after global routing, of which 4,145
-       hold buffers
-     - globally routed, detailed routing stopped at the 3 GB memory limit of the
-       run (below)
-     - +706.2 / +918.4 ps (global-route parasitics)
-     - +57.8 / +20.2 ps (global-route parasitics)
-     - not routed
-     - 127,212 um (global routes), 37,319 um², 28,659 um² (77 %)
-     - 12.4 mW (global-route parasitics)
-     - 19 min to the global routes
-     - ``make pnr PNR_UNITS=szb_cmp``, then ``syn/pnr_grt_corner.tcl`` at each
-       corner (below)
+     - 6,374 and 8 macros (netlist), 13,236 routed, of which 4,145 hold
+       buffers
+     - routed, ``syn/pnr_report.py`` PASS
+     - +724.6 / +932.3 ps
+     - +55.5 / +18.9 ps
+     - 0
+     - 110,129 um, 37,319 um², 28,659 um² (77 %)
+     - 12.30 mW
+     - 19 min to the global routes, then 29 min of detailed routing and 1 min
+       to finish
+     - ``make pnr PNR_UNITS=szb_cmp``
    * - ``szb_fdly_interp``
      - 373f624
      - 15,591 (netlist)
@@ -474,12 +473,14 @@ and the worst setup slack is on the outputs (``beam_o``, +706.2 ps at WC). The
 outputs change no earlier than 347 ps (WC) and 201 ps (BC) after the clock pin,
 where the constraints ask for 50 ps.
 
-Detailed routing did not finish. The 3 GB memory limit of the run stopped it
-twice early in its first pass, at 3.17 GB with two threads and at 3.18 GB with
-one (after 1.3 to 1.5 GB at 10 % of the pass), so there is no DRC count,
-extracted timing or routed wire length for the unit yet. A run with a larger
-memory share can go on from the global routes with ``PNR_RESUME=1
-PNR_STAGES="route finish"`` and the same ``PNR_UNITS`` and ``PNR_NETLIST``.
+Detailed routing stopped twice at the 3 GB memory limit of the first runs, early
+in its first pass, and once at a 6 GB limit in its last iteration of the first
+pass. Resumed from the global routes with ``PNR_RESUME=1 PNR_STAGES="route
+finish"``, 4 cores and a 10 GB limit, it finished with no DRC violation after
+1,728 s, at a peak of 6.8 GB. The routed unit, timed on its extracted
+parasitics, meets setup and hold at both corners. The hold repair after global
+routing is the last one, so the +18.9 ps at BC is what is left of its 20 ps
+margin after detailed routing.
 
 The memory of a layout run peaks in the detailed route. There ``szb_txbf``
 (16,839 cells in the netlist) took 6.5 GB in its first three iterations, while

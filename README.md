@@ -172,7 +172,7 @@ other rows of a test only after its first row has built it.
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +455.4 ps for the stitched full top of 853b097 (3,727,956 cells, 386,021 flops, 616 macros), in the validator's geometry check; every unit timed alone +43.0 ps or more (`szb_safe`, from the limits port, which the block registers), with the port budgets of `syn/constraint.sdc` (table in `doc/implementation.rst`) | `make synth SYNTH_REUSE=1`; `make synth SYNTH_UNITS_ONLY=1`, `syn/time_unit.sh` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 373f624 (547,329 cells, 66,182 flops, 92 macros) in Verilator: the whole `linear16` case, 53,457 cycles, 8 of 8 lines bit-exact, 0 lane errors, 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time); in Icarus from X: every control output known after reset and 200 cycles equal to the RTL run; the two parts run by two calls (known issues) | `make gls` (its Verilator part), `make gls GLS_STEPS=icarus` |
-| reduced layout, setup and hold at WC and BC | 0 or more | from the netlist of f9092da: `szb_seq` routed with 0 DRC and hold met (+8.7 / +20.5 ps), setup missed by 178.5 ps at WC on two paths from port to port (since registered in the RTL). From the netlist of 373f624, on estimated or global-route parasitics only: `szb_cmp` +706.2 ps setup and +20.2 ps hold after global route, its detailed route stopped by memory; `szb_rxin` +198.5 ps and +19.0 ps and `szb_txbf` +28.8 ps and +18.7 ps after global route, their detailed routes not finished; `szb_fdly_interp` +566.8 ps and +0.0 ps after the clock tree. The other units not laid out (layout table in `doc/implementation.rst`) | `make pnr PNR_UNITS=<unit>` |
+| reduced layout, setup and hold at WC and BC | 0 or more | `szb_cmp` from the netlist of 373f624 routed: setup +724.6 / +932.3 ps, hold +55.5 / +18.9 ps at WC / BC, 0 DRC; `szb_seq` routed from the netlist of f9092da with 0 DRC and hold met, setup missed by 178.5 ps on two port-to-port paths since registered in the RTL; from the netlist of 373f624 on estimated or global-route parasitics only: `szb_rxin` +198.5 ps setup and +19.0 ps hold and `szb_txbf` +28.8 ps and +18.7 ps after global route, their detailed routes not finished, `szb_fdly_interp` +566.8 ps and +0.0 ps after the clock tree; the other units not laid out (layout table in `doc/implementation.rst`) | `make pnr PNR_UNITS=<unit>` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times are those
@@ -205,9 +205,10 @@ the analysis where there is one.
   166 CPU s in the pinned CI run, but twice past the limit at a load of
   about 25, where `make mutants` fails. Nearly every output of the commit
   logic is in the cone of `total_q`, so the set-up cannot be narrowed.
-- `make pnr` does not pass. No unit of the current RTL is routed: `szb_seq`
-  was routed from an older netlist, `szb_cmp`, `szb_rxin` and `szb_txbf` of
-  373f624 reached the global route, `szb_fdly_interp` the clock tree, and
+- `make pnr` does not pass. Of the netlist of 373f624 only `szb_cmp` is
+  routed (its RTL is current), `szb_seq` was routed from an older netlist,
+  `szb_rxin` and `szb_txbf` reached the global route, `szb_fdly_interp` the
+  clock tree, and
   the other units and parts were not started, because detailed routing needs
   about 0.39 GB per thousand cells and the machine was shared (about 18 GB
   for `szb_iqd` and for the exact-point logic of the delay generator).
