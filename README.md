@@ -114,7 +114,7 @@ and `.ci/run` runs it with `make test COVERAGE=1` followed by
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against the tests named beside them, and the equivalence proofs of the rows proved equivalent, repeated with eqy and SymbiYosys |
 | `make coverage` | Verilator line, branch and covergroup coverage, merged with `verilator_coverage`, with a table per unit; `COVERAGE_FROM=test` reports what `make test COVERAGE=1` measured, otherwise it runs the list itself (`COVERAGE_TESTS` selects tests); fails on a unit below 90% of lines or branches or a bin neither hit nor excluded |
 | `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (repeated blocks mapped once), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; `SYNTH_UNITS` selects the units of the top, `SYNTH_UNITS_ONLY=1` stops before the top level logic, and `SYNTH_REUSE=1` takes the netlists and unit timings left by an earlier run; outside CI |
-| `make pnr` | the reduced top synthesized with its units kept as modules, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc` (the coarse and fine delay by their distinct parts, the configuration unit apart from its validator, `PNR_UNITS` selects units), then setup and hold at both corners, area, wire length, DRC count and power per unit from `syn/pnr_report.py`, and a summary of every unit with the RTL commit of its netlist; a unit not laid out, a missing report or section, a negative slack or a DRC violation fails it; outside CI |
+| `make pnr` | the reduced top synthesized with its units kept as modules, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc` (the coarse delay, the fine delay and the delay generator by their distinct parts, the configuration unit apart from its validator, `PNR_UNITS` selects units), then setup and hold at both corners, area, wire length, DRC count and power per unit from `syn/pnr_report.py`, and a summary of every unit with the RTL commit of its netlist; a unit not laid out, a missing report or section, a negative slack or a DRC violation fails it; outside CI |
 | `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator on the same netlist, each unit mapped by Yosys to the cell functions of the liberty files and compiled as a library of its own, through the case runner with every published line checked bit-exact against the model and every commit checked; outside CI |
 
 `.ci/run` installs ccache (Debian) and the Python packages (NumPy, SciPy,
@@ -123,7 +123,8 @@ runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list is empty at present.
 On a clean clone with an empty HOME, `.ci/run` with coverage passed in 51 min
-14 s on two cores pinned with `taskset`, on an eight-core machine shared with
+14 s on two cores pinned with `taskset`, on the RTL, tests and scripts of this
+version (its later changes are to documents and the flows outside CI), on an eight-core machine shared with
 other builds, with 115 tests, 17 formal tasks and 74 mutant rows (72 run, 2
 waived). It took 99.9 CPU minutes in all (user and system, as `times` reports
 at the end of the run). The steps took these times.
