@@ -70,6 +70,11 @@ module szb_txbf
   logic [NumGroups-1:0][SegmentWidth-1:0] port_data;
   logic [NumGroups-1:0][GroupSize-1:0] busy;
 
+  // HV request
+  logic transmitting;
+  logic [1:0] hv_request;
+  logic [1:0] hv_q;
+
   logic load_delay;
   logic [LoadAddrWidth-1:0] delay_offset;
   logic [LoadAddrWidth-1:0] map_offset;
@@ -243,7 +248,19 @@ module szb_txbf
   end
 
   // Request the HV level from the start until the last channel is done
-  assign hv_o = ((|start_q) || (|busy)) ? hv_level_q : 2'd0;
+  assign transmitting = (|start_q) || (|busy);
+  assign hv_request   = transmitting ? hv_level_q : 2'd0;
+
+  // Register the request for szb_safe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hv_q <= '0;
+    end else begin
+      hv_q <= hv_request;
+    end
+  end
+
+  assign hv_o = hv_q;
 
 `ifndef SYNTHESIS
   // Channels come in whole groups
@@ -264,6 +281,29 @@ module szb_txbf
   endproperty
   a_scatter_before_start :
   assert property (p_scatter_before_start);
+
+  // The HV output is the request of the cycle before
+  property p_hv_registered;
+    @(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> hv_o == $past(
+        hv_request
+    );
+  endproperty
+  a_hv_registered :
+  assert property (p_hv_registered);
+
+  // No HV level after a cycle with no firing in progress
+  property p_hv_idle;
+    @(posedge clk_i) disable iff (!rst_ni) !transmitting |=> hv_o == 2'd0;
+  endproperty
+  a_hv_idle :
+  assert property (p_hv_idle);
+
+  // An announcement ends the HV request of the cut transmit two cycles later
+  property p_hv_cut;
+    @(posedge clk_i) disable iff (!rst_ni) firing_i.valid |=> ##1 hv_o == 2'd0;
+  endproperty
+  a_hv_cut :
+  assert property (p_hv_cut);
 `endif
 
 endmodule
