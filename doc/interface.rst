@@ -672,21 +672,32 @@ Segment ``i`` holds the offsets from the sum of the played durations of
 channel that is not active requests 00 for the whole firing.
 
 The transmit of firing ``k`` is cut when the sequencer announces the next
-firing, in the first frame of its setup window. From then on every request is
-00 until the next firing plays. The validator makes sure that every transmit
-ends before the next setup window (the transmit end rule of the PRI check), so
-a validated list is never cut.
+firing, in the first frame of its setup window. For an announcement in cycle
+``a``, every request from cycle ``a + 2`` on is 00 until the next firing
+plays. The validator makes sure that every transmit ends before the next setup
+window (the transmit end rule of the PRI check), so a validated list is never
+cut.
 
 HV level select
 ~~~~~~~~~~~~~~~
 
 The HV request ``h(u)`` is the profile's high-voltage level (word 100, bits 1:0)
-from cycle ``10 T_k + 2`` up to and including cycle
-``10 T_k + TxLatency + E_k - 1``, and 0 outside, where ``E_k`` is the largest
+from cycle ``10 T_k + 3`` up to and including cycle
+``10 T_k + TxLatency + E_k``, and 0 outside, where ``E_k`` is the largest
 ``d + len`` over the active channels of firing ``k``, or 0 when no channel is
-active. A firing with no active channel therefore requests the level in cycles
-``10 T_k + 2`` to ``10 T_k + 7`` and drives no pulse. ``hv_sel_o`` shows the
-request when the safety gate is open and 0 otherwise.
+active. The request therefore starts 5 cycles before the earliest possible
+pulse cycle and ends one cycle after the last cycle of the transmit. A firing
+with no active channel requests the level in cycles ``10 T_k + 3`` to
+``10 T_k + 8`` and drives no pulse. ``hv_sel_o`` shows the request when the
+safety gate is open and 0 otherwise.
+
+A cut ends the HV request one cycle after the channel requests. For an
+announcement in cycle ``a``, ``h(a + 2)`` can still be the level while every
+channel requests 00, and ``h(u)`` is 0 from cycle ``a + 3`` on. The HV request
+of a transmit that ends in the last cycle before the next firing boundary
+lasts into the boundary cycle. The announcement comes after the boundary, so
+a validated list is still never cut. Reset sets ``h(u)`` to 0 until the next
+firing.
 
 Safety gate
 ~~~~~~~~~~~

@@ -70,6 +70,8 @@ module tb_szb_txbf;
   `include "szb_unit_check.svh"
   int checked = 0;
   int pulse_cycles = 0;
+  int hv_cycles = 0;
+  int hv_cut_cycles = 0;
   int firings = 0;
   int seed = 3;
   int watchdog_cycles = 0;
@@ -123,8 +125,8 @@ module tb_szb_txbf;
       end
     end
     start_cycle = 10 * t_k + TxLatency;
-    hv_first = 10 * t_k + 2;
-    hv_last = 10 * t_k + TxLatency + longest - 1;
+    hv_first = 10 * t_k + 3;
+    hv_last = 10 * t_k + TxLatency + longest;
     cut_cycle = '1;
     expected_level = hv_level;
   endtask
@@ -138,8 +140,9 @@ module tb_szb_txbf;
     return wave_code[j];
   endfunction
 
+  // The HV request of a cut transmit ends a cycle after the channel requests
   function automatic int expected_hv(int unsigned u);
-    if (!have_firing || u >= cut_cycle || u < hv_first || u > hv_last) return 0;
+    if (!have_firing || u > cut_cycle || u < hv_first || u > hv_last) return 0;
     return expected_level;
   endfunction
 
@@ -157,6 +160,8 @@ module tb_szb_txbf;
         check_fail($sformatf("HV request for cycle %0d is %0d, expected %0d",
                              cycle + 1, hv, expected_hv(cycle + 1)));
       end
+      if (expected_hv(cycle + 1) != 0) hv_cycles++;
+      if (expected_hv(cycle + 1) != 0 && cycle + 1 >= cut_cycle) hv_cut_cycles++;
       checked++;
     end
   end
@@ -247,6 +252,7 @@ module tb_szb_txbf;
 
     $display("txbf: next firing announced in mid-burst");
     draw_profile(20, 40, 40, 100);
+    hv_level = $urandom_range(3, 1);
     fire(1);
     draw_profile(20, 12, 5, 100);
     fire(0);
@@ -264,8 +270,13 @@ module tb_szb_txbf;
     repeat (50) @(negedge clk);
     $display("txbf: %0d firings, %0d cycles checked, %0d channel pulse cycles", firings, checked,
              pulse_cycles);
+    $display("txbf: %0d HV request cycles, %0d of them after a cut of the channel requests",
+             hv_cycles, hv_cut_cycles);
     if (pulse_cycles == 0) begin
       check_fail("no pulse was played");
+    end
+    if (hv_cut_cycles == 0) begin
+      check_fail("no HV request was checked after a cut");
     end
     check_verdict(checked);
   end
