@@ -1219,7 +1219,7 @@ reported without failing the target.
    * - ``safe_unit``
      - random requests against its own model, each violation with every channel pulsing, clamp time, holdoff, clears, reset in a burst
    * - ``txbf_unit``
-     - delays, maps, 64 segments, minimum durations, the largest delay, a firing announced in a burst, reset in a burst
+     - delays, maps, 64 segments, minimum durations, the largest delay, the HV request window, a firing announced in a burst with its HV request one cycle past the cut, reset in a burst
    * - ``top_*``
      - the top-level cases of the list, end to end from the AFE lanes to published lines, bit-exact against the model
    * - ``tx_model_selftest``
