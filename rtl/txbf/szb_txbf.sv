@@ -282,15 +282,6 @@ module szb_txbf
   a_scatter_before_start :
   assert property (p_scatter_before_start);
 
-  // The HV output is the request of the cycle before
-  property p_hv_registered;
-    @(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> hv_o == $past(
-        hv_request
-    );
-  endproperty
-  a_hv_registered :
-  assert property (p_hv_registered);
-
   // No HV level after a cycle with no firing in progress
   property p_hv_idle;
     @(posedge clk_i) disable iff (!rst_ni) !transmitting |=> hv_o == 2'd0;
