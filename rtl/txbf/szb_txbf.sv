@@ -282,16 +282,17 @@ module szb_txbf
   a_scatter_before_start :
   assert property (p_scatter_before_start);
 
-  // No HV level after a cycle with no firing in progress
+  // No HV level after a cycle with no firing in progress. The checks read the
+  // register, not the port, because the top-level fault cases force the port.
   property p_hv_idle;
-    @(posedge clk_i) disable iff (!rst_ni) !transmitting |=> hv_o == 2'd0;
+    @(posedge clk_i) disable iff (!rst_ni) !transmitting |=> hv_q == 2'd0;
   endproperty
   a_hv_idle :
   assert property (p_hv_idle);
 
   // An announcement ends the HV request of the cut transmit two cycles later
   property p_hv_cut;
-    @(posedge clk_i) disable iff (!rst_ni) firing_i.valid |=> ##1 hv_o == 2'd0;
+    @(posedge clk_i) disable iff (!rst_ni) firing_i.valid |=> ##1 hv_q == 2'd0;
   endproperty
   a_hv_cut :
   assert property (p_hv_cut);
