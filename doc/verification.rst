@@ -225,6 +225,19 @@ because the rounding of I and Q does not shrink with the echo. A case with ``ide
 requires every line of one line index, receive profile, bank and beam to carry
 the same data in every firing.
 
+A case with ``forbid_flags`` fails on a line that carries one of the named
+flags, and with DELAY_RANGE among them also when ``STICKY.DELAY_RANGE`` is set
+at the end of the run, which the testbench logs in its ``COUNTERS`` record. In
+every case the sticky bit must be set when the model flags DELAY_RANGE on a
+line of the last session. A case with ``falling_delay`` proves on the model
+alone that it exercises the coarse delay's fall. For every transmit and
+receive pair of its lists the checker counts the (element, beam) taps whose
+delay falls while their weight is 0 and that get a weight inside the line,
+the taps among them that an echo of the stimulus reaches after their entry
+(arrival within one envelope width of the delay), and the active taps that
+would not be good if ``q`` could not fall. It prints the counts and fails
+unless the first reaches ``min_taps`` and the other two are above zero.
+
 The cases below come with the model. The testbench's own cases (``tb_*``) use
 the same format.
 
@@ -1053,8 +1066,8 @@ except the descriptor words and the data, which are 8-digit hex.
      - a published descriptor
    * - ``DATA <words>``
      - the buffer, bytes written divided by four words
-   * - ``COUNTERS nobuf= overflow= bresp= halted= size= published=``
-     - the drop counters and LINES_PUBLISHED at the end
+   * - ``COUNTERS nobuf= overflow= bresp= halted= size= published= compound= cmp_sat= firing= sticky=``
+     - the drop counters, LINES_PUBLISHED, DROP_COMPOUND, CMP_SAT_COUNT, FIRING_COUNT and STICKY at the end
    * - ``END``
      - the end of a complete run
 
@@ -1193,7 +1206,7 @@ reported without failing the target.
    * - test
      - what it covers
    * - ``model_selftest``
-     - ``test_model.py`` and ``test_afe_log.py``: CRC vectors, image layout, geometry, fixed-point fine delay, the coefficient page parser, the demodulator, the checker's own failure paths on RF and IQ lines, the AFE log reader
+     - ``test_model.py`` and ``test_afe_log.py``: CRC vectors, image layout, geometry, fixed-point fine delay, the coefficient page parser, the coarse-delay position with falling delays, the demodulator, the checker's own failure paths on RF and IQ lines, the AFE log reader
    * - ``pulser_model_unit``
      - the testbench's pulser model against a legal firing and each kind of violation
    * - ``dgen_unit``
@@ -1607,6 +1620,9 @@ middle line, late count and final count, each of which must fail.
    * - ``cmp_plane_max_latency``
      - reduced
      - plane waves at ``L = 1,021``, the largest latency that the validator accepts for the pairs, bit-exact with no DELAY_RANGE, then ``L = 1,022`` rejected with RING_RANGE
+   * - ``falling_delay_plane``
+     - reduced
+     - delays that fall before their element enters the aperture: a group of plane waves at plus and minus 15 degrees with beams steered to plus and minus 45 degrees from origins 12 mm behind the array, and a diverging wave from a virtual source at (32, -12) mm with beams steered to 45 degrees from the array, bit-exact with no DELAY_RANGE on a line or in ``STICKY`` (``falling_delay`` check)
 
 The reduced cases were run on the integrated design of commit 860dc0c with
 ``python3 dv/run_tests.py --jobs 3`` and their names (``cmp_reset_mid_group``

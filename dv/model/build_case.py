@@ -97,6 +97,9 @@ def make_wave(spec):
     kind = wave_spec.get("kind", "focused")
     kind = WAVE_KINDS[kind] if isinstance(kind, str) else int(kind)
     source = tuple(int(value) for value in wave_spec.get("source_um", (0, 0)))
+    # The image holds each coordinate in 16 bits, and a wrapped value would differ from the model's
+    if any(not -32768 <= value <= 32767 for value in source):
+        raise ValueError(f"virtual source {source} um does not fit the signed 16-bit fields of the image")
     return Wave(kind=kind, angle=angle_units(wave_spec.get("angle_deg", 0.0)), source_um=source)
 
 

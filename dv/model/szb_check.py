@@ -15,12 +15,14 @@ from .szb_dgen_model import DelayGenerator
 from .szb_image import FIRST, FOCUSED, LAST, MIDDLE, SINGLE, read_image_hex
 from .szb_iqd_model import FORMAT_IQ, FORMAT_RF, demodulate_float, is_iq, output_count
 from .szb_rx_model import (FLAG_DELAY_RANGE, FLAG_RX_ERROR, FLAG_SUM_SAT, Firing, ReceiveInput,
-                           gain_at, interpolator_bias, load_coefficients, receive_line, window_before)
+                           bad_active_taps, falling_entries, gain_at, interpolator_bias,
+                           load_coefficients, receive_line, window_before)
 from .szb_stimulus import read_stim_hex
 
 DONE_BIT = 1 << 31
 FLAG_NAMES = {0: "RX_ERROR", 1: "DELAY_RANGE", 2: "SUM_SAT", 3: "TX_FAULT", 4: "TX_ABORTED", 5: "CMP_SAT"}
 PREDICTED_FLAGS = FLAG_RX_ERROR | FLAG_DELAY_RANGE | FLAG_SUM_SAT | FLAG_CMP_SAT
+STICKY_DELAY_RANGE = 1
 MAX_REPORTED = 8
 POSITION_NAMES = ("single", "first", "middle", "last")
 # Taps held by the delay generator cache, about 33 bytes each
@@ -918,6 +920,8 @@ class Checker:
             self.fail("lines.txt has no LOCK record")
             return self.finish()
         self.compare_inputs()
+        if "falling_delay" in self.case.model:
+            self.check_falling_delay()
         for index, session in enumerate(run.sessions):
             last = index == len(run.sessions) - 1
             print(f"check_lines: session {index}: lock index {session.lock_index} at AFE sample "
@@ -1005,7 +1009,83 @@ class Checker:
 
         if counters is not None:
             self.check_completeness(session, records, counters, walk)
+            self.check_sticky(counters, results)
         self.report_figures(self.figures(receive, records, results, members))
+
+    def check_sticky(self, counters, results):
+        """STICKY.DELAY_RANGE against the model's lines of the last session."""
+        forbidden = "DELAY_RANGE" in self.case.model.get("forbid_flags", [])
+        if "sticky" not in counters:
+            if forbidden:
+                self.fail("COUNTERS record has no sticky value, so STICKY.DELAY_RANGE cannot be checked")
+            return
+        sticky = counters["sticky"]
+        flagged = sorted(number for number, lines in results.items()
+                         if any(result.flags & FLAG_DELAY_RANGE for result in lines))
+        print(f"check_lines: STICKY {sticky:#x} at the end, {len(flagged)} firings with DELAY_RANGE "
+              f"in the model")
+        if flagged and not sticky & STICKY_DELAY_RANGE:
+            self.fail(f"STICKY.DELAY_RANGE clear, but the model flags DELAY_RANGE in firings "
+                      f"{flagged[:MAX_REPORTED]}")
+        if forbidden and sticky & STICKY_DELAY_RANGE:
+            self.fail("STICKY.DELAY_RANGE set, which the case forbids")
+
+    # Falling delays before the aperture entry
+    def check_falling_delay(self):
+        """Taps whose delay falls before they enter the aperture, from the model alone.
+
+        For every pair of transmit and receive profile that a list names, this
+        counts the (element, beam) taps whose delay falls while their weight is 0
+        and which get a weight inside the line, and those of them that an echo
+        of the stimulus reaches after their entry. It also counts the active
+        taps that would not be good if q could not fall, as before the rule
+        allowed it. The case fails unless all three counts are above zero.
+        """
+        settings = self.case.model["falling_delay"]
+        minimum = int(settings.get("min_taps", 1))
+        stimulus = self.case.stimulus
+        falling = echoed = old_bad = new_bad = 0
+        pairs = sorted({(index, entry.rx, entry.tx, entry.beams)
+                        for index, image in enumerate(self.case.images)
+                        if self.case.expect_codes[index] == 0 for entry in image.entries})
+        for image_index, rx, tx, beams in pairs:
+            image = self.case.images[image_index]
+            profile = image.rx_profiles[rx]
+            beams = min(beams, self.case.build.beams)
+            _, (delay, _, weight, fine, _) = self.generator(image_index, rx, beams, tx)
+            delay, weight, fine = delay[:, :beams], weight[:, :beams], fine[:, :beams]
+            depth = geometry.depths(profile)
+            taps = falling_entries(delay, weight)
+            before = int(bad_active_taps(delay, weight, profile.latency, depth, fall=0).sum())
+            after = int(bad_active_taps(delay, weight, profile.latency, depth).sum())
+
+            # An echo reaches a tap when its arrival lies within one envelope width of the delay
+            arrivals = stimulus.arrivals(image.tx_profiles[tx].wave)
+            reached = 0
+            for element, beam in zip(*np.nonzero(taps)):
+                entry = int(np.argmax(weight[element, beam] != 0))
+                position = fine[element, beam, entry:] / 256.0
+                gap = np.abs(position[:, None] - arrivals[element][None, :])
+                reached += bool((gap <= stimulus.sigma).any())
+            print(f"check_lines: image {image_index} receive profile {rx} with transmit profile {tx}: "
+                  f"{int(taps.sum())} taps fall before they enter the aperture ({reached} of them "
+                  f"reached by an echo after entry), {before} active taps not good without the fall, "
+                  f"{after} with it")
+            falling += int(taps.sum())
+            echoed += reached
+            old_bad += before
+            new_bad += after
+        print(f"check_lines: falling delay: {falling} taps fall before their aperture entry, {echoed} "
+              f"carry an echo after it, {old_bad} active taps would not be good if q could not fall, "
+              f"{new_bad} are not good")
+        if falling < minimum:
+            self.fail(f"falling delay: {falling} taps fall before their aperture entry, the case needs "
+                      f"{minimum}")
+        if not echoed:
+            self.fail("falling delay: no echo reaches a falling tap after its aperture entry")
+        if not old_bad:
+            self.fail("falling delay: every active tap would be good without the fall, so the case "
+                      "does not tell the two rules apart")
 
     def check_identical(self, session):
         """Lines of one line index, profile, bank and beam carry the same data in every firing."""

@@ -18,6 +18,7 @@ RING_DEPTH = 1024
 MARKER_PERIOD = 64
 PHASES = 64
 TAPS = 8
+STEP_MAX = 2
 
 FLAG_RX_ERROR = 1
 FLAG_DELAY_RANGE = 2
@@ -236,8 +237,12 @@ class LineResult:
     iq_saturations: int = 0
 
 
-def effective_positions(delays, latency, depths, taps=TAPS):
-    """Coarse-delay effective positions and good flags, arrays (elements, beams, depths)."""
+def effective_positions(delays, latency, depths, taps=TAPS, fall=STEP_MAX):
+    """Coarse-delay effective positions and good flags, arrays (elements, beams, depths).
+
+    fall is how far q may drop from one depth to the next. The specification
+    allows two samples; 0 gives the earlier rule, under which q never fell.
+    """
     q = np.empty_like(delays)
     newest = latency + np.asarray(depths, dtype=np.int64)
     low = newest - (RING_DEPTH - 1) + window_before(taps)
@@ -248,9 +253,31 @@ def effective_positions(delays, latency, depths, taps=TAPS):
             value = request
         else:
             previous = q[..., column - 1]
-            value = np.clip(request, previous, previous + 2)
+            value = np.clip(request, previous - fall, previous + STEP_MAX)
         q[..., column] = np.clip(value, low[column], high[column])
     return q, q == delays
+
+
+def bad_active_taps(delays, weights, latency, depths, taps=TAPS, fall=STEP_MAX):
+    """Taps that are not good and have a nonzero weight, arrays (elements, beams, depths)."""
+    _, good = effective_positions(delays, latency, depths, taps, fall)
+    return ~good & (np.asarray(weights) != 0)
+
+
+def falling_entries(delays, weights):
+    """(element, beam) taps whose delay falls while their weight is 0 and that get a weight later.
+
+    The arrays are (elements, beams, depths). A tap counts when its weight is 0
+    at the first depth, nonzero at a later one, and its delay drops from one
+    depth to the next somewhere before the first depth with a weight.
+    """
+    active = np.asarray(weights) != 0
+    entered = active.any(axis=-1) & ~active[..., 0]
+    entry = np.argmax(active, axis=-1)
+    drop = np.zeros(active.shape, dtype=bool)
+    drop[..., 1:] = np.diff(np.asarray(delays), axis=-1) < 0
+    before = np.arange(active.shape[-1]) < entry[..., None]
+    return entered & (drop & before).any(axis=-1)
 
 
 def receive_line(receive, image, profile, start_frame, taps, coefficients, beams):

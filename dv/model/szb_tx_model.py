@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 TX_LATENCY = 8
-HV_LEAD = 2
+HV_LEAD = 3
 SEGMENT_MIN = 8
 SEGMENTS = 64
 SLOTS = 10
@@ -148,7 +148,8 @@ def build_requests(firings, channels):
                     end = min(end, cut)
                 if code != CODE_CLAMP and start < end:
                     requests.runs[channel].append((start, end, code))
-        hv_end = base + transmit_end(firing.image, firing.profile, channels)
+        # The request holds the level up to and including cycle TxLatency + E_k after 10 T_k
+        hv_end = base + transmit_end(firing.image, firing.profile, channels) + 1
         level = firing.profile.hv_level & 3
         if level:
             requests.hv_runs.append((SLOTS * firing.start_frame + HV_LEAD, hv_end, level))

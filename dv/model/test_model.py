@@ -23,8 +23,9 @@ from .szb_image import (DIVERGING, FIRST, FULL, LAST, MIDDLE, PLANE, REDUCED, Be
                         write_list_hex)
 from .szb_iqd_model import (SINE, demodulate, demodulate_float, design_fir, fir_taps, interleave, nco,
                             output_count)
-from .szb_rx_model import (Firing, ReceiveInput, dc_remove, effective_positions, fine_delay,
-                           gain_at, interpolator_bias, load_coefficients, parse_coefficients)
+from .szb_rx_model import (Firing, ReceiveInput, bad_active_taps, dc_remove, effective_positions,
+                           falling_entries, fine_delay, gain_at, interpolator_bias, load_coefficients,
+                           parse_coefficients)
 from .szb_ring_bounds import direction, latency_window, ring_range_fails
 from .szb_stimulus import Stimulus, read_stim_hex, write_stim_hex
 
@@ -517,7 +518,7 @@ def test_dc_removal_rule():
 def test_coarse_delay_rules():
     delays = np.array([[[5, 5, 9, 10, 0]]])
     q, good = effective_positions(delays, 1000, np.arange(5))
-    assert q[0, 0].tolist() == [5, 5, 7, 9, 9]
+    assert q[0, 0].tolist() == [5, 5, 7, 9, 7]
     assert good[0, 0].tolist() == [True, True, False, False, False]
     # Ring limits: lo = L + m - 1020, hi = L + m - 5
     delays = np.array([[[-100, 2, 10]]])
@@ -532,6 +533,53 @@ def test_coarse_delay_rules():
     assert q[0, 0].tolist() == [0, 1, 2] and good[0, 0].tolist() == [True, True, False]
     q, good = effective_positions(np.array([[[1]]]), 5, np.arange(1))
     assert q[0, 0].tolist() == [0] and not good[0, 0, 0]
+
+
+def test_coarse_delay_falls():
+    # One and two samples per depth are followed, three are not
+    for request in ([40, 39, 38, 37, 36], [40, 38, 36, 34, 32], [40, 38, 37, 35, 33]):
+        q, good = effective_positions(np.array([[request]]), 1000, np.arange(5))
+        assert q[0, 0].tolist() == request and good.all(), request
+    q, good = effective_positions(np.array([[[40, 37, 34, 31]]]), 1000, np.arange(4))
+    assert q[0, 0].tolist() == [40, 38, 36, 34]
+    assert good[0, 0].tolist() == [True, False, False, False]
+
+    # Without the fall q holds at its highest value
+    q, good = effective_positions(np.array([[[40, 39, 38, 37, 36]]]), 1000, np.arange(5), fall=0)
+    assert q[0, 0].tolist() == [40] * 5 and good[0, 0].tolist() == [True] + [False] * 4
+
+    # Below lo = L + m - 1020 the tap is held at lo, and it is good again once the delay is back
+    request = [8, 7, 6, 5, 9, 10]
+    q, good = effective_positions(np.array([[request]]), 1025, np.arange(6))
+    assert q[0, 0].tolist() == [8, 7, 7, 8, 9, 10]
+    assert good[0, 0].tolist() == [True, True, False, False, True, True]
+
+    # Ring distance N - (q - 3) never exceeds 1,023 on the way down
+    assert (1025 + np.arange(6) - (q[0, 0] - 3)).max() == 1023
+
+
+def test_falling_tap_enters_aperture():
+    # Taps: falls then enters, active from the start, never enters, enters without a fall
+    delays = np.array([[[30, 29, 28, 27, 26, 27, 28]],
+                       [[30, 29, 28, 27, 26, 27, 28]],
+                       [[30, 29, 28, 27, 26, 27, 28]],
+                       [[20, 20, 21, 22, 23, 24, 25]]])
+    weights = np.array([[[0, 0, 0, 0, 5, 5, 5]],
+                        [[5, 5, 5, 5, 5, 5, 5]],
+                        [[0, 0, 0, 0, 0, 0, 0]],
+                        [[0, 0, 0, 0, 5, 5, 5]]])
+    depth = np.arange(7)
+    assert falling_entries(delays, weights)[:, 0].tolist() == [True, False, False, False]
+    assert not bad_active_taps(delays, weights, 1000, depth).any()
+
+    # Without the fall the entering tap and the active one are not good
+    old = bad_active_taps(delays, weights, 1000, depth, fall=0)
+    assert old[0, 0].tolist() == [False] * 4 + [True] * 3
+    assert old[1, 0].tolist() == [False] + [True] * 6
+    assert not old[2:].any()
+
+    # A fall on the entry depth itself does not count as before the entry
+    assert not falling_entries(np.array([[[30, 30, 29, 29]]]), np.array([[[0, 0, 5, 5]]])).any()
 
 
 def test_lane_drop_reading():
@@ -852,6 +900,32 @@ def test_case_one_element_min_latency():
     assert results[0].positions[5, 0] == profile.latency - 5
     assert results[0].good[5].all() and results[0].flags == 0
     assert np.abs(results[0].rf).max() > 100
+
+
+def test_case_falling_delay_plane():
+    case = load_case(os.path.join(CASES, "falling_delay_plane.json"))
+    image = case.images[0]
+    assert case.expect_codes == [0]
+    waves = {image.tx_profiles[entry.tx].wave.kind for entry in image.entries}
+    assert waves == {PLANE, DIVERGING}
+    counts = {}
+    for entry in image.entries:
+        profile = image.rx_profiles[entry.rx]
+        wave = image.tx_profiles[entry.tx].wave
+        delay, _, weight, _, _ = DelayGenerator(image, profile, entry.beams, 16, slots=2, wave=wave).taps()
+        depth = np.arange(profile.start, profile.start + profile.count)
+        counts[entry.tx] = (int(falling_entries(delay, weight).sum()),
+                            int(bad_active_taps(delay, weight, profile.latency, depth, fall=0).sum()),
+                            int(bad_active_taps(delay, weight, profile.latency, depth).sum()))
+
+    # Every wave has taps that fall and then enter, good under the rule and not good without the fall
+    for falling, before, after in counts.values():
+        assert falling > 0 and before > 0 and after == 0, counts
+
+    # The model's lines carry no DELAY_RANGE
+    for index, entry in enumerate(image.entries):
+        results, _ = expected_lines(case, start=7000 + 768 * index, entry_index=index)
+        assert all(not result.flags & 2 and result.delay_range_taps == 0 for result in results)
 
 
 def test_ring_bounds_fixed_point():

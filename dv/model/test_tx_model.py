@@ -80,12 +80,63 @@ def test_playback():
     silent = set(range(CHANNELS)) - {mapping[e] for e in (0, 1, 2, 7)}
     assert all(code == 0 for at, _, codes in outcome.changes for c, code in enumerate(codes) if c in silent)
     assert transmit_end(image(mapping), transmit, CHANNELS) == 16383 + 30
-    assert output(outcome, 10 * START + 1)[0] == 0
-    assert output(outcome, 10 * START + 2)[0] == 2
-    assert output(outcome, BASE + 16383 + 29)[0] == 2
-    assert output(outcome, BASE + 16383 + 30)[0] == 0
+    assert output(outcome, 10 * START + 2)[0] == 0
+    assert output(outcome, 10 * START + 3)[0] == 2
+    assert output(outcome, BASE + 16383 + 30)[0] == 2
+    assert output(outcome, BASE + 16383 + 31)[0] == 0
     assert not outcome.faults
     print("playback: delays 0, 1 and 16,383, element map, levels and HV window")
+
+
+def hv_cycles(outcome):
+    """Cycles in which hv_sel_o is nonzero, and its levels there."""
+    cycles, levels, current, since = [], set(), 0, None
+    for at, hv, _ in outcome.changes + [(outcome.changes[-1][0] + 1, 0, ())]:
+        if current and since is not None:
+            cycles.extend(range(since, at))
+            levels.add(current)
+        current, since = hv, at
+    return cycles, levels
+
+
+def test_hv_window_edges():
+    # Active channels: from 10 T_k + 3 up to and including 10 T_k + TxLatency + E_k
+    delays = [4 * e for e in range(CHANNELS)]
+    transmit = profile([(16, 1), (8, 0), (8, 2)], enable=[0, 3, 9], delays=delays, hv=3)
+    end = transmit_end(image(), transmit, CHANNELS)
+    assert end == 36 + 32
+    cycles, levels = hv_cycles(play(transmit))
+    assert cycles == list(range(10 * START + 3, BASE + end + 1)) and levels == {3}
+
+    # A waveform that ends in clamp still holds the level to its last cycle
+    transmit = profile([(16, 1), (24, 0)], enable=[5], delays=delays, hv=1)
+    cycles, _ = hv_cycles(play(transmit))
+    assert cycles[0] == 10 * START + 3 and cycles[-1] == BASE + 20 + 40
+
+    # No active channel: 10 T_k + 3 to 10 T_k + 8 with no pulse, with no enable or an empty waveform
+    for silent in (profile([(16, 1)], enable=[], hv=2), profile([(0, 1), (16, 1)], hv=2)):
+        outcome = play(silent)
+        cycles, levels = hv_cycles(outcome)
+        assert cycles == list(range(10 * START + 3, 10 * START + 9)) and levels == {2}
+        assert all(not any(codes) for _, _, codes in outcome.changes)
+
+    # The window of the earlier rule, one cycle early, fails the comparison at both edges
+    transmit = profile([(16, 1), (8, 2)], enable=[2], delays=delays, hv=2)
+    firings = [Firing(1, START, image(), transmit)]
+    requests = build_requests(firings, CHANNELS)
+    assert requests.hv_runs == [(10 * START + 3, BASE + 8 + 24 + 1, 2)]
+    outcome = play(transmit)
+    requests.hv_runs = [(start - 1, end - 1, level) for start, end, level in requests.hv_runs]
+    earlier = SafetyModel(CHANNELS, Limits()).run(requests, [Write(10, REG_TX_CTRL, 1)], [],
+                                                  [firing.announce for firing in firings], BASE + 1000)
+    checker = PulserChecker.__new__(PulserChecker)
+    checker.channels = CHANNELS
+    mismatches, _ = checker.compare(outcome.changes, earlier.changes, 0, 0, BASE + 1000)
+    assert [cycle for cycle, _, _ in mismatches] == [10 * START + 2, BASE + 8 + 24], mismatches
+    mismatches, _ = checker.compare(outcome.changes, outcome.changes, 0, 0, BASE + 1000)
+    assert not mismatches
+    print("HV window: 10 T_k + 3 to 10 T_k + TxLatency + E_k, and 10 T_k + 3 to 10 T_k + 8 with no "
+          "active channel; the earlier window fails the comparison")
 
 
 def test_gate_closed_without_enable():
@@ -178,7 +229,7 @@ def test_watchdog_kick_distance():
 
 def test_hv_and_code():
     outcome = play(profile([(20, 1)], hv=3), Limits(hv_max=2))
-    assert outcome.faults[0].causes == CAUSE_HV and outcome.faults[0].cycle == 10 * START + 2
+    assert outcome.faults[0].causes == CAUSE_HV and outcome.faults[0].cycle == 10 * START + 3
     assert all(not any(codes) and not hv for _, hv, codes in outcome.changes)
     outcome = play(profile([(20, 1), (20, 3)], enable=[2]))
     assert outcome.faults[0].causes == CAUSE_CODE and outcome.faults[0].cycle == BASE + 20

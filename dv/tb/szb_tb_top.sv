@@ -1054,6 +1054,7 @@ module szb_tb_top;
     logic [31:0] lane_errors;
     logic [31:0] compound;
     logic [31:0] cmp_sat;
+    logic [31:0] sticky;
     int unsigned expected;
     u_apb.read(RegDropNobuf, nobuf);
     u_apb.read(RegDropOverflow, overflow);
@@ -1065,8 +1066,9 @@ module szb_tb_top;
     u_apb.read(RegFiringCount, firing);
     u_apb.read(RegDropCompound, compound);
     u_apb.read(RegCmpSatCount, cmp_sat);
-    $fdisplay(lines_fd, "COUNTERS nobuf=%0d overflow=%0d bresp=%0d halted=%0d size=%0d published=%0d compound=%0d cmp_sat=%0d firing=%0d",
-              nobuf, overflow, bresp, halted, size, lines, compound, cmp_sat, firing);
+    u_apb.read(RegSticky, sticky);
+    $fdisplay(lines_fd, "COUNTERS nobuf=%0d overflow=%0d bresp=%0d halted=%0d size=%0d published=%0d compound=%0d cmp_sat=%0d firing=%0d sticky=%0d",
+              nobuf, overflow, bresp, halted, size, lines, compound, cmp_sat, firing, sticky);
     tb_info($sformatf("counters: nobuf %0d overflow %0d bresp %0d halted %0d size %0d published %0d",
                       nobuf, overflow, bresp, halted, size, lines));
     if (lines != published_epoch) begin
