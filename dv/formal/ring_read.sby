@@ -3,7 +3,8 @@
 # is free, because the property is about read addresses and the guard, not
 # about the samples. Unbounded proof by k-induction at depth 2, which the
 # helper invariants at the end of the harness make enough. The cover task
-# reaches the oldest legal window and the guard within one line (64 cycles).
+# reaches the oldest legal window, a read before a window at the oldest legal
+# distance and the guard within one line (64 cycles).
 [tasks]
 prove
 cover

@@ -138,11 +138,13 @@ module szb_ring_read_formal
 
   // Keep the record order of the delay generator (Internal interfaces, Delay
   // generator to coarse delay): records of an announced firing, priming in
-  // order, depths in consecutive frames, the newest index at the record's depth,
+  // order after an idle frame, depths in consecutive frames, the newest index at the record's depth,
   // and L + m within the 16-bit latency and depth fields. The delays, phases,
-  // weights and the last flag are free.
+  // weights and the last flag are free, so a requested delay may rise or fall
+  // by any amount from one depth to the next.
   always_comb begin
     if (rst_ni && frame_start) begin
+      if (dly_kind_i == RecPrime0) assume (kind_q == RecIdle);
       if (dly_kind_i == RecPrime1) assume (kind_q == RecPrime0);
       if (dly_kind_i == RecPrime2) assume (kind_q == RecPrime1);
       if (dly_kind_i == RecPrime3) assume (kind_q == RecPrime2);
@@ -225,6 +227,13 @@ module szb_ring_read_formal
   cover property (@(posedge clk_i)
       rst_ni && win_valid && !in_ring_q[0] && win_delay_range[0]);
 
+  // Reach a read before the window at the oldest legal distance
+  c_back_oldest :
+  cover property (@(posedge clk_i)
+      rst_ni && u_cdly.g_elem[0].u_elem.read_q && u_cdly.g_elem[0].u_elem.read_back
+      && u_cdly.g_elem[0].u_elem.newest_q - u_cdly.g_elem[0].u_elem.read_index
+      == FrameWidth'(MaxDistance));
+
   // Relate the unit's registers to the records, so that the induction closes
   // at a depth of 2. These restate how the record and the time base were
   // captured, read from inside the unit, whose positions are 20 bits wide.
@@ -275,6 +284,20 @@ module szb_ring_read_formal
   assert property (@(posedge clk_i)
       !rst_ni || !win_valid || frame_start && kind_q == RecSample);
 
+  // The ring read of a slot is the one the schedule issued in the slot before
+  logic [SlotWidth-1:0] first_slot;
+  logic [SlotWidth-1:0] read_order;
+
+  assign first_slot = SlotWidth'((kind_q == RecPrime0) ? 2 : 1);
+  assign read_order = SlotWidth'({
+    u_cdly.g_elem[0].u_elem.read_beam_q, u_cdly.g_elem[0].u_elem.read_second_q
+  });
+
+  a_read_slot :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_cdly.g_elem[0].u_elem.read_q
+      || slot >= first_slot && slot - first_slot == read_order);
+
   for (genvar b = 0; b < NumBeams; b++) begin : g_tap_state
     logic in_ring_now;
 
@@ -288,13 +311,38 @@ module szb_ring_read_formal
         !rst_ni || kind_q != RecSample || frame_start || in_ring_q[b] == in_ring_now
         && weighted_q[b] == (u_cdly.g_elem[0].u_elem.g_tap[b].u_tap.weight_q != '0));
 
+    // The move of the depth keeps the next ring distance in the ring
+    logic signed [PosWidth-1:0] next_distance;
+
+    assign next_distance = pos_t'(u_cdly.g_elem[0].u_elem.g_tap[b].u_tap.distance_q) + pos_t'(1)
+        - pos_t'(u_cdly.g_elem[0].u_elem.g_tap[b].u_tap.step_q);
+
     a_step :
     assert property (@(posedge clk_i)
         !rst_ni || !u_cdly.follow || frame_start || slot == SlotWidth'(1)
-        || (u_cdly.g_elem[0].u_elem.g_tap[b].u_tap.distance_q != addr_t'(MinDistance)
-        || u_cdly.g_elem[0].u_elem.g_tap[b].u_tap.step_q != 2'd2)
-        && (u_cdly.g_elem[0].u_elem.g_tap[b].u_tap.distance_q != addr_t'(MaxDistance)
-        || u_cdly.g_elem[0].u_elem.g_tap[b].u_tap.step_q != 2'd0));
+        || next_distance >= pos_t'(MinDistance) && next_distance <= pos_t'(MaxDistance));
+
+    // A tap's reads so far in the frame, against the slots its reads have had
+    logic [SlotWidth-1:0] first_read_slot;
+    logic [1:0] read_limit;
+
+    assign first_read_slot = first_slot + SlotWidth'(2 * b);
+
+    always_comb begin
+      if (slot <= first_read_slot) begin
+        read_limit = 2'd0;
+      end else if (slot == first_read_slot + SlotWidth'(1)) begin
+        read_limit = 2'd1;
+      end else begin
+        read_limit = 2'd2;
+      end
+    end
+
+    a_reads :
+    assert property (@(posedge clk_i)
+        !rst_ni || (u_cdly.running_q
+        ? u_cdly.g_elem[0].u_elem.reads_q[b] <= (frame_start ? 2'd2 : read_limit)
+        : u_cdly.g_elem[0].u_elem.reads_q[b] == 2'd0));
 
     a_good :
     assert property (@(posedge clk_i)

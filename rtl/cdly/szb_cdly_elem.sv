@@ -60,9 +60,16 @@ module szb_cdly_elem #(
 
   typedef logic signed [PosWidth-1:0] pos_t;
   typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [BeamWidth-1:0] beam_t;
+
+  // A back read sits the window's width plus one before the forward read of
+  // its slot, and the second back read is one further back
+  localparam int unsigned BackSkip = WindowTaps + 1;
 
   logic signed [NumBeams-1:0][DelayWidth-1:0] delay;
   addr_t [NumBeams-1:0] distance;
+  logic [NumBeams-1:0] back_first;
+  logic [NumBeams-1:0] back_second;
   logic [SampleWidth-1:0] ram_rdata;
 
   // Taps
@@ -88,6 +95,8 @@ module szb_cdly_elem #(
         .prime_shift_i(prime_shift_i),
         .delay_o      (delay[b]),
         .distance_o   (distance[b]),
+        .back_first_o (back_first[b]),
+        .back_second_o(back_second[b]),
         .win_o        (win_o[b]),
         .range_o      (range_o[b])
     );
@@ -122,23 +131,46 @@ module szb_cdly_elem #(
 
   logic  read_q;
   addr_t read_addr_q;
+  beam_t read_beam_q;
+  logic  read_second_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q <= 1'b0;
       read_addr_q <= '0;
+      read_beam_q <= '0;
+      read_second_q <= 1'b0;
     end else begin
       read_q <= issue_i;
       if (issue_i) begin
-        read_addr_q <= read_addr_d;
+        read_addr_q   <= read_addr_d;
+        read_beam_q   <= beam_t'(issue_beam_i);
+        read_second_q <= issue_second_i;
       end
     end
   end
 
+  // Turn the read back when the tap's window may move back. The tap decides
+  // in the read cycle itself, because the first read of a depth is issued
+  // before the tap has captured the depth's delay.
+  logic  read_back;
+  addr_t back_addr;
+
+  assign read_back = read_second_q ? back_second[read_beam_q] : back_first[read_beam_q];
+  assign back_addr = read_addr_q - addr_t'(BackSkip) - addr_t'({read_second_q, 1'b0});
+
   // Ring, written in slot 0 and read in the other slots
   addr_t ram_addr;
 
-  assign ram_addr = write_i ? write_addr_i : read_addr_q;
+  always_comb begin
+    if (write_i) begin
+      ram_addr = write_addr_i;
+    end else if (read_back) begin
+      ram_addr = back_addr;
+    end else begin
+      ram_addr = read_addr_q;
+    end
+  end
 
   szb_ram_1p #(
       .Depth(Cfg.RingDepth),
@@ -160,6 +192,7 @@ module szb_cdly_elem #(
   logic                  newest_valid_q;
   logic [FrameWidth-1:0] read_index_q;
   logic [FrameWidth-1:0] issue_index;
+  logic [FrameWidth-1:0] read_index;
   pos_t                  first_position;
 
   always_comb begin
@@ -191,6 +224,22 @@ module szb_cdly_elem #(
     end
   end
 
+  assign read_index = read_back
+      ? read_index_q - FrameWidth'(BackSkip) - FrameWidth'({read_second_q, 1'b0}) : read_index_q;
+
+  // Count the reads of each tap in the frame, which the write starts
+  logic [NumBeams-1:0][1:0] reads_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q <= '0;
+    end else if (write_i) begin
+      reads_q <= '0;
+    end else if (read_q && reads_q[read_beam_q] != 2'd3) begin
+      reads_q[read_beam_q] <= reads_q[read_beam_q] + 2'd1;
+    end
+  end
+
   // Assertions sample the reset as a signal or in their disable condition
   /* verilator lint_off SYNCASYNCNET */
 
@@ -199,16 +248,19 @@ module szb_cdly_elem #(
   // also written as one expression, and the implication is left out there.
   a_read_behind_write_expr :
   assert property (@(posedge clk_i)
-      !rst_ni || !read_q || newest_valid_q && (newest_q - read_index_q) <= FrameWidth'(MaxDistance));
+      !rst_ni || !read_q || newest_valid_q && (newest_q - read_index) <= FrameWidth'(MaxDistance));
 `ifndef FORMAL
   a_read_behind_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      read_q |-> newest_valid_q && (newest_q - read_index_q) <= FrameWidth'(MaxDistance));
+      read_q |-> newest_valid_q && (newest_q - read_index) <= FrameWidth'(MaxDistance));
 `endif
 
   // Read addresses match the shadow index
-  assert property (@(posedge clk_i)
-      !rst_ni || !read_q || read_addr_q == read_index_q[AddrWidth-1:0]);
+  assert property (@(posedge clk_i) !rst_ni || !read_q || ram_addr == read_index[AddrWidth-1:0]);
+
+  // At most two reads per tap and frame
+  a_two_reads :
+  assert property (@(posedge clk_i) !rst_ni || !read_q || reads_q[read_beam_q] < 2'd2);
 
   // Write and read never meet on the port
   assert property (@(posedge clk_i) !rst_ni || !(write_i && read_q));

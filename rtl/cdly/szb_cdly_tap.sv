@@ -30,9 +30,12 @@ module szb_cdly_tap #(
     input logic end_follow_i,
     input logic prime_shift_i,
 
-    // State for the read addresses
+    // State for the read addresses, and the direction of the two reads of a
+    // depth, valid from slot 1 to the frame end
     output logic signed [szb_pkg::DelayWidth-1:0] delay_o,
     output logic        [          AddrWidth-1:0] distance_o,
+    output logic                                  back_first_o,
+    output logic                                  back_second_o,
 
     output szb_pkg::szb_win_t win_o,
     output logic              range_o
@@ -47,6 +50,8 @@ module szb_cdly_tap #(
   typedef logic signed [PosWidth-1:0] pos_t;
   typedef logic [AddrWidth-1:0] dist_t;
   typedef logic signed [SampleWidth-1:0] sample_t;
+  // Window move of one depth, -2 to 2 samples
+  typedef logic signed [2:0] step_t;
 
   // Record, held for the frame. The data registers carry no reset because
   // every record loads them before they are used.
@@ -64,38 +69,64 @@ module szb_cdly_tap #(
 
   // Ring distance of the window and the step of this frame
   dist_t distance_q;
-  logic [1:0] step_q;
-  logic good_q;
+  step_t step_q;
+  logic  good_q;
 
   // Compare the requested position with the previous one. The gap counts
   // samples toward the past, so it is the requested ring distance itself
   // for the first priming record.
-  pos_t reference;
-  pos_t gap;
-  logic [1:0] inner_step;
-  logic [1:0] step;
+  pos_t  reference;
+  pos_t  gap;
+  step_t inner_step;
+  step_t floor_step;
+  step_t step;
   dist_t first_distance;
 
   assign reference = eval_first_i ? '0 : pos_t'(distance_q) + pos_t'(follow_i);
   assign gap = ahead_i - pos_t'(delay_q) - reference;
 
-  // Clamp the advance to two, then keep the window inside the ring
+  // Clamp the move to two samples either way
   always_comb begin
-    if (!follow_i || !gap[PosWidth-1]) begin
-      inner_step = 2'd0;
+    if (!follow_i || gap == pos_t'(0)) begin
+      inner_step = step_t'(0);
     end else if (gap == pos_t'(-1)) begin
-      inner_step = 2'd1;
+      inner_step = step_t'(1);
+    end else if (gap == pos_t'(1)) begin
+      inner_step = step_t'(-1);
+    end else if (gap[PosWidth-1]) begin
+      inner_step = step_t'(2);
     end else begin
-      inner_step = 2'd2;
-    end
-    step = inner_step;
-    if (follow_i && distance_q == dist_t'(MaxDistance) && inner_step == 2'd0) begin
-      step = 2'd1;
-    end
-    if (follow_i && distance_q == dist_t'(MinDistance) && inner_step == 2'd2) begin
-      step = 2'd1;
+      inner_step = step_t'(-2);
     end
   end
+
+  // Keep the window inside the ring. Near the oldest legal distance the
+  // window may move back by less than two, or must move forward.
+  always_comb begin
+    if (distance_q == dist_t'(MaxDistance)) begin
+      floor_step = step_t'(1);
+    end else if (distance_q == dist_t'(MaxDistance - 1)) begin
+      floor_step = step_t'(0);
+    end else if (distance_q == dist_t'(MaxDistance - 2)) begin
+      floor_step = step_t'(-1);
+    end else begin
+      floor_step = step_t'(-2);
+    end
+    step = inner_step;
+    if (follow_i && inner_step < floor_step) begin
+      step = floor_step;
+    end
+    if (follow_i && distance_q == dist_t'(MinDistance) && inner_step == step_t'(2)) begin
+      step = step_t'(1);
+    end
+  end
+
+  // Read the two samples before the window when it may move back. A gap of
+  // zero reads there too, which is harmless because the window then stays.
+  // The distance limits keep both reads inside the ring, and they are the
+  // ones under which the clamp above allows a move back by one or two.
+  assign back_first_o  = follow_i && !gap[PosWidth-1] && distance_q <= dist_t'(MaxDistance - 2);
+  assign back_second_o = follow_i && !gap[PosWidth-1] && distance_q <= dist_t'(MaxDistance - 3);
 
   // Clamp the requested distance of the first depth into the ring
   always_comb begin
@@ -122,12 +153,12 @@ module szb_cdly_tap #(
         good_q <= (gap == -pos_t'(step));
       end
       if (end_follow_i) begin
-        distance_q <= distance_q + dist_t'(1) - dist_t'(step_q);
+        distance_q <= dist_t'(pos_t'(distance_q) + pos_t'(1) - pos_t'(step_q));
       end
     end
   end
 
-  // Collect the two samples after the window
+  // Collect the two samples after the window, or the two before it
   sample_t [1:0] fetch_q;
   sample_t [1:0] fetch_d;
 
@@ -162,8 +193,10 @@ module szb_cdly_tap #(
 
     if (end_sample_i) begin
       unique case (step_q)
-        2'd1: window_q <= {fetch_d[0], window_q[Taps-1:1]};
-        2'd2: window_q <= {fetch_d, window_q[Taps-1:2]};
+        step_t'(1): window_q <= {fetch_d[0], window_q[Taps-1:1]};
+        step_t'(2): window_q <= {fetch_d, window_q[Taps-1:2]};
+        step_t'(-1): window_q <= {window_q[Taps-2:0], fetch_d[0]};
+        step_t'(-2): window_q <= {window_q[Taps-3:0], fetch_d[0], fetch_d[1]};
         default: ;
       endcase
       phase_out_q  <= phase_q;
@@ -194,8 +227,27 @@ module szb_cdly_tap #(
   // The window stays inside the ring, whose upper bound is the register width
   assert property (@(posedge clk_i) !rst_ni || distance_q >= dist_t'(MinDistance));
 
-  // The step never exceeds two samples
-  assert property (@(posedge clk_i) !rst_ni || step_q <= 2'd2);
+  // The window moves by at most two samples either way
+  assert property (@(posedge clk_i) !rst_ni || step_q >= step_t'(-2) && step_q <= step_t'(2));
+
+  // The move keeps the next ring distance between 8 and 1,023
+  pos_t next_distance;
+
+  assign next_distance = pos_t'(distance_q) + pos_t'(1) - pos_t'(step_q);
+
+  assert property (@(posedge clk_i)
+      !rst_ni || !end_follow_i || next_distance >= pos_t'(MinDistance)
+      && next_distance <= pos_t'(MaxDistance));
+
+  // A move back reads the samples before the window
+  assert property (@(posedge clk_i)
+      !rst_ni || !eval_sample_i || step >= step_t'(0) || back_first_o);
+  assert property (@(posedge clk_i)
+      !rst_ni || !eval_sample_i || step != step_t'(-2) || back_second_o);
+
+  // A move forward reads the samples after the window
+  assert property (@(posedge clk_i)
+      !rst_ni || !eval_sample_i || step <= step_t'(0) || !back_first_o && !back_second_o);
 
   // A depth whose requested window lies outside the ring is never good, so the
   // guard zeroes it. The requested ring distance is N + 3 - p.

@@ -28,7 +28,12 @@ module tb_szb_cdly;
     ModeBehind,
     ModeWild,
     ModeRun,
-    ModeLeap
+    ModeLeap,
+    ModeFallOne,
+    ModeFallTwo,
+    ModeFallFast,
+    ModeFallLow,
+    ModeEnter
   } mode_e;
 
   logic clk = 1'b0;
@@ -104,6 +109,11 @@ module tb_szb_cdly;
   int active_above = 0;
   int active_below = 0;
   int quiet_windows = 0;
+  int fell_one = 0;
+  int fell_two = 0;
+  int fell_fast = 0;
+  int fell_below = 0;
+  int entered_good = 0;
 
   function automatic int next_random(int range);
     seed = seed * 1103515245 + 12345;
@@ -145,6 +155,9 @@ module tb_szb_cdly;
           mode = (pick < 40) ? ModeNewest : (pick < 60) ? ModeLeap : (pick < 80) ? ModeWalk : ModeRun;
         else if (mode_mix == 4)
           mode = (pick < 50) ? ModeWalk : (pick < 75) ? ModeAhead : ModeBehind;
+        else if (mode_mix == 5)
+          mode = (pick < 20) ? ModeFallOne : (pick < 40) ? ModeFallTwo : (pick < 55) ? ModeFallFast
+              : (pick < 70) ? ModeFallLow : (pick < 90) ? ModeEnter : ModeWild;
         else if (pick < 30) mode = ModeWalk;
         else if (pick < 40) mode = ModeOldest;
         else if (pick < 50) mode = ModeNewest;
@@ -173,6 +186,11 @@ module tb_szb_cdly;
             ModeWild: delay = (i == 0) ? delay : delay + next_random(8) - 3;
             ModeRun: delay = (i == 0) ? low + next_random(10) : delay + 2;
             ModeLeap: delay = (i == 0) ? clamp(delay, low, high - 4) : (i == 1) ? delay + 2 : delay;
+            ModeFallOne: delay = (i == 0) ? high - next_random(100) : delay - 1;
+            ModeFallTwo: delay = (i == 0) ? high - next_random(100) : delay - 2;
+            ModeFallFast: delay = (i == 0) ? high - next_random(100) : delay - 3 - next_random(2);
+            ModeFallLow: delay = (i == 0) ? low + next_random(3) : delay - 1 - next_random(2);
+            ModeEnter: delay = (i == 0) ? high - next_random(20) : delay - 1 - next_random(2);
             default: ;
           endcase
           delay_of[e][b][i]  = delay;
@@ -180,6 +198,9 @@ module tb_szb_cdly;
           phase_of[e][b][i]  = next_random(64);
           if (mode == ModeLeap && i == 1) weight_of[e][b][i] = 1 + next_random(65535);
           if (mode_mix == 4 && mode != ModeWalk) weight_of[e][b][i] = 0;
+
+          // Enter the aperture halfway down the line after falling outside it
+          if (mode == ModeEnter) weight_of[e][b][i] = (i < count / 2) ? 0 : 1 + next_random(65535);
 
           // Count the moves of active taps that the rule has to limit
           if (i > 0 && weight_of[e][b][i] != 0) begin
@@ -193,8 +214,23 @@ module tb_szb_cdly;
           // Expected position from the rule
           if (i == 0) position_of[e][b][i] = clamp(delay, low, high);
           else begin
-            position_of[e][b][i] =
-                clamp(clamp(delay, position_of[e][b][i-1], position_of[e][b][i-1] + 2), low, high);
+            position_of[e][b][i] = clamp(
+                clamp(delay, position_of[e][b][i-1] - 2, position_of[e][b][i-1] + 2), low, high);
+          end
+
+          // Count the falls that the rule follows or limits
+          if (i > 0 && position_of[e][b][i] == delay && weight_of[e][b][i] != 0) begin
+            if (delay == delay_of[e][b][i-1] - 1) fell_one++;
+            if (delay == delay_of[e][b][i-1] - 2) fell_two++;
+          end
+          if (i > 0 && delay <= delay_of[e][b][i-1] - 3 && delay >= low && weight_of[e][b][i] != 0
+              && position_of[e][b][i] != delay) begin
+            fell_fast++;
+          end
+          if (i > 0 && delay < low && delay < delay_of[e][b][i-1]) fell_below++;
+          if (mode == ModeEnter && i == count / 2 && position_of[e][b][i] == delay
+              && position_of[e][b][i] < position_of[e][b][0]) begin
+            entered_good++;
           end
 
           // Count active taps that move by two right after priming
@@ -415,6 +451,8 @@ module tb_szb_cdly;
     run_line("depth zero, priming after T_k", 5600, 5, 0, 40, 3, 1'b0, -1);
     run_line("depth zero, priming at T_k", 6000, 4, 0, 40, 2, 1'b0, -1);
     run_line("inactive taps clamped", 6400, 300, 12, 40, 4, 1'b0, -1);
+    run_line("falling delays", 7000, 200, 10, 60, 5, 1'b0, -1);
+    run_line("falling delays at the ring limits", 7500, 1100, 5, 40, 5, 1'b0, -1);
 
     $display("taps: %0d active out of range (%0d above hi, %0d below lo), %0d inactive clamped",
              active_bad, active_above, active_below, inactive_clamped);
@@ -423,9 +461,13 @@ module tb_szb_cdly;
     $display("active good taps: %0d at distance 1023, %0d at distance 8", oldest_good, newest_good);
     $display("active moves: %0d back, %0d by three or more, %0d by two, %0d by two after priming",
              went_back, jumped, advanced_two, leaped_after_priming);
+    $display("falls: %0d active by one, %0d by two, %0d by three or more in the ring, %0d below lo",
+             fell_one, fell_two, fell_fast, fell_below);
+    $display("taps entering the aperture good after falling while inactive: %0d", entered_good);
     if (active_bad == 0 || active_above == 0 || active_below == 0 || inactive_clamped == 0
         || clamped_low == 0 || clamped_high == 0 || quiet_windows == 0 || oldest_good == 0 || newest_good == 0
-        || went_back == 0 || jumped == 0 || advanced_two == 0 || leaped_after_priming == 0) begin
+        || went_back == 0 || jumped == 0 || advanced_two == 0 || leaped_after_priming == 0
+        || fell_one == 0 || fell_two == 0 || fell_fast == 0 || fell_below == 0 || entered_good == 0) begin
       check_fail("a guard case was not reached");
     end
     $display("%0d windows seen", windows_seen);
