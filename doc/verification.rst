@@ -1683,6 +1683,23 @@ machine.
      - ring distance 1,023 on an active tap, no DELAY_RANGE, ``L = 1,022`` rejected with RING_RANGE
      - 19 s
 
+``falling_delay_plane`` was run on its own, 5 s of wall time with the
+testbench built. On the design whose coarse delay follows a falling delay,
+all 8 lines matched the model bit for bit, with no DELAY_RANGE on a line or in
+``STICKY``. The model counts 36 taps that fall before they enter the aperture
+(11 for each plane wave, 14 for the diverging wave), each reached by an echo
+after its entry, and 3,714 active taps that would not be good if ``q`` could
+not fall. On the design before that rule the same case fails, with
+DELAY_RANGE on every line and in ``STICKY`` and 40 and 41 samples that differ
+on the two lines of each diverging firing. A plane wave needs the beam
+origins behind the array, because with origins on a flat array the delay at
+an element's aperture entry is at least its delay at depth 0 for any
+F-number of 1.0 or more, so the earlier rule left no active tap behind
+there, in the analysis and in every such profile tried with the model. The origins
+are 12 mm behind, where the delays still meet the 1/16-sample target (0.038
+samples worst), while at 3 mm behind the 16-sample chord of an element that
+the beam passes closely misses by up to 2.5 samples.
+
 The RF figures of the reduced cases are printed but not required, because a
 16-element aperture cannot reach 48 dB. The full-build cases are in the test
 list but were not run here (see the known issues).
