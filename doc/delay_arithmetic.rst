@@ -271,8 +271,9 @@ distance changes by at most one sample per sample of range. The transmit term
 grows by one sample per sample of range for a focused transmit, by 0 to 1
 sample for a plane wave and by -1 to 1 sample for a diverging wave. A focused
 delay therefore never decreases with depth, while the delay of a plane or
-diverging wave can, and every delay grows by at most one sample per depth
-sample.
+diverging wave can, and every delay changes by at most one sample per depth
+sample. The coarse delay follows a fall as it follows a rise (:doc:`interface`,
+Coarse delay).
 
 Accuracy
 --------

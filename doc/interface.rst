@@ -413,7 +413,7 @@ line::
 
 and for every later depth::
 
-    q(m) = clamp(clamp(p(m), q(m-1), q(m-1) + 2), lo(m), hi(m))
+    q(m) = clamp(clamp(p(m), q(m-1) - 2, q(m-1) + 2), lo(m), hi(m))
 
 with ``lo(m) = N(m) - 1020`` and ``hi(m) = N(m) - 5``. ``clamp(v, a, b)`` is
 ``min(max(v, a), b)``. The *ring distance* of a tap is the newest written
@@ -422,14 +422,25 @@ therefore stays between 8 and 1,023, and 1,023 (``q = lo``) is a legal
 distance with correct output. The coarse delay guard, the validator's
 RING_RANGE check and the ring property all use this one definition.
 
+The window thus moves by at most two samples per depth, forward or back, and a
+tap follows a delay that rises or falls by at most two samples per depth for
+as long as the delay stays between ``lo`` and ``hi``. A focused delay never
+decreases with depth. With a plane or diverging wave the delay of an element
+outside the receive aperture can fall, by at most one sample per depth in the
+geometry of :doc:`delay_arithmetic`. Its tap follows it while it is inactive,
+so the tap is good when the element enters the aperture.
+
 A tap is *good* at depth ``m`` when ``q(m) = p(m)``. A good tap contributes its
 window. A tap that is not good contributes zero, and if its weight is nonzero
 the sticky ``DELAY_RANGE`` status bit and the line's DELAY_RANGE flag are set.
 A tap with zero weight never sets them.
 
 The window of the first depth is read over the four frames before the line's
-first output (priming), two samples per frame, and the window then advances
-by zero, one or two samples per depth.
+first output (priming), two samples per frame. A later depth reads at most two
+samples per tap. A move forward by one or two reads the samples that enter
+the window at its newest end, from ``x[T_k + q(m-1) + 5]``, and a move back
+by one or two reads those that enter it at its oldest end, from
+``x[T_k + q(m-1) - 4]`` down to ``x[T_k + q(m) - 3]``.
 
 Fine delay and apodization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -57,9 +57,9 @@ A tap does not keep its position ``q``. It keeps the ring distance
 against the newest index ``N`` of the current record. The unit keeps ``N + 3``
 relative to ``T_k`` once for all taps, and each tap compares the requested
 delay with it in one subtraction. The first priming record sets the distance
-to the requested one clamped to 8 to 1,023. Every later depth yields the
-advance (zero, one or two samples) and the good flag, and the distance then
-grows by one minus the advance. The read addresses follow from the newest
+to the requested one clamped to 8 to 1,023. Every later depth yields the move
+(-2 to 2 samples) and the good flag, and the distance then grows by one minus
+the move. The read addresses follow from the newest
 index minus the distance, so the ring guard and the addresses use the same
 value. The priming records carry the newest index of the line's first depth.
 
@@ -89,14 +89,26 @@ build, with two beams, uses the first four read slots of each record.
      - none, because the primed window is already at ``q``
    * - ``RecSample``, later depths
      - 1 to 8, as for ``RecPrime1``
-     - ``q' + 5`` and ``q' + 6``, where ``q'`` is the position of the previous depth
+     - ``q' + 5`` and ``q' + 6``, or ``q' - 4`` and ``q' - 5`` when the window
+       may move back, where ``q'`` is the position of the previous depth
 
-A tap advances by zero, one or two samples per depth, so the two samples after
-the previous window are read in every frame before the new position is known.
-The window then shifts by the advance at the end of slot 9. This keeps the
-read addresses off the critical path of the position rule. Every read stays
-within the 1,024 newest samples, including the speculative ones, because the
-previous position is at most ``N - 6``. The newest sample read by
+A tap moves by at most two samples per depth, forward or back, and its two
+reads of a depth are issued before the new position is known. The first one
+is even issued in slot 0, before the tap has captured the depth's delay, so
+each read picks its direction in its own read cycle. From slot 1 on the tap
+compares the requested delay with the previous position, and a read turns
+back when the requested position is at or behind the previous one. A read
+back has the forward address of its slot minus 9 for the first read and
+minus 11 for the second. Only the sign of the comparison reaches the RAM
+address, and the clamps of the position rule stay off that path. The window
+then shifts by the move at the end of slot 9, and a read that the move does
+not use is discarded.
+
+Every read stays within the 1,024 newest samples, including the speculative
+ones. A forward read does because the previous position is at most ``N - 6``.
+A read back is made only while the previous ring distance is at most 1,021
+for the first read and 1,020 for the second, which are the distances at which
+the ``lo`` clamp allows a move back by one and by two. The newest sample read by
 ``RecPrime3`` is ``N - 1``, which is written in slot 0 of that record's own
 frame. The priming reads of ``RecPrime0`` start one slot later than the others
 because their addresses need the captured delay, and their window shift is
@@ -270,13 +282,15 @@ saturation.
      - cases
      - result, full build
    * - ``make -C dv/unit/cdly test``
-     - ten lines with ring distance exactly 1,023, taps at the newest legal
+     - twelve lines with ring distance exactly 1,023, taps at the newest legal
        position, active and inactive taps ahead of and behind the ring,
-       advances of two, steps back and jumps of three or more, a one-sample
-       line, two lines at depth zero whose priming starts at and after
-       ``T_k``, receive errors inside and outside a span, and a reset in the
-       middle of a line
-     - 390 windows of 512 taps, no mismatch
+       advances of two, steps back and jumps of three or more, delays that
+       fall by one, by two and by three or more samples per depth, falls
+       below ``lo``, taps that fall while inactive and are good when they
+       become active, a one-sample line, two lines at depth zero whose
+       priming starts at and after ``T_k``, receive errors inside and outside
+       a span, and a reset in the middle of a line
+     - 490 windows of 512 taps, no mismatch
    * - ``make -C dv/unit/fdly test``
      - regeneration of the coefficient files, every phase on every
        interpolator, random windows, phases and weights, windows that give the

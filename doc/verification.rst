@@ -1201,7 +1201,7 @@ reported without failing the target.
    * - ``valid_unit``
      - one case per validation code, the phased 45-degree and linear edge profiles (DR-07), each ring bound one sample over, the PRI limit, the duty walk and the duty across a swap at the limit and one over in both swap modes, random lists near the duty bound, compound groups of 16 and 17, across the wrap and mixing receive profiles, line indices or beam counts, random group lists with one position changed, the accumulator depth, the compound shift at 4 and 5, the wave fields at their limits, the virtual-source bound exactly met and one micrometre over, plane, diverging and offset waves a quarter sample inside and one sample over each ring bound, random geometries and waves near the ring bounds, the transmit term pipeline against the fixed-point evaluation on 3,000 random pairs, the worst-case cycle count with and without compound groups (DR-19)
    * - ``cdly_unit``
-     - ring distance 1,023 on active taps, the guard on active and inactive taps, priming, advances of two, steps back and jumps, reset in a line
+     - ring distance 1,023 on active taps, the guard on active and inactive taps, priming, advances of two, steps back and jumps, falls by one, two and three or more samples per depth, falls below ``lo``, taps that fall while inactive and are good when active, reset in a line
    * - ``fdly_unit``
      - the committed coefficient table against its generator, then the interpolator and apodization arithmetic on every phase and on random windows
    * - ``sum_unit``
@@ -2145,19 +2145,21 @@ the wrapper is read as a black box and its read data is free, because the
 property is about read indices and the guard, not about the samples. The
 sample values, the error bits, the delay, phase and weight of every tap, the
 last flag, the announced ``T_k`` and the time at the release of reset are free.
-The assumptions are these:
+A requested delay may therefore rise or fall by any amount from one depth to
+the next. The assumptions are these:
 
 * the time base counts slots 0 to 9 and frames without a gap (Internal
   interfaces, Time base);
 * the ring is written in slot 0 of every frame at the frame's index (Internal
   interfaces, Receiver to coarse delay);
-* records come after an announcement, priming in order, depths in consecutive
-  frames, with the newest index at the record's depth and ``N - T_k = L + m``
+* records come after an announcement, priming in order after a frame without
+  a record, depths in consecutive frames, with the newest index at the record's depth and ``N - T_k = L + m``
   at most 2 x 65,535 (Internal interfaces, Delay generator to coarse delay);
 * a firing is announced only in a frame without a record, because a line ends
   before the setup window of the next firing (Firing timeline).
 
-Every read of the ring is checked, the speculative ones included. The
+Every read of the ring is checked, the speculative ones and the reads before
+a window included. The
 element's assertion ``a_read_behind_write_expr`` says that each read is of a
 sample already written and at most 1,023 samples older than the newest written
 one, and a second assertion ties the RAM address to that index. The harness
@@ -2165,12 +2167,14 @@ asserts that every window presented with a nonzero weight has a ring distance
 (the newest written index minus ``T_k + p - 3``) from 8 to 1,023, and that
 every window outside that range gets weight 0 and its DELAY_RANGE flag exactly
 when its record's weight is not 0. The tap states the guard as
-``a_guard_outside_expr``. The proof is by k-induction at a depth of 2. Helper
+``a_guard_outside_expr``, and the element asserts ``a_two_reads``, at most two
+reads per tap and frame. The proof is by k-induction at a depth of 2. Helper
 assertions at the end of the harness, proved with the rest, relate the
 registers of the unit to the records and the time base, and make that depth
 enough. The cover task reaches an active window at ring distance exactly 1,023
 and a weighted window outside the ring with its flag, both in step 53 (four
-priming frames and the first depth). The concurrent forms are
+priming frames and the first depth), and a read before a window at ring
+distance exactly 1,023 in step 54. The concurrent forms are
 ``a_read_behind_write`` in ``szb_cdly_elem`` and ``a_guard_outside`` in
 ``szb_cdly_tap``. The samples in the windows and the position rule are left to
 ``cdly_unit`` and the top-level cases. The assertion bounds a read against

@@ -309,10 +309,6 @@ the analysis where there is one.
 - The delay rounding to 1/64 sample costs -53.2 and -53.7 dB on
   `rf48_linear_full` and `rf48_phased_fs4`, just above the -54 dB share that
   the error budget gives one source. The totals meet 48 dB.
-- With a plane or diverging wave the delay of a tap outside the aperture can
-  fall with depth, and a tap that entered the aperture before its delay
-  caught up would stay at zero weight with DELAY_RANGE set. The validator has
-  no rule against it, and no test profile shows it.
 - The DUTY check before a GROUP-mode swap counts 17 old firings at twice
   `burst_max`, because nothing knows how many firings the open group still
   has, so a list near the duty limit can be rejected in GROUP mode only.
