@@ -1206,7 +1206,7 @@ reported without failing the target.
    * - test
      - what it covers
    * - ``model_selftest``
-     - ``test_model.py`` and ``test_afe_log.py``: CRC vectors, image layout, geometry, fixed-point fine delay, the coefficient page parser, the coarse-delay position with falling delays, the demodulator, the checker's own failure paths on RF and IQ lines, the AFE log reader
+     - ``test_model.py`` and ``test_afe_log.py``: CRC vectors, image layout, geometry, fixed-point fine delay, the coefficient page parser, the coarse-delay position with falling delays, the demodulator, the checker's own failure paths on RF and IQ lines and those of its STICKY and falling-delay checks, the AFE log reader
    * - ``pulser_model_unit``
      - the testbench's pulser model against a legal firing and each kind of violation
    * - ``dgen_unit``

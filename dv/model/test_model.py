@@ -928,6 +928,42 @@ def test_case_falling_delay_plane():
         assert all(not result.flags & 2 and result.delay_range_taps == 0 for result in results)
 
 
+def test_sticky_and_falling_delay_checks():
+    from types import SimpleNamespace
+    checker = Checker.__new__(Checker)
+    checker.case = load_case(os.path.join(CASES, "falling_delay_plane.json"))
+    flagged = {3: [SimpleNamespace(flags=2)]}
+    clean = {3: [SimpleNamespace(flags=0)]}
+    for counters, results, errors in (({"sticky": 0}, clean, 0), ({"sticky": 1}, clean, 1),
+                                      ({}, clean, 1), ({"sticky": 0}, flagged, 1)):
+        checker.errors = []
+        checker.check_sticky(counters, results)
+        assert len(checker.errors) == errors, (counters, checker.errors)
+
+    # Without forbid_flags a missing value is not checked, a flagged line still needs the bit
+    checker.case = load_case(os.path.join(CASES, "linear16.json"))
+    checker.errors = []
+    checker.check_sticky({}, flagged)
+    checker.check_sticky({"sticky": 1}, flagged)
+    assert not checker.errors
+    checker.check_sticky({"sticky": 0}, flagged)
+    assert len(checker.errors) == 1
+
+    # The falling-delay count passes on its own case and fails on a focused one
+    checker = Checker.__new__(Checker)
+    checker.generators = {}
+    checker.case = load_case(os.path.join(CASES, "falling_delay_plane.json"))
+    checker.errors = []
+    checker.check_falling_delay()
+    assert not checker.errors
+    checker.case = load_case(os.path.join(CASES, "linear16.json"))
+    checker.case.model["falling_delay"] = {"min_taps": 1}
+    checker.generators = {}
+    checker.errors = []
+    checker.check_falling_delay()
+    assert len(checker.errors) == 3, checker.errors
+
+
 def test_ring_bounds_fixed_point():
     assert direction(0) == (0, 1 << 20)
     sine, cosine = direction(8192)
