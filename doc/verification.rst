@@ -225,6 +225,19 @@ because the rounding of I and Q does not shrink with the echo. A case with ``ide
 requires every line of one line index, receive profile, bank and beam to carry
 the same data in every firing.
 
+A case with ``forbid_flags`` fails on a line that carries one of the named
+flags, and with DELAY_RANGE among them also when ``STICKY.DELAY_RANGE`` is set
+at the end of the run, which the testbench logs in its ``COUNTERS`` record. In
+every case the sticky bit must be set when the model flags DELAY_RANGE on a
+line of the last session. A case with ``falling_delay`` proves on the model
+alone that it exercises the coarse delay's fall. For every transmit and
+receive pair of its lists the checker counts the (element, beam) taps whose
+delay falls while their weight is 0 and that get a weight inside the line,
+the taps among them that an echo of the stimulus reaches after their entry
+(arrival within one envelope width of the delay), and the active taps that
+would not be good if ``q`` could not fall. It prints the counts and fails
+unless the first reaches ``min_taps`` and the other two are above zero.
+
 The cases below come with the model. The testbench's own cases (``tb_*``) use
 the same format.
 
@@ -1053,8 +1066,8 @@ except the descriptor words and the data, which are 8-digit hex.
      - a published descriptor
    * - ``DATA <words>``
      - the buffer, bytes written divided by four words
-   * - ``COUNTERS nobuf= overflow= bresp= halted= size= published=``
-     - the drop counters and LINES_PUBLISHED at the end
+   * - ``COUNTERS nobuf= overflow= bresp= halted= size= published= compound= cmp_sat= firing= sticky=``
+     - the drop counters, LINES_PUBLISHED, DROP_COMPOUND, CMP_SAT_COUNT, FIRING_COUNT and STICKY at the end
    * - ``END``
      - the end of a complete run
 
@@ -1193,7 +1206,7 @@ reported without failing the target.
    * - test
      - what it covers
    * - ``model_selftest``
-     - ``test_model.py`` and ``test_afe_log.py``: CRC vectors, image layout, geometry, fixed-point fine delay, the coefficient page parser, the demodulator, the checker's own failure paths on RF and IQ lines, the AFE log reader
+     - ``test_model.py`` and ``test_afe_log.py``: CRC vectors, image layout, geometry, fixed-point fine delay, the coefficient page parser, the coarse-delay position with falling delays, the demodulator, the checker's own failure paths on RF and IQ lines and those of its STICKY and falling-delay checks, the AFE log reader
    * - ``pulser_model_unit``
      - the testbench's pulser model against a legal firing and each kind of violation
    * - ``dgen_unit``
@@ -1201,7 +1214,7 @@ reported without failing the target.
    * - ``valid_unit``
      - one case per validation code, the phased 45-degree and linear edge profiles (DR-07), each ring bound one sample over, the PRI limit, the duty walk and the duty across a swap at the limit and one over in both swap modes, random lists near the duty bound, compound groups of 16 and 17, across the wrap and mixing receive profiles, line indices or beam counts, random group lists with one position changed, the accumulator depth, the compound shift at 4 and 5, the wave fields at their limits, the virtual-source bound exactly met and one micrometre over, plane, diverging and offset waves a quarter sample inside and one sample over each ring bound, random geometries and waves near the ring bounds, the transmit term pipeline against the fixed-point evaluation on 3,000 random pairs, the worst-case cycle count with and without compound groups (DR-19)
    * - ``cdly_unit``
-     - ring distance 1,023 on active taps, the guard on active and inactive taps, priming, advances of two, steps back and jumps, reset in a line
+     - ring distance 1,023 on active taps, the guard on active and inactive taps, priming, advances of two, steps back and jumps, falls by one, two and three or more samples per depth, falls below ``lo``, taps that fall while inactive and are good when active, reset in a line
    * - ``fdly_unit``
      - the committed coefficient table against its generator, then the interpolator and apodization arithmetic on every phase and on random windows
    * - ``sum_unit``
@@ -1607,6 +1620,9 @@ middle line, late count and final count, each of which must fail.
    * - ``cmp_plane_max_latency``
      - reduced
      - plane waves at ``L = 1,021``, the largest latency that the validator accepts for the pairs, bit-exact with no DELAY_RANGE, then ``L = 1,022`` rejected with RING_RANGE
+   * - ``falling_delay_plane``
+     - reduced
+     - delays that fall before their element enters the aperture: a group of plane waves at plus and minus 15 degrees with beams steered to plus and minus 45 degrees from origins 12 mm behind the array, and a diverging wave from a virtual source at (32, -12) mm with beams steered to 45 degrees from the array, bit-exact with no DELAY_RANGE on a line or in ``STICKY`` (``falling_delay`` check)
 
 The reduced cases were run on the integrated design of commit 860dc0c with
 ``python3 dv/run_tests.py --jobs 3`` and their names (``cmp_reset_mid_group``
@@ -1666,6 +1682,23 @@ machine.
      - pass
      - ring distance 1,023 on an active tap, no DELAY_RANGE, ``L = 1,022`` rejected with RING_RANGE
      - 19 s
+
+``falling_delay_plane`` was run on its own, 5 s of wall time with the
+testbench built. On the design whose coarse delay follows a falling delay,
+all 8 lines matched the model bit for bit, with no DELAY_RANGE on a line or in
+``STICKY``. The model counts 36 taps that fall before they enter the aperture
+(11 for each plane wave, 14 for the diverging wave), each reached by an echo
+after its entry, and 3,714 active taps that would not be good if ``q`` could
+not fall. On the design before that rule the same case fails, with
+DELAY_RANGE on every line and in ``STICKY`` and 40 and 41 samples that differ
+on the two lines of each diverging firing. A plane wave needs the beam
+origins behind the array, because with origins on a flat array the delay at
+an element's aperture entry is at least its delay at depth 0 for any
+F-number of 1.0 or more, so the earlier rule left no active tap behind
+there, in the analysis and in every such profile tried with the model. The origins
+are 12 mm behind, where the delays still meet the 1/16-sample target (0.038
+samples worst), while at 3 mm behind the 16-sample chord of an element that
+the beam passes closely misses by up to 2.5 samples.
 
 The RF figures of the reduced cases are printed but not required, because a
 16-element aperture cannot reach 48 dB. The full-build cases are in the test
@@ -2145,19 +2178,21 @@ the wrapper is read as a black box and its read data is free, because the
 property is about read indices and the guard, not about the samples. The
 sample values, the error bits, the delay, phase and weight of every tap, the
 last flag, the announced ``T_k`` and the time at the release of reset are free.
-The assumptions are these:
+A requested delay may therefore rise or fall by any amount from one depth to
+the next. The assumptions are these:
 
 * the time base counts slots 0 to 9 and frames without a gap (Internal
   interfaces, Time base);
 * the ring is written in slot 0 of every frame at the frame's index (Internal
   interfaces, Receiver to coarse delay);
-* records come after an announcement, priming in order, depths in consecutive
-  frames, with the newest index at the record's depth and ``N - T_k = L + m``
+* records come after an announcement, priming in order after a frame without
+  a record, depths in consecutive frames, with the newest index at the record's depth and ``N - T_k = L + m``
   at most 2 x 65,535 (Internal interfaces, Delay generator to coarse delay);
 * a firing is announced only in a frame without a record, because a line ends
   before the setup window of the next firing (Firing timeline).
 
-Every read of the ring is checked, the speculative ones included. The
+Every read of the ring is checked, the speculative ones and the reads before
+a window included. The
 element's assertion ``a_read_behind_write_expr`` says that each read is of a
 sample already written and at most 1,023 samples older than the newest written
 one, and a second assertion ties the RAM address to that index. The harness
@@ -2165,12 +2200,14 @@ asserts that every window presented with a nonzero weight has a ring distance
 (the newest written index minus ``T_k + p - 3``) from 8 to 1,023, and that
 every window outside that range gets weight 0 and its DELAY_RANGE flag exactly
 when its record's weight is not 0. The tap states the guard as
-``a_guard_outside_expr``. The proof is by k-induction at a depth of 2. Helper
+``a_guard_outside_expr``, and the element asserts ``a_two_reads``, at most two
+reads per tap and frame. The proof is by k-induction at a depth of 2. Helper
 assertions at the end of the harness, proved with the rest, relate the
 registers of the unit to the records and the time base, and make that depth
 enough. The cover task reaches an active window at ring distance exactly 1,023
 and a weighted window outside the ring with its flag, both in step 53 (four
-priming frames and the first depth). The concurrent forms are
+priming frames and the first depth), and a read before a window at ring
+distance exactly 1,023 in step 54. The concurrent forms are
 ``a_read_behind_write`` in ``szb_cdly_elem`` and ``a_guard_outside`` in
 ``szb_cdly_tap``. The samples in the windows and the position rule are left to
 ``cdly_unit`` and the top-level cases. The assertion bounds a read against
