@@ -2207,6 +2207,11 @@ repository and never to the product:
      - ``RecSample: first_offset = addr_t'(WindowTaps);``
      - ``ring_read/prove``
      - undecided: the induction step fails on ``a_read_behind_write_expr``, which fails the run. A cover of the overtaking read, added to the copy, is reached in step 55 from reset.
+   * - ``rtl/cdly/szb_cdly_tap.sv`` 129
+     - ``assign back_second_o = follow_i && !gap[PosWidth-1] && distance_q <= dist_t'(MaxDistance - 3);``
+     - ``assign back_second_o = follow_i && !gap[PosWidth-1] && distance_q <= dist_t'(MaxDistance - 2);``
+     - ``ring_read/prove``
+     - undecided: the induction step fails on ``a_read_behind_write_expr``, which fails the run. A cover of the overtaking read, added to the copy, was not reached within 11 steps in 12 minutes and was stopped. ``cdly_unit`` on the same copy fails on ``a_read_behind_write``.
 
 Mutants
 -------
