@@ -127,7 +127,9 @@ announced.
 
 Each element shadows the absolute index of every read and asserts that the
 sample is already written, at most 1,023 samples older than the newest written
-sample, and at the ring address that the read uses. This is the ring property
+sample, and at the ring address that the read uses, and that no tap reads more
+than two samples per frame. Each tap asserts that its window moves by at most
+two samples either way and that its ring distance stays between 8 and 1,023. This is the ring property
 "a coarse-delay read never overtakes the write", written once as one
 expression for the formal flow and once as an implication for simulation.
 

@@ -85,7 +85,7 @@ module szb_cdly #(
   // Schedule the reads of a record: two per beam, issued in slots 0 to 7 for
   // reads in slots 1 to 8, one slot later for the first priming record, whose
   // addresses need the captured delays. Priming walks the window two samples
-  // per record, and a depth reads the two samples after the previous window.
+  // per record, and a depth reads two samples next to the previous window.
   function automatic read_t schedule(szb_rec_e kind, logic first, addr_t newest,
                                      logic [SlotWidth-1:0] slot);
     read_t read;
