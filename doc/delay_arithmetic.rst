@@ -376,7 +376,7 @@ second CORDIC takes ``alpha`` and then ``theta_b - alpha`` for each beam, so it
 runs one angle longer, for every kind alike. Beside the focal points, each
 beam then forms ``A_b`` and ``m0 * CD`` by serial multiplication in 41 cycles.
 Segment 0 is in place 503 cycles after ``load_done`` in the full build and
-215 cycles after it in the reduced build, for every transmit kind, as
+249 cycles after it in the reduced build, for every transmit kind, as
 ``make -C dv/unit/dgen test-full`` reports for every firing.
 
 The first priming record of a line is loaded into the output registers in
@@ -391,31 +391,41 @@ output in slot 0 of frame ``T_k + 1``. An assertion checks in every firing
 that segment 0 is in place before the first priming record is loaded.
 
 After the setup, the exact points ``D_{s+1}`` and the weights of segment
-``s`` are issued one element per cycle, for all beams at once, from slot 2 of
-the frame two frames before segment ``s - 1`` starts. They leave the 39-stage
-pipeline during segment ``s - 1`` into the second of two banks per element and
-beam, so they are in place before segment ``s`` starts and never overwrite the
-bank in use.
+``s`` are computed in one pass, which starts in slot 1 of the frame two frames
+before segment ``s - 1`` starts. The delay generator has as many square-root
+lanes as a segment needs for ``N B`` exact points and ``B`` transmit roots in
+160 cycles, rounded up to a divisor of ``B``: 4 lanes in the full build and 1
+in the reduced build. Lane ``l`` serves beams ``l``, ``l`` plus the lane count
+and so on, one group of beams after the other, and takes one element per
+cycle. The results leave the 39-stage pipeline during segment ``s - 1`` into
+the second of two banks per element and beam, so they are in place before
+segment ``s`` starts and never overwrite the bank in use.
 
 Transmit term
 -------------
 
-Each pass of exact points starts with one wave slot in slot 1, ahead of its
-first element. In that cycle every beam's square-root lane takes the virtual
-source instead of an element, so it computes ``isqrt(GX * GX + GZ * GZ)``
-for its beam at the pass's depth with the same multipliers and root. The
-lane's transmit term is latched as the wave slot leaves the root, one cycle
-before the pass's first element arrives there, and is held for the whole
-pass. A diverging wave takes the root less ``V``. The other kinds take
+Each group of a pass starts with one wave slot, ahead of its first element,
+and the first group's wave slot takes slot 1. In a wave slot every
+square-root lane takes the virtual source instead of an element, so it
+computes ``isqrt(GX * GX + GZ * GZ)`` for the group's beam at the pass's
+depth with the same multipliers and root. The lane's transmit term is latched
+as the wave slot leaves the root, one cycle before the group's first element
+arrives there, and is held for the whole group. A diverging wave takes the root less ``V``. The other kinds take
 ``A_b + ((m * CD + 2**18) >>> 19)`` from a per-beam accumulator of ``m * CD``
 that steps by ``16 * CD`` per pass. The focused kind uses the same path with
 ``A_b = 0`` and ``CD = 2**30``, which gives ``2048 * m`` exactly. Before the
 first pass, one source slot computes ``V`` in the same lanes with the focal
 point replaced by zero.
 
-A pass therefore keeps each lane busy for ``N + 1`` of the 160 cycles of a
-segment: 129 cycles in the full build and 17 in the reduced build. The two
-setup passes and the source slot take ``2 N + 3`` cycles. Assertions check
-that a wave slot never shares a cycle with an element, that each pass's first
-element follows its wave slot, and that the transmit term changes only
-between passes.
+A pass therefore keeps each lane busy for ``G (N + 1)`` of the 160 cycles of
+a segment, where ``G`` is the number of beams per lane: 129 cycles in the full
+build and 34 in the reduced build. With the pipeline latency its last result
+is written 167 and 72 cycles after its first wave slot, within the 178 cycles
+from that wave slot to the load of the first record of its segment. An
+elaboration check requires this of every configuration, and the unit test
+reports the least margin it sees. The two
+setup passes and the source slot take ``2 G (N + 1) + 1`` cycles.
+Assertions check that a wave slot never shares a cycle with an element, that
+each group's first element follows its wave slot, that the transmit term
+changes only between groups, and that a slice loads or advances from a bank
+only once the pass of that bank's segment has filled all of it.

@@ -34,6 +34,25 @@ module szb_dgen #(
   localparam int unsigned TermWidth = 28;
   localparam logic [TrigWidth-1:0] TrigOne = TrigWidth'(1) << 30;
 
+  // Smallest lane count that meets a rate and shares the beams evenly
+  function automatic int unsigned lanes_for(int unsigned need, int unsigned beams);
+    for (int unsigned lanes = 1; lanes < beams; lanes++) begin
+      if (lanes >= need && beams % lanes == 0) begin
+        return lanes;
+      end
+    end
+    return beams;
+  endfunction
+
+  // Size the square-root lanes to the exact points and transmit roots of one segment
+  localparam int unsigned SegmentCycles = SegmentFrames * SlotsPerFrame;
+  localparam int unsigned SegmentRoots = NumElems * NumBeams + NumBeams;
+  localparam int unsigned RootLanes = lanes_for(
+      (SegmentRoots + SegmentCycles - 1) / SegmentCycles, NumBeams
+  );
+  localparam int unsigned LaneBeams = NumBeams / RootLanes;
+  localparam int unsigned GroupWidth = LaneBeams > 1 ? $clog2(LaneBeams) : 1;
+
   typedef enum logic [2:0] {
     StIdle,
     StLoad,
@@ -245,8 +264,10 @@ module szb_dgen #(
   logic                  issue_origin_q;
   logic                  issue_init_q;
   logic                  issue_bank_q;
+  logic [GroupWidth-1:0] issue_group_q;
   logic [ ElemWidth-1:0] issue_elem_q;
   logic [DepthWidth-1:0] issue_depth_q;
+  logic                  issue_group_last;
   logic                  issue_last;
   logic [DepthWidth-1:0] passes_left_q;
   logic [FrameWidth-1:0] pass_frame_q;
@@ -254,7 +275,8 @@ module szb_dgen #(
   logic                  pass_bank_q;
   logic                  exact_busy;
 
-  assign issue_last = issue_valid_q && issue_elem_q == ElemWidth'(NumElems - 1);
+  assign issue_group_last = issue_valid_q && issue_elem_q == ElemWidth'(NumElems - 1);
+  assign issue_last = issue_group_last && issue_group_q == GroupWidth'(LaneBeams - 1);
 
   // Sequence the setup and the passes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -283,6 +305,7 @@ module szb_dgen #(
       issue_origin_q <= 1'b0;
       issue_init_q   <= 1'b0;
       issue_bank_q   <= 1'b0;
+      issue_group_q  <= '0;
       issue_elem_q   <= '0;
       issue_depth_q  <= '0;
       passes_left_q  <= '0;
@@ -312,11 +335,15 @@ module szb_dgen #(
         end
       end
 
-      // Step the element counter of a running pass
+      // Step the element counter of a running pass, and follow a group with the next one's wave slot
       if (issue_valid_q) begin
         issue_elem_q <= issue_elem_q + 1'b1;
-        if (issue_last) begin
+        if (issue_group_last) begin
           issue_valid_q <= 1'b0;
+        end
+        if (issue_group_last && !issue_last) begin
+          issue_wave_q  <= 1'b1;
+          issue_group_q <= issue_group_q + 1'b1;
         end
       end
 
@@ -380,6 +407,7 @@ module szb_dgen #(
             issue_origin_q <= 1'b1;
             issue_init_q   <= 1'b1;
             issue_bank_q   <= 1'b0;
+            issue_group_q  <= '0;
             issue_depth_q  <= line_start;
           end
         end
@@ -389,6 +417,7 @@ module szb_dgen #(
             issue_wave_q  <= 1'b1;
             issue_init_q  <= 1'b0;
             issue_bank_q  <= 1'b0;
+            issue_group_q <= '0;
             issue_depth_q <= line_start + DepthWidth'(16);
           end
           if (issue_last && !issue_init_q) begin
@@ -405,6 +434,7 @@ module szb_dgen #(
             issue_wave_q  <= 1'b1;
             issue_init_q  <= 1'b0;
             issue_bank_q  <= pass_bank_q;
+            issue_group_q <= '0;
             issue_depth_q <= pass_depth_q;
             passes_left_q <= passes_left_q - 1'b1;
             pass_frame_q  <= pass_frame_q + FrameWidth'(SegmentFrames);
@@ -422,13 +452,14 @@ module szb_dgen #(
   end
 
   // Exact points
-  logic                                  write_valid;
-  logic                                  write_init;
-  logic                                  write_bank;
-  logic [ElemWidth-1:0]                  write_elem;
-  logic [ NumBeams-1:0][ AccumWidth-1:0] write_accum;
-  logic [ NumBeams-1:0][  StepWidth-1:0] write_step;
-  logic [ NumBeams-1:0][WeightWidth-1:0] write_weight;
+  logic                                   write_valid;
+  logic                                   write_init;
+  logic                                   write_bank;
+  logic [GroupWidth-1:0]                  write_group;
+  logic [ ElemWidth-1:0]                  write_elem;
+  logic [ RootLanes-1:0][ AccumWidth-1:0] write_accum;
+  logic [ RootLanes-1:0][  StepWidth-1:0] write_step;
+  logic [ RootLanes-1:0][WeightWidth-1:0] write_weight;
 
   szb_dgen_exact #(
       .Cfg       (Cfg),
@@ -436,7 +467,8 @@ module szb_dgen #(
       .RatioWidth(RatioWidth),
       .FocusWidth(FocusWidth),
       .AccumWidth(AccumWidth),
-      .StepWidth (StepWidth)
+      .StepWidth (StepWidth),
+      .RootLanes (RootLanes)
   ) u_exact (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -448,6 +480,7 @@ module szb_dgen #(
       .issue_origin_i  (issue_origin_q),
       .issue_init_i    (issue_init_q),
       .issue_bank_i    (issue_bank_q),
+      .issue_group_i   (issue_group_q),
       .issue_elem_i    (issue_elem_q),
       .issue_depth_i   (issue_depth_q),
       .scale_i         (scale),
@@ -469,6 +502,7 @@ module szb_dgen #(
       .write_valid_o   (write_valid),
       .write_init_o    (write_init),
       .write_bank_o    (write_bank),
+      .write_group_o   (write_group),
       .write_elem_o    (write_elem),
       .write_accum_o   (write_accum),
       .write_step_o    (write_step),
@@ -574,6 +608,7 @@ module szb_dgen #(
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     szb_dgen_interp #(
         .NumBeams  (NumBeams),
+        .RootLanes (RootLanes),
         .ElemWidth (ElemWidth),
         .SliceIndex(s),
         .AccumWidth(AccumWidth),
@@ -584,6 +619,7 @@ module szb_dgen #(
         .write_valid_i (write_valid),
         .write_init_i  (write_init),
         .write_bank_i  (write_bank),
+        .write_group_i (write_group),
         .write_elem_i  (write_elem),
         .write_accum_i (write_accum),
         .write_step_i  (write_step),
@@ -624,7 +660,8 @@ module szb_dgen #(
       fill_done_q <= 1'b0;
     end else if (firing_i.valid) begin
       fill_done_q <= 1'b0;
-    end else if (write_valid && !write_init && write_elem == ElemWidth'(NumElems - 1)) begin
+    end else if (write_valid && !write_init && write_elem == ElemWidth'(NumElems - 1)
+                 && write_group == GroupWidth'(LaneBeams - 1)) begin
       fill_done_q <= 1'b1;
     end
   end
@@ -634,6 +671,57 @@ module szb_dgen #(
   endproperty
   a_prime_filled :
   assert property (p_prime_filled);
+
+  // Exact-point deadline: every pass has filled its bank before a slice reads
+  // the bank, and the bank holds the exact points of the segment read
+  logic                                  write_first;
+  logic                                  write_last;
+  logic [           1:0]                 bank_ready_q;
+  logic [           1:0][DepthWidth-1:0] bank_depth_q;
+  logic [           1:0][DepthWidth-1:0] issued_depth_q;
+  logic [DepthWidth-1:0]                 segment_depth;
+
+  assign write_first = write_valid && !write_init && write_elem == '0 && write_group == '0;
+  assign write_last = write_valid && !write_init && write_elem == ElemWidth'(NumElems - 1)
+                      && write_group == GroupWidth'(LaneBeams - 1);
+  assign segment_depth = line_start + DepthWidth'(ahead_q & ~FrameWidth'(SegmentFrames - 1))
+                         + DepthWidth'(SegmentFrames);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_ready_q   <= '0;
+      bank_depth_q   <= '0;
+      issued_depth_q <= '0;
+    end else begin
+      if (issue_wave_q && !issue_origin_q && !issue_init_q && issue_group_q == '0) begin
+        issued_depth_q[issue_bank_q] <= issue_depth_q;
+      end
+      if (write_first) begin
+        bank_ready_q[write_bank] <= 1'b0;
+        bank_depth_q[write_bank] <= issued_depth_q[write_bank];
+      end
+      if (write_last) begin
+        bank_ready_q[write_bank] <= 1'b1;
+      end
+      if (firing_i.valid) begin
+        bank_ready_q <= '0;
+      end
+    end
+  end
+
+  property p_deadline_load;
+    @(posedge clk_i) disable iff (!rst_ni)
+      load_q && !load_zero_q
+      |-> bank_ready_q[load_bank_q] && bank_depth_q[load_bank_q] == segment_depth;
+  endproperty
+  a_deadline_load :
+  assert property (p_deadline_load);
+
+  property p_deadline_advance;
+    @(posedge clk_i) disable iff (!rst_ni) advance_select_q != '0 |-> bank_ready_q[advance_bank_q];
+  endproperty
+  a_deadline_advance :
+  assert property (p_deadline_advance);
 
   // Load done comes only after a firing
   property p_load_after_firing;
@@ -657,10 +745,10 @@ module szb_dgen #(
   a_wave_ready :
   assert property (p_wave_ready);
 
-  // A running line's wave slot takes slot 1, and its elements follow from slot 2
+  // A running line's first wave slot takes slot 1, and its elements follow from slot 2
   property p_wave_slot;
     @(posedge clk_i) disable iff (!rst_ni)
-      issue_wave_q && state_q == StRun |-> time_i.slot == SlotWidth'(1);
+      issue_wave_q && issue_group_q == '0 && state_q == StRun |-> time_i.slot == SlotWidth'(1);
   endproperty
   a_wave_slot :
   assert property (p_wave_slot);

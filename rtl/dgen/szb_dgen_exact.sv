@@ -7,7 +7,10 @@ module szb_dgen_exact #(
     parameter int unsigned FocusWidth = 48,
     parameter int unsigned AccumWidth = 28,
     parameter int unsigned StepWidth = 16,
+    parameter int unsigned RootLanes = Cfg.NumBeams,
     localparam int unsigned NumBeams = Cfg.NumBeams,
+    localparam int unsigned LaneBeams = Cfg.NumBeams / RootLanes,
+    localparam int unsigned GroupWidth = LaneBeams > 1 ? $clog2(LaneBeams) : 1,
     localparam int unsigned NumElems = Cfg.NumChannels,
     localparam int unsigned ElemWidth = $clog2(Cfg.NumChannels),
     localparam int unsigned WeightWidth = szb_pkg::WeightWidth,
@@ -23,6 +26,7 @@ module szb_dgen_exact #(
     input  logic                                                             issue_origin_i,
     input  logic                                                             issue_init_i,
     input  logic                                                             issue_bank_i,
+    input  logic               [            GroupWidth-1:0]                  issue_group_i,
     input  logic               [             ElemWidth-1:0]                  issue_elem_i,
     input  logic               [            DepthWidth-1:0]                  issue_depth_i,
     input  logic               [            ScaleWidth-1:0]                  scale_i,
@@ -44,10 +48,11 @@ module szb_dgen_exact #(
     output logic                                                             write_valid_o,
     output logic                                                             write_init_o,
     output logic                                                             write_bank_o,
+    output logic               [            GroupWidth-1:0]                  write_group_o,
     output logic               [             ElemWidth-1:0]                  write_elem_o,
-    output logic               [              NumBeams-1:0][ AccumWidth-1:0] write_accum_o,
-    output logic               [              NumBeams-1:0][  StepWidth-1:0] write_step_o,
-    output logic               [              NumBeams-1:0][WeightWidth-1:0] write_weight_o
+    output logic               [             RootLanes-1:0][ AccumWidth-1:0] write_accum_o,
+    output logic               [             RootLanes-1:0][  StepWidth-1:0] write_step_o,
+    output logic               [             RootLanes-1:0][WeightWidth-1:0] write_weight_o
 );
 
   import szb_pkg::*;
@@ -61,6 +66,9 @@ module szb_dgen_exact #(
   localparam int unsigned HalfWidth = 14;
   localparam int unsigned ProductWidth = RatioWidth + PosWidth;
   localparam int unsigned IndexWidth = 6;
+  localparam int unsigned HistoryDepth = NumElems * LaneBeams;
+  localparam int unsigned HistoryWidth = $clog2(HistoryDepth);
+  localparam int unsigned BeamWidth = NumBeams > 1 ? $clog2(NumBeams) : 1;
   // Half a phase step in 1/256 sample, so that the phase bits of E round to 1/64
   localparam int unsigned PhaseRound = 2;
 
@@ -77,16 +85,27 @@ module szb_dgen_exact #(
   localparam int unsigned StageLook = 4 + IndexWidth;
 
   // A wave slot carries the virtual source instead of an element and takes
-  // the transmit term of its pass; with origin set it takes k |v| instead
+  // the transmit term of its beam group; with origin set it takes k |v| instead
   typedef struct packed {
     logic                  valid;
     logic                  wave;
     logic                  origin;
     logic                  init;
     logic                  bank;
+    logic [GroupWidth-1:0] group;
     logic [ElemWidth-1:0]  elem;
     logic [DepthWidth-1:0] depth;
   } side_t;
+
+  // Beam of a lane's group, and the history entry of an element and group
+  function automatic logic [BeamWidth-1:0] beam_of(logic [GroupWidth-1:0] group, int unsigned lane);
+    return BeamWidth'(RootLanes * group + lane);
+  endfunction
+
+  function automatic logic [HistoryWidth-1:0] history_of(logic [GroupWidth-1:0] group,
+                                                         logic [ElemWidth-1:0] elem);
+    return HistoryWidth'(NumElems * group + elem);
+  endfunction
 
   side_t side_issue;
   side_t side_q[1:Latency];
@@ -98,6 +117,7 @@ module szb_dgen_exact #(
           origin: issue_origin_i,
           init: issue_init_i,
           bank: issue_bank_i,
+          group: issue_group_i,
           elem: issue_elem_i,
           depth: issue_depth_i
       };
@@ -168,7 +188,8 @@ module szb_dgen_exact #(
   logic [NumBeams-1:0][TermWidth-1:0] snap_x_q;
   logic [NumBeams-1:0][TermWidth-1:0] snap_z_q;
 
-  assign focus_step_o = side_q[StageSnap].wave && !side_q[StageSnap].origin;
+  assign focus_step_o = side_q[StageSnap].wave && !side_q[StageSnap].origin
+                        && side_q[StageSnap].group == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,10 +225,14 @@ module szb_dgen_exact #(
     end
   end
 
-  // Per-beam lanes
-  logic [NumBeams-1:0] root_valid;
+  // Square-root lanes, lane l serving beams l, l + RootLanes and so on, one group after another
+  logic [RootLanes-1:0] root_valid;
 
-  for (genvar b = 0; b < NumBeams; b++) begin : g_lane
+  for (genvar l = 0; l < RootLanes; l++) begin : g_lane
+    logic        [             BeamWidth-1:0] diff_beam;
+    logic        [             BeamWidth-1:0] offset_beam;
+    logic        [             BeamWidth-1:0] aperture_beam;
+    logic        [             BeamWidth-1:0] weight_beam;
     logic signed [             TermWidth-1:0] diff_x_q;
     logic signed [             TermWidth-1:0] diff_z_q;
     logic        [              MagWidth-1:0] mag_x_q;
@@ -224,7 +249,7 @@ module szb_dgen_exact #(
     logic        [             RootWidth-1:0] root;
     logic                                     unused_root_busy;
     logic                                     unused_root_tag;
-    logic        [             TermWidth-1:0] line_q;
+    logic        [             TermWidth-1:0] line_q           [LaneBeams];
     logic        [             TermWidth-1:0] source_q;
     logic        [             TermWidth-1:0] tau_q;
     // The low four bits of the sum fall below the rounding
@@ -238,11 +263,17 @@ module szb_dgen_exact #(
     logic        [            AccumWidth-1:0] accum_q;
     logic signed [             StepWidth-1:0] step_q;
 
+    // Name the beam of each stage's group
+    assign diff_beam     = beam_of(side_q[StageDiff].group, l);
+    assign offset_beam   = beam_of(side_q[StageRoot+1].group, l);
+    assign aperture_beam = beam_of(side_q[StageAperture].group, l);
+    assign weight_beam   = beam_of(side_q[Latency-1].group, l);
+
     // Subtract the element term from the focal point, or from zero for k |v|
-    logic signed [             TermWidth-1:0] from_x;
-    logic signed [             TermWidth-1:0] from_z;
-    assign from_x = side_q[StageDiff].origin ? '0 : snap_x_q[b];
-    assign from_z = side_q[StageDiff].origin ? '0 : snap_z_q[b];
+    logic signed [TermWidth-1:0] from_x;
+    logic signed [TermWidth-1:0] from_z;
+    assign from_x = side_q[StageDiff].origin ? '0 : snap_x_q[diff_beam];
+    assign from_z = side_q[StageDiff].origin ? '0 : snap_z_q[diff_beam];
 
     always_ff @(posedge clk_i) begin
       diff_x_q <= from_x - term_x_q;
@@ -283,21 +314,23 @@ module szb_dgen_exact #(
         .radicand_i(radicand_q),
         .tag_i     (1'b0),
         .busy_o    (unused_root_busy),
-        .valid_o   (root_valid[b]),
+        .valid_o   (root_valid[l]),
         .root_o    (root),
         .tag_o     (unused_root_tag)
     );
 
-    // Take the plane or focused term one stage ahead of the wave slot's root
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        line_q <= '0;
-      end else if (wave_step_o) begin
-        line_q <= wave_line_i[b];
+    // Take the plane or focused terms of every group one stage ahead of the first wave slot's root
+    for (genvar g = 0; g < LaneBeams; g++) begin : g_line
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          line_q[g] <= '0;
+        end else if (wave_step_o) begin
+          line_q[g] <= wave_line_i[g*RootLanes+l];
+        end
       end
     end
 
-    // Keep k |v| less the rounding 8, and the transmit term of the pass
+    // Keep k |v| less the rounding 8, and the transmit term of the group
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         source_q <= '0;
@@ -305,7 +338,8 @@ module szb_dgen_exact #(
       end else if (side_q[StageRoot].wave && side_q[StageRoot].origin) begin
         source_q <= TermWidth'(root) - TermWidth'(8);
       end else if (side_q[StageRoot].wave) begin
-        tau_q <= wave_kind_i == WaveDiverging ? TermWidth'(root) - source_q : line_q;
+        tau_q <= wave_kind_i == WaveDiverging ? TermWidth'(root) - source_q
+                 : line_q[side_q[StageRoot].group];
       end
     end
 
@@ -314,21 +348,21 @@ module szb_dgen_exact #(
 
     always_ff @(posedge clk_i) begin
       distance_q <= total[TermWidth-1:4];
-      partial_q  <= distance_q + offset_i[b][23:0];
+      partial_q  <= distance_q + offset_i[offset_beam][23:0];
       delay_q    <= partial_q + wave_offset_i;
     end
 
-    // Keep the previous exact point for the segment step
+    // Keep the previous exact point of each element and group for the segment step
     szb_ram_1r1w #(
-        .Depth(NumElems),
+        .Depth(HistoryDepth),
         .Width(StepWidth)
     ) u_previous (
         .clk_i  (clk_i),
         .we_i   (side_q[StageDelay].valid),
-        .waddr_i(side_q[StageDelay].elem),
+        .waddr_i(history_of(side_q[StageDelay].group, side_q[StageDelay].elem)),
         .wdata_i(delay_q[StepWidth-1:0]),
         .re_i   (side_q[StageDelay-1].valid),
-        .raddr_i(side_q[StageDelay-1].elem),
+        .raddr_i(history_of(side_q[StageDelay-1].group, side_q[StageDelay-1].elem)),
         .rdata_o(previous)
     );
 
@@ -337,8 +371,8 @@ module szb_dgen_exact #(
       accum_q <= {delay_q[AccumWidth-5:0] + (AccumWidth - 4)'(PhaseRound), 4'b0000};
     end
 
-    assign write_accum_o[b] = accum_q;
-    assign write_step_o[b]  = step_q;
+    assign write_accum_o[l] = accum_q;
+    assign write_step_o[l]  = step_q;
 
     // Aperture distance and its product with k times the F-number
     logic signed [                PosWidth:0] lateral_q;
@@ -358,7 +392,8 @@ module szb_dgen_exact #(
     logic        [           WeightWidth-1:0] weight_q;
 
     always_ff @(posedge clk_i) begin
-      lateral_q <= (PosWidth + 1)'(late_x_q[XDelay]) - (PosWidth + 1)'(signed'(origin_x_i[b]));
+      lateral_q <= (PosWidth + 1)'(late_x_q[XDelay])
+                   - (PosWidth + 1)'(signed'(origin_x_i[aperture_beam]));
       span_q[0] <= side_q[StageAperture].depth - DepthWidth'(32);
       shallow_q[0] <= side_q[StageAperture].depth <= DepthWidth'(32);
       enable_a_q[0] <= late_enable_q[XDelay];
@@ -437,24 +472,26 @@ module szb_dgen_exact #(
     assign entry  = full_q[StageLook] ? '1 : index_q[StageLook];
 
     always_ff @(posedge clk_i) begin
-      if (enable_a_q[StageLook] && active && 3'(b) < beam_count_i) begin
+      if (enable_a_q[StageLook] && active && 3'(weight_beam) < beam_count_i) begin
         weight_q <= window_i[shallow_q[StageLook]?'0 : entry];
       end else begin
         weight_q <= '0;
       end
     end
 
-    assign write_weight_o[b] = weight_q;
+    assign write_weight_o[l] = weight_q;
   end
 
-  // Step the plane or focused term as the wave slot reads it
-  assign wave_step_o   = side_q[StageRoot-1].wave && !side_q[StageRoot-1].origin;
+  // Step the plane or focused term as the pass's first wave slot reads it
+  assign wave_step_o   = side_q[StageRoot-1].wave && !side_q[StageRoot-1].origin
+                         && side_q[StageRoot-1].group == '0;
 
   // Drive the write bus
   assign write_valid_o = side_q[Latency].valid;
-  assign write_init_o  = side_q[Latency].init;
-  assign write_bank_o  = side_q[Latency].bank;
-  assign write_elem_o  = side_q[Latency].elem;
+  assign write_init_o = side_q[Latency].init;
+  assign write_bank_o = side_q[Latency].bank;
+  assign write_group_o = side_q[Latency].group;
+  assign write_elem_o = side_q[Latency].elem;
 
   always_comb begin
     busy_o = 1'b0;
@@ -466,20 +503,45 @@ module szb_dgen_exact #(
 `ifndef SYNTHESIS
   // Assertions sample the asynchronous reset as their disable condition
   /* verilator lint_off SYNCASYNCNET */
+  // A pass takes one wave slot and the elements of each group. Its last
+  // write must land before the load in slot 9 that ends the segment ahead of
+  // its own, and it starts in slot 1 two frames before that segment.
+  localparam int unsigned PassCycles = LaneBeams * (NumElems + 1);
+  localparam int unsigned PassWindow = (SegmentFrames + 2) * SlotsPerFrame - 2;
+
   initial begin
     assert (Latency >= 20 && Latency <= 53)
     else $fatal(1, "szb_dgen_exact latency %0d breaks the pass schedule", Latency);
     assert (StageAperture > StageTerm + 1)
     else $fatal(1, "szb_dgen_exact aperture stages start too early");
+    assert (RootLanes >= 1 && NumBeams % RootLanes == 0)
+    else $fatal(1, "szb_dgen_exact %0d lanes do not share %0d beams evenly", RootLanes, NumBeams);
+    assert (PassCycles + Latency <= PassWindow)
+    else
+      $fatal(
+          1,
+          "szb_dgen_exact pass of %0d cycles and latency %0d miss the deadline of %0d cycles",
+          PassCycles,
+          Latency,
+          PassWindow
+      );
   end
 
   // Every lane's root stays in step with the pass context
   property p_root_aligned;
     @(posedge clk_i) disable iff (!rst_ni)
-      root_valid == {NumBeams{side_q[StageRoot].valid || side_q[StageRoot].wave}};
+      root_valid == {RootLanes{side_q[StageRoot].valid || side_q[StageRoot].wave}};
   endproperty
   a_root_aligned :
   assert property (p_root_aligned);
+
+  // Groups name the beams a lane serves
+  property p_group_range;
+    @(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_i || issue_wave_i |-> int'(issue_group_i) < LaneBeams;
+  endproperty
+  a_group_range :
+  assert property (p_group_range);
 
   // A wave slot takes a lane cycle that no element uses
   property p_wave_alone;
@@ -489,19 +551,34 @@ module szb_dgen_exact #(
   assert property (p_wave_alone);
 
   property p_origin_wave;
-    @(posedge clk_i) disable iff (!rst_ni) issue_origin_i |-> issue_wave_i;
+    @(posedge clk_i) disable iff (!rst_ni) issue_origin_i |-> issue_wave_i && issue_group_i == '0;
   endproperty
   a_origin_wave :
   assert property (p_origin_wave);
 
-  // Every pass starts right after its wave slot, and the source slot comes right before one
+  // Every group starts right after its own wave slot, and the source slot comes right before one
   property p_wave_leads;
     @(posedge clk_i) disable iff (!rst_ni) issue_valid_i && issue_elem_i == '0 |-> $past(
         issue_wave_i && !issue_origin_i
-    );
+    ) && $past(
+        issue_group_i
+    ) == issue_group_i;
   endproperty
   a_wave_leads :
   assert property (p_wave_leads);
+
+  // Groups follow one another without a gap, each after its predecessor's last element
+  property p_group_order;
+    @(posedge clk_i) disable iff (!rst_ni)
+      issue_wave_i && !issue_origin_i && issue_group_i != '0
+      |-> $past(
+        issue_valid_i && issue_elem_i == ElemWidth'(NumElems - 1)
+    ) && $past(
+        issue_group_i
+    ) == issue_group_i - 1'b1;
+  endproperty
+  a_group_order :
+  assert property (p_group_order);
 
   property p_source_first;
     @(posedge clk_i) disable iff (!rst_ni)
@@ -510,13 +587,14 @@ module szb_dgen_exact #(
   a_source_first :
   assert property (p_source_first);
 
-  // The transmit term changes only between passes: element 0 meets the
-  // distance stage right behind its wave slot, and the others right behind
-  // their predecessor
+  // The transmit term changes only between groups: element 0 meets the
+  // distance stage right behind its group's wave slot, and the others right
+  // behind their predecessor of the same group
   property p_tau_first;
     @(posedge clk_i) disable iff (!rst_ni)
       side_q[StageRoot].valid && side_q[StageRoot].elem == '0
-      |-> side_q[StageRoot+1].wave && !side_q[StageRoot+1].origin;
+      |-> side_q[StageRoot+1].wave && !side_q[StageRoot+1].origin
+          && side_q[StageRoot+1].group == side_q[StageRoot].group;
   endproperty
   a_tau_first :
   assert property (p_tau_first);
@@ -524,7 +602,8 @@ module szb_dgen_exact #(
   property p_tau_held;
     @(posedge clk_i) disable iff (!rst_ni)
       side_q[StageRoot].valid && side_q[StageRoot].elem != '0
-      |-> side_q[StageRoot+1].valid && side_q[StageRoot+1].elem == side_q[StageRoot].elem - 1'b1;
+      |-> side_q[StageRoot+1].valid && side_q[StageRoot+1].elem == side_q[StageRoot].elem - 1'b1
+          && side_q[StageRoot+1].group == side_q[StageRoot].group;
   endproperty
   a_tau_held :
   assert property (p_tau_held);
@@ -548,9 +627,9 @@ module szb_dgen_exact #(
     endcase
   end
 
-  for (genvar b = 0; b < NumBeams; b++) begin : g_step_check
+  for (genvar l = 0; l < RootLanes; l++) begin : g_step_check
     logic signed [StepWidth-1:0] step;
-    assign step = write_step_o[b];
+    assign step = write_step_o[l];
 
     property p_step_range;
       @(posedge clk_i) disable iff (!rst_ni)

@@ -2,28 +2,32 @@
 
 module szb_dgen_interp #(
     parameter  int unsigned NumBeams    = 4,
+    parameter  int unsigned RootLanes   = 4,
     parameter  int unsigned ElemWidth   = 7,
     parameter  int unsigned SliceIndex  = 0,
     parameter  int unsigned AccumWidth  = 28,
     parameter  int unsigned StepWidth   = 16,
     localparam int unsigned Elems       = szb_pkg::ElemsPerSlice,
-    localparam int unsigned WeightWidth = szb_pkg::WeightWidth
+    localparam int unsigned WeightWidth = szb_pkg::WeightWidth,
+    localparam int unsigned LaneBeams   = NumBeams / RootLanes,
+    localparam int unsigned GroupWidth  = LaneBeams > 1 ? $clog2(LaneBeams) : 1
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
-    input  logic                                               write_valid_i,
-    input  logic                                               write_init_i,
-    input  logic                                               write_bank_i,
-    input  logic              [ElemWidth-1:0]                  write_elem_i,
-    input  logic              [ NumBeams-1:0][ AccumWidth-1:0] write_accum_i,
-    input  logic              [ NumBeams-1:0][  StepWidth-1:0] write_step_i,
-    input  logic              [ NumBeams-1:0][WeightWidth-1:0] write_weight_i,
-    input  logic              [    Elems-1:0]                  advance_i,
-    input  logic                                               advance_bank_i,
-    input  logic                                               load_i,
-    input  logic                                               load_bank_i,
-    input  logic                                               load_zero_i,
-    output szb_pkg::szb_tap_t [    Elems-1:0][   NumBeams-1:0] tap_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                write_valid_i,
+    input  logic                                                write_init_i,
+    input  logic                                                write_bank_i,
+    input  logic              [GroupWidth-1:0]                  write_group_i,
+    input  logic              [ ElemWidth-1:0]                  write_elem_i,
+    input  logic              [ RootLanes-1:0][ AccumWidth-1:0] write_accum_i,
+    input  logic              [ RootLanes-1:0][  StepWidth-1:0] write_step_i,
+    input  logic              [ RootLanes-1:0][WeightWidth-1:0] write_weight_i,
+    input  logic              [     Elems-1:0]                  advance_i,
+    input  logic                                                advance_bank_i,
+    input  logic                                                load_i,
+    input  logic                                                load_bank_i,
+    input  logic                                                load_zero_i,
+    output szb_pkg::szb_tap_t [     Elems-1:0][   NumBeams-1:0] tap_o
 );
 
   import szb_pkg::*;
@@ -62,7 +66,13 @@ module szb_dgen_interp #(
   end
 
   for (genvar b = 0; b < NumBeams; b++) begin : g_beam
+    localparam int unsigned Lane = b % RootLanes;
+    localparam int unsigned Group = b / RootLanes;
+    logic                  beam_hit;
     logic [AccumWidth-1:0] advanced;
+
+    // Take the beam from its lane when its group is written
+    assign beam_hit = write_hit && write_group_i == GroupWidth'(Group);
 
     // Advance one depth, one element per slot and one adder per beam
     assign advanced = accum_q[advance_local][b]
@@ -70,8 +80,8 @@ module szb_dgen_interp #(
 
     for (genvar j = 0; j < Elems; j++) begin : g_elem
       always_ff @(posedge clk_i) begin
-        if (write_hit && write_init_i && write_local == LocalWidth'(j)) begin
-          accum_q[j][b] <= write_accum_i[b];
+        if (beam_hit && write_init_i && write_local == LocalWidth'(j)) begin
+          accum_q[j][b] <= write_accum_i[Lane];
         end else if (advance_any && advance_local == LocalWidth'(j)) begin
           accum_q[j][b] <= advanced;
         end
@@ -80,9 +90,9 @@ module szb_dgen_interp #(
       // Fill the bank of the next segment
       for (genvar k = 0; k < 2; k++) begin : g_bank
         always_ff @(posedge clk_i) begin
-          if (write_fill && write_local == LocalWidth'(j) && write_bank_i == k[0]) begin
-            step_q[k][j][b]   <= write_step_i[b];
-            weight_q[k][j][b] <= write_weight_i[b];
+          if (beam_hit && write_fill && write_local == LocalWidth'(j) && write_bank_i == k[0]) begin
+            step_q[k][j][b]   <= write_step_i[Lane];
+            weight_q[k][j][b] <= write_weight_i[Lane];
           end
         end
       end

@@ -120,6 +120,25 @@ module tb_dgen;
     end
   end
 
+  // Report the least margin between a pass's last write and the first load of its segment
+  longint unsigned written_cycle[2];
+  longint          least_margin;
+  logic            margin_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      least_margin = 0;
+      margin_seen  = 1'b0;
+    end else begin
+      if (u_dut.write_last) written_cycle[u_dut.write_bank] = cycle;
+      if (u_dut.load_q && !u_dut.load_zero_q && u_dut.ahead_q[3:0] == '0) begin
+        if (!margin_seen || longint'(cycle - written_cycle[u_dut.load_bank_q]) < least_margin) begin
+          least_margin = longint'(cycle - written_cycle[u_dut.load_bank_q]);
+          margin_seen  = 1'b1;
+        end
+      end
+    end
+  end
+
   // Read the stimulus file
   typedef struct {
     byte             kind;
@@ -216,6 +235,11 @@ module tb_dgen;
             if (time_base.frame == FrameWidth'(commands[next_command].a)) begin
               $fclose(dump_fd);
               $display("tb_dgen: %0d firings played in %0d cycles", firings, cycle);
+              if (!margin_seen)
+                check_abort("no segment load seen, so the pass deadline was not measured");
+              $display(
+                  "tb_dgen: exact points of every segment in place at least %0d cycles before its first load",
+                  least_margin);
               $finish;
             end
           end
