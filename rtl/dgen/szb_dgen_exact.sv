@@ -65,6 +65,10 @@ module szb_dgen_exact #(
   localparam int unsigned ScaleLowWidth = 14;
   localparam int unsigned HalfWidth = 14;
   localparam int unsigned ProductWidth = RatioWidth + PosWidth;
+  // The smallest divisor step is the half-width times 2^28, so the quotient
+  // never depends on the low 28 bits of the product
+  localparam int unsigned RestShift = 28;
+  localparam int unsigned RestWidth = ProductWidth - RestShift;
   localparam int unsigned IndexWidth = 6;
   localparam int unsigned HistoryDepth = NumElems * LaneBeams;
   localparam int unsigned HistoryWidth = $clog2(HistoryDepth);
@@ -385,7 +389,7 @@ module szb_dgen_exact #(
     logic        [          ProductWidth-1:0] product_q;
     logic                                     zero_q         [StageLook+1];
     logic                                     enable_a_q     [StageLook+1];
-    logic        [          ProductWidth-1:0] rest_q         [StageLook+1];
+    logic        [             RestWidth-1:0] rest_q         [StageLook+1];
     logic        [            IndexWidth-1:0] index_q        [StageLook+1];
     logic                                     inside_q       [StageLook+1];
     logic                                     full_q         [StageLook+1];
@@ -431,7 +435,7 @@ module szb_dgen_exact #(
     always_ff @(posedge clk_i) begin
       inside_q[4] <= {1'b0, product_q} <= bound;
       full_q[4] <= {1'b0, product_q} >= bound;
-      rest_q[4] <= product_q;
+      rest_q[4] <= product_q[ProductWidth-1:RestShift];
       index_q[4] <= '0;
       zero_q[4] <= zero_q[3];
       span_q[4] <= span_q[3];
@@ -442,15 +446,15 @@ module szb_dgen_exact #(
     // Divide by the half-width, one quotient bit per stage
     for (genvar i = 0; i < IndexWidth; i++) begin : g_divide
       localparam int unsigned S = 4 + i;
-      localparam int unsigned Shift = 28 + IndexWidth - 1 - i;
-      logic [ProductWidth:0] divisor;
-      logic [ProductWidth:0] remainder;
-      assign divisor   = (ProductWidth + 1)'(span_q[S]) << Shift;
+      localparam int unsigned Shift = IndexWidth - 1 - i;
+      logic [RestWidth:0] divisor;
+      logic [RestWidth:0] remainder;
+      assign divisor   = (RestWidth + 1)'(span_q[S]) << Shift;
       assign remainder = {1'b0, rest_q[S]} - divisor;
 
       always_ff @(posedge clk_i) begin
-        if (!remainder[ProductWidth]) begin
-          rest_q[S+1]  <= remainder[ProductWidth-1:0];
+        if (!remainder[RestWidth]) begin
+          rest_q[S+1]  <= remainder[RestWidth-1:0];
           index_q[S+1] <= index_q[S] | IndexWidth'(1 << (IndexWidth - 1 - i));
         end else begin
           rest_q[S+1]  <= rest_q[S];
