@@ -124,6 +124,13 @@ module szb_dgen_interp #(
   a_advance_onehot :
   assert property (p_advance_onehot);
 
+  // Every write names a group of the lanes' beams
+  property p_write_group;
+    @(posedge clk_i) disable iff (!rst_ni) write_valid_i |-> int'(write_group_i) < LaneBeams;
+  endproperty
+  a_write_group :
+  assert property (p_write_group);
+
   // Outputs never change while an element advances
   property p_load_apart;
     @(posedge clk_i) disable iff (!rst_ni) load_i |-> advance_i == '0;
