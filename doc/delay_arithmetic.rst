@@ -410,22 +410,24 @@ square-root lane takes the virtual source instead of an element, so it
 computes ``isqrt(GX * GX + GZ * GZ)`` for the group's beam at the pass's
 depth with the same multipliers and root. The lane's transmit term is latched
 as the wave slot leaves the root, one cycle before the group's first element
-arrives there, and is held for the whole group. A diverging wave takes the root less ``V``. The other kinds take
-``A_b + ((m * CD + 2**18) >>> 19)`` from a per-beam accumulator of ``m * CD``
-that steps by ``16 * CD`` per pass. The focused kind uses the same path with
-``A_b = 0`` and ``CD = 2**30``, which gives ``2048 * m`` exactly. Before the
-first pass, one source slot computes ``V`` in the same lanes with the focal
-point replaced by zero.
+arrives there, and is held for the whole group. A diverging wave takes the
+root less ``V``. The other kinds take ``A_b + ((m * CD + 2**18) >>> 19)``
+from a per-beam accumulator of ``m * CD`` that steps by ``16 * CD`` per pass.
+The focused kind uses the same path with ``A_b = 0`` and ``CD = 2**30``, which
+gives ``2048 * m`` exactly. Before the first pass, one source slot computes
+``V`` in the same lanes with the focal point replaced by zero.
 
 A pass therefore keeps each lane busy for ``G (N + 1)`` of the 160 cycles of
 a segment, where ``G`` is the number of beams per lane: 129 cycles in the full
 build and 34 in the reduced build. With the pipeline latency its last result
-is written 167 and 72 cycles after its first wave slot, within the 178 cycles
-from that wave slot to the load of the first record of its segment. An
-elaboration check requires this of every configuration, and the unit test
-reports the least margin it sees. The two
-setup passes and the source slot take ``2 G (N + 1) + 1`` cycles.
-Assertions check that a wave slot never shares a cycle with an element, that
-each group's first element follows its wave slot, that the transmit term
-changes only between groups, and that a slice loads or advances from a bank
-only once the pass of that bank's segment has filled all of it.
+is written 167 and 72 cycles after its first wave slot. The first record of
+its segment is loaded 178 cycles after that wave slot, so the pass is complete
+at least 11 cycles before it in the full build and 106 cycles before it in the
+reduced build, as ``make -C dv/unit/dgen test-full`` reports. An elaboration
+check requires the pass and the latency to fit in those 178 cycles in every
+configuration. The two setup passes and the source slot take
+``2 G (N + 1) + 1`` cycles. Assertions check that a wave slot never shares a
+cycle with an element, that each group's first element follows its wave slot,
+that the transmit term changes only between groups, and that a slice loads or
+advances from a bank only once the pass of that bank's segment has filled all
+of it.
