@@ -229,7 +229,7 @@ module szb_dgen_exact #(
     end
   end
 
-  // Square-root lanes, lane l serving beams l, l + RootLanes and so on, one group after another
+  // Square-root lanes, lane l taking beams l, l + RootLanes and so on in turn
   logic [RootLanes-1:0] root_valid;
 
   for (genvar l = 0; l < RootLanes; l++) begin : g_lane
