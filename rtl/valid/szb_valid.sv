@@ -369,10 +369,13 @@ module szb_valid #(
 
   // Ring range pipeline
   logic geom_valid;
+  logic geom_accept;
+  logic stream_issue;
   logic geom_busy;
   logic oldest_fail;
   logic newest_fail;
 
+  assign stream_issue = stream_ready && geom_accept;
   assign geom_valid = read_valid_q && read_kind_q == ReadPosition &&
       aperture[MaskIndexWidth'(read_offset_q[ElemWidth-1:0])];
 
@@ -381,6 +384,7 @@ module szb_valid #(
   ) u_geom (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .accept_o     (geom_accept),
       .valid_i      (geom_valid),
       .beam_i       (read_beam_q),
       .position_i   (img_rdata_i),
@@ -435,7 +439,7 @@ module szb_valid #(
         issue_offset = OffsetWidth'(word_q);
       end
       StRxStream: begin
-        issue        = stream_ready;
+        issue        = stream_issue;
         issue_kind   = ReadPosition;
         issue_addr   = AddrWidth'(ImgPositionBase) + AddrWidth'(elem_q);
         issue_offset = OffsetWidth'(elem_q);
@@ -551,10 +555,10 @@ module szb_valid #(
           end
         end
         StRxStream: begin
-          if (stream_ready) begin
+          if (stream_issue) begin
             elem_q <= elem_q + 1'b1;
           end
-          if (stream_ready && elem_q == ElemWidth'(NumElems - 1)) begin
+          if (stream_issue && elem_q == ElemWidth'(NumElems - 1)) begin
             beam_q <= beam_q + 1'b1;
             if (32'(beam_q) + 1 >= 32'(beam_count)) begin
               state_q <= StRxDrain;

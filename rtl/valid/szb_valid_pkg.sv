@@ -12,6 +12,10 @@ package szb_valid_pkg;
   localparam int unsigned LimitWidth = 28;
   localparam int unsigned SourceWidth = 20;
 
+  // Cycles per pair and beam of the transmit terms, and per element and beam of the ring check
+  localparam int unsigned PairPhases = 7;
+  localparam int unsigned GeomPhases = 4;
+
   // Profile constants of the ring check
   typedef struct packed {
     logic [ScaleWidth-1:0] scale;

@@ -9,7 +9,7 @@ module tb_szb_valid;
   localparam szb_cfg_t Cfg = Reduced ? SzbCfgReduced : SzbCfgFull;
   localparam int unsigned AddrWidth = $clog2(Cfg.ImageWords);
   localparam int unsigned ListEntries = 4096;
-  localparam int unsigned Budget = 65536;
+  localparam int unsigned Budget = 262144;
   localparam int unsigned Watchdog = 4 * Budget;
 
   localparam string UnitName = "valid";
