@@ -114,6 +114,36 @@ module tb_szb_valid;
     $display("     %s cycles by state:%s, stream waits %0d", name, line, stream_waits);
   endtask
 
+  // One case of the manifest
+  typedef struct {
+    string name;
+    int expected;
+    int probe;
+    string image_file;
+    string list_file;
+    int burst_max;
+    int hv_max;
+    int block_log2;
+    int blocks;
+    int duty_max;
+    int used;
+    int group_mode;
+    int cycles;
+  } case_t;
+
+  // Load a case's bank, list and limits
+  task automatic load_case(case_t entry);
+    $readmemh(entry.image_file, image_mem);
+    $readmemh(entry.list_file, list_mem);
+    probe_id = 8'(entry.probe);
+    safe_limits.burst_max = 16'(entry.burst_max);
+    safe_limits.hv_max = 2'(entry.hv_max);
+    safe_limits.duty_block_log2 = 8'(entry.block_log2);
+    safe_limits.duty_blocks = 4'(entry.blocks);
+    safe_limits.duty_max = 24'(entry.duty_max);
+    duty_used = 24'(entry.used);
+  endtask
+
   // Run every case of the manifest
   initial begin
     string manifest;
@@ -135,6 +165,10 @@ module tb_szb_valid;
     int duty_max;
     int used;
     int group_mode;
+    case_t current;
+    case_t worst_case;
+    case_t cut_case;
+    int worst_case_cycles;
 
     rst_n = 1'b0;
     start = 1'b0;
@@ -145,6 +179,9 @@ module tb_szb_valid;
     cases = 0;
     worst_cycles = 0;
     worst_name = "none";
+    worst_case.name = "";
+    cut_case.name = "";
+    worst_case_cycles = 0;
     if (!$value$plusargs("cases=%s", manifest)) check_abort("no +cases= manifest given");
     fd = $fopen(manifest, "r");
     if (fd == 0) check_abort($sformatf("cannot open %s", manifest));
@@ -168,15 +205,9 @@ module tb_szb_valid;
         used,
         group_mode
     ) == 12) begin
-      $readmemh(image_file, image_mem);
-      $readmemh(list_file, list_mem);
-      probe_id = 8'(probe);
-      safe_limits.burst_max = 16'(burst_max);
-      safe_limits.hv_max = 2'(hv_max);
-      safe_limits.duty_block_log2 = 8'(block_log2);
-      safe_limits.duty_blocks = 4'(blocks);
-      safe_limits.duty_max = 24'(duty_max);
-      duty_used = 24'(used);
+      current = '{name, expected, probe, image_file, list_file, burst_max, hv_max, block_log2,
+                  blocks, duty_max, used, group_mode, 0};
+      load_case(current);
       @(negedge clk);
       start = 1'b1;
       group_swap = group_mode != 0;
@@ -207,6 +238,17 @@ module tb_szb_valid;
           ) == "worst_case") begin
         report_phases(name);
       end
+      current.cycles = cycles;
+      if (name == "pass_compound_worst_case") begin
+        worst_case = current;
+        worst_case_cycles = cycles;
+        $display("     worst-case bank and list: %0d cycles, budget %0d", cycles, Budget);
+        check(cycles <= Budget, $sformatf("worst case %0d cycles over the budget of %0d", cycles,
+                                          Budget));
+      end
+      if (cut_case.name == "" && expected == int'(ValRingRange) && done) begin
+        cut_case = current;
+      end
       if (cycles > worst_cycles) begin
         worst_cycles = cycles;
         worst_name   = name;
@@ -215,6 +257,44 @@ module tb_szb_valid;
       check(!busy && !done, $sformatf("%-28s busy or done after the done pulse", name));
     end
     $fclose(fd);
+
+    // Reset in the middle of a ring check, then start the worst case in the first cycle after
+    // the reset
+    if (worst_case.name == "" || cut_case.name == "") begin
+      check_fail("no worst case or ring range case in the manifest for the reset test");
+    end else begin
+      load_case(cut_case);
+      @(negedge clk);
+      start = 1'b1;
+      group_swap = cut_case.group_mode != 0;
+      @(negedge clk);
+      start = 1'b0;
+      group_swap = 1'b0;
+      repeat (cut_case.cycles * 3 / 4) @(negedge clk);
+      check(busy, "reset test: validation ended before the reset");
+      rst_n = 1'b0;
+      load_case(worst_case);
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      start = 1'b1;
+      group_swap = worst_case.group_mode != 0;
+      @(negedge clk);
+      start = 1'b0;
+      group_swap = 1'b0;
+      cycles = 1;
+      while (!done && cycles < Watchdog) begin
+        @(negedge clk);
+        cycles++;
+      end
+      cases++;
+      if (!done || int'(code) != worst_case.expected || cycles > Budget) begin
+        check_fail($sformatf("reset test: %s after a reset in %s, code %0d expected %0d, %0d cycles",
+                             worst_case.name, cut_case.name, code, worst_case.expected, cycles));
+      end else begin
+        $display("ok   reset in %s, then %s: code %0d, %0d cycles (%0d without the reset)",
+                 cut_case.name, worst_case.name, code, cycles, worst_case_cycles);
+      end
+    end
 
     build = Reduced ? "reduced" : "full";
     $display("%s build: %0d cases, %0d errors, worst case %0d cycles (%s), budget %0d", build,
