@@ -138,12 +138,13 @@ module szb_valid #(
   logic                                                list_format_bad;
   logic [Cfg.NumTxProfiles-1:0]                        used_tx;
   logic [Cfg.NumRxProfiles-1:0]                        used_rx;
-  logic [Cfg.NumRxProfiles-1:0][                  2:0] list_beams;
-  logic [Cfg.NumRxProfiles-1:0][                 19:0] list_pri;
   logic [Cfg.NumTxProfiles-1:0][                 19:0] list_tx_pri;
   logic                                                list_group_bad;
-  logic [Cfg.NumRxProfiles-1:0]                        list_grouped;
-  logic [Cfg.NumRxProfiles-1:0][Cfg.NumTxProfiles-1:0] list_pairs;
+  logic                                                row_re;
+  logic [                  2:0]                        row_beams;
+  logic [                 19:0]                        row_pri;
+  logic                                                row_grouped;
+  logic [Cfg.NumTxProfiles-1:0]                        row_pairs;
 
   szb_valid_list #(
       .Cfg(Cfg)
@@ -162,13 +163,18 @@ module szb_valid #(
       .format_bad_o(list_format_bad),
       .used_tx_o   (used_tx),
       .used_rx_o   (used_rx),
-      .beams_o     (list_beams),
-      .pri_o       (list_pri),
       .tx_pri_o    (list_tx_pri),
       .group_bad_o (list_group_bad),
-      .grouped_o   (list_grouped),
-      .pairs_o     (list_pairs)
+      .row_re_i     (row_re),
+      .row_index_i  (rx_index_q),
+      .row_beams_o  (row_beams),
+      .row_pri_o    (row_pri),
+      .row_grouped_o(row_grouped),
+      .row_pairs_o  (row_pairs)
   );
+
+  // Read the row of a used receive profile as it is selected
+  assign row_re = state_q == StRxSelect && used_rx[rx_index_q];
 
   // Image CRC with words 4 and 5 taken as zero
   logic        image_crc_valid;
@@ -185,6 +191,31 @@ module szb_valid #(
       .valid_i(image_crc_valid),
       .data_i (image_crc_data),
       .crc_o  (image_crc)
+  );
+
+  // Direction unit shared by the plane waves and the beams
+  logic                                               wave_table_busy;
+  logic                                               cordic_start;
+  logic signed     [            15:0]                 cordic_angle;
+  logic                                               cordic_busy;
+  logic signed     [       UnitWidth-1:0]             cordic_sin;
+  logic signed     [       UnitWidth-1:0]             cordic_cos;
+  logic                                               rx_cordic_start;
+  logic signed     [            15:0]                 rx_cordic_angle;
+  logic                                               tx_cordic_start;
+  logic signed     [            15:0]                 tx_cordic_angle;
+
+  assign cordic_start = rx_cordic_start || tx_cordic_start;
+  assign cordic_angle = rx_cordic_start ? rx_cordic_angle : tx_cordic_angle;
+
+  szb_valid_cordic u_cordic (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(cordic_start),
+      .angle_i(cordic_angle),
+      .busy_o (cordic_busy),
+      .sin_o  (cordic_sin),
+      .cos_o  (cordic_cos)
   );
 
   // Receive profile setup and checks
@@ -208,9 +239,10 @@ module szb_valid #(
   logic signed     [Cfg.NumBeams-1:0][LimitWidth-1:0] wave_oldest;
   logic signed     [Cfg.NumBeams-1:0][LimitWidth-1:0] wave_newest;
 
-  assign launch = state_q == StRxLaunch && !read_valid_q;
-  assign beam_count = list_beams[rx_index_q];
-  assign pri_min = list_pri[rx_index_q];
+  // The last plane wave of the transmit walk may still hold the direction unit
+  assign launch = state_q == StRxLaunch && !read_valid_q && !wave_table_busy;
+  assign beam_count = row_beams;
+  assign pri_min = row_pri;
 
   szb_valid_rx #(
       .Cfg(Cfg)
@@ -225,9 +257,14 @@ module szb_valid #(
       .beam_count_i (beam_count),
       .pri_min_i    (pri_min),
       .elem_ok_i    (elem_ok_q),
-      .grouped_i    (list_grouped[rx_index_q]),
+      .grouped_i    (row_grouped),
       .wave_oldest_i(wave_oldest),
       .wave_newest_i(wave_newest),
+      .cordic_start_o(rx_cordic_start),
+      .cordic_angle_o(rx_cordic_angle),
+      .cordic_busy_i (cordic_busy),
+      .cordic_sin_i  (cordic_sin),
+      .cordic_cos_i  (cordic_cos),
       .busy_o       (rx_busy),
       .aperture_o   (aperture),
       .profile_o    (geom_profile),
@@ -272,7 +309,6 @@ module szb_valid #(
   );
 
   // Transmit wave checks and the transmit terms of each pair that names the receive profile
-  logic wave_table_busy;
   logic pair_start;
   logic pair_busy;
   logic [2:0] pair_beams_done;
@@ -292,9 +328,14 @@ module szb_valid #(
       .word_index_i  (read_offset_q[6:0]),
       .word_profile_i(read_tx_q),
       .word_i        (img_rdata_i),
+      .cordic_start_o(tx_cordic_start),
+      .cordic_angle_o(tx_cordic_angle),
+      .cordic_busy_i (cordic_busy),
+      .cordic_sin_i  (cordic_sin),
+      .cordic_cos_i  (cordic_cos),
       .pair_start_i  (pair_start),
       .beam_count_i  (beam_count),
-      .pairs_i       (list_pairs[rx_index_q]),
+      .pairs_i       (row_pairs),
       .scale_i       (geom_profile.scale),
       .speed_i       (rx_speed),
       .depth_start_i (rx_start),
@@ -543,7 +584,7 @@ module szb_valid #(
           end
         end
         StRxLaunch: begin
-          if (!read_valid_q) begin
+          if (launch) begin
             state_q <= StRxCompute;
           end
         end
@@ -680,6 +721,8 @@ module szb_valid #(
   else $error("szb_valid: done with work in flight");
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_q |-> !$isunknown(img_rdata_i))
   else $error("szb_valid: unknown image word");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_cordic_start && tx_cordic_start))
+  else $error("szb_valid: beam and plane wave start the direction unit together");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pass_list_req && duty_list_req))
   else $error("szb_valid: list pass and duty walk read together");
   /* verilator lint_on SYNCASYNCNET */

@@ -17,12 +17,14 @@ module szb_valid_list #(
     output logic                                                format_bad_o,
     output logic [Cfg.NumTxProfiles-1:0]                        used_tx_o,
     output logic [Cfg.NumRxProfiles-1:0]                        used_rx_o,
-    output logic [Cfg.NumRxProfiles-1:0][                  2:0] beams_o,
-    output logic [Cfg.NumRxProfiles-1:0][                 19:0] pri_o,
     output logic [Cfg.NumTxProfiles-1:0][                 19:0] tx_pri_o,
     output logic                                                group_bad_o,
-    output logic [Cfg.NumRxProfiles-1:0]                        grouped_o,
-    output logic [Cfg.NumRxProfiles-1:0][Cfg.NumTxProfiles-1:0] pairs_o
+    input  logic                                                row_re_i,
+    input  logic [$clog2(Cfg.NumRxProfiles)-1:0]                row_index_i,
+    output logic [                  2:0]                        row_beams_o,
+    output logic [                 19:0]                        row_pri_o,
+    output logic                                                row_grouped_o,
+    output logic [Cfg.NumTxProfiles-1:0]                        row_pairs_o
 );
 
   localparam int unsigned MaxEntries = 4096;
@@ -45,9 +47,6 @@ module szb_valid_list #(
   logic   [63:0] entry_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          pending_q;
-  logic   [19:0] current_pri_q;
-  logic   [ 2:0] current_beams_q;
-  logic          current_used_q;
   logic   [19:0] current_tx_pri_q;
   logic          current_tx_used_q;
   logic   [ 7:0] tx_count_q;
@@ -125,9 +124,6 @@ module szb_valid_list #(
       index_q           <= '0;
       entry_q           <= '0;
       pending_q         <= 1'b0;
-      current_pri_q     <= '0;
-      current_beams_q   <= '0;
-      current_used_q    <= 1'b0;
       current_tx_pri_q  <= '0;
       current_tx_used_q <= 1'b0;
       tx_count_q        <= '0;
@@ -165,9 +161,6 @@ module szb_valid_list #(
           state_q <= StSecond;
         end
         StSecond: begin
-          current_pri_q     <= pri_o[entry_rx_index];
-          current_beams_q   <= beams_o[entry_rx_index];
-          current_used_q    <= used_rx_o[entry_rx_index];
           current_tx_pri_q  <= tx_pri_o[entry_tx_index];
           current_tx_used_q <= used_tx_o[entry_tx_index];
           pending_q         <= 1'b1;
@@ -200,28 +193,73 @@ module szb_valid_list #(
     end
   end
 
-  // Profile usage, largest beam count and smallest PRI
+  // Receive profile table: pairs, smallest PRI, largest beam count and grouping. The row of an
+  // entry is read when the entry arrives and written back in the entry's last cycle. A row that
+  // no entry of this pass named yet counts as empty, so the table needs no clearing.
+  typedef struct packed {
+    logic [Cfg.NumTxProfiles-1:0] pairs;
+    logic [19:0]                  pri;
+    logic [2:0]                   beams;
+    logic                         grouped;
+  } row_t;
+
+  row_t row_read, row_current, row_next;
+  logic row_re;
+  logic row_we;
+  logic [RxWidth-1:0] row_raddr;
+  logic row_used;
+
+  assign row_re    = state_q == StFirst || row_re_i;
+  assign row_raddr = (state_q == StFirst) ? list_rdata_i[8+:RxWidth] : row_index_i;
+  assign row_we    = pending_q && entry_rx_in;
+
+  szb_ram_1r1w #(
+      .Depth(Cfg.NumRxProfiles),
+      .Width($bits(row_t))
+  ) u_rows (
+      .clk_i  (clk_i),
+      .we_i   (row_we),
+      .waddr_i(entry_rx_index),
+      .wdata_i(row_next),
+      .re_i   (row_re),
+      .raddr_i(row_raddr),
+      .rdata_o(row_read)
+  );
+
+  assign row_used    = used_rx_o[entry_rx_index];
+  assign row_current = row_used ? row_read : '0;
+
+  always_comb begin
+    row_next = row_current;
+    if (entry_tx_in) begin
+      row_next.pairs[entry_tx_index] = 1'b1;
+    end
+    if (entry.cpos != szb_pkg::PosSingle) begin
+      row_next.grouped = 1'b1;
+    end
+    if (!row_used || entry_pri < row_current.pri) begin
+      row_next.pri = entry_pri;
+    end
+    if (!row_used || entry_beams_clipped > row_current.beams) begin
+      row_next.beams = entry_beams_clipped;
+    end
+  end
+
+  assign row_beams_o   = row_read.beams;
+  assign row_pri_o     = row_read.pri;
+  assign row_grouped_o = row_read.grouped;
+  assign row_pairs_o   = row_read.pairs;
+
+  // Profile usage and the smallest PRI of each transmit profile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_tx_o <= '0;
       used_rx_o <= '0;
-      beams_o   <= '0;
-      pri_o     <= '0;
       tx_pri_o  <= '0;
-      grouped_o <= '0;
-      pairs_o   <= '0;
     end else if (start_i && state_q == StIdle) begin
       used_tx_o <= '0;
       used_rx_o <= '0;
-      grouped_o <= '0;
-      pairs_o   <= '0;
     end else if (pending_q) begin
-      if (entry_tx_in && entry_rx_in) begin
-        pairs_o[entry_rx_index][entry_tx_index] <= 1'b1;
-      end
-      if (entry_rx_in && entry.cpos != szb_pkg::PosSingle) begin
-        grouped_o[entry_rx_index] <= 1'b1;
-      end
       if (entry_tx_in) begin
         used_tx_o[entry_tx_index] <= 1'b1;
         if (!current_tx_used_q || entry_pri < current_tx_pri_q) begin
@@ -230,12 +268,6 @@ module szb_valid_list #(
       end
       if (entry_rx_in) begin
         used_rx_o[entry_rx_index] <= 1'b1;
-        if (!current_used_q || entry_pri < current_pri_q) begin
-          pri_o[entry_rx_index] <= entry_pri;
-        end
-        if (!current_used_q || entry_beams_clipped > current_beams_q) begin
-          beams_o[entry_rx_index] <= entry_beams_clipped;
-        end
       end
     end
   end
@@ -253,6 +285,10 @@ module szb_valid_list #(
       list_rdata_i
   ))
   else $error("szb_valid_list: unknown entry");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_re_i |-> state_q == StIdle)
+  else $error("szb_valid_list: profile table read during the pass");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) row_we |-> !row_re)
+  else $error("szb_valid_list: profile table read and written together");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pending_q |-> state_q inside {StRequest, StLast})
   else $error("szb_valid_list: update outside the request cycle");

@@ -14,11 +14,15 @@ module szb_valid_pair #(
     input logic start_i,
     input logic [2:0] beam_count_i,
     input logic [Cfg.NumTxProfiles-1:0] pairs_i,
-    input logic [Cfg.NumTxProfiles-1:0][1:0] kind_i,
-    input logic signed [Cfg.NumTxProfiles-1:0][UnitWidth-1:0] a_i,
-    input logic signed [Cfg.NumTxProfiles-1:0][UnitWidth-1:0] b_i,
-    input logic [Cfg.NumTxProfiles-1:0][MagWidth-1:0] mag_i,
-    input logic signed [Cfg.NumTxProfiles-1:0][LimitWidth-1:0] offset_i,
+    input logic wave_we_i,
+    input logic [TxWidth-1:0] wave_waddr_i,
+    input szb_valid_pkg::szb_valid_wave_t wave_wdata_i,
+    input logic source_valid_i,
+    input logic [2*MagWidth-1:0] source_square_i,
+    input logic [TxWidth-1:0] source_profile_i,
+    output logic source_valid_o,
+    output logic [MagWidth-1:0] source_root_o,
+    output logic [TxWidth-1:0] source_profile_o,
     input logic [szb_valid_pkg::ScaleWidth-1:0] scale_i,
     input logic [15:0] speed_i,
     input logic [15:0] depth_start_i,
@@ -114,6 +118,25 @@ module szb_valid_pair #(
     end
   end
 
+  // Wave table, read one cycle before the stage 1 load
+  szb_valid_pkg::szb_valid_wave_t wave;
+  logic wave_re;
+
+  assign wave_re = phase_q == PhaseBits'(PairPhases - 2);
+
+  szb_ram_1r1w #(
+      .Depth(Cfg.NumTxProfiles),
+      .Width($bits(szb_valid_pkg::szb_valid_wave_t))
+  ) u_wave_table (
+      .clk_i  (clk_i),
+      .we_i   (wave_we_i),
+      .waddr_i(wave_waddr_i),
+      .wdata_i(wave_wdata_i),
+      .re_i   (wave_re),
+      .raddr_i(walk_tx_q),
+      .rdata_o(wave)
+  );
+
   // Depths of the line's first and last samples
   logic [16:0] depth_end;
   logic [LineDepthWidth-1:0] depth_first, depth_final;
@@ -132,7 +155,7 @@ module szb_valid_pair #(
   logic signed [21:0] source_gap_1_q;
   logic diverging;
 
-  assign diverging = kind_i[walk_tx_q] == WaveDiverging;
+  assign diverging = wave.kind == WaveDiverging;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,8 +167,8 @@ module szb_valid_pair #(
       t1_q.used        <= walking_q && pairs_i[walk_tx_q];
       t1_q.last        <= walk_last;
       t1_q.beam        <= walk_beam_q;
-      t1_q.kind        <= kind_i[walk_tx_q];
-      t1_q.offset      <= offset_i[walk_tx_q];
+      t1_q.kind        <= wave.kind;
+      t1_q.offset      <= wave.offset;
       t1_q.first       <= depth_first;
       t1_q.final_depth <= depth_final;
     end
@@ -154,14 +177,14 @@ module szb_valid_pair #(
   // Datapath registers follow the token and need no reset
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      dx_1_q <= 17'(beams_i[walk_beam_q].origin_x) - (diverging ? 17'(a_i[walk_tx_q]) : 17'sd0);
-      dz_1_q <= 17'(beams_i[walk_beam_q].origin_z) - (diverging ? 17'(b_i[walk_tx_q]) : 17'sd0);
-      source_gap_1_q <= 22'(beams_i[walk_beam_q].origin_z) - 22'(b_i[walk_tx_q]);
-      mag_1_q <= diverging ? mag_i[walk_tx_q] : '0;
+      dx_1_q <= 17'(beams_i[walk_beam_q].origin_x) - (diverging ? 17'(wave.a) : 17'sd0);
+      dz_1_q <= 17'(beams_i[walk_beam_q].origin_z) - (diverging ? 17'(wave.b) : 17'sd0);
+      source_gap_1_q <= 22'(beams_i[walk_beam_q].origin_z) - 22'(wave.b);
+      mag_1_q <= diverging ? wave.mag : '0;
       sin_1_q <= beams_i[walk_beam_q].sin;
       cos_1_q <= beams_i[walk_beam_q].cos;
-      wave_sin_1_q <= a_i[walk_tx_q];
-      wave_cos_1_q <= b_i[walk_tx_q];
+      wave_sin_1_q <= wave.a;
+      wave_cos_1_q <= wave.b;
     end
   end
 
@@ -553,37 +576,43 @@ module szb_valid_pair #(
     end
   end
 
-  // One square root takes the first distance in phase 0 and the last in phase 1
+  // One square root takes the first distance in phase 0 and the last in phase 1. Between
+  // walks it also takes the source distances of the wave table.
   logic root_issue;
   logic root_busy;
+  logic root_out;
   logic root_valid;
   logic [RootWidth-1:0] root;
+  logic [TagWidth:0] root_tag_in, root_tag_out;
   logic [TagWidth-1:0] root_tag;
+  logic root_source;
 
   assign root_issue = t7_q.valid && phase_q < PhaseBits'(2);
+  assign root_tag_in = root_issue ? {1'b0, newest_7_q, oldest_7_q, t7_q.beam, t7_q.used,
+                                     t7_q.last, t7_q.kind == WaveDiverging, phase_q[0]} :
+      {1'b1, TagWidth'(source_profile_i)};
 
   szb_sqrt #(
       .RootWidth(RootWidth),
-      .TagWidth (TagWidth)
+      .TagWidth (TagWidth + 1)
   ) u_sqrt (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .valid_i(root_issue),
-      .radicand_i(phase_q[0] ? radicand_final_7_q : radicand_first_7_q),
-      .tag_i({
-        newest_7_q,
-        oldest_7_q,
-        t7_q.beam,
-        t7_q.used,
-        t7_q.last,
-        t7_q.kind == WaveDiverging,
-        phase_q[0]
-      }),
+      .valid_i(root_issue || source_valid_i),
+      .radicand_i(!root_issue ? (2 * RootWidth)'(source_square_i) :
+                  phase_q[0] ? radicand_final_7_q : radicand_first_7_q),
+      .tag_i(root_tag_in),
       .busy_o(root_busy),
-      .valid_o(root_valid),
+      .valid_o(root_out),
       .root_o(root),
-      .tag_o(root_tag)
+      .tag_o(root_tag_out)
   );
+
+  assign {root_source, root_tag} = root_tag_out;
+  assign root_valid = root_out && !root_source;
+  assign source_valid_o = root_out && root_source;
+  assign source_root_o = MagWidth'(root);
+  assign source_profile_o = TxWidth'(root_tag);
 
   // Stage after the root of the last distance: the pair's terms
   logic signed [LimitWidth-1:0] tag_newest, tag_oldest;
@@ -678,6 +707,12 @@ module szb_valid_pair #(
   else $error("szb_valid_pair: square root shared out of phase");
   assert property (@(posedge clk_i) disable iff (!rst_ni) t1_q.valid |-> 32'(t1_q.beam) < Cfg.NumBeams)
   else $error("szb_valid_pair: beam out of range");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(root_issue && source_valid_i))
+  else $error("szb_valid_pair: source distance during a walk");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !wave_we_i)
+  else $error("szb_valid_pair: wave table written at the start of a walk");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) source_valid_o |-> root < (1 << MagWidth))
+  else $error("szb_valid_pair: source distance out of range");
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q < PhaseBits'(PairPhases))
   else $error("szb_valid_pair: phase out of range");
   /* verilator lint_on SYNCASYNCNET */

@@ -34,6 +34,16 @@ package szb_valid_pkg;
     logic signed [LimitWidth-1:0] newest_base;
   } szb_valid_beam_t;
 
+  // Wave table row of a transmit profile: direction of a plane wave or position of a virtual
+  // source, source distance and time offset
+  typedef struct packed {
+    logic [1:0]                    kind;
+    logic signed [UnitWidth-1:0]   a;
+    logic signed [UnitWidth-1:0]   b;
+    logic [SourceWidth-1:0]        mag;
+    logic signed [LimitWidth-1:0]  offset;
+  } szb_valid_wave_t;
+
   // Range of a 32-bit offset word
   localparam logic signed [31:0] OffsetMax = 32'sd33554431;
   localparam logic signed [31:0] OffsetMin = -32'sd33554432;

@@ -17,6 +17,11 @@ module szb_valid_rx #(
     input logic grouped_i,
     input logic signed [Cfg.NumBeams-1:0][szb_valid_pkg::LimitWidth-1:0] wave_oldest_i,
     input logic signed [Cfg.NumBeams-1:0][szb_valid_pkg::LimitWidth-1:0] wave_newest_i,
+    output logic cordic_start_o,
+    output logic signed [15:0] cordic_angle_o,
+    input logic cordic_busy_i,
+    input logic signed [szb_valid_pkg::UnitWidth-1:0] cordic_sin_i,
+    input logic signed [szb_valid_pkg::UnitWidth-1:0] cordic_cos_i,
     output logic busy_o,
     output logic [MaskBits-1:0] aperture_o,
     output szb_valid_pkg::szb_valid_prof_t profile_o,
@@ -114,9 +119,15 @@ module szb_valid_rx #(
     end
   end
 
-  // Scale and steering direction
+  // Scale and steering direction, one beam after the other on the shared direction unit
+  localparam int unsigned BeamWidth = (Cfg.NumBeams > 1) ? $clog2(Cfg.NumBeams) : 1;
   logic                                   recip_busy;
-  logic [Cfg.NumBeams-1:0]                cordic_busy;
+  logic                                   cordic_active_q;
+  logic                                   cordic_busy_q;
+  logic [BeamWidth-1:0]                   cordic_beam_q;
+  logic                                   cordic_done;
+  logic                                   cordic_last;
+  logic [BeamWidth-1:0]                   cordic_next;
   logic [Cfg.NumBeams-1:0][UnitWidth-1:0] beam_sin;
   logic [Cfg.NumBeams-1:0][UnitWidth-1:0] beam_cos;
 
@@ -129,19 +140,35 @@ module szb_valid_rx #(
       .scale_o(profile_o.scale)
   );
 
-  for (genvar b = 0; b < Cfg.NumBeams; b++) begin : g_cordic
-    szb_valid_cordic u_cordic (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .start_i(launch_i),
-        .angle_i(angle_q[b]),
-        .busy_o (cordic_busy[b]),
-        .sin_o  (beam_sin[b]),
-        .cos_o  (beam_cos[b])
-    );
+  assign cordic_done = cordic_active_q && cordic_busy_q && !cordic_busy_i;
+  assign cordic_last = cordic_beam_q == BeamWidth'(Cfg.NumBeams - 1);
+  assign cordic_next = launch_i ? '0 : cordic_beam_q + 1'b1;
+  assign cordic_start_o = launch_i || (cordic_done && !cordic_last);
+  assign cordic_angle_o = angle_q[cordic_next];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cordic_active_q <= 1'b0;
+      cordic_busy_q   <= 1'b0;
+      cordic_beam_q   <= '0;
+      beam_sin        <= '0;
+      beam_cos        <= '0;
+    end else begin
+      cordic_busy_q <= cordic_busy_i;
+      if (cordic_start_o) begin
+        cordic_active_q <= 1'b1;
+        cordic_beam_q   <= cordic_next;
+      end else if (cordic_done) begin
+        cordic_active_q <= 1'b0;
+      end
+      if (cordic_done) begin
+        beam_sin[cordic_beam_q] <= cordic_sin_i;
+        beam_cos[cordic_beam_q] <= cordic_cos_i;
+      end
+    end
   end
 
-  assign busy_o = recip_busy || (|cordic_busy);
+  assign busy_o = recip_busy || cordic_active_q;
 
   // Ring check constants
   logic [15:0] start_sat;
@@ -255,6 +282,8 @@ module szb_valid_rx #(
 `ifndef SYNTHESIS
   // Lint counts the disable condition as a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_start_o |-> !cordic_busy_i)
+  else $error("szb_valid_rx: beam direction while the direction unit is busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) launch_i |-> !busy_o)
   else $error("szb_valid_rx: launch while busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) launch_i |-> !word_valid_i)

@@ -4,23 +4,31 @@ module szb_valid_txwave #(
     parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull,
     localparam int unsigned TxWidth = $clog2(Cfg.NumTxProfiles),
     localparam int unsigned UnitWidth = szb_valid_pkg::UnitWidth,
-    localparam int unsigned LimitWidth = szb_valid_pkg::LimitWidth,
     localparam int unsigned MagWidth = szb_valid_pkg::SourceWidth
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                clear_i,
-    input  logic                                                word_valid_i,
-    input  logic        [                  6:0]                 word_index_i,
-    input  logic        [          TxWidth-1:0]                 word_profile_i,
-    input  logic        [                 31:0]                 word_i,
-    output logic                                                busy_o,
-    output logic                                                wave_bad_o,
-    output logic        [Cfg.NumTxProfiles-1:0][           1:0] kind_o,
-    output logic signed [Cfg.NumTxProfiles-1:0][ UnitWidth-1:0] a_o,
-    output logic signed [Cfg.NumTxProfiles-1:0][ UnitWidth-1:0] b_o,
-    output logic        [Cfg.NumTxProfiles-1:0][  MagWidth-1:0] mag_o,
-    output logic signed [Cfg.NumTxProfiles-1:0][LimitWidth-1:0] offset_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 clear_i,
+    input  logic                                 word_valid_i,
+    input  logic                 [          6:0] word_index_i,
+    input  logic                 [  TxWidth-1:0] word_profile_i,
+    input  logic                 [         31:0] word_i,
+    output logic                                 busy_o,
+    output logic                                 wave_bad_o,
+    output logic                                 cordic_start_o,
+    output logic signed          [         15:0] cordic_angle_o,
+    input  logic                                 cordic_busy_i,
+    input  logic signed          [UnitWidth-1:0] cordic_sin_i,
+    input  logic signed          [UnitWidth-1:0] cordic_cos_i,
+    output logic                                 source_valid_o,
+    output logic                 [2*MagWidth-1:0] source_square_o,
+    output logic                 [  TxWidth-1:0] source_profile_o,
+    input  logic                                 source_valid_i,
+    input  logic                 [ MagWidth-1:0] source_root_i,
+    input  logic                 [  TxWidth-1:0] source_profile_i,
+    output logic                                 wave_we_o,
+    output logic                 [  TxWidth-1:0] wave_waddr_o,
+    output szb_valid_pkg::szb_valid_wave_t       wave_wdata_o
 );
 
   import szb_pkg::*;
@@ -69,105 +77,94 @@ module szb_valid_txwave #(
     end
   end
 
-  // Plane-wave direction
-  logic cordic_start;
-  logic cordic_busy, cordic_busy_q;
-  logic [TxWidth-1:0] cordic_profile_q;
-  logic signed [UnitWidth-1:0] wave_sin, wave_cos;
-
-  assign cordic_start = offset_word && kind_q == WavePlane;
-
-  szb_valid_cordic u_cordic (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .start_i(cordic_start),
-      .angle_i(angle_q),
-      .busy_o (cordic_busy),
-      .sin_o  (wave_sin),
-      .cos_o  (wave_cos)
-  );
-
-  // Source distance from the origin with 4 fraction bits
+  // Row of the profile, written at its offset word and again with its direction or distance
+  szb_valid_pkg::szb_valid_wave_t row_q;
+  logic [TxWidth-1:0] row_profile_q;
+  logic cordic_wait_q;
+  logic cordic_busy_q;
+  logic cordic_done;
   logic square_valid_q;
-  logic [TxWidth-1:0] square_profile_q;
   logic [31:0] square_x_q, square_z_q;
-  logic root_busy;
-  logic root_valid;
-  logic [MagWidth-1:0] root;
-  logic [TxWidth-1:0] root_profile;
+  logic source_wait_q;
+
+  assign cordic_start_o = offset_word && kind_q == WavePlane;
+  assign cordic_angle_o = angle_q;
+  assign cordic_done = cordic_wait_q && cordic_busy_q && !cordic_busy_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      square_valid_q   <= 1'b0;
-      square_profile_q <= '0;
-      square_x_q       <= '0;
-      square_z_q       <= '0;
-      cordic_busy_q    <= 1'b0;
-      cordic_profile_q <= '0;
+      row_q          <= '0;
+      row_profile_q  <= '0;
+      cordic_wait_q  <= 1'b0;
+      cordic_busy_q  <= 1'b0;
+      square_valid_q <= 1'b0;
+      square_x_q     <= '0;
+      square_z_q     <= '0;
+      source_wait_q  <= 1'b0;
     end else begin
+      cordic_busy_q  <= cordic_busy_i;
       square_valid_q <= offset_word && kind_q == WaveDiverging;
-      cordic_busy_q  <= cordic_busy;
-      if (offset_word) begin
-        square_profile_q <= word_profile_i;
-        square_x_q       <= 32'(source_x_q * source_x_q);
-        square_z_q       <= 32'(source_z_q * source_z_q);
-      end
-      if (cordic_start) begin
-        cordic_profile_q <= word_profile_i;
-      end
-    end
-  end
-
-  szb_sqrt #(
-      .RootWidth(MagWidth),
-      .TagWidth (TxWidth)
-  ) u_sqrt (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (square_valid_q),
-      .busy_o    (root_busy),
-      .radicand_i((2 * MagWidth)'({square_x_q + square_z_q, (2 * SourceFrac)'(0)})),
-      .tag_i     (square_profile_q),
-      .valid_o   (root_valid),
-      .root_o    (root),
-      .tag_o     (root_profile)
-  );
-
-  // Wave table of the used profiles
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kind_o   <= '0;
-      a_o      <= '0;
-      b_o      <= '0;
-      mag_o    <= '0;
-      offset_o <= '0;
-    end else begin
       if (offset_word) begin
         // Kind 3 fails on its own and adds no transmit term
-        kind_o[word_profile_i]   <= (kind_q == 2'd3) ? 2'(WaveFocused) : kind_q;
-        offset_o[word_profile_i] <= szb_valid_pkg::offset_clamped(word_i);
-        a_o[word_profile_i]      <= UnitWidth'(source_x_q);
-        b_o[word_profile_i]      <= UnitWidth'(source_z_q);
+        row_q.kind    <= (kind_q == 2'd3) ? 2'(WaveFocused) : kind_q;
+        row_q.offset  <= szb_valid_pkg::offset_clamped(word_i);
+        row_q.a       <= UnitWidth'(source_x_q);
+        row_q.b       <= UnitWidth'(source_z_q);
+        row_q.mag     <= '0;
+        row_profile_q <= word_profile_i;
+        square_x_q    <= 32'(source_x_q * source_x_q);
+        square_z_q    <= 32'(source_z_q * source_z_q);
       end
-      if (cordic_busy_q && !cordic_busy) begin
-        a_o[cordic_profile_q] <= wave_sin;
-        b_o[cordic_profile_q] <= wave_cos;
+      if (cordic_start_o) begin
+        cordic_wait_q <= 1'b1;
+      end else if (cordic_done) begin
+        cordic_wait_q <= 1'b0;
+        row_q.a       <= cordic_sin_i;
+        row_q.b       <= cordic_cos_i;
       end
-      if (root_valid) begin
-        mag_o[root_profile] <= root;
+      if (square_valid_q) begin
+        source_wait_q <= 1'b1;
+      end else if (source_valid_i) begin
+        source_wait_q <= 1'b0;
+        row_q.mag     <= source_root_i;
       end
     end
   end
 
-  assign busy_o = cordic_busy || cordic_busy_q || cordic_start || square_valid_q || root_busy;
+  // Source distance from the origin with 4 fraction bits
+  assign source_valid_o   = square_valid_q;
+  assign source_square_o  = (2 * MagWidth)'({square_x_q + square_z_q, (2 * SourceFrac)'(0)});
+  assign source_profile_o = row_profile_q;
+
+  // Write the row once its fields are final
+  logic row_final_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_final_q <= 1'b0;
+    end else begin
+      row_final_q <= (offset_word && kind_q != WavePlane && kind_q != WaveDiverging) ||
+          cordic_done || (source_wait_q && source_valid_i);
+    end
+  end
+
+  assign wave_we_o    = row_final_q;
+  assign wave_waddr_o = row_profile_q;
+  assign wave_wdata_o = row_q;
+
+  assign busy_o = cordic_start_o || cordic_wait_q || square_valid_q || source_wait_q || row_final_q;
 
 `ifndef SYNTHESIS
   // Lint counts the disable condition as a synchronous use of the reset
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_start |-> !cordic_busy)
-  else $error("szb_valid_txwave: plane wave before the last direction settled");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) root_valid |-> !$isunknown(root))
-  else $error("szb_valid_txwave: unknown source distance");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   offset_word |-> !(cordic_wait_q || square_valid_q || source_wait_q || row_final_q))
+  else $error("szb_valid_txwave: wave words before the last row was written");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   source_valid_i |-> source_wait_q && source_profile_i == row_profile_q)
+  else $error("szb_valid_txwave: source distance of another profile");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_start_o |-> !cordic_busy_i)
+  else $error("szb_valid_txwave: plane wave while the direction unit is busy");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -12,6 +12,11 @@ module szb_valid_wave #(
     input logic [6:0] word_index_i,
     input logic [TxWidth-1:0] word_profile_i,
     input logic [31:0] word_i,
+    output logic cordic_start_o,
+    output logic signed [15:0] cordic_angle_o,
+    input logic cordic_busy_i,
+    input logic signed [szb_valid_pkg::UnitWidth-1:0] cordic_sin_i,
+    input logic signed [szb_valid_pkg::UnitWidth-1:0] cordic_cos_i,
     input logic pair_start_i,
     input logic [2:0] beam_count_i,
     input logic [Cfg.NumTxProfiles-1:0] pairs_i,
@@ -30,57 +35,76 @@ module szb_valid_wave #(
 
   import szb_valid_pkg::*;
 
+  localparam int unsigned MagWidth = szb_valid_pkg::SourceWidth;
+
   logic wave_bad;
   logic source_bad;
-  logic [Cfg.NumTxProfiles-1:0][1:0] kind;
-  logic signed [Cfg.NumTxProfiles-1:0][UnitWidth-1:0] wave_a;
-  logic signed [Cfg.NumTxProfiles-1:0][UnitWidth-1:0] wave_b;
-  logic [Cfg.NumTxProfiles-1:0][SourceWidth-1:0] magnitude;
-  logic signed [Cfg.NumTxProfiles-1:0][LimitWidth-1:0] offset;
+  logic wave_we;
+  logic [TxWidth-1:0] wave_waddr;
+  szb_valid_wave_t wave_wdata;
+  logic square_valid;
+  logic [2*MagWidth-1:0] square;
+  logic [TxWidth-1:0] square_profile;
+  logic root_valid;
+  logic [MagWidth-1:0] root;
+  logic [TxWidth-1:0] root_profile;
 
   szb_valid_txwave #(
       .Cfg(Cfg)
   ) u_txwave (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (clear_i),
-      .word_valid_i  (word_valid_i),
-      .word_index_i  (word_index_i),
-      .word_profile_i(word_profile_i),
-      .word_i        (word_i),
-      .busy_o        (table_busy_o),
-      .wave_bad_o    (wave_bad),
-      .kind_o        (kind),
-      .a_o           (wave_a),
-      .b_o           (wave_b),
-      .mag_o         (magnitude),
-      .offset_o      (offset)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .word_valid_i    (word_valid_i),
+      .word_index_i    (word_index_i),
+      .word_profile_i  (word_profile_i),
+      .word_i          (word_i),
+      .busy_o          (table_busy_o),
+      .wave_bad_o      (wave_bad),
+      .cordic_start_o  (cordic_start_o),
+      .cordic_angle_o  (cordic_angle_o),
+      .cordic_busy_i   (cordic_busy_i),
+      .cordic_sin_i    (cordic_sin_i),
+      .cordic_cos_i    (cordic_cos_i),
+      .source_valid_o  (square_valid),
+      .source_square_o (square),
+      .source_profile_o(square_profile),
+      .source_valid_i  (root_valid),
+      .source_root_i   (root),
+      .source_profile_i(root_profile),
+      .wave_we_o       (wave_we),
+      .wave_waddr_o    (wave_waddr),
+      .wave_wdata_o    (wave_wdata)
   );
 
   szb_valid_pair #(
       .Cfg(Cfg)
   ) u_pair (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (clear_i),
-      .start_i      (pair_start_i),
-      .beam_count_i (beam_count_i),
-      .pairs_i      (pairs_i),
-      .kind_i       (kind),
-      .a_i          (wave_a),
-      .b_i          (wave_b),
-      .mag_i        (magnitude),
-      .offset_i     (offset),
-      .scale_i      (scale_i),
-      .speed_i      (speed_i),
-      .depth_start_i(depth_start_i),
-      .depth_count_i(depth_count_i),
-      .beams_i      (beams_i),
-      .busy_o       (pair_busy_o),
-      .beams_done_o (beams_done_o),
-      .oldest_o     (oldest_o),
-      .newest_o     (newest_o),
-      .source_bad_o (source_bad)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .start_i         (pair_start_i),
+      .beam_count_i    (beam_count_i),
+      .pairs_i         (pairs_i),
+      .wave_we_i       (wave_we),
+      .wave_waddr_i    (wave_waddr),
+      .wave_wdata_i    (wave_wdata),
+      .source_valid_i  (square_valid),
+      .source_square_i (square),
+      .source_profile_i(square_profile),
+      .source_valid_o  (root_valid),
+      .source_root_o   (root),
+      .source_profile_o(root_profile),
+      .scale_i         (scale_i),
+      .speed_i         (speed_i),
+      .depth_start_i   (depth_start_i),
+      .depth_count_i   (depth_count_i),
+      .beams_i         (beams_i),
+      .busy_o          (pair_busy_o),
+      .beams_done_o    (beams_done_o),
+      .oldest_o        (oldest_o),
+      .newest_o        (newest_o),
+      .source_bad_o    (source_bad)
   );
 
   assign wave_bad_o = wave_bad || source_bad;

@@ -5,7 +5,7 @@ BUILD := $(REPO)/build/valid
 PYTHON ?= python3
 VERILATOR ?= verilator
 CHECKS := $(REPO)/dv/unit/szb_unit_check.svh
-SOURCES := $(REPO)/rtl/pkg/szb_pkg.sv $(REPO)/rtl/prim/szb_fifo.sv $(REPO)/rtl/prim/szb_sqrt.sv $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/valid/valid.f))
+SOURCES := $(REPO)/rtl/pkg/szb_pkg.sv $(REPO)/rtl/prim/szb_fifo.sv $(REPO)/rtl/prim/szb_sqrt.sv $(REPO)/rtl/prim/szb_ram_1r1w.sv $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/valid/valid.f))
 # The simulations of this test run long, so the evaluation code is compiled at
 # -O1, which makes them five to nine times faster, and the initial code at -O0
 OPT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"

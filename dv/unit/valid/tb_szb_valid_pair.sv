@@ -36,8 +36,16 @@ module tb_szb_valid_pair;
   logic                                                unused_beams;
 
   // Only beam 0 carries a vector
-  assign unused_beams = ^{oldest[Cfg.NumBeams-1:1], newest[Cfg.NumBeams-1:1]};
+  assign unused_beams = ^{oldest[Cfg.NumBeams-1:1], newest[Cfg.NumBeams-1:1], source_root,
+                          source_profile};
   logic source_bad;
+
+  logic                                                wave_we;
+  logic            [ $clog2(NumTx)-1:0]                wave_waddr;
+  szb_valid_wave_t                                     wave_wdata;
+  logic                                                source_valid;
+  logic            [  SourceWidth-1:0]                 source_root;
+  logic            [ $clog2(NumTx)-1:0]                source_profile;
 
   szb_valid_pair #(
       .Cfg(Cfg)
@@ -48,11 +56,15 @@ module tb_szb_valid_pair;
       .start_i      (start),
       .beam_count_i (beam_count),
       .pairs_i      (pairs),
-      .kind_i       (kind),
-      .a_i          (table_a),
-      .b_i          (table_b),
-      .mag_i        (magnitude),
-      .offset_i     (offset),
+      .wave_we_i    (wave_we),
+      .wave_waddr_i (wave_waddr),
+      .wave_wdata_i (wave_wdata),
+      .source_valid_i(1'b0),
+      .source_square_i('0),
+      .source_profile_i('0),
+      .source_valid_o(source_valid),
+      .source_root_o(source_root),
+      .source_profile_o(source_profile),
       .scale_i      (scale),
       .speed_i      (speed),
       .depth_start_i(depth_start),
@@ -80,6 +92,9 @@ module tb_szb_valid_pair;
     int unsigned field[16];
 
     rst_n = 1'b0;
+    wave_we = 1'b0;
+    wave_waddr = '0;
+    wave_wdata = '0;
     clear = 1'b0;
     start = 1'b0;
     beam_count = 3'd1;
@@ -144,7 +159,15 @@ module tb_szb_valid_pair;
       beams[0].origin_z = 16'(field[10]);
       beams[0].sin = UnitWidth'(field[11]);
       beams[0].cos = UnitWidth'(field[12]);
+      // Load the wave table through its write port
+      for (int t = 0; t < NumTx; t++) begin
+        @(negedge clk);
+        wave_we = 1'b1;
+        wave_waddr = $clog2(NumTx)'(t);
+        wave_wdata = '{kind[t], table_a[t], table_b[t], magnitude[t], offset[t]};
+      end
       @(negedge clk);
+      wave_we = 1'b0;
       clear = 1'b1;
       start = 1'b1;
       @(negedge clk);
@@ -156,7 +179,7 @@ module tb_szb_valid_pair;
         cycles++;
       end
       vectors++;
-      if (busy || beams_done != 3'd1 || newest[0] != LimitWidth'(field[13]) ||
+      if (busy || beams_done != 3'd1 || source_valid || newest[0] != LimitWidth'(field[13]) ||
           oldest[0] != LimitWidth'(field[14]) || source_bad != field[15][0]) begin
         check_fail($sformatf(
                    "vector %0d: newest %h expected %h, oldest %h expected %h, bound %0d expected %0d",
