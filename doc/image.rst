@@ -193,7 +193,7 @@ Validation
 ~~~~~~~~~~
 
 The validator reads the inactive bank and reports the lowest code among the
-checks that fail. A full bank and list validate in at most 65,536 cycles.
+checks that fail. A full bank and list validate in at most 262,144 cycles.
 
 .. list-table::
    :header-rows: 1

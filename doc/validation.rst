@@ -3,10 +3,18 @@ Profile validation
 
 The validator checks the inactive bank before a swap. It reads the used image
 once and the firing list in four passes (formats and compound groups, the
-list's lap, and the head and tail of the duty window), keeps no RAM of its own,
-and reports the lowest code among the checks that fail. The codes and their meaning are those of the
+list's lap, and the head and tail of the duty window), and reports the lowest
+code among the checks that fail. The codes and their meaning are those of the
 Validation table in :doc:`image`. This document gives the exact evaluation of
 each check, so that you can model the result bit for bit.
+
+The validator is one sequential engine. A sequencer steps through the checks in
+a fixed order (see Order and time), and the arithmetic of the ring bounds and
+the transmit terms runs on a few shared multipliers, one square root, one
+reciprocal and one CORDIC. Its working tables are kept in RAMs, one row per
+receive profile (pairs, smallest PRI, beam count, grouping) and one row per
+transmit profile (wave kind, direction or source, source distance, time
+offset). The result does not depend on this order, only the time does.
 
 Ports and handshake
 -------------------
@@ -466,63 +474,84 @@ header and the channel mask, while it walks the list at one entry per three
 cycles (list CRC, entry format, compound groups, used profiles and pairs,
 largest beam count and smallest PRI per receive and per transmit profile). It
 then reads the element map and, for each used transmit profile, 105 words in
-the full build (enables, delays, waveform, HV level and wave). The wave words
-of a plane wave start a CORDIC of its angle, and those of a diverging wave a
-pipelined square root of its source distance, each done before the next
-profile's wave words arrive. When the transmit profiles are done the duty walk
-starts on the list port, in parallel with the receive checks.
+the full build and 46 in the reduced build (enables, delays, waveform, HV level
+and wave). The wave words of a plane wave start the CORDIC on its angle, and
+those of a diverging wave the square root of its source distance, each done
+before the next profile's wave words arrive. When the transmit profiles are
+done the duty walk starts on the list port, in parallel with the receive
+checks.
 
 For each used receive profile the validator reads words 0 to 15 and the
-aperture words and runs the reciprocal and one CORDIC per beam in parallel.
-It then walks every transmit profile for each beam below the beam count, one
-per cycle, through the 32-stage pipeline of the transmit terms with its two
-23-stage square roots. A transmit profile that no entry pairs with the receive
-profile passes as a bubble, so the walk takes the same time for any list. The
-elements stream one element and beam per cycle through the 13-stage ring
-pipeline, and the stream of a beam starts when that beam's additions are
-final. Only the first beam waits, because the walk of a beam (64 cycles in the
-full build, 16 in the reduced build) is no longer than the stream of the beam
-before it (128 and 16 cycles).
+aperture words, then runs the reciprocal and, on the same CORDIC, the
+direction of each beam in turn (26 cycles per beam). It then walks every
+transmit profile for each beam below the beam count, one per 7 cycles, through
+the pipeline of the transmit terms. A transmit profile that no entry pairs with
+the receive profile passes as a bubble, so the walk takes the same time for any
+list. The elements follow one element and beam per 4 cycles through the ring
+pipeline. The elements of a beam start when that beam's additions are final, 61
+cycles after the walk of the beam ends, and the walk of the next beam runs
+alongside them. With ``T`` transmit profiles, ``E`` elements and ``B`` beams,
+one receive profile therefore takes::
 
-The budget of 65,536 cycles for a full bank and list is the sum of these
-steps. The figures below are those of the case ``pass_compound_worst_case``
-(every transmit profile a diverging wave, every receive profile used, 4,096
-entries in groups of 16 that use every pair, the build's beam count), which
-takes as long as ``pass_worst_case`` with focused transmits.
+    61 + 7 T + 4 E + (B - 1) max(7 T, 4 E)
+
+cycles of transmit terms and element checks, which is 2,557 cycles in the full
+build (64 transmit profiles, 128 elements, 4 beams) and 349 cycles in the
+reduced build (16, 16 and 2).
+
+The budget of 262,144 cycles for a full bank and list is the sum of these
+steps, each at its largest count. The figures below are those of the case
+``pass_compound_worst_case`` (every transmit profile a diverging wave, every
+receive profile used with every element in its aperture, 4,096 entries in
+groups of 16 that use every pair, the build's beam count), which takes as long
+as ``pass_worst_case`` with focused transmits.
 
 .. list-table::
    :header-rows: 1
 
    * - step
+     - cycles each
      - full build
      - reduced build
    * - image scan (12,544 and 3,328 words), with the list pass of 3 cycles per entry alongside
+     - 1 per word, 3 per entry
      - 12,546
      - 12,296
    * - element map
+     - 1 per word
      - 32
      - 4
-   * - transmit profiles, 105 and 46 cycles each
-     - 6,720
-     - 736
-   * - receive profiles: select, head words, launch and reciprocal with the CORDICs
-     - 64 x 52 = 3,328
-     - 16 x 49 = 784
-   * - receive profiles: transmit terms of the first beam
-     - 64 x 96 = 6,144
-     - 16 x 48 = 768
-   * - receive profiles: element stream and drain
-     - 64 x 527 = 33,728
-     - 16 x 47 = 752
+   * - transmit profiles
+     - 105 and 46
+     - 64 x 105 = 6,720
+     - 16 x 46 = 736
+   * - receive profiles: select, head words, launch, reciprocal and one CORDIC per beam
+     - 128 and 73
+     - 64 x 128 = 8,192
+     - 16 x 73 = 1,168
+   * - receive profiles: transmit terms and element checks, as above
+     - 2,557 and 349
+     - 64 x 2,557 = 163,648
+     - 16 x 349 = 5,584
+   * - receive profiles: drain of the ring pipeline
+     - 38
+     - 64 x 38 = 2,432
+     - 16 x 38 = 608
    * - end of the duty walk and the result
-     - 2
-     - 10,071
+     -
+     - 1
+     - 5,015
    * - total
-     - 62,500
+     -
+     - 193,571
      - 25,411
 
 The duty walk reads the list about three times per entry after the transmit
 profiles. In the full build it ends during the receive checks, and in the
-reduced build the result waits for it. Both totals were measured by
-``make -C dv/unit/valid test``, which prints the cycles of each step for the
-two worst cases. The limit is 65,536 cycles.
+reduced build the result waits for it, so there the last row is what remains
+to the measured total. ``make -C dv/unit/valid test`` prints
+the cycles of each step for the two worst cases and the total of the
+worst-case bank and list, which it fails above 262,144 cycles. It measured
+193,387 cycles in the full build and 25,411 cycles in the reduced build. The
+step totals above are bounds, and the measured total is lower because the
+element stream and the ring pipeline overlap by a few cycles at each beam.

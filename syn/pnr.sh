@@ -28,8 +28,7 @@ summary_only=${PNR_SUMMARY_ONLY:-0}
 # off, and the top level logic with every unit cut off.
 all_units="szb_seq szb_safe szb_sum szb_txbf szb_rxin szb_cmp szb_dma szb_cfg szb_iqd_logic szb_iqd_nco \
 szb_iqd_fir szb_valid_logic szb_valid_head szb_valid_list szb_valid_rx szb_valid_tx szb_valid_duty \
-szb_valid_geom szb_valid_pair_logic szb_valid_pair_root_first szb_valid_pair_root_final \
-szb_valid_txwave_logic szb_valid_txwave_root szb_dgen_sqrt szb_dgen_exact_logic szb_dgen_wave \
+szb_valid_geom szb_valid_pair_logic szb_valid_pair_root szb_valid_txwave szb_dgen_sqrt szb_dgen_exact_logic szb_dgen_wave \
 szb_dgen_focus szb_dgen_interp szb_dgen_cordic szb_dgen_logic szb_cdly_elem szb_cdly_logic \
 szb_fdly_interp szb_fdly_slice_logic szb_fdly_logic szb_top_logic"
 units=${PNR_UNITS-$all_units}
@@ -47,13 +46,12 @@ szb_txbf szb_safe"
 # that are left out
 module_of() {
   case $1 in
-    szb_dgen_sqrt | szb_valid_pair_root_first | szb_valid_pair_root_final | szb_valid_txwave_root)
+    szb_dgen_sqrt | szb_valid_pair_root)
       echo szb_sqrt
       ;;
     szb_iqd_logic) echo szb_iqd ;;
     szb_valid_logic) echo szb_valid ;;
     szb_valid_pair_logic) echo szb_valid_pair ;;
-    szb_valid_txwave_logic) echo szb_valid_txwave ;;
     szb_dgen_exact_logic) echo szb_dgen_exact ;;
     szb_dgen_logic) echo szb_dgen ;;
     szb_cdly_logic) echo szb_cdly ;;
@@ -66,7 +64,7 @@ module_of() {
 cut_of() {
   case $1 in
     szb_cfg) echo szb_valid ;;
-    szb_dgen_exact_logic | szb_valid_pair_logic | szb_valid_txwave_logic) echo szb_sqrt ;;
+    szb_dgen_exact_logic | szb_valid_pair_logic) echo szb_sqrt ;;
     szb_iqd_logic) echo szb_iqd_nco szb_iqd_fir ;;
     szb_valid_logic)
       echo szb_valid_head szb_valid_list szb_valid_rx szb_valid_tx szb_valid_wave szb_valid_duty \
@@ -86,9 +84,7 @@ cut_of() {
 within_of() {
   case $1 in
     szb_dgen_sqrt) echo .u_dgen. ;;
-    szb_valid_pair_root_first) echo .u_pair.u_sqrt_first ;;
-    szb_valid_pair_root_final) echo .u_pair.u_sqrt_final ;;
-    szb_valid_txwave_root) echo .u_txwave.u_sqrt ;;
+    szb_valid_pair_root) echo .u_pair.u_sqrt ;;
     szb_cdly_elem) echo ".g_elem[1]." ;;
     *) echo "" ;;
   esac
