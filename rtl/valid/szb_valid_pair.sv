@@ -547,7 +547,11 @@ module szb_valid_pair #(
   end
 
   // Stage 7: distances squared
-  localparam int unsigned TagWidth = 2 * LimitWidth + BeamWidth + 4;
+  localparam int unsigned HeldWidth = 2 * LimitWidth + BeamWidth + 3;
+  // Tokens in the square root at once, its latency over the token spacing rounded up
+  localparam int unsigned HeldTokens = 4;
+  localparam int unsigned HeldIndexWidth = $clog2(HeldTokens);
+  localparam int unsigned TagWidth = (HeldIndexWidth + 1 > TxWidth) ? HeldIndexWidth + 1 : TxWidth;
   // The offset and depths are spent by stage 6
   /* verilator lint_off UNUSEDSIGNAL */
   token_t t7_q;
@@ -587,10 +591,28 @@ module szb_valid_pair #(
   logic [TagWidth-1:0] root_tag;
   logic root_source;
 
+  // The token's terms wait in a slot while its distances are in the square root
+  logic [HeldIndexWidth-1:0] held_index_q;
+  logic [HeldWidth-1:0] held_q[HeldTokens];
+
   assign root_issue = t7_q.valid && phase_q < PhaseBits'(2);
-  assign root_tag_in = root_issue ? {1'b0, newest_7_q, oldest_7_q, t7_q.beam, t7_q.used,
-                                     t7_q.last, t7_q.kind == WaveDiverging, phase_q[0]} :
+  assign root_tag_in = root_issue ? {1'b0, TagWidth'({held_index_q, phase_q[0]})} :
       {1'b1, TagWidth'(source_profile_i)};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_index_q <= '0;
+    end else if (root_issue && phase_q[0]) begin
+      held_index_q <= held_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (root_issue && !phase_q[0]) begin
+      held_q[held_index_q] <= {newest_7_q, oldest_7_q, t7_q.beam, t7_q.used, t7_q.last,
+                         t7_q.kind == WaveDiverging};
+    end
+  end
 
   szb_sqrt #(
       .RootWidth(RootWidth),
@@ -623,7 +645,10 @@ module szb_valid_pair #(
   logic [BeamWidth-1:0] term_beam_q;
   logic signed [LimitWidth-1:0] term_newest_q, term_oldest_q;
 
-  assign {tag_newest, tag_oldest, tag_beam, tag_used, tag_last, tag_diverging, tag_final} = root_tag;
+  logic [HeldIndexWidth-1:0] tag_index;
+
+  assign {tag_index, tag_final} = (HeldIndexWidth + 1)'(root_tag);
+  assign {tag_newest, tag_oldest, tag_beam, tag_used, tag_last, tag_diverging} = held_q[tag_index];
 
   always_ff @(posedge clk_i) begin
     if (root_valid && !tag_final) begin
@@ -707,6 +732,10 @@ module szb_valid_pair #(
   else $error("szb_valid_pair: square root shared out of phase");
   assert property (@(posedge clk_i) disable iff (!rst_ni) t1_q.valid |-> 32'(t1_q.beam) < Cfg.NumBeams)
   else $error("szb_valid_pair: beam out of range");
+  // A held token is overwritten only after it left the square root
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   root_issue && !phase_q[0] |-> HeldTokens * PairPhases > RootWidth + 2)
+  else $error("szb_valid_pair: too few held tokens for the square root latency");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(root_issue && source_valid_i))
   else $error("szb_valid_pair: source distance during a walk");
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !wave_we_i)
