@@ -123,48 +123,48 @@ module szb_valid #(
   );
 
   // Walk control
-  logic                                                last_word;
-  logic                                                work_done;
+  logic                               last_word;
+  logic                               work_done;
 
   // Failed checks
-  logic                                                masked_q;
-  logic                                                ring_bad_q;
+  logic                               masked_q;
+  logic                               ring_bad_q;
 
   // List pass
-  logic                                                pass_list_req;
-  logic [                 11:0]                        pass_list_index;
-  logic                                                list_busy;
-  logic [                 31:0]                        list_crc;
-  logic                                                list_format_bad;
-  logic [Cfg.NumTxProfiles-1:0]                        used_tx;
-  logic [Cfg.NumRxProfiles-1:0]                        used_rx;
-  logic [Cfg.NumTxProfiles-1:0][                 19:0] list_tx_pri;
-  logic                                                list_group_bad;
-  logic                                                row_re;
-  logic [                  2:0]                        row_beams;
-  logic [                 19:0]                        row_pri;
-  logic                                                row_grouped;
-  logic [Cfg.NumTxProfiles-1:0]                        row_pairs;
+  logic                               pass_list_req;
+  logic [                 11:0]       pass_list_index;
+  logic                               list_busy;
+  logic [                 31:0]       list_crc;
+  logic                               list_format_bad;
+  logic [Cfg.NumTxProfiles-1:0]       used_tx;
+  logic [Cfg.NumRxProfiles-1:0]       used_rx;
+  logic [Cfg.NumTxProfiles-1:0][19:0] list_tx_pri;
+  logic                               list_group_bad;
+  logic                               row_re;
+  logic [                  2:0]       row_beams;
+  logic [                 19:0]       row_pri;
+  logic                               row_grouped;
+  logic [Cfg.NumTxProfiles-1:0]       row_pairs;
 
   szb_valid_list #(
       .Cfg(Cfg)
   ) u_list (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (list_start_q),
-      .length_i    (length_q),
-      .tx_count_i  (tx_count_q),
-      .rx_count_i  (rx_count_q),
-      .list_req_o  (pass_list_req),
-      .list_index_o(pass_list_index),
-      .list_rdata_i(list_rdata_i),
-      .busy_o      (list_busy),
-      .crc_o       (list_crc),
-      .format_bad_o(list_format_bad),
-      .used_tx_o   (used_tx),
-      .used_rx_o   (used_rx),
-      .tx_pri_o    (list_tx_pri),
-      .group_bad_o (list_group_bad),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (list_start_q),
+      .length_i     (length_q),
+      .tx_count_i   (tx_count_q),
+      .rx_count_i   (rx_count_q),
+      .list_req_o   (pass_list_req),
+      .list_index_o (pass_list_index),
+      .list_rdata_i (list_rdata_i),
+      .busy_o       (list_busy),
+      .crc_o        (list_crc),
+      .format_bad_o (list_format_bad),
+      .used_tx_o    (used_tx),
+      .used_rx_o    (used_rx),
+      .tx_pri_o     (list_tx_pri),
+      .group_bad_o  (list_group_bad),
       .row_re_i     (row_re),
       .row_index_i  (rx_index_q),
       .row_beams_o  (row_beams),
@@ -194,16 +194,16 @@ module szb_valid #(
   );
 
   // Direction unit shared by the plane waves and the beams
-  logic                                               wave_table_busy;
-  logic                                               cordic_start;
-  logic signed     [            15:0]                 cordic_angle;
-  logic                                               cordic_busy;
-  logic signed     [       UnitWidth-1:0]             cordic_sin;
-  logic signed     [       UnitWidth-1:0]             cordic_cos;
-  logic                                               rx_cordic_start;
-  logic signed     [            15:0]                 rx_cordic_angle;
-  logic                                               tx_cordic_start;
-  logic signed     [            15:0]                 tx_cordic_angle;
+  logic                        wave_table_busy;
+  logic                        cordic_start;
+  logic signed [         15:0] cordic_angle;
+  logic                        cordic_busy;
+  logic signed [UnitWidth-1:0] cordic_sin;
+  logic signed [UnitWidth-1:0] cordic_cos;
+  logic                        rx_cordic_start;
+  logic signed [         15:0] rx_cordic_angle;
+  logic                        tx_cordic_start;
+  logic signed [         15:0] tx_cordic_angle;
 
   assign cordic_start = rx_cordic_start || tx_cordic_start;
   assign cordic_angle = rx_cordic_start ? rx_cordic_angle : tx_cordic_angle;
@@ -247,38 +247,38 @@ module szb_valid #(
   szb_valid_rx #(
       .Cfg(Cfg)
   ) u_rx (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (start_i && state_q == StIdle),
-      .word_valid_i (read_valid_q && read_kind_q == ReadHead),
-      .word_index_i (read_offset_q[4:0]),
-      .word_i       (img_rdata_i),
-      .launch_i     (launch),
-      .beam_count_i (beam_count),
-      .pri_min_i    (pri_min),
-      .elem_ok_i    (elem_ok_q),
-      .grouped_i    (row_grouped),
-      .wave_oldest_i(wave_oldest),
-      .wave_newest_i(wave_newest),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (start_i && state_q == StIdle),
+      .word_valid_i  (read_valid_q && read_kind_q == ReadHead),
+      .word_index_i  (read_offset_q[4:0]),
+      .word_i        (img_rdata_i),
+      .launch_i      (launch),
+      .beam_count_i  (beam_count),
+      .pri_min_i     (pri_min),
+      .elem_ok_i     (elem_ok_q),
+      .grouped_i     (row_grouped),
+      .wave_oldest_i (wave_oldest),
+      .wave_newest_i (wave_newest),
       .cordic_start_o(rx_cordic_start),
       .cordic_angle_o(rx_cordic_angle),
       .cordic_busy_i (cordic_busy),
       .cordic_sin_i  (cordic_sin),
       .cordic_cos_i  (cordic_cos),
-      .busy_o       (rx_busy),
-      .aperture_o   (aperture),
-      .profile_o    (geom_profile),
-      .beams_o      (geom_beams),
-      .format_bad_o (rx_format_bad),
-      .masked_o     (rx_masked),
-      .speed_bad_o  (speed_bad),
-      .fnumber_bad_o(fnumber_bad),
-      .pri_bad_o    (pri_bad),
-      .unsupported_o(unsupported),
-      .group_bad_o  (rx_group_bad),
-      .speed_o      (rx_speed),
-      .start_o      (rx_start),
-      .count_o      (rx_count)
+      .busy_o        (rx_busy),
+      .aperture_o    (aperture),
+      .profile_o     (geom_profile),
+      .beams_o       (geom_beams),
+      .format_bad_o  (rx_format_bad),
+      .masked_o      (rx_masked),
+      .speed_bad_o   (speed_bad),
+      .fnumber_bad_o (fnumber_bad),
+      .pri_bad_o     (pri_bad),
+      .unsupported_o (unsupported),
+      .group_bad_o   (rx_group_bad),
+      .speed_o       (rx_speed),
+      .start_o       (rx_start),
+      .count_o       (rx_count)
   );
 
   // Transmit profile checks

@@ -393,9 +393,8 @@ module szb_valid_geom #(
   logic [SquareWidth-1:0] focal_sq_11_q, across_sq_11_q, allow_sq_11_q;
   logic big_11_q, negative_11_q, oldest_11_q, skip_11_q;
 
-  function automatic logic [SquareWidth-1:0] square_sum(logic [2*HiWidth-1:0] high,
-                                                        logic [2*HiWidth-1:0] middle,
-                                                        logic [2*HiWidth-1:0] low);
+  function automatic logic [SquareWidth-1:0] square_sum(
+      logic [2*HiWidth-1:0] high, logic [2*HiWidth-1:0] middle, logic [2*HiWidth-1:0] low);
     return (SquareWidth'(high) << (2 * SplitBits)) + (SquareWidth'(middle) << (SplitBits + 1)) +
         SquareWidth'(low);
   endfunction

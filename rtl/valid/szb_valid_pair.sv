@@ -287,7 +287,7 @@ module szb_valid_pair #(
   localparam logic signed [47:0] VRound = 48'sd1 <<< 25;
   localparam logic signed [39:0] RRound = 40'sd1 <<< 12;
   token_t t3_q;
-  logic source_near_3_q;
+  logic   source_near_3_q;
   logic signed [WWidth-1:0] wx_3_q, wz_3_q, v_3_q;
   logic signed [46:0] cc_3_q, ss_3_q;
   logic signed [WWidth-1:0] fs_3_q, fc_3_q, ls_3_q, lc_3_q;
@@ -448,11 +448,10 @@ module szb_valid_pair #(
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      along_5_q       <= LimitWidth'((xs_4_q + zc_4_q + PlaneRound) >>> 20);
+      along_5_q <= LimitWidth'((xs_4_q + zc_4_q + PlaneRound) >>> 20);
       slope_first_5_q <= WWidth'(((40'(slope_5_q[0]) <<< Split) + 40'(slope_5_q[1]) + RRound) >>> 13);
       slope_final_5_q <= WWidth'(((40'(slope_5_q[2]) <<< Split) + 40'(slope_5_q[3]) + RRound) >>> 13);
-      mag_5_q         <= {magnitude(gzl_4_q), magnitude(gxl_4_q), magnitude(gzf_4_q),
-                          magnitude(gxf_4_q)};
+      mag_5_q <= {magnitude(gzl_4_q), magnitude(gxl_4_q), magnitude(gzf_4_q), magnitude(gxf_4_q)};
       const_first_5_q <= const_first_4_q;
       const_final_5_q <= const_final_4_q;
     end
@@ -470,7 +469,7 @@ module szb_valid_pair #(
   always_comb begin
     for (int m = 0; m < 2; m++) begin
       logic [GMagWidth-1:0] value;
-      value = mag_5_q[2*m+((phase_q >= PhaseBits'(3)) ? 1 : 0)];
+      value = mag_5_q[2*m+((phase_q>=PhaseBits'(3))?1 : 0)];
       unique case (phase_q)
         PhaseBits'(0), PhaseBits'(3): begin
           part_a[m] = value[GMagWidth-1:Split];
@@ -505,9 +504,8 @@ module szb_valid_pair #(
   logic signed [LimitWidth-1:0] newest_6_q, oldest_6_q;
   logic [3:0][SquareWidth-1:0] square_6_q;
 
-  function automatic logic [SquareWidth-1:0] square_sum(logic [PartWidth-1:0] high,
-                                                        logic [PartWidth-1:0] middle,
-                                                        logic [PartWidth-1:0] low);
+  function automatic logic [SquareWidth-1:0] square_sum(
+      logic [PartWidth-1:0] high, logic [PartWidth-1:0] middle, logic [PartWidth-1:0] low);
     return (SquareWidth'(high) << (2 * Split)) + (SquareWidth'(middle) << (Split + 1)) +
         SquareWidth'(low);
   endfunction
@@ -609,8 +607,9 @@ module szb_valid_pair #(
 
   always_ff @(posedge clk_i) begin
     if (root_issue && !phase_q[0]) begin
-      held_q[held_index_q] <= {newest_7_q, oldest_7_q, t7_q.beam, t7_q.used, t7_q.last,
-                         t7_q.kind == WaveDiverging};
+      held_q[held_index_q] <= {
+        newest_7_q, oldest_7_q, t7_q.beam, t7_q.used, t7_q.last, t7_q.kind == WaveDiverging
+      };
     end
   end
 
@@ -725,8 +724,9 @@ module szb_valid_pair #(
   /* verilator lint_off SYNCASYNCNET */
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o)
   else $error("szb_valid_pair: start while busy");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   root_valid && tag_final |-> $past(root_valid && !tag_final))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) root_valid && tag_final |-> $past(
+      root_valid && !tag_final
+  ))
   else $error("szb_valid_pair: last distance without the first");
   assert property (@(posedge clk_i) disable iff (!rst_ni) root_issue |-> !root_valid || phase_q != '0)
   else $error("szb_valid_pair: square root shared out of phase");

@@ -37,11 +37,11 @@ package szb_valid_pkg;
   // Wave table row of a transmit profile: direction of a plane wave or position of a virtual
   // source, source distance and time offset
   typedef struct packed {
-    logic [1:0]                    kind;
-    logic signed [UnitWidth-1:0]   a;
-    logic signed [UnitWidth-1:0]   b;
-    logic [SourceWidth-1:0]        mag;
-    logic signed [LimitWidth-1:0]  offset;
+    logic [1:0]                   kind;
+    logic signed [UnitWidth-1:0]  a;
+    logic signed [UnitWidth-1:0]  b;
+    logic [SourceWidth-1:0]       mag;
+    logic signed [LimitWidth-1:0] offset;
   } szb_valid_wave_t;
 
   // Range of a 32-bit offset word

@@ -124,10 +124,10 @@ module szb_valid_rx #(
   logic                                   recip_busy;
   logic                                   cordic_active_q;
   logic                                   cordic_busy_q;
-  logic [BeamWidth-1:0]                   cordic_beam_q;
+  logic [   BeamWidth-1:0]                cordic_beam_q;
   logic                                   cordic_done;
   logic                                   cordic_last;
-  logic [BeamWidth-1:0]                   cordic_next;
+  logic [   BeamWidth-1:0]                cordic_next;
   logic [Cfg.NumBeams-1:0][UnitWidth-1:0] beam_sin;
   logic [Cfg.NumBeams-1:0][UnitWidth-1:0] beam_cos;
 

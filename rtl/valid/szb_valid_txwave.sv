@@ -6,29 +6,29 @@ module szb_valid_txwave #(
     localparam int unsigned UnitWidth = szb_valid_pkg::UnitWidth,
     localparam int unsigned MagWidth = szb_valid_pkg::SourceWidth
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 clear_i,
-    input  logic                                 word_valid_i,
-    input  logic                 [          6:0] word_index_i,
-    input  logic                 [  TxWidth-1:0] word_profile_i,
-    input  logic                 [         31:0] word_i,
-    output logic                                 busy_o,
-    output logic                                 wave_bad_o,
-    output logic                                 cordic_start_o,
-    output logic signed          [         15:0] cordic_angle_o,
-    input  logic                                 cordic_busy_i,
-    input  logic signed          [UnitWidth-1:0] cordic_sin_i,
-    input  logic signed          [UnitWidth-1:0] cordic_cos_i,
-    output logic                                 source_valid_o,
-    output logic                 [2*MagWidth-1:0] source_square_o,
-    output logic                 [  TxWidth-1:0] source_profile_o,
-    input  logic                                 source_valid_i,
-    input  logic                 [ MagWidth-1:0] source_root_i,
-    input  logic                 [  TxWidth-1:0] source_profile_i,
-    output logic                                 wave_we_o,
-    output logic                 [  TxWidth-1:0] wave_waddr_o,
-    output szb_valid_pkg::szb_valid_wave_t       wave_wdata_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            clear_i,
+    input  logic                                            word_valid_i,
+    input  logic                           [           6:0] word_index_i,
+    input  logic                           [   TxWidth-1:0] word_profile_i,
+    input  logic                           [          31:0] word_i,
+    output logic                                            busy_o,
+    output logic                                            wave_bad_o,
+    output logic                                            cordic_start_o,
+    output logic signed                    [          15:0] cordic_angle_o,
+    input  logic                                            cordic_busy_i,
+    input  logic signed                    [ UnitWidth-1:0] cordic_sin_i,
+    input  logic signed                    [ UnitWidth-1:0] cordic_cos_i,
+    output logic                                            source_valid_o,
+    output logic                           [2*MagWidth-1:0] source_square_o,
+    output logic                           [   TxWidth-1:0] source_profile_o,
+    input  logic                                            source_valid_i,
+    input  logic                           [  MagWidth-1:0] source_root_i,
+    input  logic                           [   TxWidth-1:0] source_profile_i,
+    output logic                                            wave_we_o,
+    output logic                           [   TxWidth-1:0] wave_waddr_o,
+    output szb_valid_pkg::szb_valid_wave_t                  wave_wdata_o
 );
 
   import szb_pkg::*;
@@ -148,7 +148,7 @@ module szb_valid_txwave #(
     end
   end
 
-  assign wave_we_o    = row_final_q;
+  assign wave_we_o = row_final_q;
   assign wave_waddr_o = row_profile_q;
   assign wave_wdata_o = row_q;
 

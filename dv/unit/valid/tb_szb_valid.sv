@@ -205,8 +205,21 @@ module tb_szb_valid;
         used,
         group_mode
     ) == 12) begin
-      current = '{name, expected, probe, image_file, list_file, burst_max, hv_max, block_log2,
-                  blocks, duty_max, used, group_mode, 0};
+      current = '{
+          name,
+          expected,
+          probe,
+          image_file,
+          list_file,
+          burst_max,
+          hv_max,
+          block_log2,
+          blocks,
+          duty_max,
+          used,
+          group_mode,
+          0
+      };
       load_case(current);
       @(negedge clk);
       start = 1'b1;
@@ -243,8 +256,8 @@ module tb_szb_valid;
         worst_case = current;
         worst_case_cycles = cycles;
         $display("     worst-case bank and list: %0d cycles, budget %0d", cycles, Budget);
-        check(cycles <= Budget, $sformatf("worst case %0d cycles over the budget of %0d", cycles,
-                                          Budget));
+        check(cycles <= Budget, $sformatf(
+              "worst case %0d cycles over the budget of %0d", cycles, Budget));
       end
       if (cut_case.name == "" && expected == int'(ValRingRange) && done) begin
         cut_case = current;
@@ -288,8 +301,14 @@ module tb_szb_valid;
       end
       cases++;
       if (!done || int'(code) != worst_case.expected || cycles > Budget) begin
-        check_fail($sformatf("reset test: %s after a reset in %s, code %0d expected %0d, %0d cycles",
-                             worst_case.name, cut_case.name, code, worst_case.expected, cycles));
+        check_fail($sformatf(
+                   "reset test: %s after a reset in %s, code %0d expected %0d, %0d cycles",
+                   worst_case.name,
+                   cut_case.name,
+                   code,
+                   worst_case.expected,
+                   cycles
+                   ));
       end else begin
         $display("ok   reset in %s, then %s: code %0d, %0d cycles (%0d without the reset)",
                  cut_case.name, worst_case.name, code, cycles, worst_case_cycles);

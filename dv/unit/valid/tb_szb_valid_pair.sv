@@ -38,43 +38,43 @@ module tb_szb_valid_pair;
   // Only beam 0 carries a vector
   assign unused_beams = ^{oldest[Cfg.NumBeams-1:1], newest[Cfg.NumBeams-1:1], source_root,
                           source_profile};
-  logic source_bad;
+  logic                                source_bad;
 
-  logic                                                wave_we;
-  logic            [ $clog2(NumTx)-1:0]                wave_waddr;
-  szb_valid_wave_t                                     wave_wdata;
-  logic                                                source_valid;
-  logic            [  SourceWidth-1:0]                 source_root;
-  logic            [ $clog2(NumTx)-1:0]                source_profile;
+  logic                                wave_we;
+  logic            [$clog2(NumTx)-1:0] wave_waddr;
+  szb_valid_wave_t                     wave_wdata;
+  logic                                source_valid;
+  logic            [  SourceWidth-1:0] source_root;
+  logic            [$clog2(NumTx)-1:0] source_profile;
 
   szb_valid_pair #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .clear_i      (clear),
-      .start_i      (start),
-      .beam_count_i (beam_count),
-      .pairs_i      (pairs),
-      .wave_we_i    (wave_we),
-      .wave_waddr_i (wave_waddr),
-      .wave_wdata_i (wave_wdata),
-      .source_valid_i(1'b0),
-      .source_square_i('0),
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .clear_i         (clear),
+      .start_i         (start),
+      .beam_count_i    (beam_count),
+      .pairs_i         (pairs),
+      .wave_we_i       (wave_we),
+      .wave_waddr_i    (wave_waddr),
+      .wave_wdata_i    (wave_wdata),
+      .source_valid_i  (1'b0),
+      .source_square_i ('0),
       .source_profile_i('0),
-      .source_valid_o(source_valid),
-      .source_root_o(source_root),
+      .source_valid_o  (source_valid),
+      .source_root_o   (source_root),
       .source_profile_o(source_profile),
-      .scale_i      (scale),
-      .speed_i      (speed),
-      .depth_start_i(depth_start),
-      .depth_count_i(depth_count),
-      .beams_i      (beams),
-      .busy_o       (busy),
-      .beams_done_o (beams_done),
-      .oldest_o     (oldest),
-      .newest_o     (newest),
-      .source_bad_o (source_bad)
+      .scale_i         (scale),
+      .speed_i         (speed),
+      .depth_start_i   (depth_start),
+      .depth_count_i   (depth_count),
+      .beams_i         (beams),
+      .busy_o          (busy),
+      .beams_done_o    (beams_done),
+      .oldest_o        (oldest),
+      .newest_o        (newest),
+      .source_bad_o    (source_bad)
   );
 
   initial begin
@@ -168,8 +168,8 @@ module tb_szb_valid_pair;
       end
       @(negedge clk);
       wave_we = 1'b0;
-      clear = 1'b1;
-      start = 1'b1;
+      clear   = 1'b1;
+      start   = 1'b1;
       @(negedge clk);
       clear  = 1'b0;
       start  = 1'b0;
