@@ -14,9 +14,9 @@ module szb_valid_pair #(
     input logic start_i,
     input logic [2:0] beam_count_i,
     input logic [Cfg.NumTxProfiles-1:0] pairs_i,
-    input logic wave_we_i,
-    input logic [TxWidth-1:0] wave_waddr_i,
-    input szb_valid_pkg::szb_valid_wave_t wave_wdata_i,
+    output logic wave_re_o,
+    output logic [TxWidth-1:0] wave_raddr_o,
+    input szb_valid_pkg::szb_valid_wave_t wave_i,
     input logic source_valid_i,
     input logic [2*MagWidth-1:0] source_square_i,
     input logic [TxWidth-1:0] source_profile_i,
@@ -118,24 +118,12 @@ module szb_valid_pair #(
     end
   end
 
-  // Wave table, read one cycle before the stage 1 load
+  // Wave table row, read one cycle before the stage 1 load
   szb_valid_pkg::szb_valid_wave_t wave;
-  logic wave_re;
 
-  assign wave_re = phase_q == PhaseBits'(PairPhases - 2);
-
-  szb_ram_1r1w #(
-      .Depth(Cfg.NumTxProfiles),
-      .Width($bits(szb_valid_pkg::szb_valid_wave_t))
-  ) u_wave_table (
-      .clk_i  (clk_i),
-      .we_i   (wave_we_i),
-      .waddr_i(wave_waddr_i),
-      .wdata_i(wave_wdata_i),
-      .re_i   (wave_re),
-      .raddr_i(walk_tx_q),
-      .rdata_o(wave)
-  );
+  assign wave_re_o = walking_q && phase_q == PhaseBits'(PairPhases - 2);
+  assign wave_raddr_o = walk_tx_q;
+  assign wave = wave_i;
 
   // Depths of the line's first and last samples
   logic [16:0] depth_end;
@@ -738,8 +726,6 @@ module szb_valid_pair #(
   else $error("szb_valid_pair: too few held tokens for the square root latency");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(root_issue && source_valid_i))
   else $error("szb_valid_pair: source distance during a walk");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !wave_we_i)
-  else $error("szb_valid_pair: wave table written at the start of a walk");
   assert property (@(posedge clk_i) disable iff (!rst_ni) source_valid_o |-> root < (1 << MagWidth))
   else $error("szb_valid_pair: source distance out of range");
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q < PhaseBits'(PairPhases))

@@ -26,9 +26,9 @@ module szb_valid_txwave #(
     input  logic                                            source_valid_i,
     input  logic                           [  MagWidth-1:0] source_root_i,
     input  logic                           [   TxWidth-1:0] source_profile_i,
-    output logic                                            wave_we_o,
-    output logic                           [   TxWidth-1:0] wave_waddr_o,
-    output szb_valid_pkg::szb_valid_wave_t                  wave_wdata_o
+    input  logic                                            wave_re_i,
+    input  logic                           [   TxWidth-1:0] wave_raddr_i,
+    output szb_valid_pkg::szb_valid_wave_t                  wave_rdata_o
 );
 
   import szb_pkg::*;
@@ -148,9 +148,19 @@ module szb_valid_txwave #(
     end
   end
 
-  assign wave_we_o = row_final_q;
-  assign wave_waddr_o = row_profile_q;
-  assign wave_wdata_o = row_q;
+  // Wave table of the used profiles, read by the transmit-term walk
+  szb_ram_1r1w #(
+      .Depth(Cfg.NumTxProfiles),
+      .Width($bits(szb_valid_pkg::szb_valid_wave_t))
+  ) u_table (
+      .clk_i  (clk_i),
+      .we_i   (row_final_q),
+      .waddr_i(row_profile_q),
+      .wdata_i(row_q),
+      .re_i   (wave_re_i),
+      .raddr_i(wave_raddr_i),
+      .rdata_o(wave_rdata_o)
+  );
 
   assign busy_o = cordic_start_o || cordic_wait_q || square_valid_q || source_wait_q || row_final_q;
 
@@ -163,6 +173,8 @@ module szb_valid_txwave #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    source_valid_i |-> source_wait_q && source_profile_i == row_profile_q)
   else $error("szb_valid_txwave: source distance of another profile");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wave_re_i |-> !busy_o)
+  else $error("szb_valid_txwave: wave table read before its last row was written");
   assert property (@(posedge clk_i) disable iff (!rst_ni) cordic_start_o |-> !cordic_busy_i)
   else $error("szb_valid_txwave: plane wave while the direction unit is busy");
   /* verilator lint_on SYNCASYNCNET */

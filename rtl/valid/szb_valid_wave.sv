@@ -39,9 +39,9 @@ module szb_valid_wave #(
 
   logic wave_bad;
   logic source_bad;
-  logic wave_we;
-  logic [TxWidth-1:0] wave_waddr;
-  szb_valid_wave_t wave_wdata;
+  logic wave_re;
+  logic [TxWidth-1:0] wave_raddr;
+  szb_valid_wave_t wave_row;
   logic square_valid;
   logic [2*MagWidth-1:0] square;
   logic [TxWidth-1:0] square_profile;
@@ -72,9 +72,9 @@ module szb_valid_wave #(
       .source_valid_i  (root_valid),
       .source_root_i   (root),
       .source_profile_i(root_profile),
-      .wave_we_o       (wave_we),
-      .wave_waddr_o    (wave_waddr),
-      .wave_wdata_o    (wave_wdata)
+      .wave_re_i       (wave_re),
+      .wave_raddr_i    (wave_raddr),
+      .wave_rdata_o    (wave_row)
   );
 
   szb_valid_pair #(
@@ -86,9 +86,9 @@ module szb_valid_wave #(
       .start_i         (pair_start_i),
       .beam_count_i    (beam_count_i),
       .pairs_i         (pairs_i),
-      .wave_we_i       (wave_we),
-      .wave_waddr_i    (wave_waddr),
-      .wave_wdata_i    (wave_wdata),
+      .wave_re_o       (wave_re),
+      .wave_raddr_o    (wave_raddr),
+      .wave_i          (wave_row),
       .source_valid_i  (square_valid),
       .source_square_i (square),
       .source_profile_i(square_profile),

@@ -40,9 +40,9 @@ module tb_szb_valid_pair;
                           source_profile};
   logic                                source_bad;
 
-  logic                                wave_we;
-  logic            [$clog2(NumTx)-1:0] wave_waddr;
-  szb_valid_wave_t                     wave_wdata;
+  logic                                wave_re;
+  logic            [$clog2(NumTx)-1:0] wave_raddr;
+  szb_valid_wave_t                     wave_rdata;
   logic                                source_valid;
   logic            [  SourceWidth-1:0] source_root;
   logic            [$clog2(NumTx)-1:0] source_profile;
@@ -56,9 +56,9 @@ module tb_szb_valid_pair;
       .start_i         (start),
       .beam_count_i    (beam_count),
       .pairs_i         (pairs),
-      .wave_we_i       (wave_we),
-      .wave_waddr_i    (wave_waddr),
-      .wave_wdata_i    (wave_wdata),
+      .wave_re_o       (wave_re),
+      .wave_raddr_o    (wave_raddr),
+      .wave_i          (wave_rdata),
       .source_valid_i  (1'b0),
       .source_square_i ('0),
       .source_profile_i('0),
@@ -77,6 +77,19 @@ module tb_szb_valid_pair;
       .source_bad_o    (source_bad)
   );
 
+  // Wave table, data one cycle after the read
+  always_ff @(posedge clk) begin
+    if (wave_re) begin
+      wave_rdata <= '{
+          kind[wave_raddr],
+          table_a[wave_raddr],
+          table_b[wave_raddr],
+          magnitude[wave_raddr],
+          offset[wave_raddr]
+      };
+    end
+  end
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -92,9 +105,6 @@ module tb_szb_valid_pair;
     int unsigned field[16];
 
     rst_n = 1'b0;
-    wave_we = 1'b0;
-    wave_waddr = '0;
-    wave_wdata = '0;
     clear = 1'b0;
     start = 1'b0;
     beam_count = 3'd1;
@@ -159,17 +169,9 @@ module tb_szb_valid_pair;
       beams[0].origin_z = 16'(field[10]);
       beams[0].sin = UnitWidth'(field[11]);
       beams[0].cos = UnitWidth'(field[12]);
-      // Load the wave table through its write port
-      for (int t = 0; t < NumTx; t++) begin
-        @(negedge clk);
-        wave_we = 1'b1;
-        wave_waddr = $clog2(NumTx)'(t);
-        wave_wdata = '{kind[t], table_a[t], table_b[t], magnitude[t], offset[t]};
-      end
       @(negedge clk);
-      wave_we = 1'b0;
-      clear   = 1'b1;
-      start   = 1'b1;
+      clear = 1'b1;
+      start = 1'b1;
       @(negedge clk);
       clear  = 1'b0;
       start  = 1'b0;
