@@ -9,9 +9,11 @@ Validation table in :doc:`image`. This document gives the exact evaluation of
 each check, so that you can model the result bit for bit.
 
 The validator is one sequential engine. A sequencer steps through the checks in
-a fixed order (see Order and time), and the arithmetic of the ring bounds and
-the transmit terms runs on a few shared multipliers, one square root, one
-reciprocal and one CORDIC. Its working tables are kept in RAMs, one row per
+a fixed order (see Order and time). The ring bounds take 4 cycles per element
+and beam on eight multipliers, and the transmit terms 7 cycles per pair and
+beam on seven, each multiplier taking the products of one pipeline stage in
+turn. One square root, one reciprocal and one CORDIC serve every check. Its
+working tables are kept in RAMs, one row per
 receive profile (pairs, smallest PRI, beam count, grouping) and one row per
 transmit profile (wave kind, direction or source, source distance, time
 offset). The result does not depend on this order, only the time does.
