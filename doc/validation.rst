@@ -13,10 +13,10 @@ a fixed order (see Order and time). The ring bounds take 4 cycles per element
 and beam on eight multipliers, and the transmit terms 7 cycles per pair and
 beam on seven, each multiplier taking the products of one pipeline stage in
 turn. One square root, one reciprocal and one CORDIC serve every check. Its
-working tables are kept in RAMs, one row per
-receive profile (pairs, smallest PRI, beam count, grouping) and one row per
-transmit profile (wave kind, direction or source, source distance, time
-offset). The result does not depend on this order, only the time does.
+working tables are kept in RAMs, one row per receive profile (pairs, smallest
+PRI, beam count, grouping) and one row per transmit profile (wave kind,
+direction or source, source distance, time offset). The result does not depend
+on this order, only the time does.
 
 Ports and handshake
 -------------------
