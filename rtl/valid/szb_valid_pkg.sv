@@ -12,6 +12,10 @@ package szb_valid_pkg;
   localparam int unsigned LimitWidth = 28;
   localparam int unsigned SourceWidth = 20;
 
+  // Cycles per pair and beam of the transmit terms, and per element and beam of the ring check
+  localparam int unsigned PairPhases = 7;
+  localparam int unsigned GeomPhases = 4;
+
   // Profile constants of the ring check
   typedef struct packed {
     logic [ScaleWidth-1:0] scale;
@@ -29,6 +33,16 @@ package szb_valid_pkg;
     logic signed [LimitWidth-1:0] oldest_limit;
     logic signed [LimitWidth-1:0] newest_base;
   } szb_valid_beam_t;
+
+  // Wave table row of a transmit profile: direction of a plane wave or position of a virtual
+  // source, source distance and time offset
+  typedef struct packed {
+    logic [1:0]                   kind;
+    logic signed [UnitWidth-1:0]  a;
+    logic signed [UnitWidth-1:0]  b;
+    logic [SourceWidth-1:0]       mag;
+    logic signed [LimitWidth-1:0] offset;
+  } szb_valid_wave_t;
 
   // Range of a 32-bit offset word
   localparam logic signed [31:0] OffsetMax = 32'sd33554431;

@@ -36,34 +36,59 @@ module tb_szb_valid_pair;
   logic                                                unused_beams;
 
   // Only beam 0 carries a vector
-  assign unused_beams = ^{oldest[Cfg.NumBeams-1:1], newest[Cfg.NumBeams-1:1]};
-  logic source_bad;
+  assign unused_beams = ^{oldest[Cfg.NumBeams-1:1], newest[Cfg.NumBeams-1:1], source_root,
+                          source_profile};
+  logic                                source_bad;
+
+  logic                                wave_re;
+  logic            [$clog2(NumTx)-1:0] wave_raddr;
+  szb_valid_wave_t                     wave_rdata;
+  logic                                source_valid;
+  logic            [  SourceWidth-1:0] source_root;
+  logic            [$clog2(NumTx)-1:0] source_profile;
 
   szb_valid_pair #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .clear_i      (clear),
-      .start_i      (start),
-      .beam_count_i (beam_count),
-      .pairs_i      (pairs),
-      .kind_i       (kind),
-      .a_i          (table_a),
-      .b_i          (table_b),
-      .mag_i        (magnitude),
-      .offset_i     (offset),
-      .scale_i      (scale),
-      .speed_i      (speed),
-      .depth_start_i(depth_start),
-      .depth_count_i(depth_count),
-      .beams_i      (beams),
-      .busy_o       (busy),
-      .beams_done_o (beams_done),
-      .oldest_o     (oldest),
-      .newest_o     (newest),
-      .source_bad_o (source_bad)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .clear_i         (clear),
+      .start_i         (start),
+      .beam_count_i    (beam_count),
+      .pairs_i         (pairs),
+      .wave_re_o       (wave_re),
+      .wave_raddr_o    (wave_raddr),
+      .wave_i          (wave_rdata),
+      .source_valid_i  (1'b0),
+      .source_square_i ('0),
+      .source_profile_i('0),
+      .source_valid_o  (source_valid),
+      .source_root_o   (source_root),
+      .source_profile_o(source_profile),
+      .scale_i         (scale),
+      .speed_i         (speed),
+      .depth_start_i   (depth_start),
+      .depth_count_i   (depth_count),
+      .beams_i         (beams),
+      .busy_o          (busy),
+      .beams_done_o    (beams_done),
+      .oldest_o        (oldest),
+      .newest_o        (newest),
+      .source_bad_o    (source_bad)
   );
+
+  // Wave table, data one cycle after the read
+  always_ff @(posedge clk) begin
+    if (wave_re) begin
+      wave_rdata <= '{
+          kind[wave_raddr],
+          table_a[wave_raddr],
+          table_b[wave_raddr],
+          magnitude[wave_raddr],
+          offset[wave_raddr]
+      };
+    end
+  end
 
   initial begin
     clk = 1'b0;
@@ -156,7 +181,7 @@ module tb_szb_valid_pair;
         cycles++;
       end
       vectors++;
-      if (busy || beams_done != 3'd1 || newest[0] != LimitWidth'(field[13]) ||
+      if (busy || beams_done != 3'd1 || source_valid || newest[0] != LimitWidth'(field[13]) ||
           oldest[0] != LimitWidth'(field[14]) || source_bad != field[15][0]) begin
         check_fail($sformatf(
                    "vector %0d: newest %h expected %h, oldest %h expected %h, bound %0d expected %0d",
