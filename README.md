@@ -48,11 +48,14 @@ correction, and dead-element detection with aperture re-weighting.
   marker spacing and realignment after a loss of every lane; DC removal,
   saturation counts, channel mask and element map per firing.
 - One 1,024-sample ring per element with four taps, eight-sample windows
-  primed over four frames and a run-time guard that keeps every read inside
+  primed over four frames that move by up to two samples per depth in either
+  direction, so a tap follows the falling delay of a plane or diverging wave
+  outside the aperture, and a run-time guard that keeps every read inside
   the written part of the ring, with ring distance 1,023 legal.
 - Exact delays every 16 samples from element positions, beam origin, steering
   angle and sound speed, with linear interpolation between and a dynamic
-  aperture from the F-number.
+  aperture from the F-number, on as many square-root lanes as the build's
+  channels and beams need (four in the full build, one in the reduced).
 - 8-tap, 64-phase fine-delay interpolation from a mirrored 33-set table, with
   apodization, exact slice sums, a saturating beam sum and a 64-point depth
   gain curve.
@@ -160,6 +163,7 @@ other rows of a test only after its first row has built it.
 | host write stall for a whole frame | every line written whole or counted as dropped, no receive sample lost, recovery when the host resumes | a 128-line frame stalled for 330,240 cycles (129 PRIs): 250 lines dropped whole and counted as DROP_OVERFLOW, published and dropped lines equal to the firings, 0 lane errors, and the line target of 40 published lines reached after the stall, every line bit-exact | `make test` (`top_host_stall_full_frame`) |
 | IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.6 to 68.5 dB at the top, apart from `iq_saturation`, which clips on purpose (7.2 dB); 61.0 dB for the compound lines of three diverging waves, and 54.1 dB against the float64 demodulation of the float64 compounded delay-and-sum | `make test` (`iqd_unit`, `top_iq_*`, `top_cmp_diverging_phased_full`) |
 | commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 16 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
+| taps whose delay falls before they enter the aperture | a validated profile never brings an active tap to the guard | `falling_delay_plane` (two plane waves at ±15° with beams at ±45° from origins 12 mm behind the array, and one diverging wave): 36 taps whose delay falls outside the aperture and that then enter it, each reached by an echo after it enters; accepted, every line bit-exact, DELAY_RANGE clear in `STICKY` and in every line (3,714 active taps would not be good with a window that never moves back) | `make test` (`top_falling_delay_plane`) |
 | violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
 | compounded lines against the fixed-point model | bit-exact | every published line of the 11 reduced compounding cases (plane and diverging waves, K from 2 to 8, RF and IQ, all swap modes, cuts, stall and reset) and of `cmp_plane_linear_full`, `cmp_diverging_phased_full` (three diverging waves, IQ at decimation 4 over 13,312 samples, full build) and `cmp_diverging_phased_rf_full` (the same waves in RF, four beams); the 4 lines of the K = 16 group of `cmp_k16_iq_full` | `make test` (`top_cmp_*`); `make test-long` (`top_cmp_k16_iq_full`) |
 | RF error of plane-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 51.9 dB (5 plane waves, 128-element linear array, 4 beams, 61 effective channels) | `make test` (`top_cmp_plane_linear_full`) |
@@ -274,11 +278,11 @@ the analysis where there is one.
   of 373f624), the best figure of each part is in the layout table, and
   `szb_iqd_fir`, `szb_dgen_wave` and five parts of the validator have not
   been laid out from any netlist.
-- `szb_txbf` misses setup by 7.9 ps at WC on its global routes (88.3 ps
-  after its clock tree) on the HV level output (`hv_o`), which runs from the
-  group start registers through the OR of the groups into the 700 ps that
-  the safety limiter side keeps. The output needs a register in the RTL,
-  which this release does not change.
+- `szb_cdly_elem` timed alone with the half-period input budget of
+  `syn/constraint.sdc` misses by 9.0 ps at the slow corner on its new back
+  read address (`follow_i` into the ring macro address). Inside `szb_cdly`
+  the same path has +512.5 ps. Registering the back address at issue
+  (10 flops per element) would give the part margin of its own.
 - The budgets of a part's inner pins split the slack of each whole-unit
   path as timed before placement, so a part whose share of a path is mostly
   wire and port buffers misses: `szb_valid_logic` by 161.4 ps at WC on its
