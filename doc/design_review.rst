@@ -5,7 +5,7 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through the plan and
 reported the faults they could show. The change of the fine delay to eight
 taps was reviewed in the same way, a second review of the plan raised five
-more cases, and the compounding extension raised five. The code review table keeps faults found in the RTL and its
+more cases, the compounding extension raised five, and the area budget one. The code review table keeps faults found in the RTL and its
 tests. Each row gives the case, its severity, the fix taken (or the reason for
 none) and the test or run that covers it. Tests are named as in
 ``dv/tests/tests.list``. A test named here that is listed in
@@ -303,6 +303,37 @@ requirements and the plan.
      - The sequencer signals the cut at the boundary where it happens, and
        ``szb_cmp`` counts it there.
      - ``top_cmp_swap_to_singles``
+
+Review of the area budget
+-------------------------
+
+The area budget of the reduced build was reviewed together with the two-chip
+cascade by one reviewer who had only the requirements and the plan. Findings
+DR-21 to DR-24 concern the cascade, which is not yet built, and are kept with
+its specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-25
+     - A validator with one sequential engine cannot meet 65,536 cycles: a
+       full bank needs 32,768 element-beam ring checks of about seven
+       products and 16,384 pair-beams of two square roots, plus the CRC and
+       the list walks, about 150,000 cycles in all.
+     - medium
+     - The validation budget is 262,144 cycles (617 us), given in
+       :doc:`validation` as the sum of its checks at the engine's rate. The
+       commit target counts from the pass, so nothing else moves.
+     - ``valid_unit`` (``pass_compound_worst_case``, every check at its
+       largest count in the full build, cycles against 262,144, and a reset
+       in the middle of a ring check with a start in the first cycle after
+       it)
 
 Code review
 -----------
