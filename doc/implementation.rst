@@ -67,10 +67,21 @@ slow-corner libraries only, without the layout views and design database of the
 flow. Each unit is then timed alone from the same netlists by
 ``syn/time_unit.sh``, with the constraints on its own ports.
 
-Every row comes from the current ``syn/constraint.sdc`` and from RTL files equal
-to those of 853b097, the current RTL. The units were synthesized by ``make synth
-SYNTH_UNITS_ONLY=1``, with ``SYNTH_UNITS`` naming them, while the RTL of the
-others was still changing. The rows marked 373f624 were synthesized from that
+Every row comes from the current ``syn/constraint.sdc``. The rows marked
+cc0105e come from the RTL of that commit, which has the validator as one
+sequential engine, the delay generator's square-root lanes sized from the
+configuration, the registered HV level of the transmit beamformer and the
+coarse-delay window that follows a falling delay. The configuration unit with
+its validator and the coarse delay were synthesized by ``make synth
+SYNTH_UNITS_ONLY=1`` at cc0105e. The transmit beamformer and the delay
+generator were synthesized alone by ``make synth SYNTH_TOP=<unit>`` from files
+whose logic is that of cc0105e (their later changes are in assertions). The
+other units were synthesized again at 5088faa, whose files of these units equal
+those of cc0105e, and gave the same cells and slacks as the rows below. ``make
+synth SYNTH_REUSE=1`` stitched all of them under ``szb_top`` and timed the top
+whole in 259 s. The rows of 853b097 and 373f624 below describe the earlier
+runs. The units were synthesized by ``make synth SYNTH_UNITS_ONLY=1``, with
+``SYNTH_UNITS`` naming them, while the RTL of the others was still changing. The rows marked 373f624 were synthesized from that
 commit, whose files of these units are the same as in 853b097, because the
 changes between the two touch only the delay generator, the square-root
 primitive, the validator, the configuration unit, the sequencer and the DMA. The
@@ -96,14 +107,14 @@ runs and two timing runs of this flow at a time.
      - run time
      - measured by
    * - ``szb_top`` (stitched)
-     - 853b097
-     - 3,727,956
-     - 386,021
-     - 616
-     - +455.4 ps
-     - the beam register of the validator's geometry check (``beam_q[7]``)
-       into its sine and cosine products (``xs_lo_5_q[36]``)
-     - 291 s (stitching and timing)
+     - cc0105e
+     - 3,530,387
+     - 371,511
+     - 620
+     - +512.5 ps
+     - a control register of the coarse delay (``control_q[127]``) through the
+       back read address into the ring macros of element 0
+     - 259 s (stitching and timing)
      - ``make synth SYNTH_REUSE=1``
    * - ``szb_seq``
      - 853b097
@@ -146,25 +157,26 @@ runs and two timing runs of this flow at a time.
      - 5 min 24 s and 15 s
      - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_dma``
    * - ``szb_cfg`` with ``szb_valid``
-     - 853b097
-     - 246,912
-     - 29,219
-     - 24
-     - +174.5 ps
-     - ``duty_used_i[1]`` into the duty total of a swap in the validator
-       (``swap_total_q[33]``)
-     - 41 min 25 s and 39 s
+     - cc0105e
+     - 113,693
+     - 13,771
+     - 28
+     - +232.1 ps
+     - ``duty_used_i[5]`` into the duty total of a swap in the validator
+       (``swap_total_q[35]``)
+     - 9 min 23 s and about 1 min
      - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_cfg``
    * - ``szb_txbf``
-     - 373f624
-     - 109,240
-     - 11,269
+     - cc0105e
+     - 110,379
+     - 11,271
      - 0
-     - +63.5 ps
-     - ``wait_q[7]`` of group 5 through the OR of the 16 groups into ``hv_o[0]``,
-       which has 700 ps of the period (1,650 ps output delay)
-     - 21 min 12 s and 1 min 25 s
-     - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_txbf``
+     - +550.0 ps
+     - the waveform port turn (``turn_q[1]``) into the remaining count of group
+       14 (``remain_q[51]``); the registered HV level leaves its register with
+       +610.9 ps to the port
+     - 6 min 30 s and 14 s
+     - ``make synth SYNTH_TOP=szb_txbf``, ``syn/time_unit.sh szb_txbf``
    * - ``szb_iqd``
      - 373f624
      - 93,208
@@ -186,14 +198,14 @@ runs and two timing runs of this flow at a time.
      - 79 min 27 s and 25 s
      - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_safe``
    * - ``szb_dgen``
-     - 853b097
-     - 557,823
-     - 98,075
+     - cc0105e
+     - 556,846
+     - 98,115
      - 0
-     - +295.9 ps
-     - ``time_i[0]`` (time base) into the relative time register ``rel_q[31]``
-     - 61 min 2 s and 1 min 5 s
-     - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_dgen``
+     - +297.6 ps
+     - ``time_i[0]`` (time base) into the relative time register ``rel_q[26]``
+     - 60 min and about 1 min
+     - ``make synth SYNTH_TOP=szb_dgen``, ``syn/time_unit.sh szb_dgen``
    * - ``szb_fdly``
      - 373f624
      - 1,144,410
@@ -206,14 +218,14 @@ runs and two timing runs of this flow at a time.
        rest, and 46 min
      - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_fdly``
    * - ``szb_cdly``
-     - 373f624
-     - 1,157,717
-     - 115,574
+     - cc0105e
+     - 1,093,205
+     - 116,470
      - 512
      - +363.6 ps
      - ``dly_line_i[1]`` (line record) through the position compare into
        ``control_q[105]`` (one of the 32 control copies, 32 loads)
-     - 57 s for the element and 1 min 27 s for the rest, and 7 min 46 s
+     - 1 min 53 s for the element and 17 s for the rest, and about 6 min
      - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_cdly``
    * - ``szb_cmp``
      - 373f624
@@ -226,10 +238,11 @@ runs and two timing runs of this flow at a time.
      - 1 min 38 s and 11 s
      - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_cmp``
 
-The stitched top meets 425 MHz before placement with +455.4 ps. Its ten worst
-paths run inside the geometry check of the validator (+455.4 to +491.8 ps),
-apart from one in the delay generator, from the reciprocal scale into the high
-products of the exact delay (+490.8 ps). The limits port, which set the worst
+The stitched top meets 425 MHz before placement with +512.5 ps. Its ten worst
+paths run from the control registers of the coarse delay through the address of
+a read behind the window into the ring macros. Before the validator became one
+sequential engine (853b097), the worst paths of the stitched top ran inside its
+geometry check (+455.4 ps). The limits port, which set the worst
 paths of the stitched top before compounding (+43.0 ps, 3,537,921 cells), is
 registered once inside the block, so the 700 ps input delay that ``szb_safe``
 sees on its own ports is not a path of the stitched top.
