@@ -51,7 +51,7 @@ descriptor with one 2-beat burst.
      - bits 15:0 sample count, 23:16 flags, 31 DONE set
 
 The flags are, from bit 16 up: RX_ERROR, DELAY_RANGE, SUM_SAT, TX_FAULT,
-TX_ABORTED, CMP_SAT. A compound line carries the OR of the flags of its
+TX_ABORTED, CMP_SAT, CASCADE_ERROR and CASCADED (see :doc:`cascade`). A compound line carries the OR of the flags of its
 group's lines (see :doc:`compounding`).
 
 Publishing

@@ -12,6 +12,7 @@ host memory. The design notes describe the units behind it.
    interface
    delay_arithmetic
    compounding
+   cascade
    coefficients
    validation
 

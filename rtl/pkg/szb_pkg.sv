@@ -214,7 +214,8 @@ package szb_pkg;
 
   // Line status flags, valid with the last sample
   typedef struct packed {
-    logic [1:0] reserved;
+    logic       cascaded;
+    logic       casc_error;
     logic       cmp_sat;
     logic       tx_aborted;
     logic       tx_fault;
@@ -436,6 +437,110 @@ package szb_pkg;
     ValBadGroup      = 5'd16,
     ValBadWave       = 5'd17
   } szb_val_code_e;
+
+
+  // Cascade role of the chip
+  typedef enum logic [1:0] {
+    RoleSingle = 2'd0,
+    RoleRoot   = 2'd1,
+    RoleLeaf   = 2'd2
+  } szb_role_e;
+
+  // Cascade link sizes and timing
+  localparam int unsigned CascWordWidth = 32;
+  localparam int unsigned CascSumWidth = 24;
+  localparam int unsigned CascFifoFrames = 16;
+  localparam int unsigned CascLinkCycles = 64;
+  localparam int unsigned CascLossCycles = 2 * SlotsPerFrame + CascLinkCycles;
+  localparam int unsigned CascFrameBits = 5;
+  localparam int unsigned CascWindowFrames = 8;
+  localparam int unsigned CascLeadMin = 9;
+  localparam int unsigned CascLeadMax = 15;
+  localparam int unsigned CascOutWords = 16;
+  localparam int unsigned AnnounceWords = 5;
+  localparam int unsigned AnnounceDeadlineFrames = 16;
+  localparam int unsigned SyncLatency = 4;
+  localparam int unsigned SyncPeriodFrames = 64;
+  localparam int unsigned CommitTagWidth = 8;
+
+  // Link word types, bits 31:28 of the first word of each kind
+  localparam logic [3:0] CascTypeLeafStatus = 4'hA;
+  localparam logic [3:0] CascTypeLeafSample = 4'hB;
+  localparam logic [3:0] CascTypeRootStatus = 4'hC;
+  localparam logic [3:0] CascTypeAnnounce = 4'hD;
+
+  // Cascade link, 32-bit AXI4-Stream, never back-pressured by a receiver
+  typedef struct packed {
+    logic                     tvalid;
+    logic [CascWordWidth-1:0] tdata;
+    logic                     tlast;
+  } szb_casc_req_t;
+
+  typedef struct packed {
+    logic tready;
+  } szb_casc_rsp_t;
+
+  // Health and commit state of a leaf, carried in its status word
+  typedef struct packed {
+    logic                      synced;
+    logic                      fault;
+    logic                      holdoff;
+    logic                      casc_error;
+    logic                      start_ready;
+    logic                      pending_valid;
+    logic                      active_valid;
+    logic [CommitTagWidth-1:0] pending_tag;
+    logic [CommitTagWidth-1:0] active_tag;
+  } szb_casc_leaf_status_t;
+
+  // State of a root, carried in its status word
+  typedef struct packed {
+    logic synced;
+    logic running;
+  } szb_casc_root_status_t;
+
+  // Firing announced by the root at its boundary
+  typedef struct packed {
+    logic                      valid;
+    logic [31:0]               firing;
+    logic [11:0]               index;
+    szb_list_entry_t           entry;
+    logic                      bank;
+    logic [CommitTagWidth-1:0] tag;
+    logic [FrameWidth-1:0]     start_frame;
+  } szb_casc_announce_t;
+
+  // Beam sums of one depth sample, before saturation and gain
+  typedef struct packed {
+    logic                                          valid;
+    logic                                          first;
+    logic                                          last;
+    logic [DepthWidth-1:0]                         depth;
+    logic [31:0]                                   firing;
+    logic                                          bank;
+    logic [MaxBeams-1:0]                           beam_valid;
+    logic signed [MaxBeams-1:0][CascSumWidth-1:0]  sum;
+    szb_flags_t [MaxBeams-1:0]                     flags;
+  } szb_casc_sum_t;
+
+  // Leaf sums handed to the root's summation, one match bit per beam
+  typedef struct packed {
+    logic [MaxBeams-1:0]                          match;
+    logic signed [MaxBeams-1:0][CascSumWidth-1:0] sum;
+    szb_flags_t [MaxBeams-1:0]                    flags;
+  } szb_casc_leaf_t;
+
+  // Cascade error causes, bits of CASC_CAUSE
+  typedef struct packed {
+    logic leaf_drop;
+    logic announce_tag;
+    logic announce_entry;
+    logic announce_late;
+    logic sync_error;
+    logic frame_window;
+    logic peer_unhealthy;
+    logic link_loss;
+  } szb_casc_cause_t;
 
   // Derived sizes, each reading one or two fields of the configuration
   /* verilator lint_off UNUSEDSIGNAL */
