@@ -294,10 +294,14 @@ Because a running leaf cannot know at which boundary the root will swap, its
 duty check before a swap holds at every boundary: for every split of the duty
 window, the old list's largest on-time in the part before the boundary plus
 the new list's opening on-time in the rest must be within the limit (see
-:doc:`validation`). A leaf is START_READY when its list's opening windows pass
-on top of its live duty history. It checks this once it has gone idle, and the
-result stays valid until its next firing, because the history only decays
-while it is idle.
+:doc:`validation`). A leaf is START_READY when ACTIVE_VALID is set and a whole
+duty window ``W`` has passed, while idle, since the boundary that would have
+followed its last played firing (that firing's ``T_k + PRI - 128``). Its duty
+history then holds nothing, so the opening windows of its list are those that
+its validator checked, and the state stays valid until its next firing because
+the history only decays while it is idle. This is the same wait that a single
+chip keeps before the first boundary after RUN. After reset, a leaf that has
+played no firing is START_READY as soon as ACTIVE_VALID is set.
 
 Errors
 ~~~~~~
@@ -390,3 +394,98 @@ Registers
 
 The line header flags gain bit 22 CASCADE_ERROR and bit 23 CASCADED (see
 Descriptor ring).
+
+Inside the block
+~~~~~~~~~~~~~~~~
+
+``szb_casc`` is the link layer. It composes and sends the chip's link frames,
+checks and decodes the arriving ones, keeps the root's link FIFO and hands the
+root's summation the leaf sums, and detects link loss, the frame window and
+malformed frames. ``szb_seq`` owns ``sync_i``, the restart, SYNCED and the
+running check, builds the root's announcements and plays a leaf's announced
+firings with their checks. ``szb_cfg`` holds the role, the tags, the swap and
+RUN rules, ``CASC_CAUSE`` and the counters.
+
+.. list-table:: ``szb_casc`` ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - description
+   * - ``role_i``
+     - in
+     - ``szb_role_e``
+     - role from ``CASC_CTRL``
+   * - ``time_i``
+     - in
+     - ``szb_time_t``
+     - own time base
+   * - ``synced_i``
+     - in
+     - 1
+     - own SYNCED
+   * - ``running_i``
+     - in
+     - 1
+     - root: ``STATUS.RUNNING``; leaf: an announced firing in progress or the latest root status RUNNING
+   * - ``casc_in_req_i``, ``casc_in_rsp_o``, ``casc_out_req_o``, ``casc_out_rsp_i``
+     - --
+     - ``casc_req_t``, ``casc_rsp_t``
+     - link ports of the top
+   * - ``leaf_status_i``
+     - in
+     - ``szb_casc_leaf_status_t``
+     - leaf: own status to send
+   * - ``root_status_i``
+     - in
+     - ``szb_casc_root_status_t``
+     - root: own status to send
+   * - ``announce_i``
+     - in
+     - ``szb_casc_announce_t``
+     - root: the announcement of a boundary, valid for one cycle
+   * - ``leaf_sum_i``
+     - in
+     - ``szb_casc_sum_t``
+     - leaf: the sums of one depth sample from ``szb_sum``, valid for one cycle
+   * - ``key_i``
+     - in
+     - ``szb_casc_sum_t``
+     - root: firing, bank, depth and beam valids of the root's own sample (sums unused), valid for one cycle
+   * - ``leaf_o``
+     - out
+     - ``szb_casc_leaf_t``
+     - root: matched sums and flags, ``CascMatchLatency`` (2) cycles after ``key_i``
+   * - ``announce_o``
+     - out
+     - ``szb_casc_announce_t``
+     - leaf: a decoded announcement, valid for one cycle when its last word arrives
+   * - ``peer_leaf_o``
+     - out
+     - ``szb_casc_leaf_status_t``
+     - root: the latest leaf status
+   * - ``peer_root_o``
+     - out
+     - ``szb_casc_root_status_t``
+     - leaf: the latest root status
+   * - ``link_up_o``
+     - out
+     - 1
+     - a status word of the other chip within ``CascLossCycles``
+   * - ``cause_o``
+     - out
+     - ``szb_casc_cause_t``
+     - one-cycle events of LINK_LOSS, FRAME_WINDOW and LEAF_DROP (other bits 0)
+   * - ``miss_o``
+     - out
+     - ``MaxBeams``
+     - root: one bit per beam that missed in this cycle's ``leaf_o``
+   * - ``drop_o``
+     - out
+     - 1
+     - one cycle per link frame that the sender dropped
+
+On a leaf, the line tag that reaches ``szb_sum`` carries the announced firing
+number and the announced bank, while the loader reads the bank that the tag
+names on the leaf.

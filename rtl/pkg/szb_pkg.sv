@@ -462,6 +462,7 @@ package szb_pkg;
   localparam int unsigned SyncLatency = 4;
   localparam int unsigned SyncPeriodFrames = 64;
   localparam int unsigned CommitTagWidth = 8;
+  localparam int unsigned CascMatchLatency = 2;
 
   // Link word types, bits 31:28 of the first word of each kind
   localparam logic [3:0] CascTypeLeafStatus = 4'hA;
