@@ -27,6 +27,13 @@ module szb_sum #(
     input logic part_rx_error_i,
     input logic [1:0] tx_flags_i,
 
+    // Cascade
+    input  szb_pkg::szb_role_e    role_i,
+    input  logic                  casc_flag_i,
+    output szb_pkg::szb_casc_sum_t casc_sum_o,
+    output szb_pkg::szb_casc_sum_t casc_key_o,
+    input  szb_pkg::szb_casc_leaf_t casc_leaf_i,
+
     output szb_pkg::szb_beam_t [Cfg.NumBeams-1:0] beam_o,
     output logic                                  sat_o
 );
@@ -48,15 +55,24 @@ module szb_sum #(
   localparam logic [LoadAddrWidth-1:0] GainAddr = LoadAddrWidth'(LoadRxBase + RxWordGain);
   localparam logic [LoadAddrWidth-1:0] GainLastAddr = GainAddr + LoadAddrWidth'(GainPoints / 2 - 1);
 
-  // Stage numbers, counted from the partials
-  localparam int unsigned SatStage = TreeLevels + 1;
+  // Stage numbers, counted from the partials. The root asks for the leaf sums
+  // early enough that they arrive with its own tree sum where the tree is
+  // deep enough, so the line latency is the same in every role.
+  localparam int unsigned KeyStage = (TreeLevels > CascMatchLatency) ?
+      TreeLevels - CascMatchLatency : 0;
+  localparam int unsigned LeafStage = KeyStage + CascMatchLatency;
+  localparam int unsigned AddStage = (LeafStage > TreeLevels) ? LeafStage : TreeLevels;
+  localparam int unsigned TreeDelay = AddStage - TreeLevels;
+  localparam int unsigned SatStage = AddStage + 1;
   localparam int unsigned GainStage = 3;
   localparam int unsigned ScaleStage = ((SatStage > GainStage) ? SatStage : GainStage) + 1;
   localparam int unsigned RoundStage = ScaleStage + 1;
   localparam int unsigned OutStage = RoundStage + 1;
 
-  localparam logic signed [TreeWidth-1:0] SumMax = TreeWidth'((1 << (BeamSumWidth - 1)) - 1);
-  localparam logic signed [TreeWidth-1:0] SumMin = -TreeWidth'(1 << (BeamSumWidth - 1));
+  localparam int unsigned TotalWidth =
+      ((TreeWidth > CascSumWidth) ? TreeWidth : CascSumWidth) + 1;
+  localparam logic signed [TotalWidth-1:0] SumMax = TotalWidth'((1 << (BeamSumWidth - 1)) - 1);
+  localparam logic signed [TotalWidth-1:0] SumMin = -TotalWidth'(1 << (BeamSumWidth - 1));
   localparam logic signed [RoundedWidth-1:0] RfMax = RoundedWidth'((1 << (RfWidth - 1)) - 1);
   localparam logic signed [RoundedWidth-1:0] RfMin = -RoundedWidth'(1 << (RfWidth - 1));
 
@@ -79,8 +95,23 @@ module szb_sum #(
   // Line record of the sample in flight
   logic line_first_q;
   logic line_last_q;
+  logic [DepthWidth-1:0] depth_q;
   logic [NumBeams-1:0] range_q;
   logic rx_error_q;
+
+  // Cascade role and the flags it adds
+  logic is_root;
+  logic is_leaf;
+  logic casc_flag;
+  logic [NumBeams-1:0] beam_valid;
+  logic [NumBeams-1:0] leaf_match;
+  logic [NumBeams-1:0] miss_line_q;
+  logic [NumBeams-1:0] miss_so_far;
+  szb_flags_t [NumBeams-1:0] leaf_flags_q;
+  logic [NumBeams-1:0] leaf_range_line_q;
+  logic [NumBeams-1:0] leaf_range_so_far;
+  szb_casc_sum_t casc_sum_q;
+  szb_casc_sum_t casc_key;
 
   // Gain interpolation
   logic [GainWidth-1:0] gain_low_q;
@@ -102,6 +133,7 @@ module szb_sum #(
   logic [NumBeams-1:0] sat_so_far;
   logic [NumBeams-1:0] range_so_far;
   logic [RfWidth-1:0] rf[NumBeams];
+  szb_flags_t [NumBeams-1:0] line_flags;
   logic [NumBeams-1:0] sat_pending_q;
   logic sat_q;
   szb_beam_t [NumBeams-1:0] beam_q;
@@ -165,11 +197,13 @@ module szb_sum #(
     if (!rst_ni) begin
       line_first_q <= 1'b0;
       line_last_q <= 1'b0;
+      depth_q <= '0;
       range_q <= '0;
       rx_error_q <= 1'b0;
     end else if (part_valid_i) begin
       line_first_q <= part_line_i.first;
       line_last_q <= part_line_i.last;
+      depth_q <= part_line_i.depth;
       range_q <= part_delay_range_i;
       rx_error_q <= part_rx_error_i;
     end
@@ -208,9 +242,17 @@ module szb_sum #(
     end
   end
 
+  // Decode the role, a cascade stop counts only in a cascade
+  assign is_root = (role_i == RoleRoot);
+  assign is_leaf = (role_i == RoleLeaf);
+  assign casc_flag = casc_flag_i && (role_i != RoleSingle);
+
   // Add the slices of each beam
   for (genvar b = 0; b < NumBeams; b++) begin : g_beam
     logic [NumSlices-1:0][PartialWidth-1:0] slice_part;
+    logic signed [TreeWidth-1:0] own_sum;
+    logic signed [CascSumWidth-1:0] leaf_sum;
+    logic signed [TotalWidth-1:0] total;
     logic signed [ScaledWidth-1:0] sum_wide;
     logic signed [ScaledWidth-1:0] gain_wide;
     logic signed [ScaledWidth-1:0] scaled_rounded;
@@ -231,6 +273,26 @@ module szb_sum #(
         .sum_o  (tree_sum[b])
     );
 
+    // Hold the own sum until the leaf sum arrives
+    if (TreeDelay == 0) begin : g_no_delay
+      assign own_sum = tree_sum[b];
+    end else begin : g_delay
+      logic signed [TreeWidth-1:0] delay_q[TreeDelay];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          delay_q <= '{default: '0};
+        end else begin
+          delay_q[0] <= tree_sum[b];
+          for (int d = 1; d < TreeDelay; d++) delay_q[d] <= delay_q[d-1];
+        end
+      end
+
+      assign own_sum = delay_q[TreeDelay-1];
+    end
+
+    assign leaf_sum = (is_root && leaf_match[b]) ? casc_leaf_i.sum[b] : '0;
+    assign total = TotalWidth'(own_sum) + TotalWidth'(leaf_sum);
     assign sum_wide = ScaledWidth'(sum_q[b]);
     assign gain_wide = ScaledWidth'({1'b0, gain_q});
     assign scaled_rounded = scaled_q[b] + ScaledWidth'(1 << (GainFraction - 1));
@@ -242,12 +304,12 @@ module szb_sum #(
         scaled_q[b] <= '0;
         rounded_q[b] <= '0;
       end else begin
-        // Saturate the beam sum to 20 bits
-        if (tree_valid[b]) begin
-          sum_sat_q[b] <= (tree_sum[b] > SumMax) || (tree_sum[b] < SumMin);
-          if (tree_sum[b] > SumMax) sum_q[b] <= BeamSumWidth'(SumMax);
-          else if (tree_sum[b] < SumMin) sum_q[b] <= BeamSumWidth'(SumMin);
-          else sum_q[b] <= BeamSumWidth'(tree_sum[b]);
+        // Add the leaf sum and saturate to 20 bits
+        if (stage[AddStage]) begin
+          sum_sat_q[b] <= (total > SumMax) || (total < SumMin);
+          if (total > SumMax) sum_q[b] <= BeamSumWidth'(SumMax);
+          else if (total < SumMin) sum_q[b] <= BeamSumWidth'(SumMin);
+          else sum_q[b] <= BeamSumWidth'(total);
         end
 
         // Apply the gain and round
@@ -261,16 +323,107 @@ module szb_sum #(
     end
   end
 
+  // Key the root's sample for the link FIFO
+  always_comb begin
+    for (int b = 0; b < NumBeams; b++) beam_valid[b] = (b < int'(beam_count_q));
+    casc_key = '0;
+    casc_key.valid = is_root && stage[KeyStage];
+    casc_key.first = (KeyStage == 0) ? part_line_i.first : line_first_q;
+    casc_key.last = (KeyStage == 0) ? part_line_i.last : line_last_q;
+    casc_key.depth = (KeyStage == 0) ? part_line_i.depth : depth_q;
+    casc_key.firing = firing_number_q;
+    casc_key.bank = bank_q;
+    casc_key.beam_valid[NumBeams-1:0] = beam_valid;
+  end
+
+  // Collect the misses and the leaf flags of the root's line
+  assign leaf_match = casc_leaf_i.match[NumBeams-1:0];
+
+  always_comb begin
+    for (int b = 0; b < NumBeams; b++) begin
+      miss_so_far[b] = (is_root && stage[LeafStage] && beam_valid[b] && !leaf_match[b])
+          || (!line_first_q && miss_line_q[b]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_line_q  <= '0;
+      leaf_flags_q <= '0;
+    end else if (stage[LeafStage]) begin
+      miss_line_q <= miss_so_far;
+      for (int b = 0; b < NumBeams; b++) begin
+        leaf_flags_q[b] <= (is_root && leaf_match[b]) ? casc_leaf_i.flags[b] : '0;
+      end
+    end
+  end
+
+  // Hand the leaf's exact sums to the link
+  always_comb begin
+    for (int b = 0; b < NumBeams; b++) begin
+      leaf_range_so_far[b] = range_q[b] || (!line_first_q && leaf_range_line_q[b]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      casc_sum_q <= '0;
+      leaf_range_line_q <= '0;
+    end else begin
+      casc_sum_q.valid <= 1'b0;
+      if (tree_valid[0]) begin
+        leaf_range_line_q <= leaf_range_so_far;
+      end
+      if (is_leaf && tree_valid[0]) begin
+        casc_sum_q.valid <= 1'b1;
+        casc_sum_q.first <= line_first_q;
+        casc_sum_q.last <= line_last_q;
+        casc_sum_q.depth <= depth_q;
+        casc_sum_q.firing <= firing_number_q;
+        casc_sum_q.bank <= bank_q;
+        casc_sum_q.beam_valid <= '0;
+        casc_sum_q.sum <= '0;
+        casc_sum_q.flags <= '0;
+        for (int b = 0; b < NumBeams; b++) begin
+          casc_sum_q.beam_valid[b] <= beam_valid[b];
+          casc_sum_q.sum[b] <= beam_valid[b] ? CascSumWidth'(tree_sum[b]) : '0;
+          if (line_last_q && beam_valid[b]) begin
+            casc_sum_q.flags[b].rx_error <= rx_error_q;
+            casc_sum_q.flags[b].delay_range <= leaf_range_so_far[b];
+            casc_sum_q.flags[b].tx_fault <= tx_flags_i[0];
+            casc_sum_q.flags[b].tx_aborted <= tx_flags_i[1];
+            casc_sum_q.flags[b].casc_error <= casc_flag;
+          end
+        end
+      end
+    end
+  end
+
   // Saturate to 16 bits and collect the line flags
   always_comb begin
     for (int b = 0; b < NumBeams; b++) begin
-      sat_event[b] = stage[OutStage-1] && (b < int'(beam_count_q))
+      sat_event[b] = stage[OutStage-1] && !is_leaf && (b < int'(beam_count_q))
           && (sum_sat_q[b] || rounded_q[b] > RfMax || rounded_q[b] < RfMin);
       sat_so_far[b] = sat_event[b] || (!line_first_q && sat_line_q[b]);
       range_so_far[b] = range_q[b] || (!line_first_q && range_line_q[b]);
       if (rounded_q[b] > RfMax) rf[b] = RfMax[RfWidth-1:0];
       else if (rounded_q[b] < RfMin) rf[b] = RfMin[RfWidth-1:0];
       else rf[b] = rounded_q[b][RfWidth-1:0];
+    end
+  end
+
+  // Build the flags of the line's last sample
+  always_comb begin
+    for (int b = 0; b < NumBeams; b++) begin
+      line_flags[b] = '0;
+      line_flags[b].rx_error = rx_error_q;
+      line_flags[b].delay_range = range_so_far[b];
+      line_flags[b].sum_sat = sat_so_far[b];
+      line_flags[b].tx_fault = tx_flags_i[0];
+      line_flags[b].tx_aborted = tx_flags_i[1];
+      line_flags[b].casc_error = casc_flag || (is_root && miss_line_q[b]);
+      line_flags[b].cascaded = is_root;
+      line_flags[b] = line_flags[b] | leaf_flags_q[b];
     end
   end
 
@@ -288,7 +441,7 @@ module szb_sum #(
           sat_line_q[b] <= sat_so_far[b];
           range_line_q[b] <= range_so_far[b];
 
-          beam_q[b].valid <= (b < int'(beam_count_q));
+          beam_q[b].valid <= !is_leaf && (b < int'(beam_count_q));
           beam_q[b].first <= line_first_q;
           beam_q[b].last <= line_last_q;
           beam_q[b].data <= {{(WordWidth - RfWidth) {1'b0}}, rf[b]};
@@ -306,11 +459,7 @@ module szb_sum #(
           beam_q[b].tag.group_size <= GroupSizeWidth'(1);
           beam_q[b].flags <= '0;
           if (line_last_q) begin
-            beam_q[b].flags.rx_error <= rx_error_q;
-            beam_q[b].flags.delay_range <= range_so_far[b];
-            beam_q[b].flags.sum_sat <= sat_so_far[b];
-            beam_q[b].flags.tx_fault <= tx_flags_i[0];
-            beam_q[b].flags.tx_aborted <= tx_flags_i[1];
+            beam_q[b].flags <= line_flags[b];
           end
         end
       end
@@ -329,7 +478,9 @@ module szb_sum #(
   end
 
   assign beam_o = beam_q;
-  assign sat_o  = sat_q;
+  assign sat_o = sat_q;
+  assign casc_sum_o = casc_sum_q;
+  assign casc_key_o = casc_key;
 
 `ifndef SYNTHESIS
   // Assertions sample the reset in their disable condition

@@ -333,6 +333,11 @@ module szb_top
       .part_delay_range_i(part_delay_range),
       .part_rx_error_i   (part_rx_error),
       .tx_flags_i        (tx_flags),
+      .role_i            (szb_pkg::RoleSingle),
+      .casc_flag_i       (1'b0),
+      .casc_sum_o        (),
+      .casc_key_o        (),
+      .casc_leaf_i       ('0),
       .beam_o            (rf_beam),
       .sat_o             (rf_sat)
   );

@@ -8,6 +8,7 @@
 -f rtl/cdly/cdly.f
 -f rtl/fdly/fdly.f
 -f rtl/sum/sum.f
+-f rtl/casc/casc.f
 -f rtl/iqd/iqd.f
 -f rtl/cmp/cmp.f
 -f rtl/txbf/txbf.f

@@ -36,6 +36,11 @@ module tb_szb_sum;
   logic [1:0] tx_flags;
   szb_beam_t [NumBeams-1:0] beam;
   logic sat;
+  szb_role_e role = RoleSingle;
+  logic casc_flag = 1'b0;
+  szb_casc_sum_t casc_sum;
+  szb_casc_sum_t casc_key;
+  szb_casc_leaf_t casc_leaf = '0;
 
   szb_sum #(
       .Cfg(Cfg)
@@ -52,6 +57,11 @@ module tb_szb_sum;
       .part_delay_range_i(part_delay_range),
       .part_rx_error_i   (part_rx_error),
       .tx_flags_i        (tx_flags),
+      .role_i            (role),
+      .casc_flag_i       (casc_flag),
+      .casc_sum_o        (casc_sum),
+      .casc_key_o        (casc_key),
+      .casc_leaf_i       (casc_leaf),
       .beam_o            (beam),
       .sat_o             (sat)
   );
