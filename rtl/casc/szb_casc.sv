@@ -39,18 +39,24 @@ module szb_casc #(
   localparam int unsigned NumBeams = Cfg.NumBeams;
 
   szb_role_e role_q;
+  logic started_q;
   logic flush;
   logic entry_valid;
   logic [CascWordWidth-1:0] entry_sample;
   logic [MaxBeams-1:0][CascWordWidth-1:0] entry_beams;
 
-  // Restart the link on a role change
+  // Restart the link on a role change, but not on the role that reset leaves
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) role_q <= RoleSingle;
-    else role_q <= role_i;
+    if (!rst_ni) begin
+      role_q <= RoleSingle;
+      started_q <= 1'b0;
+    end else begin
+      role_q <= role_i;
+      started_q <= 1'b1;
+    end
   end
 
-  assign flush = (role_i != role_q);
+  assign flush = started_q && (role_i != role_q);
 
   szb_casc_send #(
       .NumBeams  (NumBeams),

@@ -164,7 +164,7 @@ module szb_casc_send #(
         for (int i = 0; i < CascOutWords; i++) begin
           logic [BufferIndexWidth-1:0] offset;
           offset = BufferIndexWidth'(i) - write_q;
-          if (WordIndexWidth'(offset) < frame_words) begin
+          if (CountWidth'(offset) < CountWidth'(frame_words)) begin
             buffer_q[i] <= words[offset];
           end
         end

@@ -495,7 +495,8 @@ module szb_sum #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) firing_i.valid |-> stage_q == '0);
 
   // Stages line up
-  assert property (@(posedge clk_i) disable iff (!rst_ni) tree_valid[0] == stage[TreeLevels]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tree_valid == {NumBeams{stage[TreeLevels]}});
 
   // Every sample carries the bank of the last firing announcement
   logic firing_bank_q;

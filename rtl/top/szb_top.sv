@@ -335,8 +335,10 @@ module szb_top
       .tx_flags_i        (tx_flags),
       .role_i            (szb_pkg::RoleSingle),
       .casc_flag_i       (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
       .casc_sum_o        (),
       .casc_key_o        (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .casc_leaf_i       ('0),
       .beam_o            (rf_beam),
       .sat_o             (rf_sat)
