@@ -62,7 +62,7 @@ Control, commit and status
    * - ``0x008``
      - ``CTRL``
      - W
-     - bit 0 RUN, bit 1 STOP (write 1 to request; reads 0). A write with both bits set is a STOP. RUN while the holdoff is set, a transmit fault is latched or a STOP waits for its boundary gets PSLVERR. (see Firing timeline for RUN while running and STOP while idle)
+     - bit 0 RUN, bit 1 STOP (write 1 to request; reads 0). A write with both bits set is a STOP. RUN while the holdoff is set, a transmit fault is latched or a STOP waits for its boundary gets PSLVERR, and so does RUN on a leaf and RUN on a root without the condition of Commit across the pair (see Two-chip cascade). (see Firing timeline for RUN while running and STOP while idle)
    * - ``0x00C``
      - ``STATUS``
      - RO
@@ -74,7 +74,7 @@ Control, commit and status
    * - ``0x014``
      - ``IRQ_STATUS``
      - W1C
-     - bits 8:0, see Interrupts below
+     - bits 9:0, see Interrupts below
    * - ``0x018``
      - ``IRQ_ENABLE``
      - RW
@@ -175,6 +175,9 @@ saturation that ``SUM_SAT_COUNT`` counts, and CMP_SAT by every sample that
    * - 8
      - HOLDOFF
      - the synchronized ``probe_id_i`` changes and sets the holdoff (reset sets the holdoff without this bit)
+   * - 9
+     - CASCADE
+     - an event sets a ``CASC_CAUSE`` bit (see Two-chip cascade)
 
 Transmit and safety
 ~~~~~~~~~~~~~~~~~~~
@@ -231,6 +234,43 @@ with every byte strobe set.
      - RO
      - --
      - bits 23:0 ``watchdog_timeout``
+
+Two-chip cascade
+~~~~~~~~~~~~~~~~
+
+The cascade registers follow the rules of Two-chip cascade. In SINGLE role the
+peer fields read 0. On a root the peer fields come from the leaf's status word,
+and PEER_RUNNING reads 0. On a leaf, PEER_SYNCED and PEER_RUNNING come from the
+root's status word, and the other peer fields read 0. On a leaf,
+``STATUS.RUNNING`` is set while the leaf checks or plays an announced firing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - contents
+   * - ``0x080``
+     - ``CASC_CTRL``
+     - RW
+     - bits 1:0 ROLE (0 SINGLE, 1 ROOT, 2 LEAF). A write while ``STATUS.RUNNING`` is set, or with ROLE 3, gets PSLVERR. An accepted write clears SYNCED and sends a command that waits for its swap back to validation
+   * - ``0x084``
+     - ``CASC_STATUS``
+     - RO
+     - bit 0 SYNCED, 1 LINK_UP, 2 PEER_SYNCED, 3 PEER_HEALTHY, 4 PEER_START_READY, 5 PEER_PENDING_VALID, 6 PEER_ACTIVE_VALID, 7 PEER_RUNNING, 15:8 peer active tag, 23:16 peer pending tag, 31:24 own active tag
+   * - ``0x088``
+     - ``CASC_CAUSE``
+     - W1C
+     - bit 0 LINK_LOSS, 1 PEER_UNHEALTHY, 2 FRAME_WINDOW, 3 SYNC_ERROR, 4 ANNOUNCE_LATE, 5 ANNOUNCE_ENTRY, 6 ANNOUNCE_TAG, 7 LEAF_DROP
+   * - ``0x08C``
+     - ``CASC_MISS_COUNT``
+     - RO, write clears
+     - root beam samples that added zero, 32 bits, saturating
+   * - ``0x090``
+     - ``CASC_DROP_COUNT``
+     - RO, write clears
+     - link frames that this chip's sender dropped, 32 bits, saturating
 
 DMA
 ~~~

@@ -87,7 +87,8 @@
 #define SZB_IRQ_DELAY_RANGE             0x00000040u
 #define SZB_IRQ_TX_FAULT                0x00000080u
 #define SZB_IRQ_HOLDOFF                 0x00000100u
-#define SZB_IRQ_ALL                     0x000001FFu
+#define SZB_IRQ_CASCADE                 0x00000200u
+#define SZB_IRQ_ALL                     0x000003FFu
 
 /* COMMIT fields */
 #define SZB_COMMIT_FETCH_IMAGE          0x00000001u
@@ -144,6 +145,47 @@
 #define SZB_TX_LIMITS_BLOCK_LOG2_MASK   0xFF000000u
 #define SZB_TX_DUTY_MAX_MASK            0x00FFFFFFu
 #define SZB_TX_WATCHDOG_TIMEOUT_MASK    0x00FFFFFFu
+
+/* Two-chip cascade */
+#define SZB_CASC_CTRL                   0x080u
+#define SZB_CASC_STATUS                 0x084u
+#define SZB_CASC_CAUSE                  0x088u
+#define SZB_CASC_MISS_COUNT             0x08Cu
+#define SZB_CASC_DROP_COUNT             0x090u
+
+/* CASC_CTRL roles */
+#define SZB_CASC_CTRL_ROLE_SHIFT        0u
+#define SZB_CASC_CTRL_ROLE_MASK         0x00000003u
+#define SZB_CASC_ROLE_SINGLE            0u
+#define SZB_CASC_ROLE_ROOT              1u
+#define SZB_CASC_ROLE_LEAF              2u
+
+/* CASC_STATUS fields (peer fields from the latest status word of the other chip) */
+#define SZB_CASC_STATUS_SYNCED          0x00000001u
+#define SZB_CASC_STATUS_LINK_UP         0x00000002u
+#define SZB_CASC_STATUS_PEER_SYNCED     0x00000004u
+#define SZB_CASC_STATUS_PEER_HEALTHY    0x00000008u
+#define SZB_CASC_STATUS_PEER_START_READY 0x00000010u
+#define SZB_CASC_STATUS_PEER_PENDING_VALID 0x00000020u
+#define SZB_CASC_STATUS_PEER_ACTIVE_VALID 0x00000040u
+#define SZB_CASC_STATUS_PEER_RUNNING    0x00000080u
+#define SZB_CASC_STATUS_PEER_ACTIVE_TAG_SHIFT 8u
+#define SZB_CASC_STATUS_PEER_ACTIVE_TAG_MASK 0x0000FF00u
+#define SZB_CASC_STATUS_PEER_PENDING_TAG_SHIFT 16u
+#define SZB_CASC_STATUS_PEER_PENDING_TAG_MASK 0x00FF0000u
+#define SZB_CASC_STATUS_ACTIVE_TAG_SHIFT 24u
+#define SZB_CASC_STATUS_ACTIVE_TAG_MASK 0xFF000000u
+
+/* CASC_CAUSE bits (write 1 to clear) */
+#define SZB_CASC_CAUSE_LINK_LOSS        0x00000001u
+#define SZB_CASC_CAUSE_PEER_UNHEALTHY   0x00000002u
+#define SZB_CASC_CAUSE_FRAME_WINDOW     0x00000004u
+#define SZB_CASC_CAUSE_SYNC_ERROR       0x00000008u
+#define SZB_CASC_CAUSE_ANNOUNCE_LATE    0x00000010u
+#define SZB_CASC_CAUSE_ANNOUNCE_ENTRY   0x00000020u
+#define SZB_CASC_CAUSE_ANNOUNCE_TAG     0x00000040u
+#define SZB_CASC_CAUSE_LEAF_DROP        0x00000080u
+#define SZB_CASC_CAUSE_ALL              0x000000FFu
 
 /* DMA */
 #define SZB_DMA_CTRL                    0x100u

@@ -3,23 +3,35 @@
 # szb_top. The same proof holds that a GROUP command never swaps with a compound group
 # open and that a cut comes only with an open group at a boundary. The cover task
 # reaches an idle swap, swaps at the first and a later boundary of a running sequencer,
-# and a cut.
+# and a cut. The leaf tasks prove property 1 on a leaf: its bank swaps only at a boundary that
+# follows an announcement of its pending tag, or while it is idle and the root is not running.
 [tasks]
 prove
 cover
+prove_leaf
+cover_leaf
 
 [options]
 prove: mode prove
+prove_leaf: mode prove
 cover: mode cover
 cover: depth 30
 cover: vcd off
+cover_leaf: mode cover
+cover_leaf: depth 40
+cover_leaf: vcd off
 
 [engines]
 prove: abc pdr
+prove_leaf: abc pdr
 cover: smtbmc bitwuzla
+cover_leaf: smtbmc bitwuzla
 
 [script]
-read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
+prove: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
+cover: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
+prove_leaf: read_slang --single-unit --no-synthesis-define -D FORMAL -D LEAF szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
+cover_leaf: read_slang --single-unit --no-synthesis-define -D FORMAL -D LEAF szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
 prep -top szb_bank_swap_formal
 
 [files]

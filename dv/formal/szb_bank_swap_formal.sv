@@ -3,33 +3,46 @@
 module szb_bank_swap_formal
   import szb_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     push_i,
-    input logic                     fetch_image_i,
-    input logic                     fetch_list_i,
-    input logic                     group_i,
-    input logic             [  7:0] tag_i,
-    input logic             [ 39:0] image_addr_i,
-    input logic             [ 15:0] image_words_i,
-    input logic             [ 39:0] list_addr_i,
-    input logic             [ 12:0] list_entries_i,
-    input logic             [  7:0] probe_id_i,
-    input logic                     run_req_i,
-    input logic                     stop_req_i,
-    input logic                     tx_fault_i,
-    input logic                     loader_busy_i,
-    input szb_safe_limits_t         limits_i,
-    input logic             [ 63:0] list_entry_i,
-    input logic                     fetch_ack_i,
-    input logic                     fetch_beat_valid_i,
-    input logic             [127:0] fetch_beat_data_i,
-    input logic                     fetch_done_i,
-    input logic                     fetch_error_i,
-    input logic             [ 12:0] length_i,
-    input logic                     valid_done_i,
-    input szb_val_code_e            valid_code_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          push_i,
+    input logic                          fetch_image_i,
+    input logic                          fetch_list_i,
+    input logic                          group_i,
+    input logic                  [  7:0] tag_i,
+    input logic                  [ 39:0] image_addr_i,
+    input logic                  [ 15:0] image_words_i,
+    input logic                  [ 39:0] list_addr_i,
+    input logic                  [ 12:0] list_entries_i,
+    input logic                  [  7:0] probe_id_i,
+    input logic                          run_req_i,
+    input logic                          stop_req_i,
+    input logic                          tx_fault_i,
+    input logic                          loader_busy_i,
+    input szb_safe_limits_t              limits_i,
+    input logic                  [ 63:0] list_entry_i,
+    input logic                          fetch_ack_i,
+    input logic                          fetch_beat_valid_i,
+    input logic                  [127:0] fetch_beat_data_i,
+    input logic                          fetch_done_i,
+    input logic                          fetch_error_i,
+    input logic                  [ 12:0] length_i,
+    input logic                          valid_done_i,
+    input szb_val_code_e                 valid_code_i,
+    input logic                          role_write_i,
+    input logic                          sync_i,
+    input szb_casc_announce_t            announce_i,
+    input logic                          peer_running_i,
+    input szb_casc_leaf_status_t         peer_leaf_i,
+    input logic                  [  7:0] watch_tag_i
 );
+
+  // The role of the task, constant from reset
+`ifdef LEAF
+  localparam szb_role_e Role = RoleLeaf;
+`else
+  localparam szb_role_e Role = RoleSingle;
+`endif
 
   localparam szb_cfg_t Cfg = '{
       NumChannels: 16,
@@ -95,6 +108,21 @@ module szb_bank_swap_formal
   logic group_open;
   logic group_cut;
 
+  // Cascade outputs
+  logic [7:0] active_tag;
+  logic active_valid;
+  logic [7:0] pending_tag;
+  logic pending_valid;
+  logic [12:0] pending_length;
+  logic synced;
+  logic restart;
+  szb_casc_cause_t seq_cause;
+  szb_casc_announce_t announce;
+  logic list_rd_pending;
+  logic casc_flag;
+  logic casc_running;
+  logic quiet;
+
   szb_cfg_commit #(
       .Cfg(Cfg)
   ) u_commit (
@@ -152,35 +180,64 @@ module szb_bank_swap_formal
       .result_count_o    (result_count),
       .done_o            (done),
       .fail_o            (fail),
-      .probe_change_o    (probe_change)
+      .probe_change_o    (probe_change),
+      .role_i            (Role),
+      .role_write_i      (role_write_i),
+      .peer_leaf_i       (peer_leaf_i),
+      .active_tag_o      (active_tag),
+      .active_valid_o    (active_valid),
+      .pending_tag_o     (pending_tag),
+      .pending_valid_o   (pending_valid),
+      .pending_length_o  (pending_length)
   );
 
   szb_seq #(
       .Cfg(Cfg)
   ) u_seq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .time_o        (time_base),
-      .run_req_i     (run_req_i),
-      .stop_req_i    (stop_req_i),
-      .holdoff_i     (holdoff),
-      .tx_fault_i    (tx_fault_i),
-      .safe_limits_i (limits_i),
-      .bank_valid_i  (bank_valid),
-      .active_bank_i (active_bank),
-      .list_length_i (list_length),
-      .list_rd_req_o (list_rd_req),
-      .list_rd_rsp_i (list_rd_rsp),
-      .swap_req_i    (swap_req),
-      .swap_ack_o    (swap_ack),
-      .firing_o      (firing),
-      .boundary_o    (boundary),
-      .seq_idle_o    (seq_idle),
-      .running_o     (running),
-      .firing_count_o(firing_count),
-      .tx_flags_o    (tx_flags),
-      .group_open_o  (group_open),
-      .group_cut_o   (group_cut)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .time_o           (time_base),
+      .run_req_i        (run_req_i),
+      .stop_req_i       (stop_req_i),
+      .holdoff_i        (holdoff),
+      .tx_fault_i       (tx_fault_i),
+      .safe_limits_i    (limits_i),
+      .bank_valid_i     (bank_valid),
+      .active_bank_i    (active_bank),
+      .list_length_i    (list_length),
+      .list_rd_req_o    (list_rd_req),
+      .list_rd_rsp_i    (list_rd_rsp),
+      .swap_req_i       (swap_req),
+      .swap_ack_o       (swap_ack),
+      .firing_o         (firing),
+      .boundary_o       (boundary),
+      .seq_idle_o       (seq_idle),
+      .running_o        (running),
+      .firing_count_o   (firing_count),
+      .tx_flags_o       (tx_flags),
+      .group_open_o     (group_open),
+      .group_cut_o      (group_cut),
+      .role_i           (Role),
+      .role_write_i     (role_write_i),
+      .sync_i           (sync_i),
+      .synced_o         (synced),
+      .restart_o        (restart),
+      .cause_o          (seq_cause),
+      .announce_o       (announce),
+      .announce_i       (announce_i),
+      .peer_running_i   (peer_running_i),
+      .active_tag_i     (active_tag),
+      .active_valid_i   (active_valid),
+      .pending_tag_i    (pending_tag),
+      .pending_valid_i  (pending_valid),
+      .pending_length_i (pending_length),
+      .list_rd_pending_o(list_rd_pending),
+      .casc_stop_i      (1'b0),
+      .casc_abort_i     (1'b0),
+      .casc_fault_i     (1'b0),
+      .casc_flag_o      (casc_flag),
+      .casc_running_o   (casc_running),
+      .quiet_o          (quiet)
   );
 
   // Start in reset, and hold the limits out of reset (Top-level ports)
@@ -210,6 +267,29 @@ module szb_bank_swap_formal
 
   assign list_rd_rsp.valid = list_read_q[1];
   assign list_rd_rsp.entry = list_entry_i;
+
+  // Write the role register only while the sequencer is idle (Registers)
+  always_comb begin
+    if (rst_ni && role_write_i) assume (!running);
+  end
+
+  // Announcements come from the link, each after the last word of its frame, so two are at
+  // least a frame of link words apart (Link frames)
+  logic [4:0] announce_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      announce_gap_q <= '1;
+    end else if (announce_i.valid) begin
+      announce_gap_q <= '0;
+    end else if (announce_gap_q != '1) begin
+      announce_gap_q <= announce_gap_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && announce_i.valid) assume (announce_gap_q == '1);
+  end
 
   // Push a commit only while the queue has room
   always_comb begin
@@ -296,10 +376,11 @@ module szb_bank_swap_formal
   end
 
   // Property 1: the bank swaps only at a firing boundary that acknowledged it, or while
-  // the sequencer is idle and stays idle, and only after a validator pass
+  // the sequencer is idle and stays idle, and only after a validator pass. A leaf's idle
+  // follows the root's status, which may show RUNNING in the cycle after the swap.
   a_swap_at_boundary :
   assert property (@(posedge clk_i) !rst_ni || active_bank == bank_q || at_boundary_q ||
-      (idle_q && seq_idle));
+      (idle_q && (seq_idle || Role == RoleLeaf)));
 
   a_swap_after_pass :
   assert property (@(posedge clk_i) !rst_ni || active_bank == bank_q || pass_q);
@@ -307,11 +388,56 @@ module szb_bank_swap_formal
   // A GROUP command never swaps with a group open, and a cut closes an open group at a
   // boundary
   a_group_swap_closed :
-  assert property (@(posedge clk_i) !rst_ni || active_bank == bank_q || !group_swap_q ||
-      !group_open_q);
+  assert property (@(posedge clk_i) !rst_ni || Role == RoleLeaf || active_bank == bank_q ||
+      !group_swap_q || !group_open_q);
 
   a_cut_with_group :
   assert property (@(posedge clk_i) !rst_ni || !group_cut || (group_open && boundary));
+
+  // Property 1 on a leaf: the bank swaps at a boundary only after an announcement, taken
+  // since the previous boundary, whose tag is the pending tag, or while the leaf is idle and
+  // the root's status showed RUNNING clear. The watched tag is any constant, so the proof
+  // holds for every tag.
+  logic [7:0] watch_q;
+  logic announced_q;
+  logic leaf_swap_q;
+  logic peer_running_q;
+  logic peer_running_past_q;
+
+  always_ff @(posedge clk_i) begin
+    watch_q <= watch_tag_i;
+  end
+
+  always_comb begin
+    if (rst_ni) assume (watch_tag_i == watch_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      announced_q         <= 1'b0;
+      leaf_swap_q         <= 1'b0;
+      peer_running_q      <= 1'b0;
+      peer_running_past_q <= 1'b0;
+    end else begin
+      if (announce_i.valid && announce_i.tag == watch_tag_i) begin
+        announced_q <= 1'b1;
+      end else if (boundary) begin
+        announced_q <= 1'b0;
+      end
+      leaf_swap_q <= boundary && swap_ack && pending_valid
+          && (pending_tag != watch_tag_i || announced_q);
+      peer_running_q <= peer_running_i;
+      peer_running_past_q <= peer_running_q;
+    end
+  end
+
+  a_leaf_swap_announced :
+  assert property (@(posedge clk_i) !rst_ni || Role != RoleLeaf || active_bank == bank_q ||
+      leaf_swap_q || (idle_q && !peer_running_past_q));
+
+  // Only a root announces
+  a_no_announce :
+  assert property (@(posedge clk_i) !rst_ni || Role == RoleRoot || !announce.valid);
 
   // Reach an idle swap, a swap at the first boundary and one at a later boundary
   c_swap_at_boundary :
@@ -326,6 +452,15 @@ module szb_bank_swap_formal
 
   // Reach a cut
   c_group_cut :
-  cover property (@(posedge clk_i) rst_ni && group_cut);
+  cover property (@(posedge clk_i) rst_ni && Role != RoleLeaf && group_cut);
+
+  // Reach a leaf's swap at an announced boundary and a firing after it
+  c_leaf_swap :
+  cover property (@(posedge clk_i) rst_ni && Role == RoleLeaf && active_bank != bank_q &&
+      leaf_swap_q);
+
+  c_leaf_firing :
+  cover property (@(posedge clk_i) rst_ni && Role == RoleLeaf && firing.valid &&
+      firing_count != '0);
 
 endmodule

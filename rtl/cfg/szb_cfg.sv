@@ -7,70 +7,93 @@ module szb_cfg
     parameter type apb_req_t = szb_apb_req_t,
     parameter type apb_rsp_t = szb_apb_rsp_t
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  apb_req_t                            apb_req_i,
-    output apb_rsp_t                            apb_rsp_o,
-    input  logic             [             7:0] probe_id_i,
-    input  szb_safe_limits_t                    safe_limits_i,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  apb_req_t                                   apb_req_i,
+    output apb_rsp_t                                   apb_rsp_o,
+    input  logic                  [               7:0] probe_id_i,
+    input  szb_safe_limits_t                           safe_limits_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The time base is part of the unit interface but not needed here
-    input  szb_time_t                           time_i,
+    input  szb_time_t                                  time_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Sequencer
-    output logic                                run_req_o,
-    output logic                                stop_req_o,
-    output logic                                holdoff_o,
-    output logic                                bank_valid_o,
-    output logic                                active_bank_o,
-    output logic             [            12:0] list_length_o,
-    input  szb_list_req_t                       list_rd_req_i,
-    output szb_list_rsp_t                       list_rd_rsp_o,
-    output logic                                swap_req_o,
-    input  logic                                swap_ack_i,
-    input  logic                                boundary_i,
-    input  logic                                seq_idle_i,
-    input  logic                                running_i,
-    input  logic                                group_open_i,
-    input  logic             [            31:0] firing_count_i,
+    output logic                                       run_req_o,
+    output logic                                       stop_req_o,
+    output logic                                       holdoff_o,
+    output logic                                       bank_valid_o,
+    output logic                                       active_bank_o,
+    output logic                  [              12:0] list_length_o,
+    input  szb_list_req_t                              list_rd_req_i,
+    output szb_list_rsp_t                              list_rd_rsp_o,
+    output logic                                       swap_req_o,
+    input  logic                                       swap_ack_i,
+    input  logic                                       boundary_i,
+    input  logic                                       seq_idle_i,
+    input  logic                                       running_i,
+    input  logic                                       group_open_i,
+    input  logic                  [              31:0] firing_count_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The loader needs only the profiles and the bank of the firing
-    input  szb_firing_t                         firing_i,
+    input  szb_firing_t                                firing_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output szb_load_t                           load_o,
-    output logic                                load_done_o,
+    output szb_load_t                                  load_o,
+    output logic                                       load_done_o,
     // DMA
-    output szb_fetch_req_t                      fetch_req_o,
-    input  logic                                fetch_ack_i,
-    input  logic                                fetch_beat_valid_i,
-    input  logic             [           127:0] fetch_beat_data_i,
-    output logic                                fetch_beat_ready_o,
-    input  logic                                fetch_done_i,
-    input  logic                                fetch_error_i,
-    output szb_reg_req_t                        dma_reg_req_o,
-    input  szb_reg_rsp_t                        dma_reg_rsp_i,
-    output szb_reg_req_t                        rx_reg_req_o,
-    input  szb_reg_rsp_t                        rx_reg_rsp_i,
+    output szb_fetch_req_t                             fetch_req_o,
+    input  logic                                       fetch_ack_i,
+    input  logic                                       fetch_beat_valid_i,
+    input  logic                  [             127:0] fetch_beat_data_i,
+    output logic                                       fetch_beat_ready_o,
+    input  logic                                       fetch_done_i,
+    input  logic                                       fetch_error_i,
+    output szb_reg_req_t                               dma_reg_req_o,
+    input  szb_reg_rsp_t                               dma_reg_rsp_i,
+    output szb_reg_req_t                               rx_reg_req_o,
+    input  szb_reg_rsp_t                               rx_reg_rsp_i,
     // Status and events
-    input  logic                                rx_locked_i,
-    input  logic                                rx_lane_error_i,
-    input  logic                                delay_range_i,
-    input  logic                                sum_sat_i,
-    input  logic             [Cfg.NumBeams-1:0] cmp_sat_i,
-    input  logic                                dma_idle_i,
-    input  logic                                dma_halted_i,
-    input  logic                                dma_line_done_i,
-    input  logic                                dma_line_drop_i,
-    input  logic                                dma_halt_i,
-    input  logic                                tx_fault_i,
-    output logic                                irq_o,
+    input  logic                                       rx_locked_i,
+    input  logic                                       rx_lane_error_i,
+    input  logic                                       delay_range_i,
+    input  logic                                       sum_sat_i,
+    input  logic                  [  Cfg.NumBeams-1:0] cmp_sat_i,
+    input  logic                                       dma_idle_i,
+    input  logic                                       dma_halted_i,
+    input  logic                                       dma_line_done_i,
+    input  logic                                       dma_line_drop_i,
+    input  logic                                       dma_halt_i,
+    input  logic                                       tx_fault_i,
+    output logic                                       irq_o,
     // Transmit safety
-    input  szb_safe_cause_t                     tx_cause_i,
-    input  logic                                tx_violation_i,
-    input  logic             [            23:0] duty_used_i,
-    output logic                                tx_enable_o,
-    output logic                                tx_kick_o,
-    output logic                                tx_clear_o
+    input  szb_safe_cause_t                            tx_cause_i,
+    input  logic                                       tx_violation_i,
+    input  logic                  [              23:0] duty_used_i,
+    output logic                                       tx_enable_o,
+    output logic                                       tx_kick_o,
+    output logic                                       tx_clear_o,
+    // Cascade
+    output szb_role_e                                  role_o,
+    output logic                                       role_write_o,
+    input  logic                                       synced_i,
+    input  logic                                       quiet_i,
+    input  szb_casc_cause_t                            seq_cause_i,
+    input  logic                                       list_rd_pending_i,
+    output logic                  [CommitTagWidth-1:0] active_tag_o,
+    output logic                                       active_valid_o,
+    output logic                  [CommitTagWidth-1:0] pending_tag_o,
+    output logic                                       pending_valid_o,
+    output logic                  [              12:0] pending_length_o,
+    output logic                                       casc_stop_o,
+    output logic                                       casc_abort_o,
+    output logic                                       casc_fault_o,
+    input  logic                                       link_up_i,
+    input  szb_casc_leaf_status_t                      peer_leaf_i,
+    input  szb_casc_root_status_t                      peer_root_i,
+    input  szb_casc_cause_t                            casc_cause_i,
+    input  logic                  [      MaxBeams-1:0] casc_miss_i,
+    input  logic                                       casc_drop_i,
+    output szb_casc_leaf_status_t                      leaf_status_o,
+    output szb_casc_root_status_t                      root_status_o
 );
 
   localparam int unsigned ImageAddrWidth = $clog2(Cfg.ImageWords);
@@ -161,7 +184,20 @@ module szb_cfg
   logic loader_busy;
   logic [63:0] seq_rdata;
   logic seq_valid_q;
+  logic pending_read;
+  logic pending_read_q;
   szb_list_rsp_t list_rsp_q;
+
+  // Cascade
+  szb_role_e role;
+  logic role_write;
+  logic [CommitTagWidth-1:0] active_tag;
+  logic active_valid;
+  logic [CommitTagWidth-1:0] pending_tag;
+  logic pending_valid;
+  logic casc_error;
+  szb_casc_leaf_status_t leaf_status_q;
+  szb_casc_root_status_t root_status_q;
 
   szb_cfg_apb #(
       .Cfg      (Cfg),
@@ -257,7 +293,22 @@ module szb_cfg
       .tx_duty_used_i (duty_used_i),
       .tx_enable_o    (tx_enable_o),
       .tx_kick_o      (tx_kick_o),
-      .tx_clear_o     (tx_clear_o)
+      .tx_clear_o     (tx_clear_o),
+      .role_o         (role),
+      .role_write_o   (role_write),
+      .synced_i       (synced_i),
+      .link_up_i      (link_up_i),
+      .peer_leaf_i    (peer_leaf_i),
+      .peer_root_i    (peer_root_i),
+      .active_tag_i   (active_tag),
+      .casc_cause_i   (casc_cause_i),
+      .seq_cause_i    (seq_cause_i),
+      .casc_miss_i    (casc_miss_i),
+      .casc_drop_i    (casc_drop_i),
+      .casc_error_o   (casc_error),
+      .casc_stop_o    (casc_stop_o),
+      .casc_abort_o   (casc_abort_o),
+      .casc_fault_o   (casc_fault_o)
   );
 
   szb_cfg_commit #(
@@ -317,7 +368,15 @@ module szb_cfg
       .result_count_o    (result_count),
       .done_o            (commit_done),
       .fail_o            (commit_fail),
-      .probe_change_o    (probe_change)
+      .probe_change_o    (probe_change),
+      .role_i            (role),
+      .role_write_i      (role_write),
+      .peer_leaf_i       (peer_leaf_i),
+      .active_tag_o      (active_tag),
+      .active_valid_o    (active_valid),
+      .pending_tag_o     (pending_tag),
+      .pending_valid_o   (pending_valid),
+      .pending_length_o  (pending_length_o)
   );
 
   szb_valid #(
@@ -361,6 +420,12 @@ module szb_cfg
       list_we        = commit_list_we;
       list_index     = commit_list_index;
       list_wdata     = commit_list_wdata;
+      // A leaf checks an announcement of its pending tag against the pending list
+      if (pending_read) begin
+        list_req   = 1'b1;
+        list_we    = 1'b0;
+        list_index = ListAddrWidth'(list_rd_req_i.index);
+      end
     end else begin
       image_req      = window_image_req;
       image_we       = window_image_we;
@@ -373,6 +438,10 @@ module szb_cfg
     end
   end
 
+  // A leaf's line tag names the root's bank, while its loader reads its own active bank
+  logic load_bank;
+  assign load_bank = (role == RoleLeaf) ? active_bank : firing_i.bank;
+
   szb_cfg_loader #(
       .Cfg(Cfg)
   ) u_loader (
@@ -381,7 +450,7 @@ module szb_cfg
       .start_i      (firing_i.valid),
       .tx_profile_i (firing_i.tx_profile),
       .rx_profile_i (firing_i.rx_profile),
-      .bank_i       (firing_i.bank),
+      .bank_i       (load_bank),
       .active_bank_i(active_bank),
       .ram_req_o    (load_req),
       .ram_addr_o   (load_addr),
@@ -400,7 +469,7 @@ module szb_cfg
       .load_req_i   (load_req),
       .load_addr_i  (load_addr),
       .load_rdata_o (load_rdata),
-      .seq_req_i    (list_rd_req_i.valid),
+      .seq_req_i    (list_rd_req_i.valid && !pending_read),
       .seq_index_i  (ListAddrWidth'(list_rd_req_i.index)),
       .seq_rdata_o  (seq_rdata),
       .image_req_i  (image_req),
@@ -415,19 +484,52 @@ module szb_cfg
       .list_rdata_o (list_rdata)
   );
 
-  // Answer list reads two cycles after the request
+  // Answer list reads two cycles after the request, from the pending list when asked
+  assign pending_read = list_rd_req_i.valid && list_rd_pending_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seq_valid_q <= '0;
-      list_rsp_q  <= '0;
+      seq_valid_q    <= '0;
+      pending_read_q <= 1'b0;
+      list_rsp_q     <= '0;
     end else begin
       seq_valid_q      <= list_rd_req_i.valid;
+      pending_read_q   <= pending_read;
       list_rsp_q.valid <= seq_valid_q;
       if (seq_valid_q) begin
-        list_rsp_q.entry <= seq_rdata;
+        list_rsp_q.entry <= pending_read_q ? list_rdata : seq_rdata;
       end
     end
   end
+
+  // Compose the status words that the link sends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaf_status_q <= '0;
+      root_status_q <= '0;
+    end else begin
+      leaf_status_q.synced        <= synced_i;
+      leaf_status_q.fault         <= tx_fault_i;
+      leaf_status_q.holdoff       <= holdoff;
+      leaf_status_q.casc_error    <= casc_error;
+      leaf_status_q.start_ready   <= active_valid && quiet_i;
+      leaf_status_q.pending_valid <= pending_valid;
+      leaf_status_q.active_valid  <= active_valid;
+      leaf_status_q.pending_tag   <= pending_tag;
+      leaf_status_q.active_tag    <= active_tag;
+      root_status_q.synced        <= synced_i;
+      root_status_q.running       <= running_i;
+    end
+  end
+
+  assign leaf_status_o = leaf_status_q;
+  assign root_status_o = root_status_q;
+  assign role_o = role;
+  assign role_write_o = role_write;
+  assign active_tag_o = active_tag;
+  assign active_valid_o = active_valid;
+  assign pending_tag_o = pending_tag;
+  assign pending_valid_o = pending_valid;
 
   assign list_rd_rsp_o = list_rsp_q;
   assign run_req_o = run_req;
@@ -459,6 +561,14 @@ module szb_cfg
   endproperty
   a_list_latency :
   assert property (p_list_latency);
+
+  // A leaf reads the pending list only while its command waits for the swap
+  property p_pending_read;
+    @(posedge clk_i) disable iff (!rst_ni) pending_read |-> pending_valid && !validating
+        && !commit_list_req && role == RoleLeaf;
+  endproperty
+  a_pending_read :
+  assert property (p_pending_read);
 
   // The windows are idle while a command holds the bank
   property p_window_idle_when_busy;

@@ -7,67 +7,76 @@ module szb_cfg_commit
     localparam int unsigned ImageAddrWidth = $clog2(Cfg.ImageWords),
     localparam int unsigned ListAddrWidth = $clog2(Cfg.ListDepth)
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
     // Command queue
-    input  logic                                push_i,
-    input  logic                                fetch_image_i,
-    input  logic                                fetch_list_i,
-    input  logic                                group_i,
-    input  logic           [               7:0] tag_i,
-    input  logic           [      AxiAddrW-1:0] image_addr_i,
-    input  logic           [              15:0] image_words_i,
-    input  logic           [      AxiAddrW-1:0] list_addr_i,
-    input  logic           [              12:0] list_entries_i,
-    output logic                                full_o,
-    output logic                                busy_o,
-    output logic                                waiting_o,
+    input  logic                                       push_i,
+    input  logic                                       fetch_image_i,
+    input  logic                                       fetch_list_i,
+    input  logic                                       group_i,
+    input  logic                  [               7:0] tag_i,
+    input  logic                  [      AxiAddrW-1:0] image_addr_i,
+    input  logic                  [              15:0] image_words_i,
+    input  logic                  [      AxiAddrW-1:0] list_addr_i,
+    input  logic                  [              12:0] list_entries_i,
+    output logic                                       full_o,
+    output logic                                       busy_o,
+    output logic                                       waiting_o,
     // Probe and sequencer
-    input  logic           [  ProbeIdWidth-1:0] probe_id_i,
-    input  logic                                run_req_i,
-    input  logic                                seq_idle_i,
-    input  logic                                swap_ack_i,
-    input  logic                                boundary_i,
-    input  logic                                group_open_i,
-    input  logic                                loader_busy_i,
-    output logic                                swap_req_o,
-    output logic                                swap_pending_o,
-    output logic                                active_bank_o,
-    output logic                                bank_valid_o,
-    output logic                                holdoff_o,
-    output logic           [              12:0] list_length_o,
+    input  logic                  [  ProbeIdWidth-1:0] probe_id_i,
+    input  logic                                       run_req_i,
+    input  logic                                       seq_idle_i,
+    input  logic                                       swap_ack_i,
+    input  logic                                       boundary_i,
+    input  logic                                       group_open_i,
+    input  logic                                       loader_busy_i,
+    output logic                                       swap_req_o,
+    output logic                                       swap_pending_o,
+    output logic                                       active_bank_o,
+    output logic                                       bank_valid_o,
+    output logic                                       holdoff_o,
+    output logic                  [              12:0] list_length_o,
     // Table fetch
-    output szb_fetch_req_t                      fetch_req_o,
-    input  logic                                fetch_ack_i,
-    input  logic                                fetch_beat_valid_i,
-    input  logic           [      AxiDataW-1:0] fetch_beat_data_i,
-    output logic                                fetch_beat_ready_o,
-    input  logic                                fetch_done_i,
-    input  logic                                fetch_error_i,
+    output szb_fetch_req_t                             fetch_req_o,
+    input  logic                                       fetch_ack_i,
+    input  logic                                       fetch_beat_valid_i,
+    input  logic                  [      AxiDataW-1:0] fetch_beat_data_i,
+    output logic                                       fetch_beat_ready_o,
+    input  logic                                       fetch_done_i,
+    input  logic                                       fetch_error_i,
     // Inactive bank port
-    output logic                                image_req_o,
-    output logic                                image_we_o,
-    output logic           [ImageAddrWidth-1:0] image_addr_o,
-    output logic           [              31:0] image_wdata_o,
-    input  logic           [              12:0] length_i,
-    output logic                                list_req_o,
-    output logic                                list_we_o,
-    output logic           [ ListAddrWidth-1:0] list_index_o,
-    output logic           [              63:0] list_wdata_o,
+    output logic                                       image_req_o,
+    output logic                                       image_we_o,
+    output logic                  [ImageAddrWidth-1:0] image_addr_o,
+    output logic                  [              31:0] image_wdata_o,
+    input  logic                  [              12:0] length_i,
+    output logic                                       list_req_o,
+    output logic                                       list_we_o,
+    output logic                  [ ListAddrWidth-1:0] list_index_o,
+    output logic                  [              63:0] list_wdata_o,
     // Validator
-    output logic                                valid_start_o,
-    output logic                                validating_o,
-    output logic                                valid_group_swap_o,
-    input  logic                                valid_done_i,
-    input  szb_val_code_e                       valid_code_i,
+    output logic                                       valid_start_o,
+    output logic                                       validating_o,
+    output logic                                       valid_group_swap_o,
+    input  logic                                       valid_done_i,
+    input  szb_val_code_e                              valid_code_i,
     // Result
-    output logic           [               7:0] result_tag_o,
-    output logic           [               4:0] result_code_o,
-    output logic                                result_valid_o,
-    output logic           [               7:0] result_count_o,
-    output logic                                done_o,
-    output logic                                fail_o,
-    output logic                                probe_change_o
+    output logic                  [               7:0] result_tag_o,
+    output logic                  [               4:0] result_code_o,
+    output logic                                       result_valid_o,
+    output logic                  [               7:0] result_count_o,
+    output logic                                       done_o,
+    output logic                                       fail_o,
+    output logic                                       probe_change_o,
+    // Cascade
+    input  szb_role_e                                  role_i,
+    input  logic                                       role_write_i,
+    input  szb_casc_leaf_status_t                      peer_leaf_i,
+    output logic                  [CommitTagWidth-1:0] active_tag_o,
+    output logic                                       active_valid_o,
+    output logic                  [CommitTagWidth-1:0] pending_tag_o,
+    output logic                                       pending_valid_o,
+    output logic                  [              12:0] pending_length_o
 );
 
   localparam int unsigned WordsPerBeat = AxiDataW / 32;
@@ -150,6 +159,14 @@ module szb_cfg_commit
   logic [BoundaryWidth-1:0] boundaries_next;
   logic [BoundaryWidth-1:0] boundaries_q;
   logic swap_pending;
+  logic swap_ready;
+  logic idle_swap;
+  logic leaf;
+  logic root;
+  logic revalidate;
+  logic peer_match_q;
+  logic [CommitTagWidth-1:0] active_tag_q;
+  logic active_valid_q;
 
   logic [7:0] result_tag_q;
   logic [4:0] result_code_q;
@@ -210,6 +227,13 @@ module szb_cfg_commit
   // Check the fetch sizes before anything is written
   assign image_too_long = exec_q.fetch_image && (32'(exec_q.image_words) > Cfg.ImageWords);
   assign list_too_long = exec_q.fetch_list && (32'(exec_q.list_entries) > Cfg.ListDepth);
+
+  // Validate a passed command again when the latest boundary of its duty check passes without
+  // the swap, or after a role write, which clears the pending state. A leaf's check holds at
+  // every boundary, so a leaf waits for its announced swap.
+  assign leaf = (role_i == RoleLeaf);
+  assign root = (role_i == RoleRoot);
+  assign revalidate = role_write_i || (!leaf && boundaries_next == latest_swap);
 
   // Sequence the command
   always_comb begin
@@ -279,16 +303,16 @@ module szb_cfg_commit
         end
       end
 
-      StLength: state_d = StLengthWait;
+      StLength: state_d = role_write_i ? StValidate : StLengthWait;
 
-      StLengthWait: state_d = (boundaries_next == latest_swap) ? StValidate : StSwap;
+      StLengthWait: state_d = revalidate ? StValidate : StSwap;
 
       // Check the duty again when the latest boundary of the check passes without the swap
       StSwap: begin
         if (swap) begin
           finish  = 1'b1;
           state_d = StIdle;
-        end else if (boundaries_next == latest_swap) begin
+        end else if (revalidate) begin
           state_d = StValidate;
         end
       end
@@ -471,11 +495,24 @@ module szb_cfg_commit
     end
   end
 
+  // A root asks for the swap at a boundary only while the leaf's latest status shows the same
+  // tag pending. A leaf follows the root's announcements, so the GROUP bit does not hold it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_match_q <= 1'b0;
+    end else begin
+      peer_match_q <= peer_leaf_i.pending_valid && (peer_leaf_i.pending_tag == exec_q.tag);
+    end
+  end
+
   assign swap_pending = (state_q == StSwap);
-  assign swap_req_o = swap_pending && !(exec_q.group && group_open_q);
+  assign swap_ready = swap_pending && (leaf || !(exec_q.group && group_open_q));
+  assign swap_req_o = swap_ready && (!root || peer_match_q);
   assign swap_pending_o = swap_pending;
-  assign swap = swap_req_o && (swap_ack_i
-      || (seq_idle_i && !run_pending_q && !run_req_i && !loader_busy_i));
+  assign idle_swap = swap_ready && seq_idle_i && !run_pending_q && !run_req_i && !loader_busy_i;
+  // A root's acknowledge answers the request of the cycle before, taken with the leaf's status
+  // of that cycle
+  assign swap = (swap_ack_i && (root ? swap_pending : swap_req_o)) || idle_swap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,6 +521,8 @@ module szb_cfg_commit
       holdoff_q        <= 1'b1;
       list_length_q    <= '0;
       pending_length_q <= '0;
+      active_tag_q     <= '0;
+      active_valid_q   <= 1'b0;
       probe_stale_q    <= 1'b0;
     end else begin
       if (state_q == StLengthWait) begin
@@ -491,9 +530,11 @@ module szb_cfg_commit
       end
 
       if (swap) begin
-        active_bank_q <= !active_bank_q;
-        bank_valid_q  <= 1'b1;
-        list_length_q <= pending_length_q;
+        active_bank_q  <= !active_bank_q;
+        bank_valid_q   <= 1'b1;
+        list_length_q  <= pending_length_q;
+        active_tag_q   <= exec_q.tag;
+        active_valid_q <= 1'b1;
       end
 
       // Release the holdoff only for a bank checked against the current probe
@@ -515,6 +556,17 @@ module szb_cfg_commit
   assign bank_valid_o = bank_valid_q;
   assign holdoff_o = holdoff_q;
   assign list_length_o = list_length_q;
+  assign active_tag_o = active_tag_q;
+  assign active_valid_o = active_valid_q;
+  assign pending_tag_o = exec_q.tag;
+  assign pending_valid_o = swap_pending;
+  assign pending_length_o = pending_length_q;
+
+  // The health fields of the leaf's status belong to the RUN rule
+  logic unused_peer;
+  assign unused_peer = ^{peer_leaf_i.synced, peer_leaf_i.fault, peer_leaf_i.holdoff,
+      peer_leaf_i.casc_error, peer_leaf_i.start_ready, peer_leaf_i.active_valid,
+      peer_leaf_i.active_tag};
 
   // Post the result
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -568,7 +620,7 @@ module szb_cfg_commit
     @(posedge clk_i) disable iff (!rst_ni) $changed(
         active_bank_q
     ) |-> $past(
-        swap_req_o && ((swap_ack_i && boundary_i) || seq_idle_i)
+        (swap_pending && swap_ack_i && boundary_i) || (swap_ready && seq_idle_i)
     );
   endproperty
   a_swap_after_pass :
@@ -595,8 +647,9 @@ module szb_cfg_commit
       past_swap_allowed_q <= 1'b0;
       pass_seen_q         <= 1'b0;
     end else begin
-      past_bank_q         <= active_bank_q;
-      past_swap_allowed_q <= swap_req_o && ((swap_ack_i && boundary_i) || seq_idle_i);
+      past_bank_q <= active_bank_q;
+      past_swap_allowed_q <= (swap_pending && swap_ack_i && boundary_i)
+          || (swap_ready && seq_idle_i);
       if (state_q == StValidWait && valid_done_i && valid_code_i == ValPass) begin
         pass_seen_q <= 1'b1;
       end else if (swap || state_q == StValidate) begin
@@ -609,7 +662,32 @@ module szb_cfg_commit
   assert property (@(posedge clk_i) !rst_ni || past_bank_q == active_bank_q || past_swap_allowed_q);
 
   a_pass_flat :
-  assert property (@(posedge clk_i) !rst_ni || !swap_req_o || pass_seen_q);
+  assert property (@(posedge clk_i) !rst_ni || !swap_ready || pass_seen_q);
+
+  // A running root swaps only while the leaf shows the same tag pending
+  property p_root_swap_equal_tags;
+    @(posedge clk_i) disable iff (!rst_ni) root && swap && swap_ack_i |-> $past(
+        peer_match_q && swap_req_o
+    );
+  endproperty
+  a_root_swap_equal_tags :
+  assert property (p_root_swap_equal_tags);
+
+  // A leaf swaps on its own only while idle and the root is not running
+  property p_leaf_swap_own;
+    @(posedge clk_i) disable iff (!rst_ni) leaf && swap |-> swap_ack_i || seq_idle_i;
+  endproperty
+  a_leaf_swap_own :
+  assert property (p_leaf_swap_own);
+
+  // The active tag names the command of the latest swap
+  property p_active_tag;
+    @(posedge clk_i) disable iff (!rst_ni) swap |=> active_valid_q && active_tag_q == $past(
+        exec_q.tag
+    );
+  endproperty
+  a_active_tag :
+  assert property (p_active_tag);
 
   // A swap never follows a check that counted too few old-bank firings
   property p_swap_by_latest_boundary;
@@ -620,14 +698,17 @@ module szb_cfg_commit
 
   // A GROUP command never swaps in the middle of a group
   property p_group_swap_closed;
-    @(posedge clk_i) disable iff (!rst_ni) swap && exec_q.group |-> !group_open_i;
+    @(posedge clk_i) disable iff (!rst_ni) swap && exec_q.group && !leaf |-> !group_open_i;
   endproperty
   a_group_swap_closed :
   assert property (p_group_swap_closed);
 
   // An acknowledge answers a pending swap at a boundary
   property p_ack_with_request;
-    @(posedge clk_i) disable iff (!rst_ni) swap_ack_i |-> swap_req_o && boundary_i;
+    @(posedge clk_i) disable iff (!rst_ni)
+      swap_ack_i |-> boundary_i && (root ? swap_pending && $past(
+        swap_req_o
+    ) : swap_req_o);
   endproperty
   a_ack_with_request :
   assert property (p_ack_with_request);

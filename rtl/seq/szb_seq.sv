@@ -5,29 +5,51 @@ module szb_seq
 #(
     parameter szb_cfg_t Cfg = SzbCfgFull
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    output szb_time_t               time_o,
-    input  logic                    run_req_i,
-    input  logic                    stop_req_i,
-    input  logic                    holdoff_i,
-    input  logic                    tx_fault_i,
-    input  szb_safe_limits_t        safe_limits_i,
-    input  logic                    bank_valid_i,
-    input  logic                    active_bank_i,
-    input  logic             [12:0] list_length_i,
-    output szb_list_req_t           list_rd_req_o,
-    input  szb_list_rsp_t           list_rd_rsp_i,
-    input  logic                    swap_req_i,
-    output logic                    swap_ack_o,
-    output szb_firing_t             firing_o,
-    output logic                    boundary_o,
-    output logic                    seq_idle_o,
-    output logic                    running_o,
-    output logic             [31:0] firing_count_o,
-    output logic             [ 1:0] tx_flags_o,
-    output logic                    group_open_o,
-    output logic                    group_cut_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    output szb_time_t                 time_o,
+    input  logic                      run_req_i,
+    input  logic                      stop_req_i,
+    input  logic                      holdoff_i,
+    input  logic                      tx_fault_i,
+    input  szb_safe_limits_t          safe_limits_i,
+    input  logic                      bank_valid_i,
+    input  logic                      active_bank_i,
+    input  logic               [12:0] list_length_i,
+    output szb_list_req_t             list_rd_req_o,
+    input  szb_list_rsp_t             list_rd_rsp_i,
+    input  logic                      swap_req_i,
+    output logic                      swap_ack_o,
+    output szb_firing_t               firing_o,
+    output logic                      boundary_o,
+    output logic                      seq_idle_o,
+    output logic                      running_o,
+    output logic               [31:0] firing_count_o,
+    output logic               [ 1:0] tx_flags_o,
+    output logic                      group_open_o,
+    output logic                      group_cut_o,
+    // Cascade
+    input  szb_role_e                 role_i,
+    input  logic                      role_write_i,
+    input  logic                      sync_i,
+    output logic                      synced_o,
+    output logic                      restart_o,
+    output szb_casc_cause_t           cause_o,
+    output szb_casc_announce_t        announce_o,
+    input  szb_casc_announce_t        announce_i,
+    input  logic                      peer_running_i,
+    input  logic               [ 7:0] active_tag_i,
+    input  logic                      active_valid_i,
+    input  logic               [ 7:0] pending_tag_i,
+    input  logic                      pending_valid_i,
+    input  logic               [12:0] pending_length_i,
+    output logic                      list_rd_pending_o,
+    input  logic                      casc_stop_i,
+    input  logic                      casc_abort_i,
+    input  logic                      casc_fault_i,
+    output logic                      casc_flag_o,
+    output logic                      casc_running_o,
+    output logic                      quiet_o
 );
 
   typedef enum logic [2:0] {
@@ -36,7 +58,9 @@ module szb_seq
     StWait,
     StSwap,
     StRead,
-    StFetch
+    StFetch,
+    StCheck,
+    StStart
   } state_e;
 
   localparam int unsigned IndexWidth = $clog2(Cfg.ListDepth);
@@ -74,9 +98,53 @@ module szb_seq
   logic announce;
   szb_list_entry_t entry;
 
-  // Time base
+  // Cascade state
+  logic leaf;
+  logic root;
+  logic cascaded;
+  logic sync_q;
+  logic sync_prev_q;
+  logic sync_edge;
+  logic sync_idle;
+  logic [SyncLatency-2:0] restart_pipe_q;
+  logic [SyncLatency-1:0] check_pipe_q;
+  logic restart;
+  logic restart_busy;
+  logic synced_q;
+  logic restart_q;
+  logic sync_error;
+  logic peer_running_q;
+  logic casc_stop_q;
+  logic casc_flag_q;
+  szb_casc_announce_t announce_q;
+  szb_casc_cause_t cause_q;
+
+  // Announcement held for the leaf's check, and the one being checked and played
+  szb_casc_announce_t held_q;
+  logic [FrameWidth-1:0] held_frame_q;
+  logic held_valid_q;
+  logic take;
+  szb_casc_announce_t play_q;
+  logic [FrameWidth-1:0] play_frame_q;
+  logic [FrameWidth-1:0] play_boundary_q;
+  logic late_q;
+  logic tag_active_q;
+  logic tag_pending_q;
+  logic index_ok_q;
+  logic entry_ok;
+  logic check_done;
+  logic check_pass;
+
+  assign leaf = (role_i == RoleLeaf);
+  assign root = (role_i == RoleRoot);
+  assign cascaded = leaf || root;
+
+  // Time base, restarted by a sync edge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      slot_q  <= '0;
+      frame_q <= '0;
+    end else if (restart) begin
       slot_q  <= '0;
       frame_q <= '0;
     end else if (slot_q == SlotWidth'(SlotsPerFrame - 1)) begin
@@ -91,6 +159,58 @@ module szb_seq
   assign time_o.frame = frame_q;
   assign frame_start  = (slot_q == '0);
   assign at_boundary  = frame_start && (frame_q == boundary_frame_q);
+
+  // Find the sync edge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q         <= 1'b0;
+      sync_prev_q    <= 1'b0;
+      peer_running_q <= 1'b0;
+    end else begin
+      sync_q         <= sync_i;
+      sync_prev_q    <= sync_q;
+      peer_running_q <= leaf && peer_running_i;
+    end
+  end
+
+  assign sync_edge = cascaded && sync_q && !sync_prev_q;
+  assign sync_idle = (state_q == StIdle) && !peer_running_q;
+
+  // Restart an idle time base or check a running one, SyncLatency cycles after the edge. The
+  // restart loads the time base in the cycle before, so that the edge's cycle e plus
+  // SyncLatency is slot 0 of frame 0.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_pipe_q <= '0;
+      check_pipe_q   <= '0;
+    end else begin
+      restart_pipe_q <= {restart_pipe_q[SyncLatency-3:0], sync_edge && sync_idle};
+      check_pipe_q   <= {check_pipe_q[SyncLatency-2:0], sync_edge && !sync_idle};
+    end
+  end
+
+  assign restart = restart_pipe_q[SyncLatency-2];
+  assign restart_busy = |restart_pipe_q;
+  assign sync_error = check_pipe_q[SyncLatency-1] && !(frame_start && frame_q[$clog2(
+      SyncPeriodFrames
+  )-1:0] == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      synced_q  <= 1'b0;
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= restart;
+      if (role_write_i || sync_error) begin
+        synced_q <= 1'b0;
+      end else if (restart) begin
+        synced_q <= 1'b1;
+      end
+    end
+  end
+
+  assign synced_o  = synced_q;
+  assign restart_o = restart_q;
 
   // Duty window of the safety unit, with the block length clipped as it does
   always_comb begin
@@ -113,11 +233,13 @@ module szb_seq
 
   // Count the cycles since the boundary at which the sequencer stopped, one frame at a time.
   // A RUN takes its first boundary only once a whole duty window has passed, so the safety
-  // unit holds nothing of the stopped run and the validator's walk bounds the new one.
+  // unit holds nothing of the stopped run and the validator's walk bounds the new one. A leaf
+  // counts from the boundary that would have followed its last played firing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiet_q <= QuietFull;
-    end else if (!(state_q inside {StIdle, StArmed})) begin
+    end else if (leaf ? (state_q inside {StStart, StWait}) : !(state_q inside {StIdle, StArmed}))
+    begin
       quiet_q <= '0;
     end else if (slot_q == SlotWidth'(SlotsPerFrame - 1) && !quiet_q[QuietWidth-1]) begin
       quiet_q <= quiet_q + QuietWidth'(SlotsPerFrame);
@@ -125,10 +247,11 @@ module szb_seq
   end
 
   assign quiet = (quiet_q >= window_q);
+  assign quiet_o = quiet;
 
   // Decode the list entry
   assign entry = list_rd_rsp_i.entry;
-  assign announce = (state_q == StFetch) && list_rd_rsp_i.valid;
+  assign announce = !leaf && (state_q == StFetch) && list_rd_rsp_i.valid;
 
   // Register the stop and swap inputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,17 +260,87 @@ module szb_seq
       tx_fault_q   <= 1'b0;
       bank_valid_q <= 1'b0;
       swap_req_q   <= 1'b0;
+      casc_stop_q  <= 1'b0;
     end else begin
       holdoff_q    <= holdoff_i;
       tx_fault_q   <= tx_fault_i;
       bank_valid_q <= bank_valid_i;
       swap_req_q   <= swap_req_i;
+      casc_stop_q  <= casc_stop_i;
     end
   end
 
   // Stop at this boundary. The boundary decides on the inputs of the cycle before it, so that
   // the acknowledge and the cut leave the unit from registers.
-  assign stopping = stop_pending_q || holdoff_q || tx_fault_q || !bank_valid_q;
+  assign stopping = stop_pending_q || holdoff_q || tx_fault_q || !bank_valid_q || casc_stop_q;
+
+  // Hold the latest announcement for the leaf's check, with the frame in which it completed
+  assign take = leaf && (state_q == StIdle) && held_valid_q && !restart_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= '0;
+      held_frame_q <= '0;
+      held_valid_q <= 1'b0;
+    end else begin
+      if (announce_i.valid && leaf) begin
+        held_q       <= announce_i;
+        held_frame_q <= frame_q;
+      end
+      if (role_write_i || !leaf) begin
+        held_valid_q <= 1'b0;
+      end else if (announce_i.valid) begin
+        held_valid_q <= 1'b1;
+      end else if (take) begin
+        held_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Check the held announcement: its frame, its tag and the entry it names
+  assign entry_ok   = index_ok_q && (list_rd_rsp_i.entry == play_q.entry);
+  assign check_done = leaf && (state_q == StFetch) && list_rd_rsp_i.valid;
+  assign check_pass = !late_q && (tag_active_q || tag_pending_q) && entry_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      play_q          <= '0;
+      play_frame_q    <= '0;
+      play_boundary_q <= '0;
+      late_q          <= 1'b0;
+      tag_active_q    <= 1'b0;
+      tag_pending_q   <= 1'b0;
+      index_ok_q      <= 1'b0;
+    end else if (take) begin
+      play_q          <= held_q;
+      play_frame_q    <= held_frame_q;
+      play_boundary_q <= held_q.start_frame - FrameWidth'(SetupFrames);
+    end else if (state_q == StCheck) begin
+      // The window runs from the boundary to the deadline, in frames of the leaf, so that an
+      // announcement before its boundary fails as well
+      late_q <= (play_frame_q - play_boundary_q) > FrameWidth'(AnnounceDeadlineFrames);
+      tag_active_q <= active_valid_i && (play_q.tag == active_tag_i);
+      tag_pending_q <= pending_valid_i && (play_q.tag == pending_tag_i)
+          && !(active_valid_i && (play_q.tag == active_tag_i));
+      index_ok_q    <= (active_valid_i && (play_q.tag == active_tag_i))
+          ? ({1'b0, play_q.index} < list_length_i) : ({1'b0, play_q.index} < pending_length_i);
+    end
+  end
+
+  // Post the leaf's check failures and the sync errors as one-cycle events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cause_q <= '0;
+    end else begin
+      cause_q                <= '0;
+      cause_q.sync_error     <= sync_error;
+      cause_q.announce_late  <= check_done && late_q;
+      cause_q.announce_tag   <= check_done && !(tag_active_q || tag_pending_q);
+      cause_q.announce_entry <= check_done && (tag_active_q || tag_pending_q) && !entry_ok;
+    end
+  end
+
+  assign cause_o = cause_q;
 
   // Firing control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,16 +354,21 @@ module szb_seq
     end else begin
       firing_q.valid <= 1'b0;
 
-      // Stop at the next boundary after a STOP, a fault or a holdoff, even one cleared by then
-      if ((stop_req_i || tx_fault_i || holdoff_i) && state_q != StIdle) begin
+      // Stop at the next boundary after a STOP, a fault or a holdoff, even one cleared by then.
+      // A leaf takes no STOP, and drops the pending stop when it goes idle.
+      if (((stop_req_i && !leaf) || tx_fault_i || holdoff_i || casc_stop_i) && state_q != StIdle)
+      begin
         stop_pending_q <= 1'b1;
       end
 
       unique case (state_q)
-        // Take a write with RUN and STOP both set as a STOP
+        // Take a write with RUN and STOP both set as a STOP. A leaf waits for an announcement.
         StIdle: begin
           stop_pending_q <= 1'b0;
-          if (run_req_i && !stop_req_i && bank_valid_i && !holdoff_i && !tx_fault_i) begin
+          if (take) begin
+            state_q <= StCheck;
+          end else if (!leaf && run_req_i && !stop_req_i && bank_valid_i && !holdoff_i && !tx_fault_i
+              && !casc_stop_i) begin
             state_q <= StArmed;
           end
         end
@@ -179,16 +377,17 @@ module szb_seq
         StArmed: begin
           if (stopping) begin
             state_q <= StIdle;
-          end else if (frame_start && quiet) begin
+          end else if (frame_start && quiet && !restart_busy) begin
             boundary_frame_q <= frame_q;
             index_q          <= '0;
             state_q          <= StSwap;
           end
         end
 
+        // A leaf's firing ends at the boundary that would follow it
         StWait: begin
           if (at_boundary) begin
-            state_q <= StSwap;
+            state_q <= leaf ? StIdle : StSwap;
           end
         end
 
@@ -196,6 +395,8 @@ module szb_seq
         StSwap: begin
           if (stopping) begin
             state_q <= StIdle;
+          end else if (leaf) begin
+            state_q <= StStart;
           end else begin
             if (swap_req_q) begin
               index_q <= '0;
@@ -204,13 +405,16 @@ module szb_seq
           end
         end
 
-        // Read the entry from the active list, which is settled by now
+        // Read the entry from the active list, which is settled by now, or on a leaf from the
+        // list that the announcement's tag names
         StRead: begin
           state_q <= StFetch;
         end
 
         StFetch: begin
-          if (announce) begin
+          if (check_done) begin
+            state_q <= check_pass ? StSwap : StIdle;
+          end else if (announce) begin
             firing_count_q       <= firing_count_q + 1'b1;
             firing_q.valid       <= 1'b1;
             firing_q.firing      <= firing_count_q + 1'b1;
@@ -231,30 +435,77 @@ module szb_seq
           end
         end
 
+        // Check the leaf's announcement in the frame it is taken
+        StCheck: begin
+          index_q <= IndexWidth'(play_q.index);
+          state_q <= StRead;
+        end
+
+        // Start the announced firing in its frame with its number, naming the root's bank in
+        // the line tag while the loader reads the leaf's own active bank
+        StStart: begin
+          firing_count_q       <= play_q.firing;
+          firing_q.valid       <= 1'b1;
+          firing_q.firing      <= play_q.firing;
+          firing_q.start_frame <= play_q.start_frame;
+          firing_q.line        <= play_q.entry.line;
+          firing_q.beam_count  <= play_q.entry.beam_count;
+          firing_q.tx_profile  <= play_q.entry.tx_profile;
+          firing_q.rx_profile  <= play_q.entry.rx_profile;
+          firing_q.bank        <= play_q.bank;
+          firing_q.cpos        <= play_q.entry.cpos;
+          boundary_frame_q     <= play_boundary_q + FrameWidth'(play_q.entry.pri);
+          state_q              <= StWait;
+        end
+
         default: state_q <= StIdle;
       endcase
     end
   end
 
   assign list_rd_req_o.valid = (state_q == StRead);
-  assign list_rd_req_o.index = index_q;
-  assign swap_ack_o = (state_q == StSwap) && swap_req_q && !stopping;
+  assign list_rd_req_o.index = 12'(index_q);
+  assign list_rd_pending_o = leaf && (state_q == StRead) && tag_pending_q;
+  assign swap_ack_o = (state_q == StSwap) && swap_req_q && !stopping && (!leaf || tag_pending_q);
   assign boundary_o = (state_q == StSwap);
   assign firing_o = firing_q;
-  assign seq_idle_o = (state_q == StIdle);
+  assign seq_idle_o = sync_idle;
   assign running_o = (state_q != StIdle);
   assign firing_count_o = firing_count_q;
+  assign casc_running_o = root ? running_o : (leaf && (running_o || peer_running_q));
 
-  // Cut an open group at a boundary that stops the run or swaps the banks
-  assign group_cut = (state_q == StSwap) && group_open_q && (stopping || swap_req_q);
+  // Announce every firing of a root with the active tag after the boundary's swap
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      announce_q <= '0;
+    end else begin
+      announce_q.valid <= root && announce;
+      if (announce) begin
+        announce_q.firing      <= firing_count_q + 1'b1;
+        announce_q.index       <= 12'(index_q);
+        announce_q.entry       <= entry;
+        announce_q.bank        <= active_bank_i;
+        announce_q.tag         <= active_tag_i;
+        announce_q.start_frame <= boundary_frame_q + FrameWidth'(SetupFrames);
+      end
+    end
+  end
+
+  assign announce_o = announce_q;
+
+  // Cut an open group at a boundary that stops the run or swaps the banks. A leaf publishes
+  // no line, so it never cuts.
+  assign group_cut  = !leaf && (state_q == StSwap) && group_open_q && (stopping || swap_req_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_open_q <= 1'b0;
-    end else if (group_cut) begin
+    end else if (group_cut || (leaf && sync_idle)) begin
       group_open_q <= 1'b0;
     end else if (announce) begin
       group_open_q <= (entry.cpos == PosFirst) || (entry.cpos == PosMiddle);
+    end else if (leaf && state_q == StStart) begin
+      group_open_q <= (play_q.entry.cpos == PosFirst) || (play_q.entry.cpos == PosMiddle);
     end
   end
 
@@ -262,24 +513,29 @@ module szb_seq
   assign group_cut_o = group_cut;
 
   // Flag the current firing when the holdoff cuts it or a transmit fault
-  // latches in it, and every firing announced while either is still set
-  assign cut = {holdoff_i, tx_fault_i};
+  // latches in it, and every firing announced while either is still set. A cascade stop
+  // flags it the same way when the leaf reported a holdoff or a fault.
+  assign cut = {holdoff_i || casc_abort_i, tx_fault_i || casc_fault_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cut_q      <= '0;
-      tx_flags_q <= '0;
+      cut_q       <= '0;
+      tx_flags_q  <= '0;
+      casc_flag_q <= 1'b0;
     end else begin
       cut_q <= cut;
       if (firing_q.valid) begin
-        tx_flags_q <= cut;
+        tx_flags_q  <= cut;
+        casc_flag_q <= casc_stop_i;
       end else if (state_q != StIdle) begin
-        tx_flags_q <= tx_flags_q | (cut & ~cut_q);
+        tx_flags_q  <= tx_flags_q | (cut & ~cut_q);
+        casc_flag_q <= casc_flag_q || (casc_stop_i && !casc_stop_q);
       end
     end
   end
 
-  assign tx_flags_o = tx_flags_q;
+  assign tx_flags_o  = tx_flags_q;
+  assign casc_flag_o = casc_flag_q;
 
   // The other limits belong to the safety unit and the validator
   logic unused_limits;
@@ -288,9 +544,11 @@ module szb_seq
 
   // Reserved entry bits are not read
   logic unused_reserved;
-  assign unused_reserved = ^entry.reserved;
+  assign unused_reserved = ^{entry.reserved, play_q.valid};
 
 `ifndef SYNTHESIS
+  // Assertions sample the reset in their disable condition
+  /* verilator lint_off SYNCASYNCNET */
   // The list read answers within its latency
   property p_list_answer;
     @(posedge clk_i) disable iff (!rst_ni) list_rd_req_o.valid |-> ##ListReadLatency list_rd_rsp_i.valid;
@@ -342,12 +600,108 @@ module szb_seq
   a_cut_with_group :
   assert property (p_cut_with_group);
 
-  // An idle sequencer holds no open group
+  // An idle sequencer holds no open group, and an idle leaf closes its group at once
   property p_idle_closed;
-    @(posedge clk_i) disable iff (!rst_ni) seq_idle_o |-> !group_open_o;
+    @(posedge clk_i) disable iff (!rst_ni) seq_idle_o && !leaf |-> !group_open_o;
   endproperty
   a_idle_closed :
   assert property (p_idle_closed);
+
+  property p_leaf_idle_closed;
+    @(posedge clk_i) disable iff (!rst_ni) seq_idle_o && leaf |=> !group_open_o;
+  endproperty
+  a_leaf_idle_closed :
+  assert property (p_leaf_idle_closed);
+
+  // A leaf swaps only at its own boundary, after a passed check of an announcement that
+  // names its pending tag, and while the commit logic still asks for the swap
+  property p_leaf_swap_announced;
+    @(posedge clk_i) disable iff (!rst_ni) swap_ack_o && leaf |-> tag_pending_q && $past(
+        check_done && check_pass
+    ) && pending_valid_i;
+  endproperty
+  a_leaf_swap_announced :
+  assert property (p_leaf_swap_announced);
+
+  property p_leaf_pending_held;
+    @(posedge clk_i) disable iff (!rst_ni)
+      leaf && boundary_o && tag_pending_q && !stopping |-> swap_req_q;
+  endproperty
+  a_leaf_pending_held :
+  assert property (p_leaf_pending_held);
+
+  // A leaf loads its firing from the bank that the announced tag names
+  property p_leaf_loads_tag;
+    @(posedge clk_i) disable iff (!rst_ni)
+      leaf && state_q == StStart |-> active_valid_i && active_tag_i == play_q.tag;
+  endproperty
+  a_leaf_loads_tag :
+  assert property (p_leaf_loads_tag);
+
+  // A leaf never takes RUN and a root never starts a firing of its own while checking
+  property p_leaf_no_run;
+    @(posedge clk_i) disable iff (!rst_ni) leaf |-> state_q != StArmed;
+  endproperty
+  a_leaf_no_run :
+  assert property (p_leaf_no_run);
+
+  // Only a root announces, one announcement with each of its firings
+  property p_announce_root;
+    @(posedge clk_i) disable iff (!rst_ni) announce_o.valid |-> firing_o.valid && $past(
+        root
+    ) && announce_o.firing == firing_o.firing;
+  endproperty
+  a_announce_root :
+  assert property (p_announce_root);
+
+  // A boundary that stops sends no announcement
+  property p_no_announce_on_stop;
+    @(posedge clk_i) disable iff (!rst_ni)
+      boundary_o && stopping |=> !announce_o.valid ##1 !announce_o.valid ##1 !announce_o.valid
+          ##1 !announce_o.valid;
+  endproperty
+  a_no_announce_on_stop :
+  assert property (p_no_announce_on_stop);
+
+  // SYNCED rises only with a restart, and a role write or a sync error clears it
+  property p_synced_by_restart;
+    @(posedge clk_i) disable iff (!rst_ni) $rose(
+        synced_q
+    ) |-> $past(
+        restart
+    );
+  endproperty
+  a_synced_by_restart :
+  assert property (p_synced_by_restart);
+
+  property p_synced_cleared;
+    @(posedge clk_i) disable iff (!rst_ni) role_write_i || sync_error |=> !synced_q;
+  endproperty
+  a_synced_cleared :
+  assert property (p_synced_cleared);
+
+  // A restart starts frame 0 SyncLatency cycles after an edge of an idle cascaded chip
+  property p_restart_frame;
+    @(posedge clk_i) disable iff (!rst_ni) restart_o |-> slot_q == '0 && frame_q == '0;
+  endproperty
+  a_restart_frame :
+  assert property (p_restart_frame);
+
+  property p_restart_idle;
+    @(posedge clk_i) disable iff (!rst_ni) restart |-> $past(
+        sync_edge && sync_idle, 3
+    );
+  endproperty
+  a_restart_idle :
+  assert property (p_restart_idle);
+
+  // A SINGLE chip never restarts, errs on sync or announces
+  property p_single_quiet;
+    @(posedge clk_i) disable iff (!rst_ni)
+      !cascaded |-> !sync_edge && !announce_q.valid && !held_valid_q;
+  endproperty
+  a_single_quiet :
+  assert property (p_single_quiet);
 
   // Slots wrap at ten
   property p_slot_range;

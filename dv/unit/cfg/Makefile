@@ -16,9 +16,9 @@ SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f $(VALID_FILES) dv
 VFLAGS = $(UNIT_OUTPUT) -Idv/unit -Idv/unit/cfg --binary --timing --assert -CFLAGS -O0 -Wno-fatal -Wno-DECLFILENAME \
 	-Wno-WIDTH -Wno-UNUSED -O2 --x-assign unique --x-initial unique -j 2
 
-.PHONY: test test-full test-reduced test-commit test-seq test-seq-commit lint clean
+.PHONY: test test-full test-reduced test-commit test-seq test-seq-commit test-casc lint clean
 
-test: test-full test-reduced test-commit test-seq test-seq-commit
+test: test-full test-reduced test-commit test-seq test-seq-commit test-casc
 
 test-full:
 	cd $(ROOT) && verilator $(VFLAGS) $(SOURCES) --top-module tb_cfg \
@@ -48,6 +48,14 @@ test-seq-commit:
 		-f rtl/seq/seq.f dv/unit/cfg/tb_seq_commit.sv --top-module tb_seq_commit \
 		--Mdir $(BUILD)/seq_commit -o tb_seq_commit
 	$(BUILD)/seq_commit/tb_seq_commit
+
+# Cascade control with the validator test double, which passes any image with good CRCs
+test-casc:
+	mkdir -p $(BUILD)/casc
+	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f \
+		-f rtl/seq/seq.f dv/unit/cfg/szb_valid_test_double.sv dv/unit/cfg/tb_casc.sv \
+		--top-module tb_casc --Mdir $(BUILD)/casc -o tb_casc
+	$(BUILD)/casc/tb_casc +verilator+seed+1 +verilator+rand+reset+2
 
 # Lint the unit in both builds; the reduced build is linted through a renamed copy
 lint:

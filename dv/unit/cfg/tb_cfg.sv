@@ -181,7 +181,29 @@ module tb_cfg;
       .duty_used_i       (duty_used),
       .tx_enable_o       (tx_enable),
       .tx_kick_o         (tx_kick),
-      .tx_clear_o        (tx_clear)
+      .tx_clear_o        (tx_clear),
+      .role_o            (),
+      .role_write_o      (),
+      .synced_i          (1'b0),
+      .quiet_i           (1'b0),
+      .seq_cause_i       ('0),
+      .list_rd_pending_i (1'b0),
+      .active_tag_o      (),
+      .active_valid_o    (),
+      .pending_tag_o     (),
+      .pending_valid_o   (),
+      .pending_length_o  (),
+      .casc_stop_o       (),
+      .casc_abort_o      (),
+      .casc_fault_o      (),
+      .link_up_i         (1'b0),
+      .peer_leaf_i       ('0),
+      .peer_root_i       ('0),
+      .casc_cause_i      ('0),
+      .casc_miss_i       ('0),
+      .casc_drop_i       (1'b0),
+      .leaf_status_o     (),
+      .root_status_o     ()
   );
 
   // Count the kick and clear pulses to the safety unit

@@ -100,5 +100,13 @@ szb_cfg_commit #(
     .result_count_o    (result_count),
     .done_o            (done),
     .fail_o            (fail),
-    .probe_change_o    (probe_change)
+    .probe_change_o    (probe_change),
+    .role_i            (RoleSingle),
+    .role_write_i      (1'b0),
+    .peer_leaf_i       ('0),
+    .active_tag_o      (),
+    .active_valid_o    (),
+    .pending_tag_o     (),
+    .pending_valid_o   (),
+    .pending_length_o  ()
 );

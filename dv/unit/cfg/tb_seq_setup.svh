@@ -37,7 +37,28 @@ szb_seq #(
     .firing_count_o(firing_count),
     .tx_flags_o    (tx_flags),
     .group_open_o  (group_open),
-    .group_cut_o   (group_cut)
+    .group_cut_o   (group_cut),
+    .role_i           (RoleSingle),
+    .role_write_i     (1'b0),
+    .sync_i           (1'b0),
+    .synced_o         (),
+    .restart_o        (),
+    .cause_o          (),
+    .announce_o       (),
+    .announce_i       ('0),
+    .peer_running_i   (1'b0),
+    .active_tag_i     ('0),
+    .active_valid_i   (1'b0),
+    .pending_tag_i    ('0),
+    .pending_valid_i  (1'b0),
+    .pending_length_i ('0),
+    .list_rd_pending_o(),
+    .casc_stop_i      (1'b0),
+    .casc_abort_i     (1'b0),
+    .casc_fault_i     (1'b0),
+    .casc_flag_o      (),
+    .casc_running_o   (),
+    .quiet_o          ()
 );
 
 // Lists of both banks
