@@ -146,6 +146,45 @@ releases it only if the probe has not changed since the command's validation
 started. A bank validated against a probe that changed before its swap is
 still swapped in, and the holdoff stays set until a later commit swaps.
 
+Cascade control
+---------------
+
+The role register, ``CASC_CAUSE``, the cascade counters and the RUN rule of a
+root sit in the register block. The commit logic keeps the active tag (the tag
+of the command of the latest swap, with ACTIVE_VALID) and shows a command that
+waits for its swap as the pending tag. A write of ``CASC_CTRL`` sends such a
+command back to validation, which is how it clears the pending state, and the
+command becomes pending again when it passes.
+
+A root raises ``swap_req_o`` only while the leaf's latest status, registered
+once, shows PENDING_VALID with the tag of the executing command, so the
+sequencer acknowledges the swap at the first boundary after the root holds
+both. The acknowledge answers the request of the cycle before it, as for a
+single chip. A leaf ignores the GROUP bit and swaps only when the sequencer
+acknowledges an announced boundary of its pending tag, or while it is idle and
+the root's status shows RUNNING clear. It never runs the validation again
+because a boundary passed, since its duty check holds at every boundary. The
+leaf's loader reads its own active bank, while the line tag carries the bank
+of the announcement.
+
+A leaf checks an announcement of its pending tag against the pending list.
+The sequencer then marks its list read, and the configuration unit serves it
+from the inactive list port, which no command, window or validator uses while
+a command waits for its swap.
+
+The causes that stop a running root (LINK_LOSS, PEER_UNHEALTHY, FRAME_WINDOW
+and SYNC_ERROR) drive ``casc_stop_o`` one cycle after their bit is set, and
+``casc_abort_o`` and ``casc_fault_o`` with it when the leaf's status shows a
+holdoff or a fault. The sequencer takes them as it takes a STOP, a holdoff and
+a transmit fault. PEER_UNHEALTHY is set in every cycle in which a running
+root sees the leaf's status show a fault, a holdoff, a cascade error or no
+SYNCED, and CASCADE (``IRQ_STATUS`` bit 9) by every cause event.
+
+The leaf's status word is registered from SYNCED, ``TX_STATUS.FAULT``,
+``STATUS.HOLDOFF``, the OR of ``CASC_CAUSE``, the tags, and START_READY, which
+is ACTIVE_VALID with the sequencer's quiet count of a whole duty window since
+the boundary that would have followed the leaf's last played firing.
+
 Status and interrupts
 ---------------------
 
@@ -267,6 +306,34 @@ that a run after a cut starts at entry 0. A swap request and a holdoff raised
 in the boundary cycle itself take effect at the following boundary, the
 holdoff after one more firing, which is flagged.
 
+``tb_casc`` connects ``szb_cfg`` with the validator test double to
+``szb_seq`` in the reduced build and plays the other chip's link unit: the
+peer statuses, the link state, the cause events, the missed beams and dropped
+frames, and the leaf's announcements, which it builds from its own model of
+both lists. It keeps its own time base, restarted SyncLatency cycles after each
+sync edge, and takes every expected value from its models and the cascade
+rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - checks
+   * - role register
+     - SINGLE after reset, ROLE 3 refused, RUN on a leaf refused, role write refused while a root runs and while a leaf plays
+   * - sync
+     - no restart in SINGLE role, restart of an idle leaf to frame 0 slot 0 in cycle ``e + 4`` with ``restart_o``, SYNCED set by the restart and cleared by a role write, a periodic edge while running with no error, a misplaced edge with SYNC_ERROR and SYNCED clear
+   * - tags and swaps
+     - idle swap of a leaf and of a root, active tag in ``CASC_STATUS`` and the leaf's status word, pending tag held while the root runs, cleared by a role write and never shown by a failing revalidation, tags cleared by reset
+   * - leaf announcements
+     - play of the active tag with the announced number, start frame, bank and entry, swap at the boundary of the pending tag, an announcement in the deadline frame played and one a frame later refused with ANNOUNCE_LATE, a differing entry and an index past the list with ANNOUNCE_ENTRY, an unknown tag with ANNOUNCE_TAG, the CASCADE interrupt
+   * - root
+     - RUN refused for each unmet condition and counted, announcements of every firing with index, entry, number, start frame, bank and tag, no swap while the leaf shows another pending tag and a swap once it shows the same, announcements at entry 0 with the new tag after it
+   * - cascade stops
+     - a misplaced sync edge, a leaf fault (with TX_FAULT) and a link loss each stop the root at the next boundary with no announcement there and flag the firing in flight
+   * - counters and reset
+     - ``CASC_MISS_COUNT`` and ``CASC_DROP_COUNT`` and their clearing writes, a reset while running with an APB access in the first cycle after it
+
 ``tb_seq_commit`` connects the sequencer to the commit logic as ``szb_cfg``
 and ``szb_top`` do, with a list model for each bank and a validator that
 passes after a fixed time. A default command that passes in the middle of a
@@ -279,7 +346,7 @@ boundary in list order, entry 0 after each swap, and a cut exactly where a
 swap meets an open group. It ends with a GROUP command that swaps at once
 after a STOP.
 
-The four testbenches take their clock, watchdog and ``step`` task from
+The five testbenches take their clock, watchdog and ``step`` task from
 ``tb_unit_common.svh`` and their checks from ``dv/unit/szb_unit_check.svh``.
 Each counts the checks it makes and passes only when it made at least one and
 counted no error. A fault that leaves nothing to check stops the run at once

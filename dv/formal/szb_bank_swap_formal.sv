@@ -394,12 +394,16 @@ module szb_bank_swap_formal
   a_cut_with_group :
   assert property (@(posedge clk_i) !rst_ni || !group_cut || (group_open && boundary));
 
-  // Property 1 on a leaf: the bank swaps at a boundary only after an announcement, taken
-  // since the previous boundary, whose tag is the pending tag, or while the leaf is idle and
-  // the root's status showed RUNNING clear. The watched tag is any constant, so the proof
-  // holds for every tag.
+  // Property 1 on a leaf: the bank swaps at a boundary only after an announcement of the
+  // pending tag, or while the leaf is idle and the root's status showed RUNNING clear. The
+  // watched tag is any constant, so the proof holds for every tag. A boundary answers the
+  // announcements before it, except one that arrived while the leaf was checking another
+  // (CheckCycles before the boundary at most), which waits for the next boundary.
+  localparam int unsigned CheckCycles = 8;
+
   logic [7:0] watch_q;
   logic announced_q;
+  logic [3:0] announce_age_q;
   logic leaf_swap_q;
   logic peer_running_q;
   logic peer_running_past_q;
@@ -415,17 +419,20 @@ module szb_bank_swap_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       announced_q         <= 1'b0;
+      announce_age_q      <= '1;
       leaf_swap_q         <= 1'b0;
       peer_running_q      <= 1'b0;
       peer_running_past_q <= 1'b0;
     end else begin
       if (announce_i.valid && announce_i.tag == watch_tag_i) begin
-        announced_q <= 1'b1;
-      end else if (boundary) begin
-        announced_q <= 1'b0;
+        announced_q    <= 1'b1;
+        announce_age_q <= '0;
+      end else begin
+        if (announce_age_q != '1) announce_age_q <= announce_age_q + 1'b1;
+        if (boundary && announce_age_q >= 4'(CheckCycles)) announced_q <= 1'b0;
       end
-      leaf_swap_q <= boundary && swap_ack && pending_valid
-          && (pending_tag != watch_tag_i || announced_q);
+      leaf_swap_q <= boundary && swap_ack && pending_valid &&
+          (pending_tag != watch_tag_i || announced_q);
       peer_running_q <= peer_running_i;
       peer_running_past_q <= peer_running_q;
     end
@@ -439,6 +446,7 @@ module szb_bank_swap_formal
   a_no_announce :
   assert property (@(posedge clk_i) !rst_ni || Role == RoleRoot || !announce.valid);
 
+`ifndef LEAF
   // Reach an idle swap, a swap at the first boundary and one at a later boundary
   c_swap_at_boundary :
   cover property (@(posedge clk_i) rst_ni && active_bank != bank_q && at_boundary_q);
@@ -452,15 +460,17 @@ module szb_bank_swap_formal
 
   // Reach a cut
   c_group_cut :
-  cover property (@(posedge clk_i) rst_ni && Role != RoleLeaf && group_cut);
+  cover property (@(posedge clk_i) rst_ni && group_cut);
+`else
+  // Reach a leaf's idle swap, its swap at an announced boundary and a firing after it
+  c_leaf_swap_idle :
+  cover property (@(posedge clk_i) rst_ni && active_bank != bank_q && idle_q);
 
-  // Reach a leaf's swap at an announced boundary and a firing after it
   c_leaf_swap :
-  cover property (@(posedge clk_i) rst_ni && Role == RoleLeaf && active_bank != bank_q &&
-      leaf_swap_q);
+  cover property (@(posedge clk_i) rst_ni && active_bank != bank_q && leaf_swap_q);
 
   c_leaf_firing :
-  cover property (@(posedge clk_i) rst_ni && Role == RoleLeaf && firing.valid &&
-      firing_count != '0);
+  cover property (@(posedge clk_i) rst_ni && firing.valid && firing_count != '0);
+`endif
 
 endmodule
