@@ -125,6 +125,31 @@ Top-level ports
      - ``axi_rsp_t``
      - --
      - AXI4 responses
+   * - ``casc_in_req_i``
+     - in
+     - ``casc_req_t``
+     - --
+     - cascade link from the other chip, 32-bit AXI4-Stream (see Two-chip cascade)
+   * - ``casc_in_rsp_o``
+     - out
+     - ``casc_rsp_t``
+     - ``tready`` = 0
+     - ``tready`` of the cascade link, high out of reset
+   * - ``casc_out_req_o``
+     - out
+     - ``casc_req_t``
+     - ``tvalid`` = 0
+     - cascade link to the other chip, idle in SINGLE role
+   * - ``casc_out_rsp_i``
+     - in
+     - ``casc_rsp_t``
+     - --
+     - ``tready`` of the outgoing cascade link
+   * - ``sync_i``
+     - in
+     - 1
+     - --
+     - board sync, synchronous to ``clk_i``, ignored in SINGLE role
    * - ``irq_o``
      - out
      - 1
@@ -156,6 +181,10 @@ defaults are the structs of ``szb_pkg``:
      - ``aw_ready``, ``w_ready``, ``b_valid``, ``b`` (``id[3:0]``, ``resp[1:0]``), ``ar_ready``, ``r_valid``, ``r`` (``id[3:0]``, ``data[127:0]``, ``resp[1:0]``, ``last``)
    * - ``szb_axi_ax_t`` (``aw`` and ``ar``)
      - ``id[3:0]``, ``addr[39:0]``, ``len[7:0]``, ``size[2:0]``, ``burst[1:0]``, ``cache[3:0]``, ``prot[2:0]``
+   * - ``szb_casc_req_t``
+     - ``tvalid``, ``tdata[31:0]``, ``tlast``
+   * - ``szb_casc_rsp_t``
+     - ``tready``
 
 The AXI4 manager drives ID 0, ``size`` 4 (16 bytes), INCR bursts, ``cache``
 ``0b0010`` and ``prot`` 0 on every request. It has no lock, QoS, region or
@@ -258,6 +287,12 @@ groups is stored in the register ``RX_LOCK_INDEX``. From it you can map AFE
 sample numbers to global sample indices: the AFE sample ``a`` of the aligning
 marked group has index ``RX_LOCK_INDEX``, sample ``a + 1`` has the next index,
 and so on.
+
+A sync restart of the time base in the ROOT or LEAF role drops the lock as a
+reset does. The lanes empty their FIFOs and discard words up to their next
+marked group, ``RX_STATUS.LOCKED`` is low until the receiver aligns again, and
+``RX_LOCK_INDEX`` then holds the index of the new aligning vector in the
+restarted frame count. The restart itself counts no lane error.
 
 A lane is resynchronized when, at the frame that needs its group, it holds no
 complete group (underrun), when its FIFO overflows, when ``tlast`` or ``tuser``

@@ -114,6 +114,27 @@ first marker is trusted, and the receiver sets the error bit on the 64 vectors
 from ``RX_LOCK_INDEX`` on, the period in which a lane aligned on a stray
 marker finds its true one.
 
+Restart
+-------
+
+``restart_i`` is a one-cycle pulse from the sequencer in the first cycle of
+frame 0 after a sync restart of the time base, which happens only in the ROOT
+or LEAF role. The receiver then drops its lock and clears
+``RX_LOCK_INDEX``, and every lane empties its FIFO, returns to the wait state
+and hunts for its next marker as after reset. The word offered in the restart
+cycle is dropped, ``tready`` stays high, and nothing that the restart causes
+is counted as a lane error. The receiver aligns again on the next marked groups
+with the rule above, so after a marker period or less ``RX_LOCK_INDEX`` holds
+an index of the restarted frame count.
+
+A restart can come in any slot, so the slot schedule is cut short. The DC
+units end their pass, and the channels already read still update their
+estimates and counts but are not written into the channel vector. No DC pass
+runs in frame 0. The vector that was due in the restart cycle is withdrawn,
+because its index belongs to the old frame count, and the vectors of frames 1
+and 2 carry the error bit, as do all vectors up to the new lock. From frame 3
+on they are zero until the lock. The estimates, counters and the map are kept.
+
 ``tready`` is registered and is low only while the FIFO holds eight groups,
 during reset and in the first cycle after it. A word sent while the FIFO is
 full is lost and resynchronizes the lane. A word offered while ``tready`` is
@@ -191,7 +212,10 @@ five times for at least 100 frames and restarts them at another marker phase.
 The first run uses frozen estimates and the next three track with shifts of
 3, 0 and 9. The last run sends 65,712 full-scale samples on two channels and
 expects their counters to stop at 65,535. With shift 0 the testbench also
-writes ``RX_DC`` twelve times while the lanes run.
+writes ``RX_DC`` twelve times while the lanes run. A last run with frozen
+estimates restarts the time base twice while the lanes run, once in the cycle
+after slot 9 and once in the cycle after slot 1, both in the middle of a
+marker period.
 
 A reference model in the testbench predicts every element vector from
 ``RX_LOCK_INDEX``, the DC arithmetic and the map and mask of each firing, and
@@ -204,5 +228,12 @@ the first marker period after each lock must carry the error bit. The lane
 error count must lie between the events of the faults plus one per lane and
 stop, and that plus a second event per lane and stop. The testbench also
 checks that ``locked_o`` rises within 14 cycles after every lane has received
-its second group, and never before. The receiver's share of the project's
-mutants runs against this testbench.
+its second group, and never before. After each restart it expects
+``locked_o`` low in the next cycle, ``RX_STATUS`` with no lock and no lane in
+sync, a relock on the next marked group with ``RX_LOCK_INDEX`` equal to the
+frame in which the lock rose plus two, no lane error pulse and an unchanged
+``LANE_ERROR_COUNT``, and every vector index equal to its frame. Up to the
+relock every vector must carry the error bit and be zero from frame 3 on, and
+from ``RX_LOCK_INDEX`` on every vector must hold the samples of that marker on,
+with the error bit through the first marker period. The receiver's share of
+the project's mutants runs against this testbench.

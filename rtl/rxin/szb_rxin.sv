@@ -11,6 +11,7 @@ module szb_rxin #(
     input  logic                                                                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  szb_pkg::szb_time_t                                                        time_i,
+    input  logic                                                                      restart_i,
     input  axis_req_t             [       Cfg.NumLanes-1:0]                           lane_req_i,
     output axis_rsp_t             [       Cfg.NumLanes-1:0]                           lane_rsp_o,
     input  szb_pkg::szb_firing_t                                                      firing_i,
@@ -48,18 +49,23 @@ module szb_rxin #(
 
   assign pop_slot = (time_i.slot == '0);
 
-  // Align and track the lock
+  // Align and track the lock. A restart of the time base drops the lock as a
+  // reset does, because the lock phase and index count in the old frames.
   logic locked_q;
   logic [FrameWidth-1:0] lock_index_q;
   logic [MarkerPeriodLog2-1:0] lock_phase_q;
 
-  assign align = pop_slot && !locked_q && (&lane_ready);
-  assign marker_frame = pop_slot && locked_q &&
+  assign align = pop_slot && !restart_i && !locked_q && (&lane_ready);
+  assign marker_frame = pop_slot && !restart_i && locked_q &&
       (time_i.frame[MarkerPeriodLog2-1:0] == lock_phase_q);
   assign rejoin = marker_frame && (|lane_sync);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      locked_q <= 1'b0;
+      lock_index_q <= '0;
+      lock_phase_q <= '0;
+    end else if (restart_i) begin
       locked_q <= 1'b0;
       lock_index_q <= '0;
       lock_phase_q <= '0;
@@ -83,6 +89,8 @@ module szb_rxin #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= 1'b0;
+    end else if (restart_i) begin
+      settle_q <= 1'b0;
     end else if (pop_slot) begin
       settle_q <= align || (settle_q && locked_q && !marker_frame);
     end
@@ -100,6 +108,7 @@ module szb_rxin #(
         .rst_ni       (rst_ni),
         .lane_req_i   (lane_req_i[lane]),
         .lane_rsp_o   (lane_rsp_o[lane]),
+        .restart_i    (restart_i),
         .pop_slot_i   (pop_slot),
         .align_i      (align),
         .rejoin_i     (rejoin),
@@ -156,7 +165,8 @@ module szb_rxin #(
     szb_rxin_dc u_dc (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .start_i       (pop_slot),
+        .start_i       (pop_slot && !restart_i),
+        .stop_i        (restart_i),
         .bank_i        (time_i.frame[0]),
         .group_valid_i (group_valid[lane]),
         .group_i       (group[lane]),
@@ -183,6 +193,7 @@ module szb_rxin #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .time_i       (time_i),
+      .restart_i    (restart_i),
       .chan_valid_i (chan_valid[0]),
       .chan_index_i (chan_index[0]),
       .chan_bank_i  (chan_bank[0]),

@@ -14,6 +14,7 @@ module szb_rxin_dc #(
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
     input  logic                                             start_i,
+    input  logic                                             stop_i,
     input  logic                                             bank_i,
     input  logic                                             group_valid_i,
     input  logic        [     Channels-1:0][SampleWidth-1:0] group_i,
@@ -38,7 +39,9 @@ module szb_rxin_dc #(
   logic signed [Channels-1:0][EstWidth-1:0] est_q;
   logic [Channels-1:0][SatCountWidth-1:0] sat_q;
 
-  // Step through the channels
+  // Step through the channels. A stop ends the pass, so the channels it has not
+  // read keep their estimates and counts. The channels already read still
+  // update theirs, but stay out of the channel vector because their slots are gone.
   logic running_q;
   logic [ChannelWidth-1:0] channel_q;
   logic bank_q;
@@ -48,6 +51,8 @@ module szb_rxin_dc #(
       running_q <= 1'b0;
       channel_q <= '0;
       bank_q <= 1'b0;
+    end else if (stop_i) begin
+      running_q <= 1'b0;
     end else if (start_i) begin
       running_q <= 1'b1;
       channel_q <= '0;
@@ -83,10 +88,11 @@ module szb_rxin_dc #(
       s1_est_q <= '0;
       s1_sat_q <= '0;
     end else begin
-      s1_valid_q <= running_q;
-      s1_active_q <= running_q && group_valid_i;
-      s1_est_we_q <= running_q && group_valid_i && !(dc_write_i && (dc_channel_i == channel_q));
-      s1_sat_we_q <= running_q && group_valid_i && !sat_clear_i;
+      s1_valid_q <= running_q && !stop_i;
+      s1_active_q <= running_q && !stop_i && group_valid_i;
+      s1_est_we_q <= running_q && !stop_i && group_valid_i &&
+          !(dc_write_i && (dc_channel_i == channel_q));
+      s1_sat_we_q <= running_q && !stop_i && group_valid_i && !sat_clear_i;
       s1_bank_q <= bank_q;
       s1_channel_q <= channel_q;
       s1_sample_q <= group_i[channel_q];
@@ -127,7 +133,7 @@ module szb_rxin_dc #(
       s2_est_q <= '0;
       s2_sat_q <= '0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= s1_valid_q && !stop_i;
       s2_active_q <= s1_active_q;
       s2_est_we_q <= s1_est_we_q && !(dc_write_i && (dc_channel_i == s1_channel_q));
       s2_sat_we_q <= s1_sat_we_q && full_scale && (s1_sat_q != '1) && !sat_clear_i;
@@ -147,7 +153,7 @@ module szb_rxin_dc #(
   logic signed [WideWidth-1:0] s3_delta_q;
 
   always_comb begin
-    out_valid_o = s2_valid_q;
+    out_valid_o = s2_valid_q && !stop_i;
     out_channel_o = s2_channel_q;
     out_bank_o = s2_bank_q;
     if (!s2_active_q) begin

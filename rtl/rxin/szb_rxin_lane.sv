@@ -18,6 +18,7 @@ module szb_rxin_lane #(
     input  logic                                      rst_ni,
     input  axis_req_t                                 lane_req_i,
     output axis_rsp_t                                 lane_rsp_o,
+    input  logic                                      restart_i,
     input  logic                                      pop_slot_i,
     input  logic                                      align_i,
     input  logic                                      rejoin_i,
@@ -80,7 +81,9 @@ module szb_rxin_lane #(
   logic [CountWidth-1:0] fifo_count;
   logic [CountWidth-1:0] count_next;
 
-  // Check each word
+  // Check each word. A restart of the time base empties the lane and sends it
+  // back to the hunt for a marker, as after reset, and the word of that cycle
+  // is dropped.
   assign accept = lane_req_i.tvalid && tready_q;
 
   // Count a word refused for a full FIFO only. Tready is also low in reset
@@ -115,8 +118,8 @@ module szb_rxin_lane #(
   assign error = overflow || framing_error || underrun || lost_error;
 
   // Assemble groups
-  assign push_group = group_end && !error && trusted_q;
-  assign push_fill = fill && !error && trusted_q;
+  assign push_group = group_end && !error && !restart_i && trusted_q;
+  assign push_fill = fill && !error && !restart_i && trusted_q;
   assign push = push_group || push_fill;
   assign push_data = push_fill ? {1'b0, 1'b1, {(GroupWidth - 2) {1'b0}}} :
       {(phase_q == '0), 1'b0, lane_req_i.tdata[SampleWidth-1:0], stage_q};
@@ -127,6 +130,10 @@ module szb_rxin_lane #(
       word_q <= '0;
       phase_q <= '0;
       stage_q <= '0;
+    end else if (restart_i) begin
+      frame_state_q <= FrameHunt;
+      word_q <= '0;
+      phase_q <= '0;
     end else if (error || early_fill) begin
       if (marker_start) begin
         frame_state_q <= FrameBody;
@@ -167,6 +174,9 @@ module szb_rxin_lane #(
     if (!rst_ni) begin
       since_q  <= '0;
       filled_q <= 1'b0;
+    end else if (restart_i) begin
+      since_q  <= '0;
+      filled_q <= 1'b0;
     end else if (marker_start || group_end) begin
       since_q  <= SinceWidth'(1);
       filled_q <= early_fill;
@@ -185,6 +195,8 @@ module szb_rxin_lane #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trusted_q <= 1'b0;
+    end else if (restart_i) begin
+      trusted_q <= 1'b0;
     end else if ((error || (frame_state_q == FrameHunt)) && marker_start) begin
       trusted_q <= !confirm_i;
     end else if (marker_in_place && !error) begin
@@ -199,7 +211,7 @@ module szb_rxin_lane #(
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(error),
+      .clear_i(error || restart_i),
       .push_i (push),
       .wdata_i(push_data),
       .full_o (fifo_full),
@@ -216,7 +228,7 @@ module szb_rxin_lane #(
   assign hold = pop_slot_i && (lane_state_q == LaneSync) && !fifo_empty && head_marked && !rejoin_i;
 
   // Pop each frame, join on a marker
-  assign pop = pop_slot_i && !error && !hold && !fifo_empty &&
+  assign pop = pop_slot_i && !error && !restart_i && !hold && !fifo_empty &&
       ((lane_state_q == LaneSync) || ((align_i || rejoin_i) && head_marked));
 
   assign ready_o = (lane_state_q == LaneWait) && head_marked && (fifo_count >= CountWidth'(2));
@@ -225,7 +237,7 @@ module szb_rxin_lane #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lane_state_q <= LaneWait;
-    end else if (error || hold) begin
+    end else if (error || hold || restart_i) begin
       lane_state_q <= LaneWait;
     end else if (pop) begin
       lane_state_q <= LaneSync;
@@ -251,7 +263,7 @@ module szb_rxin_lane #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tready_q <= 1'b0;
-    end else if (error) begin
+    end else if (error || restart_i) begin
       tready_q <= 1'b1;
     end else begin
       tready_q <= (count_next != CountWidth'(GroupDepth));
@@ -263,7 +275,8 @@ module szb_rxin_lane #(
     lane_rsp_o.tready = tready_q;
   end
 
-  assign error_o = error || fill;
+  // Count nothing that a restart of the time base causes
+  assign error_o = (error || fill) && !restart_i;
 
 `ifndef SYNTHESIS
   property p_push_room;

@@ -22,6 +22,7 @@ module szb_rxin_map #(
     input  logic                                                         clk_i,
     input  logic                                                         rst_ni,
     input  szb_pkg::szb_time_t                                           time_i,
+    input  logic                                                         restart_i,
     input  logic                                                         chan_valid_i,
     input  logic                 [LaneChannelWidth-1:0]                  chan_index_i,
     input  logic                                                         chan_bank_i,
@@ -220,20 +221,26 @@ module szb_rxin_map #(
     if (!rst_ni) begin
       error_popped_q   <= 1'b1;
       error_selected_q <= 1'b1;
+    end else if (restart_i) begin
+      error_popped_q   <= 1'b1;
+      error_selected_q <= 1'b1;
     end else if (time_i.slot == szb_pkg::SlotWidth'(1)) begin
       error_popped_q   <= !(&group_valid_i);
       error_selected_q <= error_popped_q;
     end
   end
 
-  // Present in slot 0
+  // Present in slot 0. A restart of the time base withdraws the vector of that
+  // cycle, because its index belongs to the old frame count.
+  logic present_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      elem_valid_o <= 1'b0;
+      present_q <= 1'b0;
       elem_index_o <= '0;
       elem_error_o <= 1'b1;
     end else begin
-      elem_valid_o <= slot_last;
+      present_q <= slot_last;
       if (slot_last) begin
         elem_index_o <= time_i.frame + 1'b1;
         elem_error_o <= error_selected_q;
@@ -241,6 +248,7 @@ module szb_rxin_map #(
     end
   end
 
+  assign elem_valid_o = present_q && !restart_i;
   assign elem_sample_o = elem_q;
 
 `ifndef SYNTHESIS

@@ -22,6 +22,8 @@ module tb_rxin #(
   localparam int FiringPeriod = 230;
   localparam int StopFrames = 100;
   localparam int NeverStop = 32'h7fff_ffff;
+  localparam int RestartFrames = 512;
+  localparam int RestartPhase = 20;
 
   localparam logic [11:0] AddrCtrl = 12'h800;
   localparam logic [11:0] AddrStatus = 12'h804;
@@ -38,6 +40,8 @@ module tb_rxin #(
   logic rst_n = 1'b1;
   int cycle = 0;
   szb_time_t time_base;
+  logic restart_load = 1'b0;
+  logic restart;
 
   always #5 clk = ~clk;
 
@@ -47,11 +51,22 @@ module tb_rxin #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_base <= '0;
+    end else if (restart_load) begin
+      time_base <= '0;
     end else if (time_base.slot == SlotWidth'(SlotsPerFrame - 1)) begin
       time_base.slot  <= '0;
       time_base.frame <= time_base.frame + 1;
     end else begin
       time_base.slot <= time_base.slot + 1'b1;
+    end
+  end
+
+  // Pulse the restart in the first cycle of frame 0, as the sequencer does
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart <= 1'b0;
+    end else begin
+      restart <= restart_load;
     end
   end
 
@@ -84,6 +99,7 @@ module tb_rxin #(
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .time_i       (time_base),
+      .restart_i    (restart),
       .lane_req_i   (lane_req),
       .lane_rsp_o   (lane_rsp),
       .firing_i     (firing),
@@ -415,8 +431,28 @@ module tb_rxin #(
   bit vec_seen[MaxFrames];
   int error_pulses = 0;
 
+  // Vectors after a restart of the time base go to their own record
+  bit restart_phase = 1'b0;
+  shortint rs_sample[RestartFrames][NumChannels];
+  bit rs_error[RestartFrames];
+  bit rs_seen[RestartFrames];
+
   always @(posedge clk) begin
-    if (rst_n && elem_valid) begin
+    if (rst_n && elem_valid && restart_phase) begin
+      int n;
+      n = int'(elem_index);
+      if (time_base.slot != 0) check_fail($sformatf("elem_valid in slot %0d", time_base.slot));
+      if (elem_index != time_base.frame) begin
+        check_fail($sformatf("elem_index %0d in frame %0d", elem_index, time_base.frame));
+      end
+      if (n < RestartFrames) begin
+        for (int elem = 0; elem < NumChannels; elem++) begin
+          rs_sample[n][elem] = shortint'(sext14(elem_sample[elem]));
+        end
+        rs_error[n] = elem_error;
+        rs_seen[n]  = 1'b1;
+      end
+    end else if (rst_n && elem_valid) begin
       int n;
       n = int'(elem_index);
       if (time_base.slot != 0) check_fail($sformatf("elem_valid in slot %0d", time_base.slot));
@@ -436,7 +472,8 @@ module tb_rxin #(
       end
       captured++;
     end
-    if (rst_n && time_base.slot == 1 && time_base.frame > 2 && time_base.frame < MaxFrames &&
+    if (rst_n && !restart_phase && time_base.slot == 1 && time_base.frame > 2 &&
+        time_base.frame < MaxFrames &&
         !vec_seen[time_base.frame]) begin
       check_fail($sformatf("no vector in frame %0d", time_base.frame));
       vec_seen[time_base.frame] = 1'b1;
@@ -459,6 +496,45 @@ module tb_rxin #(
       end
     end
     if (rst_n) locked_last = locked;
+  end
+
+  // Restart the time base on request, one cycle after a given slot
+  int rs_request_slot = -1;
+  int rs_from_slot = -1;
+  int rs_marker = -1;
+  int rs_lock_frame = -1;
+  int rs_error_pulses = 0;
+  bit rs_locked_last = 1'b0;
+  bit restart_last = 1'b0;
+
+  always @(posedge clk) begin
+    restart_load <= 1'b0;
+    if (rst_n && rs_request_slot >= 0 && time_base.slot == SlotWidth'(rs_request_slot) &&
+        current_a() % 64 == RestartPhase) begin
+      restart_load <= 1'b1;
+      rs_from_slot = rs_request_slot + 1;
+      rs_request_slot = -1;
+      rs_marker = (current_a() / 64 + 1) * 64;
+      rs_lock_frame = -1;
+      rs_error_pulses = 0;
+      drv_a_lock = rs_marker;
+      for (int lane = 0; lane < NumLanes; lane++) drv_second_done[lane] = -1;
+      for (int n = 0; n < RestartFrames; n++) rs_seen[n] = 1'b0;
+      $display("[tb_rxin] cycle %0d: time base restarts after slot %0d, next marker at AFE sample %0d",
+               cycle, rs_from_slot, rs_marker);
+    end
+
+    // Check the lock drop and the relock
+    if (rst_n && restart_last && locked) check_fail("locked_o high in the cycle after a restart");
+    if (rst_n && restart_phase && lane_error) rs_error_pulses++;
+    if (rst_n && restart_phase && locked && !rs_locked_last) begin
+      rs_lock_frame = int'(time_base.frame);
+      if (time_base.slot != 1) check_fail($sformatf("lock rose in slot %0d", time_base.slot));
+    end
+    if (rst_n) begin
+      rs_locked_last = locked;
+      restart_last   = restart;
+    end
   end
 
   // Access the register bus
@@ -633,6 +709,84 @@ module tb_rxin #(
     end
     $display("[tb_rxin] cycle %0d: %0d RX_DC writes under traffic in epoch %0d", cycle,
              dc_write_count, e);
+  endtask
+
+  // Restart the time base in mid-traffic and check the relock. The next marked
+  // group of every lane aligns, and the vectors from RX_LOCK_INDEX on carry the
+  // AFE samples from that marker on, with the frozen estimates of the epoch.
+  task automatic restart_and_check(int e, int request_slot);
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    logic [31:0] status;
+    logic [31:0] index;
+    int k;
+    int lock_index;
+    int checked;
+    int polls;
+    reg_read(AddrLaneErrorCount, count_before);
+    rs_request_slot = request_slot;
+    while (rs_request_slot >= 0) @(posedge clk);
+    repeat (3) @(posedge clk);
+    reg_read(AddrStatus, status);
+    if (status[0] || status[31:16] != 0) begin
+      check_fail($sformatf("RX_STATUS 0x%08x just after a restart", status));
+    end
+    polls = 0;
+    while (rs_lock_frame < 0) begin
+      @(posedge clk);
+      polls++;
+      if (polls > 120 * SlotsPerFrame) check_abort("no relock after a restart");
+    end
+    reg_read(AddrLockIndex, index);
+    lock_index = rs_lock_frame + 2;
+    $display("[tb_rxin] cycle %0d: relocked in frame %0d, RX_LOCK_INDEX %0d", cycle,
+             rs_lock_frame, index);
+    check(int'(index) == lock_index, $sformatf("RX_LOCK_INDEX %0d, expected %0d", index, lock_index));
+    while (int'(time_base.frame) < lock_index + 64 + 150) @(posedge clk);
+    reg_read(AddrLaneErrorCount, count_after);
+    check(count_after == count_before, $sformatf(
+          "LANE_ERROR_COUNT %0d after the restart, %0d before", count_after, count_before));
+    check(rs_error_pulses == 0, $sformatf("%0d lane_error pulses after the restart", rs_error_pulses));
+    reg_read(AddrStatus, status);
+    check(status[0] && status[31:16] == 16'((1 << NumLanes) - 1),
+          $sformatf("RX_STATUS 0x%08x after the relock", status));
+
+    // Compare every vector since the restart with the model
+    k = cfg_count - 1;
+    checked = 0;
+    for (int n = 1; n < lock_index + 64 + 140; n++) begin
+      int a;
+      bit wrong;
+      bit nonzero;
+      if (!rs_seen[n]) begin
+        check_fail($sformatf("no vector %0d after the restart", n));
+        continue;
+      end
+      a = rs_marker + n - lock_index;
+      wrong = 1'b0;
+      nonzero = 1'b0;
+      for (int elem = 0; elem < NumChannels; elem++) begin
+        int channel;
+        int expect_value;
+        channel = cfg_map[k][elem];
+        expect_value = cfg_mask[k][channel] ?
+            sat14(sample_value(channel, a) - ep_dc_init[e][channel]) : 0;
+        if (rs_sample[n][elem] != expect_value) wrong = 1'b1;
+        if (rs_sample[n][elem] != 0) nonzero = 1'b1;
+      end
+      if (n < lock_index) begin
+        check(rs_error[n], $sformatf("vector %0d before the relock without error bit", n));
+        if (n >= 3) check(!nonzero, $sformatf("vector %0d before the relock not zero", n));
+      end else begin
+        check(!wrong, $sformatf("vector %0d (AFE sample %0d) not aligned after the restart", n, a));
+        check(rs_error[n] == (n < lock_index + 64), $sformatf(
+              "vector %0d error bit %0d, relock at %0d", n, rs_error[n], lock_index));
+      end
+      checked++;
+    end
+    $display("[tb_rxin] restart after slot %0d: %0d vectors checked, relock on AFE sample %0d",
+             rs_from_slot, checked, rs_marker);
+    vectors_checked += checked;
   endtask
 
   // Model the element vectors
@@ -1015,6 +1169,18 @@ module tb_rxin #(
     if (dc_write_count == 0) check_fail("no RX_DC write under traffic");
     if (lock_rises != 5) check_fail($sformatf("%0d alignments, 5 expected", lock_rises));
     if (cfg_count < 4) check_fail("fewer than four firings");
+
+    // Restart the time base twice in mid-traffic, once where the withdrawn
+    // vector is due and once in the middle of a DC pass
+    restart_phase = 1'b1;
+    program_epoch(5, 1'b0, 0);
+    a_base = drv_stop_a + 20000 + int'(mix(5) % 64);
+    start_lanes(a_base, 20);
+    wait_lock(5, a_base);
+    wait_frames(100);
+    restart_and_check(5, SlotsPerFrame - 2);
+    restart_and_check(5, 0);
+    if (lock_rises != 8) check_fail($sformatf("%0d alignments, 8 expected", lock_rises));
 
     $display("[tb_rxin] %s build", BuildName);
     check_verdict(vectors_checked);
