@@ -30,6 +30,8 @@ set block_facing {
   szb_cfg {apb_req_i* apb_rsp_o* irq_o}
   szb_dma {axi_req_o* axi_rsp_i*}
   szb_safe {pulser_o* hv_sel_o*}
+  szb_casc {casc_in_req_i* casc_in_rsp_o* casc_out_req_o* casc_out_rsp_i*}
+  szb_seq {sync_i}
 }
 
 # Ports that take the uneven split above

@@ -26,7 +26,7 @@ summary_only=${PNR_SUMMARY_ONLY:-0}
 # (the square-root lanes apart), each with the parts below it cut off at
 # their pins. The configuration unit is laid out with its validator cut
 # off, and the top level logic with every unit cut off.
-all_units="szb_seq szb_safe szb_sum szb_txbf szb_rxin szb_cmp szb_dma szb_cfg szb_iqd_logic szb_iqd_nco \
+all_units="szb_seq szb_safe szb_sum szb_casc szb_txbf szb_rxin szb_cmp szb_dma szb_cfg szb_iqd_logic szb_iqd_nco \
 szb_iqd_fir szb_valid_logic szb_valid_head szb_valid_list szb_valid_rx szb_valid_tx szb_valid_duty \
 szb_valid_geom szb_valid_pair_logic szb_valid_pair_root_first szb_valid_pair_root_final \
 szb_valid_txwave_logic szb_valid_txwave_root szb_dgen_sqrt szb_dgen_exact_logic szb_dgen_wave \
@@ -37,11 +37,11 @@ units=${PNR_UNITS-$all_units}
 # Units kept as modules in the synthesized netlist, so that each can be cut
 kept_units="szb_top szb_seq szb_cfg szb_valid szb_rxin szb_dgen szb_dgen_exact szb_sqrt szb_dgen_wave \
 szb_dgen_focus szb_dgen_interp szb_dgen_cordic szb_cdly szb_cdly_elem szb_fdly szb_fdly_slice \
-szb_fdly_interp szb_sum szb_iqd szb_iqd_nco szb_iqd_fir szb_cmp szb_dma szb_txbf szb_safe \
+szb_fdly_interp szb_sum szb_casc szb_iqd szb_iqd_nco szb_iqd_fir szb_cmp szb_dma szb_txbf szb_safe \
 szb_valid_head szb_valid_list szb_valid_rx szb_valid_tx szb_valid_wave szb_valid_duty \
 szb_valid_geom szb_valid_pair szb_valid_txwave"
-top_units="szb_seq szb_cfg szb_rxin szb_dgen szb_cdly szb_fdly szb_sum szb_iqd szb_cmp szb_dma \
-szb_txbf szb_safe"
+top_units="szb_seq szb_cfg szb_rxin szb_dgen szb_cdly szb_fdly szb_sum szb_casc szb_iqd szb_cmp \
+szb_dma szb_txbf szb_safe"
 
 # Module cut from the netlist for each laid out unit, and the modules below it
 # that are left out

@@ -19,7 +19,7 @@ units_only=${SYNTH_UNITS_ONLY:-0}
 # the earlier stages left as black boxes, and the netlists are stitched under
 # the top. The coarse delay element, the fine delay interpolator and slice
 # have no per-instance parameters, so each is mapped once and shared.
-default_units="szb_cdly_elem szb_fdly_interp szb_dgen szb_dma szb_sum szb_safe szb_seq \
+default_units="szb_cdly_elem szb_fdly_interp szb_dgen szb_dma szb_sum szb_casc szb_safe szb_seq \
 szb_rxin szb_cfg szb_txbf szb_iqd szb_cmp / szb_cdly szb_fdly_slice / szb_fdly"
 # These hold black boxes, which have no area estimate, so they keep their
 # whole hierarchy

@@ -61,6 +61,11 @@ module szb_line_bank_formal
       .part_delay_range_i(part_delay_range_i),
       .part_rx_error_i   (part_rx_error_i),
       .tx_flags_i        (tx_flags_i),
+      .role_i            (RoleSingle),
+      .casc_flag_i       (1'b0),
+      .casc_sum_o        (),
+      .casc_key_o        (),
+      .casc_leaf_i       ('0),
       .beam_o            (sum_beam),
       .sat_o             (sum_sat)
   );

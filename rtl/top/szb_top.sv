@@ -9,21 +9,28 @@ module szb_top
     parameter type apb_req_t = szb_apb_req_t,
     parameter type apb_rsp_t = szb_apb_rsp_t,
     parameter type axi_req_t = szb_axi_req_t,
-    parameter type axi_rsp_t = szb_axi_rsp_t
+    parameter type axi_rsp_t = szb_axi_rsp_t,
+    parameter type casc_req_t = szb_casc_req_t,
+    parameter type casc_rsp_t = szb_casc_rsp_t
 ) (
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  axis_req_t        [  Cfg.NumLanes-1:0] lane_req_i,
-    output axis_rsp_t        [  Cfg.NumLanes-1:0] lane_rsp_o,
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  axis_req_t        [   Cfg.NumLanes-1:0]      lane_req_i,
+    output axis_rsp_t        [   Cfg.NumLanes-1:0]      lane_rsp_o,
     output logic             [Cfg.NumChannels-1:0][1:0] pulser_o,
-    output logic             [               1:0] hv_sel_o,
-    input  szb_safe_limits_t                      safe_limits_i,
-    input  logic             [ ProbeIdWidth-1:0]  probe_id_i,
-    input  apb_req_t                              apb_req_i,
-    output apb_rsp_t                              apb_rsp_o,
-    output axi_req_t                              axi_req_o,
-    input  axi_rsp_t                              axi_rsp_i,
-    output logic                                  irq_o
+    output logic             [                1:0]      hv_sel_o,
+    input  szb_safe_limits_t                            safe_limits_i,
+    input  logic             [   ProbeIdWidth-1:0]      probe_id_i,
+    input  apb_req_t                                    apb_req_i,
+    output apb_rsp_t                                    apb_rsp_o,
+    output axi_req_t                                    axi_req_o,
+    input  axi_rsp_t                                    axi_rsp_i,
+    input  casc_req_t                                   casc_in_req_i,
+    output casc_rsp_t                                   casc_in_rsp_o,
+    output casc_req_t                                   casc_out_req_o,
+    input  casc_rsp_t                                   casc_out_rsp_i,
+    input  logic                                        sync_i,
+    output logic                                        irq_o
 );
 
   localparam int unsigned NumChannels = Cfg.NumChannels;
@@ -118,6 +125,38 @@ module szb_top
   logic tx_violation;
   logic [23:0] duty_used;
 
+  // Cascade
+  szb_role_e role;
+  logic role_write;
+  logic synced;
+  logic restart;
+  logic quiet;
+  szb_casc_cause_t seq_cause;
+  szb_casc_announce_t announce_out;
+  szb_casc_announce_t announce_in;
+  logic list_rd_pending;
+  logic [CommitTagWidth-1:0] active_tag;
+  logic active_valid;
+  logic [CommitTagWidth-1:0] pending_tag;
+  logic pending_valid;
+  logic [12:0] pending_length;
+  logic casc_stop;
+  logic casc_abort;
+  logic casc_fault;
+  logic casc_flag;
+  logic casc_running;
+  logic link_up;
+  szb_casc_leaf_status_t peer_leaf;
+  szb_casc_root_status_t peer_root;
+  szb_casc_leaf_status_t leaf_status;
+  szb_casc_root_status_t root_status;
+  szb_casc_cause_t casc_cause;
+  logic [MaxBeams-1:0] casc_miss;
+  logic casc_drop;
+  szb_casc_sum_t casc_sum;
+  szb_casc_sum_t casc_key;
+  szb_casc_leaf_t casc_leaf;
+
   // DMA status
   logic dma_idle;
   logic dma_halted;
@@ -155,29 +194,50 @@ module szb_top
   szb_seq #(
       .Cfg(Cfg)
   ) u_seq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .time_o        (time_base),
-      .run_req_i     (run_req),
-      .stop_req_i    (stop_req),
-      .holdoff_i     (holdoff),
-      .tx_fault_i    (tx_fault),
-      .safe_limits_i (safe_limits_q),
-      .bank_valid_i  (bank_valid),
-      .active_bank_i (active_bank),
-      .list_length_i (list_length),
-      .list_rd_req_o (list_rd_req),
-      .list_rd_rsp_i (list_rd_rsp),
-      .swap_req_i    (swap_req),
-      .swap_ack_o    (swap_ack),
-      .firing_o      (firing),
-      .boundary_o    (boundary),
-      .seq_idle_o    (seq_idle),
-      .running_o     (running),
-      .firing_count_o(firing_count),
-      .tx_flags_o    (tx_flags),
-      .group_open_o  (group_open),
-      .group_cut_o   (group_cut)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .time_o           (time_base),
+      .run_req_i        (run_req),
+      .stop_req_i       (stop_req),
+      .holdoff_i        (holdoff),
+      .tx_fault_i       (tx_fault),
+      .safe_limits_i    (safe_limits_q),
+      .bank_valid_i     (bank_valid),
+      .active_bank_i    (active_bank),
+      .list_length_i    (list_length),
+      .list_rd_req_o    (list_rd_req),
+      .list_rd_rsp_i    (list_rd_rsp),
+      .swap_req_i       (swap_req),
+      .swap_ack_o       (swap_ack),
+      .firing_o         (firing),
+      .boundary_o       (boundary),
+      .seq_idle_o       (seq_idle),
+      .running_o        (running),
+      .firing_count_o   (firing_count),
+      .tx_flags_o       (tx_flags),
+      .group_open_o     (group_open),
+      .group_cut_o      (group_cut),
+      .role_i           (role),
+      .role_write_i     (role_write),
+      .sync_i           (sync_i),
+      .synced_o         (synced),
+      .restart_o        (restart),
+      .cause_o          (seq_cause),
+      .announce_o       (announce_out),
+      .announce_i       (announce_in),
+      .peer_running_i   (peer_root.running),
+      .active_tag_i     (active_tag),
+      .active_valid_i   (active_valid),
+      .pending_tag_i    (pending_tag),
+      .pending_valid_i  (pending_valid),
+      .pending_length_i (pending_length),
+      .list_rd_pending_o(list_rd_pending),
+      .casc_stop_i      (casc_stop),
+      .casc_abort_i     (casc_abort),
+      .casc_fault_i     (casc_fault),
+      .casc_flag_o      (casc_flag),
+      .casc_running_o   (casc_running),
+      .quiet_o          (quiet)
   );
 
   szb_cfg #(
@@ -238,7 +298,59 @@ module szb_top
       .duty_used_i       (duty_used),
       .tx_enable_o       (tx_enable),
       .tx_kick_o         (tx_kick),
-      .tx_clear_o        (tx_clear)
+      .tx_clear_o        (tx_clear),
+      .role_o            (role),
+      .role_write_o      (role_write),
+      .synced_i          (synced),
+      .quiet_i           (quiet),
+      .seq_cause_i       (seq_cause),
+      .list_rd_pending_i (list_rd_pending),
+      .active_tag_o      (active_tag),
+      .active_valid_o    (active_valid),
+      .pending_tag_o     (pending_tag),
+      .pending_valid_o   (pending_valid),
+      .pending_length_o  (pending_length),
+      .casc_stop_o       (casc_stop),
+      .casc_abort_o      (casc_abort),
+      .casc_fault_o      (casc_fault),
+      .link_up_i         (link_up),
+      .peer_leaf_i       (peer_leaf),
+      .peer_root_i       (peer_root),
+      .casc_cause_i      (casc_cause),
+      .casc_miss_i       (casc_miss),
+      .casc_drop_i       (casc_drop),
+      .leaf_status_o     (leaf_status),
+      .root_status_o     (root_status)
+  );
+
+  szb_casc #(
+      .Cfg       (Cfg),
+      .casc_req_t(casc_req_t),
+      .casc_rsp_t(casc_rsp_t)
+  ) u_casc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .role_i        (role),
+      .time_i        (time_base),
+      .synced_i      (synced),
+      .running_i     (casc_running),
+      .casc_in_req_i (casc_in_req_i),
+      .casc_in_rsp_o (casc_in_rsp_o),
+      .casc_out_req_o(casc_out_req_o),
+      .casc_out_rsp_i(casc_out_rsp_i),
+      .leaf_status_i (leaf_status),
+      .root_status_i (root_status),
+      .announce_i    (announce_out),
+      .leaf_sum_i    (casc_sum),
+      .key_i         (casc_key),
+      .leaf_o        (casc_leaf),
+      .announce_o    (announce_in),
+      .peer_leaf_o   (peer_leaf),
+      .peer_root_o   (peer_root),
+      .link_up_o     (link_up),
+      .cause_o       (casc_cause),
+      .miss_o        (casc_miss),
+      .drop_o        (casc_drop)
   );
 
   szb_rxin #(
@@ -249,6 +361,7 @@ module szb_top
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
       .time_i       (time_base),
+      .restart_i    (restart),
       .lane_req_i   (lane_req_i),
       .lane_rsp_o   (lane_rsp_o),
       .firing_i     (firing),
@@ -333,13 +446,11 @@ module szb_top
       .part_delay_range_i(part_delay_range),
       .part_rx_error_i   (part_rx_error),
       .tx_flags_i        (tx_flags),
-      .role_i            (szb_pkg::RoleSingle),
-      .casc_flag_i       (1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .casc_sum_o        (),
-      .casc_key_o        (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .casc_leaf_i       ('0),
+      .role_i            (role),
+      .casc_flag_i       (casc_flag),
+      .casc_sum_o        (casc_sum),
+      .casc_key_o        (casc_key),
+      .casc_leaf_i       (casc_leaf),
       .beam_o            (rf_beam),
       .sat_o             (rf_sat)
   );
@@ -440,11 +551,37 @@ module szb_top
 
   // The bank swaps only at a firing boundary or while the sequencer is idle
   property p_swap_at_boundary;
-    @(posedge clk_i) disable iff (!rst_n)
-      active_bank != $past(active_bank) |-> $past(boundary) || $past(seq_idle);
+    @(posedge clk_i) disable iff (!rst_n) active_bank != $past(
+        active_bank
+    ) |-> $past(
+        boundary
+    ) || $past(
+        seq_idle
+    );
   endproperty
   a_swap_at_boundary :
   assert property (p_swap_at_boundary);
+
+  // A leaf sum reaches the summation only for a valid beam of the key that the root's own
+  // sample raised CascMatchLatency cycles before. The link unit checks that the entry it
+  // picked has the key's firing bits, bank and depth.
+  property p_casc_match_keyed;
+    @(posedge clk_i) disable iff (!rst_n)
+      casc_leaf.match != '0 |->
+        $past(casc_key.valid, CascMatchLatency) &&
+        (casc_leaf.match & ~$past(casc_key.beam_valid, CascMatchLatency)) == '0;
+  endproperty
+  a_casc_match_keyed :
+  assert property (p_casc_match_keyed);
+
+  // Nothing leaves or enters the link in SINGLE role
+  property p_single_link_idle;
+    @(posedge clk_i) disable iff (!rst_n)
+      role == RoleSingle && $past(role == RoleSingle) |-> !casc_out_req_o.tvalid &&
+        !announce_in.valid && !casc_key.valid && !casc_sum.valid;
+  endproperty
+  a_single_link_idle :
+  assert property (p_single_link_idle);
 `endif
 
 endmodule
