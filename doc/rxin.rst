@@ -130,10 +130,12 @@ an index of the restarted frame count.
 A restart can come in any slot, so the slot schedule is cut short. The DC
 units end their pass, and the channels already read still update their
 estimates and counts but are not written into the channel vector. No DC pass
-runs in frame 0. The vector that was due in the restart cycle is withdrawn,
-because its index belongs to the old frame count, and the vectors of frames 1
-and 2 carry the error bit, as do all vectors up to the new lock. From frame 3
-on they are zero until the lock. The estimates, counters and the map are kept.
+runs in frame 0. A vector that is due in the restart cycle, after slot 9, is
+still presented with its index in the old frame count, because the coarse
+delay decodes its ring write from the time base of the cycle before. The
+vectors of frames 1 and 2 carry the error bit, as do all vectors up to the new
+lock, and from frame 3 on they are zero until the lock. The estimates, counters
+and the map are kept.
 
 ``tready`` is registered and is low only while the FIFO holds eight groups,
 during reset and in the first cycle after it. A word sent while the FIFO is
@@ -232,8 +234,10 @@ its second group, and never before. After each restart it expects
 ``locked_o`` low in the next cycle, ``RX_STATUS`` with no lock and no lane in
 sync, a relock on the next marked group with ``RX_LOCK_INDEX`` equal to the
 frame in which the lock rose plus two, no lane error pulse and an unchanged
-``LANE_ERROR_COUNT``, and every vector index equal to its frame. Up to the
-relock every vector must carry the error bit and be zero from frame 3 on, and
+``LANE_ERROR_COUNT``, and every other vector index equal to its frame. Up to the
+relock every vector must carry the error bit and be zero from frame 3 on, a
+vector in the restart cycle must come only after slot 9 and with the old frame
+plus one as its index, and
 from ``RX_LOCK_INDEX`` on every vector must hold the samples of that marker on,
 with the error bit through the first marker period. The receiver's share of
 the project's mutants runs against this testbench.

@@ -1898,6 +1898,63 @@ concurrent forms are ``a_fixed_latency``, ``a_pending_bound`` and the group
 order assertions in ``szb_cmp_beam`` and the line accounting of the unit
 test.
 
+Cascade alignment
+~~~~~~~~~~~~~~~~~
+
+On a root, property 2 extends to the leaf sums: the root adds a leaf sum only
+when its firing number, bank, beam and depth index are those of the root's own
+sample. ``casc_align`` proves it on ``szb_casc`` in the ROOT role joined to the
+root's ``szb_sum``, as in ``szb_top``, with two beams and two slices
+(``szb_casc_align_formal``). The link input, the partials with their line
+records, the firing announcement, the load bus, the time base and the other
+inputs of the link unit are free. The assumptions are those of the ``chain``
+task for the partials, and one on the link. The beam words of a frame that
+follows the leaf frame format carry, in bits 22:0, the beam, the four firing
+bits, the bank and the depth of the frame's sample word. No decision of either
+unit reads a sum, so these marks only name each sum, and the headers, types,
+``tlast`` and the order of words stay free, malformed frames included.
+
+The assertions say that a matched sum reaches ``szb_sum`` only in the cycle in
+which it adds the leaf sum of its own sample, two cycles after the key, and
+only on a beam of that sample whose mark carries the beam, the firing bits, the
+bank and the depth of that sample. The firing number is compared in the four
+bits that the link carries. k-induction proves them without a bound, at depth
+16, together with five auxiliary invariants of the harness:
+
+* ``a_parse``: the receiver's word index and skip state are those of the frame
+  format applied to the link, and it holds the frame's sample word;
+* ``a_words``: the beam words of the frame so far and the frame handed to the
+  FIFO carry the marks of their sample word;
+* ``a_fifo``: the FIFO count is the distance from head to tail, and every held
+  entry carries the marks of its own firing bits, bank and depth;
+* ``a_hits``: an entry found in the compare cycle has the key of that cycle;
+* ``a_firing``: ``szb_sum`` holds the firing number, bank, beam count and depth
+  of the last announcement and partial.
+
+The cover task reaches a match on each beam in step 10, a match behind
+discarded stale entries in step 14 and a missed beam in step 6. The concurrent
+forms are the match check at the end of ``szb_casc_align`` (the picked entry
+has the key's firing bits, bank and depth and a valid beam) and
+``a_casc_match_keyed`` in ``szb_top`` (a match comes only for a valid beam of
+the key raised ``CascMatchLatency`` cycles before). They run in the two-chip
+tests.
+
+.. list-table:: Results of ``python3 scripts/formal.py casc_align``
+   :header-rows: 1
+
+   * - task
+     - method and depth
+     - result
+     - wall time
+   * - ``casc_align/prove``
+     - k-induction, unbounded, depth 16
+     - PASS
+     - 11.8 s
+   * - ``casc_align/cover``
+     - cover, 40 cycles
+     - PASS
+     - 7.9 s
+
 ``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 2-beat
 output buffer and no table fetch. It enables the writer and gives two
 descriptors through the register bus. The samples with every header field,

@@ -230,17 +230,14 @@ module szb_rxin_map #(
     end
   end
 
-  // Present in slot 0. A restart of the time base withdraws the vector of that
-  // cycle, because its index belongs to the old frame count.
-  logic present_q;
-
+  // Present in slot 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      present_q <= 1'b0;
+      elem_valid_o <= 1'b0;
       elem_index_o <= '0;
       elem_error_o <= 1'b1;
     end else begin
-      present_q <= slot_last;
+      elem_valid_o <= slot_last;
       if (slot_last) begin
         elem_index_o <= time_i.frame + 1'b1;
         elem_error_o <= error_selected_q;
@@ -248,7 +245,6 @@ module szb_rxin_map #(
     end
   end
 
-  assign elem_valid_o = present_q && !restart_i;
   assign elem_sample_o = elem_q;
 
 `ifndef SYNTHESIS
@@ -265,8 +261,11 @@ module szb_rxin_map #(
     @(posedge clk_i) disable iff (!rst_ni)
         chan_valid_i && (chan_index_i == '0) |-> (time_i.slot == szb_pkg::SlotWidth'(3));
   endproperty
+  // A vector due in the cycle of a restart keeps its index in the old frame
+  // count, where the coarse delay decoded its ring write
   property p_index_is_frame;
-    @(posedge clk_i) disable iff (!rst_ni) elem_valid_o |-> (elem_index_o == time_i.frame);
+    @(posedge clk_i) disable iff (!rst_ni)
+        elem_valid_o && !restart_i |-> (elem_index_o == time_i.frame);
   endproperty
   a_valid_in_slot_zero :
   assert property (p_valid_in_slot_zero);

@@ -437,8 +437,18 @@ module tb_rxin #(
   bit rs_error[RestartFrames];
   bit rs_seen[RestartFrames];
 
+  int rs_old_frame = -1;
+  int rs_carried = 0;
+
   always @(posedge clk) begin
-    if (rst_n && elem_valid && restart_phase) begin
+    if (rst_n && elem_valid && restart) begin
+      // Expect the vector due at the restart with its index in the old count
+      rs_carried++;
+      if (int'(elem_index) != rs_old_frame + 1) begin
+        check_fail($sformatf("vector at the restart with index %0d, old frame %0d", elem_index,
+                             rs_old_frame));
+      end
+    end else if (rst_n && elem_valid && restart_phase) begin
       int n;
       n = int'(elem_index);
       if (time_base.slot != 0) check_fail($sformatf("elem_valid in slot %0d", time_base.slot));
@@ -513,6 +523,8 @@ module tb_rxin #(
         current_a() % 64 == RestartPhase) begin
       restart_load <= 1'b1;
       rs_from_slot = rs_request_slot + 1;
+      rs_old_frame = int'(time_base.frame);
+      rs_carried = 0;
       rs_request_slot = -1;
       rs_marker = (current_a() / 64 + 1) * 64;
       rs_lock_frame = -1;
@@ -727,6 +739,8 @@ module tb_rxin #(
     rs_request_slot = request_slot;
     while (rs_request_slot >= 0) @(posedge clk);
     repeat (3) @(posedge clk);
+    check(rs_carried == ((rs_from_slot == SlotsPerFrame - 1) ? 1 : 0),
+          $sformatf("%0d vectors in the restart cycle after slot %0d", rs_carried, rs_from_slot));
     reg_read(AddrStatus, status);
     if (status[0] || status[31:16] != 0) begin
       check_fail($sformatf("RX_STATUS 0x%08x just after a restart", status));
@@ -1170,8 +1184,8 @@ module tb_rxin #(
     if (lock_rises != 5) check_fail($sformatf("%0d alignments, 5 expected", lock_rises));
     if (cfg_count < 4) check_fail("fewer than four firings");
 
-    // Restart the time base twice in mid-traffic, once where the withdrawn
-    // vector is due and once in the middle of a DC pass
+    // Restart the time base twice in mid-traffic, once where a vector is due
+    // and once in the middle of a DC pass
     restart_phase = 1'b1;
     program_epoch(5, 1'b0, 0);
     a_base = drv_stop_a + 20000 + int'(mix(5) % 64);
