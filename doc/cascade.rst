@@ -30,7 +30,7 @@ Ports
      - 32-bit AXI4-Stream from the other chip (``tvalid``, ``tdata``, ``tlast``)
    * - ``casc_in_rsp_o``
      - out
-     - ``tready``, high except in reset
+     - ``tready``, high except in reset and the first cycle after it
    * - ``casc_out_req_o``
      - out
      - 32-bit AXI4-Stream to the other chip
@@ -460,7 +460,7 @@ RUN rules, ``CASC_CAUSE`` and the counters.
    * - ``announce_o``
      - out
      - ``szb_casc_announce_t``
-     - leaf: a decoded announcement, valid for one cycle when its last word arrives
+     - leaf: a decoded announcement, valid for one cycle, the cycle after its last word arrives
    * - ``peer_leaf_o``
      - out
      - ``szb_casc_leaf_status_t``

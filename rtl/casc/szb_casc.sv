@@ -115,4 +115,25 @@ module szb_casc #(
       .miss_o        (miss_o)
   );
 
+`ifndef SYNTHESIS
+  // Assertions sample the reset in their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+
+  // A single chip is idle on the link
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      role_i == RoleSingle && role_q == RoleSingle |->
+          !casc_out_req_o.tvalid && !announce_o.valid && leaf_o.match == '0 && miss_o == '0
+              && !link_up_o && cause_o == '0 && !drop_o);
+
+  // The root's sums come only with a key, and only on a root
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leaf_o.match != '0 || miss_o != '0 |-> role_i == RoleRoot);
+
+  // The receiver takes every word out of reset
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      started_q |-> casc_in_rsp_o.tready);
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule

@@ -511,6 +511,16 @@ module szb_sum #(
         beam_q[b].valid |-> beam_q[b].tag.bank == firing_bank_q);
   end
 
+  // A leaf sends its sums to the link only, a root asks for the leaf sums
+  assert property (@(posedge clk_i) disable iff (!rst_ni) casc_sum_o.valid |-> $past(is_leaf));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) casc_key_o.valid |-> is_root);
+  for (genvar b = 0; b < NumBeams; b++) begin : g_role_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        beam_q[b].valid |-> !$past(is_leaf));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        beam_q[b].valid && beam_q[b].last |-> beam_q[b].flags.cascaded == $past(is_root));
+  end
+
   // The interpolated gain stays between its breakpoints
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage[GainStage] |->

@@ -670,7 +670,7 @@ module tb_szb_casc;
 
   // Plan one firing: the leaf's samples, and the root's keys a lead later
   task automatic plan_firing(int start, int lead, int count, int first_key, bit keys,
-                             bit partial_valid);
+                             bit partial_valid, int key_change = 0);
     logic bank;
     int beams;
     logic [3:0] key_slot;
@@ -701,6 +701,13 @@ module tb_szb_casc;
         item.slot = key_slot;
         item.sum.sum = '0;
         item.sum.flags = '0;
+        // Another bank, high firing bits that the link does not carry, or another firing
+        unique case (key_change)
+          1: item.sum.bank = !bank;
+          2: item.sum.firing = next_firing + 32'd16;
+          3: item.sum.firing = next_firing + 32'd1;
+          default: ;
+        endcase
         for (int b = 0; b < NumBeams; b++) item.sum.beam_valid[b] = (b < beams);
         key_plan.push_back(item);
       end
@@ -710,7 +717,7 @@ module tb_szb_casc;
 
   // Run a number of firings with one lead and wait for them to finish
   task automatic run_firings(string name, int firings, int lead_low, int lead_high,
-                             int first_key, bit partial_valid);
+                             int first_key, bit partial_valid, int key_change = 0);
     int start;
     int match_base;
     int miss_base;
@@ -722,7 +729,7 @@ module tb_szb_casc;
       int lead;
       count = 4 + next_random(30);
       lead = lead_low + next_random(lead_high - lead_low + 1);
-      plan_firing(start, lead, count, first_key, 1, partial_valid);
+      plan_firing(start, lead, count, first_key, 1, partial_valid, key_change);
       start += count + lead + 1;
     end
     while (leaf_plan.size() > 0 || key_plan.size() > 0) step();
@@ -800,6 +807,19 @@ module tb_szb_casc;
     bursts = count_burst;
     run_firings("late root start", 8, CascLeadMin, CascLeadMax, 7, 0);
     check(count_burst > bursts, "no burst of stale samples was discarded");
+
+    // Keys that differ from the leaf's samples in the bank or the firing
+    begin
+      int match_base;
+      match_base = count_matches;
+      run_firings("other bank", 3, CascLeadMin, CascLeadMax, 0, 0, 1);
+      check(count_matches == match_base, "a sample of another bank matched");
+      run_firings("same low firing bits", 3, CascLeadMin, CascLeadMax, 0, 0, 2);
+      check(count_matches > match_base, "a sample with the same low firing bits missed");
+      match_base = count_matches;
+      run_firings("other firing", 3, CascLeadMin, CascLeadMax, 0, 0, 3);
+      check(count_matches == match_base, "a sample of another firing matched");
+    end
 
     // Leaf samples that the root never asks for, beyond the FIFO
     fifo_drops = count_fifo_drops;

@@ -42,6 +42,11 @@ module tb_szb_sum;
   szb_casc_sum_t casc_key;
   szb_casc_leaf_t casc_leaf = '0;
 
+  typedef struct packed {
+    longint         due;
+    szb_casc_leaf_t leaf;
+  } response_t;
+
   szb_sum #(
       .Cfg(Cfg)
   ) dut (
@@ -95,10 +100,30 @@ module tb_szb_sum;
   logic bank;
   bit range_seen[NumBeams];
   bit sat_seen[NumBeams];
+  bit miss_seen[NumBeams];
+
+  // Cascade expectations: the leaf's sums, the root's keys and the leaf sums it is given
+  szb_casc_sum_t leaf_expected[$];
+  szb_casc_sum_t key_expected[$];
+  szb_casc_leaf_t leaf_planned[$];
+  response_t responses[$];
+  longint edges = 0;
+  int leaf_samples = 0;
+  int keys_seen = 0;
+  int leaf_matches = 0;
+  int leaf_misses = 0;
 
   function automatic int next_random(int range);
     seed = seed * 1103515245 + 12345;
     return int'((unsigned'(seed) >> 8) % unsigned'(range));
+  endfunction
+
+  // Noise on the inputs that a role ignores, apart from the test's own sequence
+  int noise_seed = 3;
+
+  function automatic int noise_random(int range);
+    noise_seed = noise_seed * 1103515245 + 12345;
+    return int'((unsigned'(noise_seed) >> 8) % unsigned'(range));
   endfunction
 
   function automatic longint saturate(longint value, int width);
@@ -194,10 +219,14 @@ module tb_szb_sum;
     for (int b = 0; b < NumBeams; b++) begin
       range_seen[b] = 0;
       sat_seen[b]   = 0;
+      miss_seen[b]  = 0;
     end
     tx_flags = 2'(next_random(4));
+    casc_flag = (role == RoleSingle) ? noise_random(2) == 0 : next_random(3) == 0;
     for (int i = 0; i < line_count; i++) begin
       expect_t item;
+      szb_casc_sum_t leaf_item;
+      szb_casc_leaf_t given;
       int depth;
       depth = first_depth + i;
       while (time_base.slot != 4'd5) tick();
@@ -217,8 +246,17 @@ module tb_szb_sum;
       item.last = (i == line_count - 1);
       item.saturations = 0;
       if (depth >> 8 == GainPoints - 1) last_breakpoint++;
+      leaf_item = '0;
+      leaf_item.valid = 1'b1;
+      leaf_item.first = item.first;
+      leaf_item.last = item.last;
+      leaf_item.depth = DepthWidth'(depth);
+      leaf_item.firing = firing_number;
+      leaf_item.bank = bank;
+      given = '0;
       for (int b = 0; b < NumBeams; b++) begin
         longint beam_sum;
+        longint leaf_sum;
         longint clipped;
         longint scaled;
         longint rf;
@@ -238,13 +276,38 @@ module tb_szb_sum;
           part_sum[s][b] = PartialWidth'(value);
           beam_sum += value;
         end
+
+        // The leaf hands on the exact sum, the root adds a matched leaf sum
+        if (b < beam_count) begin
+          leaf_item.beam_valid[b] = 1'b1;
+          leaf_item.sum[b] = CascSumWidth'(beam_sum);
+          if (item.last) begin
+            leaf_item.flags[b].rx_error = part_rx_error;
+            leaf_item.flags[b].delay_range = range_seen[b] || part_delay_range[b];
+            leaf_item.flags[b].tx_fault = tx_flags[0];
+            leaf_item.flags[b].tx_aborted = tx_flags[1];
+            leaf_item.flags[b].casc_error = casc_flag;
+          end
+        end
+        if (role == RoleRoot && b < beam_count && next_random(6) != 0) begin
+          leaf_sum = (part_style == 0) ? longint'(next_random(8001)) - 4000
+              : longint'(next_random(1 << 22)) - (1 << 21);
+          given.match[b] = 1'b1;
+          given.sum[b] = CascSumWidth'(leaf_sum);
+          if (item.last) given.flags[b] = szb_flags_t'(next_random(256));
+          beam_sum += leaf_sum;
+          leaf_matches++;
+        end else if (role == RoleRoot && b < beam_count) begin
+          miss_seen[b] = 1;
+          leaf_misses++;
+        end
         clipped = saturate(beam_sum, BeamSumWidth);
         scaled = (clipped * gain_at(depth) + 2048) >>> 12;
         rf = saturate(scaled, RfWidth);
         saturated = (clipped != beam_sum) || (rf != scaled);
         item.rf[b] = RfWidth'(rf);
         item.flags[b] = '0;
-        if (b < beam_count) begin
+        if (b < beam_count && role != RoleLeaf) begin
           item.valid[b] = 1'b1;
           if (saturated) begin
             sat_expected++;
@@ -255,17 +318,32 @@ module tb_szb_sum;
           if (clipped == beam_sum && scaled > rf) rf_high++;
           if (clipped == beam_sum && scaled < rf) rf_low++;
           sat_seen[b] |= saturated;
-          range_seen[b] |= part_delay_range[b];
         end
+        if (b < beam_count) range_seen[b] |= part_delay_range[b];
         if (item.last) begin
           item.flags[b].rx_error = part_rx_error;
           item.flags[b].delay_range = range_seen[b];
           item.flags[b].sum_sat = sat_seen[b];
           item.flags[b].tx_fault = tx_flags[0];
           item.flags[b].tx_aborted = tx_flags[1];
+          if (role == RoleRoot) begin
+            item.flags[b].casc_error = casc_flag || miss_seen[b];
+            item.flags[b].cascaded = 1'b1;
+            item.flags[b] = item.flags[b] | given.flags[b];
+          end
         end
       end
-      expected.push_back(item);
+      if (role == RoleLeaf) begin
+        leaf_expected.push_back(leaf_item);
+      end else begin
+        expected.push_back(item);
+      end
+      if (role == RoleRoot) begin
+        leaf_item.sum = '0;
+        leaf_item.flags = '0;
+        key_expected.push_back(leaf_item);
+        leaf_planned.push_back(given);
+      end
       tick();
       part_valid = 1'b0;
 
@@ -329,6 +407,53 @@ module tb_szb_sum;
     end
   end
 
+  // Answer the root's keys two cycles later, and compare the leaf's sums
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      casc_leaf <= '0;
+      responses.delete();
+    end else begin
+      if (casc_key.valid) begin
+        keys_seen++;
+        if (role != RoleRoot || key_expected.size() == 0) begin
+          check_fail($sformatf("cycle %0d: key without a root sample", cycle));
+        end else begin
+          szb_casc_sum_t want;
+          want = key_expected.pop_front();
+          if (casc_key.firing != want.firing || casc_key.bank != want.bank
+              || casc_key.depth != want.depth || casc_key.first != want.first
+              || casc_key.last != want.last || casc_key.beam_valid != want.beam_valid) begin
+            check_fail($sformatf("key %0d: depth %0d valid %b, expected %0d %b", keys_seen,
+                                 casc_key.depth, casc_key.beam_valid, want.depth,
+                                 want.beam_valid));
+          end
+          responses.push_back('{due: edges + CascMatchLatency, leaf: leaf_planned.pop_front()});
+        end
+      end
+      if (responses.size() > 0 && responses[0].due == edges + 1) begin
+        casc_leaf <= responses.pop_front().leaf;
+      end else if (role == RoleRoot) begin
+        casc_leaf <= '0;
+      end else begin
+        // Noise that every other role must ignore
+        casc_leaf <= szb_casc_leaf_t'({4{32'(noise_random(1 << 30))}});
+      end
+      if (casc_sum.valid) begin
+        leaf_samples++;
+        if (role != RoleLeaf || leaf_expected.size() == 0) begin
+          check_fail($sformatf("cycle %0d: leaf sum without a leaf sample", cycle));
+        end else begin
+          szb_casc_sum_t want;
+          want = leaf_expected.pop_front();
+          if (casc_sum != want) begin
+            check_fail($sformatf("leaf sample %0d: %h, expected %h", leaf_samples, casc_sum, want));
+          end
+        end
+      end
+    end
+    edges++;
+  end
+
   initial begin
     time_base = '0;
     firing = '0;
@@ -372,6 +497,38 @@ module tb_szb_sum;
     play_line("quiet line after reset", 900, 0, -1);
     repeat (30) tick();
 
+    // Leaf: exact sums to the link and no beam sample
+    role = RoleLeaf;
+    setup(NumBeams, 0, 200, 1);
+    play_line("leaf sums", 0, 4, -1);
+    setup(1, 3000, 60, 0);
+    play_line("leaf one beam", 3000, 1, -1);
+    setup(NumBeams, 500, 80, 2);
+    play_line("leaf overload", 500, 2, -1);
+
+    // Root: matched leaf sums added before the saturation, misses flagged
+    role = RoleRoot;
+    setup(NumBeams, 0, 200, 1);
+    play_line("root sums", 0, 0, -1);
+    setup(NumBeams, 4000, 150, 1);
+    play_line("root random", 4000, 4, -1);
+    setup(NumBeams - 1 > 0 ? NumBeams - 1 : 1, 700, 100, 2);
+    play_line("root overload", 700, 1, -1);
+    setup(NumBeams, 900, 40, 0);
+    play_line("root quiet", 900, 0, -1);
+
+    // Back to a single chip, unchanged
+    role = RoleSingle;
+    setup(NumBeams, 100, 60, 1);
+    play_line("single again", 100, 3, -1);
+    repeat (30) tick();
+    $display("%0d leaf sums, %0d keys, %0d leaf beams matched, %0d missed", leaf_samples,
+             keys_seen, leaf_matches, leaf_misses);
+    if (leaf_expected.size() != 0 || key_expected.size() != 0 || leaf_samples == 0
+        || keys_seen == 0 || leaf_matches == 0 || leaf_misses == 0) begin
+      check_fail("a leaf sum or a root key was missing");
+    end
+
     $display("%0d samples; saturation: sum high %0d, low %0d, rf high %0d, low %0d", samples,
              sum_high, sum_low, rf_high, rf_low);
     $display("%0d saturation pulses, %0d expected; %0d samples on the last breakpoint", sat_pulses,
@@ -386,7 +543,7 @@ module tb_szb_sum;
     if (sum_high == 0 || sum_low == 0 || rf_high == 0 || rf_low == 0 || last_breakpoint == 0) begin
       check_fail("a saturation or breakpoint case was not reached");
     end
-    check_verdict(samples);
+    check_verdict(samples + leaf_samples);
   end
 
 endmodule
