@@ -55,15 +55,15 @@ module szb_sum #(
   localparam logic [LoadAddrWidth-1:0] GainAddr = LoadAddrWidth'(LoadRxBase + RxWordGain);
   localparam logic [LoadAddrWidth-1:0] GainLastAddr = GainAddr + LoadAddrWidth'(GainPoints / 2 - 1);
 
-  // Stage numbers, counted from the partials. The root asks for the leaf sums
-  // early enough that they arrive with its own tree sum where the tree is
-  // deep enough, so the line latency is the same in every role.
-  localparam int unsigned KeyStage = (TreeLevels > CascMatchLatency) ?
-      TreeLevels - CascMatchLatency : 0;
-  localparam int unsigned LeafStage = KeyStage + CascMatchLatency;
-  localparam int unsigned AddStage = (LeafStage > TreeLevels) ? LeafStage : TreeLevels;
-  localparam int unsigned TreeDelay = AddStage - TreeLevels;
-  localparam int unsigned SatStage = AddStage + 1;
+  // Stage numbers, counted from the partials. A root registers the leaf sums
+  // before it adds them in the saturation stage, so it asks for them three
+  // cycles before its tree sum is ready. Where the tree is too shallow for
+  // that, a root holds its partials for RootDelay cycles, which lengthens only
+  // the root's line latency.
+  localparam int unsigned KeyLead = CascMatchLatency + 1;
+  localparam int unsigned RootDelay = (TreeLevels > KeyLead) ? 0 : KeyLead + 1 - TreeLevels;
+  localparam int unsigned KeyCycle = TreeLevels + RootDelay - KeyLead;
+  localparam int unsigned SatStage = TreeLevels + 1;
   localparam int unsigned GainStage = 3;
   localparam int unsigned ScaleStage = ((SatStage > GainStage) ? SatStage : GainStage) + 1;
   localparam int unsigned RoundStage = ScaleStage + 1;
@@ -105,6 +105,14 @@ module szb_sum #(
   logic casc_flag;
   logic [NumBeams-1:0] beam_valid;
   logic [NumBeams-1:0] leaf_match;
+  szb_casc_leaf_t leaf_q;
+  logic pipe_valid;
+  // The gain curve ends before the top depth bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DepthWidth-1:0] pipe_depth;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [NumSlices-1:0][NumBeams-1:0][PartialWidth-1:0] pipe_sum;
+  logic [KeyCycle:1] key_stage_q;
   logic [NumBeams-1:0] miss_line_q;
   logic [NumBeams-1:0] miss_so_far;
   szb_flags_t [NumBeams-1:0] leaf_flags_q;
@@ -147,7 +155,37 @@ module szb_sum #(
     end
   end
 
-  assign stage = {stage_q, part_valid_i};
+  assign stage = {stage_q, pipe_valid};
+
+  // Hold a root's partials where its tree is shallow
+  if (RootDelay == 0) begin : g_no_hold
+    assign pipe_valid = part_valid_i;
+    assign pipe_depth = part_line_i.depth;
+    assign pipe_sum   = part_sum_i;
+  end else begin : g_hold
+    logic [RootDelay-1:0] hold_valid_q;
+    logic signed [NumSlices-1:0][NumBeams-1:0][PartialWidth-1:0] hold_sum_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_valid_q <= '0;
+        hold_sum_q   <= '0;
+      end else begin
+        hold_valid_q <= RootDelay'({hold_valid_q, part_valid_i && is_root});
+        if (part_valid_i) hold_sum_q <= part_sum_i;
+      end
+    end
+
+    assign pipe_valid = is_root ? hold_valid_q[RootDelay-1] : part_valid_i;
+    assign pipe_depth = is_root ? depth_q : part_line_i.depth;
+    assign pipe_sum   = is_root ? hold_sum_q : part_sum_i;
+  end
+
+  // Count the cycles to the root's key
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) key_stage_q <= '0;
+    else key_stage_q <= KeyCycle'({key_stage_q, part_valid_i});
+  end
 
   // Capture the firing and the receive profile words
   logic [GainIndexWidth-2:0] gain_word;
@@ -212,7 +250,7 @@ module szb_sum #(
   // Interpolate the gain between breakpoints, holding the last one
   logic [GainIndexWidth-1:0] gain_index;
   logic [GainIndexWidth-1:0] gain_next_index;
-  assign gain_index = part_line_i.depth[GainFracWidth+:GainIndexWidth];
+  assign gain_index = pipe_depth[GainFracWidth+:GainIndexWidth];
   assign gain_next_index = (gain_index == '1) ? gain_index : gain_index + 1'b1;
 
   logic signed [GainStepWidth-1:0] gain_step;
@@ -228,10 +266,10 @@ module szb_sum #(
       gain_step_q <= '0;
       gain_q <= '0;
     end else begin
-      if (part_valid_i) begin
+      if (pipe_valid) begin
         gain_low_q  <= gain_curve_q[gain_index];
         gain_high_q <= gain_curve_q[gain_next_index];
-        gain_frac_q <= part_line_i.depth[GainFracWidth-1:0];
+        gain_frac_q <= pipe_depth[GainFracWidth-1:0];
       end
       if (stage[1]) begin
         gain_step_q <= GainProductWidth'(gain_step) * GainProductWidth'(gain_frac);
@@ -250,7 +288,6 @@ module szb_sum #(
   // Add the slices of each beam
   for (genvar b = 0; b < NumBeams; b++) begin : g_beam
     logic [NumSlices-1:0][PartialWidth-1:0] slice_part;
-    logic signed [TreeWidth-1:0] own_sum;
     logic signed [CascSumWidth-1:0] leaf_sum;
     logic signed [TotalWidth-1:0] total;
     logic signed [ScaledWidth-1:0] sum_wide;
@@ -258,7 +295,7 @@ module szb_sum #(
     logic signed [ScaledWidth-1:0] scaled_rounded;
 
     for (genvar s = 0; s < NumSlices; s++) begin : g_slice
-      assign slice_part[s] = part_sum_i[s][b];
+      assign slice_part[s] = pipe_sum[s][b];
     end
 
     szb_sum_tree #(
@@ -267,32 +304,14 @@ module szb_sum #(
     ) u_tree (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(part_valid_i),
+        .valid_i(pipe_valid),
         .data_i (slice_part),
         .valid_o(tree_valid[b]),
         .sum_o  (tree_sum[b])
     );
 
-    // Hold the own sum until the leaf sum arrives
-    if (TreeDelay == 0) begin : g_no_delay
-      assign own_sum = tree_sum[b];
-    end else begin : g_delay
-      logic signed [TreeWidth-1:0] delay_q[TreeDelay];
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          delay_q <= '{default: '0};
-        end else begin
-          delay_q[0] <= tree_sum[b];
-          for (int d = 1; d < TreeDelay; d++) delay_q[d] <= delay_q[d-1];
-        end
-      end
-
-      assign own_sum = delay_q[TreeDelay-1];
-    end
-
-    assign leaf_sum = (is_root && leaf_match[b]) ? casc_leaf_i.sum[b] : '0;
-    assign total = TotalWidth'(own_sum) + TotalWidth'(leaf_sum);
+    assign leaf_sum = (is_root && leaf_match[b]) ? leaf_q.sum[b] : '0;
+    assign total = TotalWidth'(tree_sum[b]) + TotalWidth'(leaf_sum);
     assign sum_wide = ScaledWidth'(sum_q[b]);
     assign gain_wide = ScaledWidth'({1'b0, gain_q});
     assign scaled_rounded = scaled_q[b] + ScaledWidth'(1 << (GainFraction - 1));
@@ -305,7 +324,7 @@ module szb_sum #(
         rounded_q[b] <= '0;
       end else begin
         // Add the leaf sum and saturate to 20 bits
-        if (stage[AddStage]) begin
+        if (tree_valid[b]) begin
           sum_sat_q[b] <= (total > SumMax) || (total < SumMin);
           if (total > SumMax) sum_q[b] <= BeamSumWidth'(SumMax);
           else if (total < SumMin) sum_q[b] <= BeamSumWidth'(SumMin);
@@ -327,21 +346,26 @@ module szb_sum #(
   always_comb begin
     for (int b = 0; b < NumBeams; b++) beam_valid[b] = (b < int'(beam_count_q));
     casc_key = '0;
-    casc_key.valid = is_root && stage[KeyStage];
-    casc_key.first = (KeyStage == 0) ? part_line_i.first : line_first_q;
-    casc_key.last = (KeyStage == 0) ? part_line_i.last : line_last_q;
-    casc_key.depth = (KeyStage == 0) ? part_line_i.depth : depth_q;
+    casc_key.valid = is_root && key_stage_q[KeyCycle];
+    casc_key.first = line_first_q;
+    casc_key.last = line_last_q;
+    casc_key.depth = depth_q;
     casc_key.firing = firing_number_q;
     casc_key.bank = bank_q;
     casc_key.beam_valid[NumBeams-1:0] = beam_valid;
   end
 
   // Collect the misses and the leaf flags of the root's line
-  assign leaf_match = casc_leaf_i.match[NumBeams-1:0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) leaf_q <= '0;
+    else leaf_q <= casc_leaf_i;
+  end
+
+  assign leaf_match = leaf_q.match[NumBeams-1:0];
 
   always_comb begin
     for (int b = 0; b < NumBeams; b++) begin
-      miss_so_far[b] = (is_root && stage[LeafStage] && beam_valid[b] && !leaf_match[b])
+      miss_so_far[b] = (is_root && stage[TreeLevels] && beam_valid[b] && !leaf_match[b])
           || (!line_first_q && miss_line_q[b]);
     end
   end
@@ -350,10 +374,10 @@ module szb_sum #(
     if (!rst_ni) begin
       miss_line_q  <= '0;
       leaf_flags_q <= '0;
-    end else if (stage[LeafStage]) begin
+    end else if (stage[TreeLevels]) begin
       miss_line_q <= miss_so_far;
       for (int b = 0; b < NumBeams; b++) begin
-        leaf_flags_q[b] <= (is_root && leaf_match[b]) ? casc_leaf_i.flags[b] : '0;
+        leaf_flags_q[b] <= (is_root && leaf_match[b]) ? leaf_q.flags[b] : '0;
       end
     end
   end
@@ -488,7 +512,9 @@ module szb_sum #(
 
   // One sample per frame, never while the profile loads
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      part_valid_i |-> stage_q[OutStage-1:0] == '0);
+      pipe_valid |-> stage_q[OutStage-1:0] == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      part_valid_i |-> key_stage_q == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) part_valid_i |-> !loading_q);
 
   // A new firing never retags a sample in flight
