@@ -489,3 +489,13 @@ RUN rules, ``CASC_CAUSE`` and the counters.
 On a leaf, the line tag that reaches ``szb_sum`` carries the announced firing
 number and the announced bank, while the loader reads the bank that the tag
 names on the leaf.
+
+A change of the role empties the sender's words, the receiver's partial frame
+and the link FIFO, and clears the latest status of the other chip, so the link
+restarts at a frame boundary in the new role.
+
+A receiver that finds a word out of place discards it and every following word
+up to and including the next word with ``tlast``, and then expects a status
+word. A frame that lacks its ``tlast`` therefore takes the next frame with it,
+and a receiver that leaves reset in the middle of a frame counts the rest of
+that frame as one malformed frame.
