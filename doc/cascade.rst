@@ -30,7 +30,7 @@ Ports
      - 32-bit AXI4-Stream from the other chip (``tvalid``, ``tdata``, ``tlast``)
    * - ``casc_in_rsp_o``
      - out
-     - ``tready``, high except in reset
+     - ``tready``, high except in reset and the first cycle after it
    * - ``casc_out_req_o``
      - out
      - 32-bit AXI4-Stream to the other chip
@@ -460,7 +460,7 @@ RUN rules, ``CASC_CAUSE`` and the counters.
    * - ``announce_o``
      - out
      - ``szb_casc_announce_t``
-     - leaf: a decoded announcement, valid for one cycle when its last word arrives
+     - leaf: a decoded announcement, valid for one cycle, the cycle after its last word arrives
    * - ``peer_leaf_o``
      - out
      - ``szb_casc_leaf_status_t``
@@ -489,3 +489,13 @@ RUN rules, ``CASC_CAUSE`` and the counters.
 On a leaf, the line tag that reaches ``szb_sum`` carries the announced firing
 number and the announced bank, while the loader reads the bank that the tag
 names on the leaf.
+
+A change of the role empties the sender's words, the receiver's partial frame
+and the link FIFO, and clears the latest status of the other chip, so the link
+restarts at a frame boundary in the new role.
+
+A receiver that finds a word out of place discards it and every following word
+up to and including the next word with ``tlast``, and then expects a status
+word. A frame that lacks its ``tlast`` therefore takes the next frame with it,
+and a receiver that leaves reset in the middle of a frame counts the rest of
+that frame as one malformed frame.
