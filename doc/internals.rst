@@ -256,6 +256,40 @@ reads ``duty_block_log2`` and ``duty_blocks`` from ``safe_limits_i`` and
 counts the cycles since it last stopped, a frame at a time, to hold the first
 boundary after a RUN for the duty window.
 
+In the ROOT and LEAF roles the two units also exchange the cascade state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - description
+   * - ``role``, ``role_write``
+     - ``szb_cfg``
+     - ``CASC_CTRL.ROLE``, and a one-cycle pulse after an accepted write of it
+   * - ``synced``
+     - ``szb_seq``
+     - SYNCED, set by a restart and cleared by reset, ``role_write`` and SYNC_ERROR
+   * - ``seq_cause``
+     - ``szb_seq``
+     - one-cycle events of SYNC_ERROR, ANNOUNCE_LATE, ANNOUNCE_ENTRY and ANNOUNCE_TAG
+   * - ``quiet``
+     - ``szb_seq``
+     - a whole duty window has passed since the sequencer stopped, or on a leaf since the boundary that would have followed its last played firing
+   * - ``active_tag``, ``active_valid``, ``pending_tag``, ``pending_valid``, ``pending_length``
+     - ``szb_cfg``
+     - the commit tags, and the list length of the passed command
+   * - ``list_rd_pending``
+     - ``szb_seq``
+     - with ``list_rd_req``, read the pending list instead of the active one (a leaf's check of an announcement of its pending tag)
+   * - ``casc_stop``, ``casc_abort``, ``casc_fault``
+     - ``szb_cfg``
+     - a root's stopping cause is set, with the leaf's holdoff or fault
+
+``szb_seq`` drives ``restart_o`` for one cycle in slot 0 of frame 0 after a
+restart, for ``szb_rxin`` to relock, and ``casc_flag_o`` for the summation's
+CASCADE_ERROR flag with the same timing as ``tx_flags``.
+
 Configuration and DMA
 ---------------------
 

@@ -164,6 +164,7 @@ module szb_cfg_commit
   logic leaf;
   logic root;
   logic revalidate;
+  logic role_stale_q;
   logic peer_match_q;
   logic [CommitTagWidth-1:0] active_tag_q;
   logic active_valid_q;
@@ -235,6 +236,18 @@ module szb_cfg_commit
   assign root = (role_i == RoleRoot);
   assign revalidate = role_write_i || (!leaf && boundaries_next == latest_swap);
 
+  // A validation that a role write meets runs again after it, so that every pass that waits
+  // for its swap was checked in the current role
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      role_stale_q <= 1'b0;
+    end else if (role_write_i && (state_q == StValidate || state_q == StValidWait)) begin
+      role_stale_q <= 1'b1;
+    end else if (state_q == StValidate) begin
+      role_stale_q <= 1'b0;
+    end
+  end
+
   // Sequence the command
   always_comb begin
     state_d   = state_q;
@@ -295,7 +308,7 @@ module szb_cfg_commit
       StValidWait: begin
         if (valid_done_i) begin
           if (valid_code_i == ValPass) begin
-            state_d = StLength;
+            state_d = (role_stale_q || role_write_i) ? StValidate : StLength;
           end else begin
             fail      = 1'b1;
             fail_code = valid_code_i;
