@@ -1704,6 +1704,16 @@ top-level tests.
      - PASS
      - 14.6 s
      - 7 s
+   * - ``bank_swap/prove_leaf``
+     - abc pdr, unbounded
+     - PASS
+     - 683.9 s
+     - 574 s
+   * - ``bank_swap/cover_leaf``
+     - cover, 40 cycles
+     - PASS
+     - 9.5 s
+     - --
    * - ``line_bank/chain``
      - k-induction, unbounded, depth 14
      - PASS
@@ -1758,7 +1768,9 @@ top-level tests.
 The wall times were measured with ``make formal JOBS=2`` pinned to two cores
 with ``taskset``, on a machine whose eight cores were shared with other builds
 at a load of about 23. All 17 tasks took 4 min 36 s. The CPU times are those
-that SymbiYosys reports for the task.
+that SymbiYosys reports for the task. The two leaf tasks were added later and
+measured with ``python3 scripts/formal.py bank_swap/prove_leaf`` (and
+``cover_leaf``) on the shared machine, next to other builds and proofs.
 
 Bank swap
 ~~~~~~~~~
@@ -1791,6 +1803,25 @@ task also reaches a cut. The harness does not check that a swap comes within
 two (or 17) boundaries of the validator's duty sample, nor the contents that
 the swap makes active. The ``dv/unit/cfg`` tests
 and the top-level commit cases cover them.
+
+The tasks ``prove`` and ``cover`` hold the role at SINGLE. The leaf tasks
+(``prove_leaf`` and ``cover_leaf``) hold it at LEAF and make the leaf's inputs
+free as well: the role write (only while the sequencer is idle), sync, the
+announcements from the link (at least 31 cycles apart, the shortest gap of two
+link frames with an announcement), the root's RUNNING and the leaf status of
+the other chip. They add property 1 on a leaf: the bank swaps at a boundary
+only after an announcement of the pending tag, or while the leaf is idle and
+the root's status showed RUNNING clear in the cycle of the decision. The tag is
+watched through a free input held constant from reset, so the check holds for
+every tag. An announcement answers at the next boundary, except one that
+arrives while the leaf checks another, which waits for the boundary after it,
+so the watch survives a boundary that comes less than eight cycles after the
+announcement. abc pdr proves this and every assertion of the SINGLE tasks
+that applies to a leaf without a bound. ``cover_leaf`` reaches an idle swap of
+the leaf, an announced swap and a firing after it in steps 9, 19 and 15. The concurrent forms are ``a_leaf_swap_announced``,
+``a_leaf_pending_held`` and ``a_leaf_loads_tag`` in ``szb_seq`` and
+``a_leaf_swap_own`` in ``szb_cfg_commit``, which the cascade testbench of
+``dv/unit/cfg`` runs.
 
 Line bank
 ~~~~~~~~~
@@ -1964,21 +1995,26 @@ applied to a copy of the repository and never to the product.
      - new text
      - task
      - result
-   * - ``rtl/cfg/szb_cfg_commit.sv`` 273
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 310
      - ``if (valid_code_i == ValPass) begin``
      - ``if (valid_code_i != ValFetchError) begin``
      - ``bank_swap/prove``
-     - fails, ``a_swap_after_pass`` in step 9
-   * - ``rtl/seq/szb_seq.sv`` 241
+     - fails, ``a_swap_after_pass`` in step 11
+   * - ``rtl/seq/szb_seq.sv`` 469
      - ``assign swap_ack_o = (state_q == StSwap) && swap_req_q ...``
      - ``assign swap_ack_o = (state_q == StRead) && swap_req_q ...``
      - ``bank_swap/prove``
      - fails, ``a_swap_at_boundary`` in step 25
-   * - ``rtl/cfg/szb_cfg_commit.sv`` 475
-     - ``assign swap_req_o = swap_pending && !(exec_q.group && group_open_q);``
-     - ``assign swap_req_o = swap_pending;``
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 522
+     - ``assign swap_ready = swap_pending && (leaf || !(exec_q.group && group_open_q));``
+     - ``assign swap_ready = swap_pending;``
      - ``bank_swap/prove``
      - fails, ``a_group_swap_closed`` in step 24
+   * - ``rtl/seq/szb_seq.sv`` 469
+     - ``assign swap_ack_o = ... && !stopping && (!leaf || tag_pending_q);``
+     - ``assign swap_ack_o = ... && !stopping;``
+     - ``bank_swap/prove_leaf``
+     - fails, ``a_leaf_swap_announced`` in step 17
    * - ``rtl/sum/szb_sum.sv`` 144
      - ``bank_q <= firing_i.bank;``
      - ``bank_q <= !firing_i.bank;``

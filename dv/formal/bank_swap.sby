@@ -9,14 +9,11 @@
 prove
 cover
 prove_leaf
-bmc_leaf
 cover_leaf
 
 [options]
 prove: mode prove
 prove_leaf: mode prove
-bmc_leaf: mode bmc
-bmc_leaf: depth 40
 cover: mode cover
 cover: depth 30
 cover: vcd off
@@ -27,7 +24,6 @@ cover_leaf: vcd off
 [engines]
 prove: abc pdr
 prove_leaf: abc pdr
-bmc_leaf: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 cover_leaf: smtbmc bitwuzla
 
@@ -35,7 +31,6 @@ cover_leaf: smtbmc bitwuzla
 prove: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
 cover: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
 prove_leaf: read_slang --single-unit --no-synthesis-define -D FORMAL -D LEAF szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
-bmc_leaf: read_slang --single-unit --no-synthesis-define -D FORMAL -D LEAF szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
 cover_leaf: read_slang --single-unit --no-synthesis-define -D FORMAL -D LEAF szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
 prep -top szb_bank_swap_formal
 
