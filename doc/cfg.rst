@@ -324,7 +324,7 @@ rules.
    * - sync
      - no restart in SINGLE role, restart of an idle leaf to frame 0 slot 0 in cycle ``e + 4`` with ``restart_o``, SYNCED set by the restart and cleared by a role write, a periodic edge while running with no error, a misplaced edge with SYNC_ERROR and SYNCED clear
    * - tags and swaps
-     - idle swap of a leaf and of a root, active tag in ``CASC_STATUS`` and the leaf's status word, pending tag held while the root runs, cleared by a role write and never shown by a failing revalidation, tags cleared by reset
+     - idle swap of a leaf and of a root, active tag in ``CASC_STATUS`` and the leaf's status word, pending tag held while the root runs, cleared by a role write and never shown by a failing revalidation, tags cleared by reset, START_READY of a leaf that played nothing, and of one whose last firing's next boundary lies a duty window (rounded up to whole frames) behind
    * - leaf announcements
      - play of the active tag with the announced number, start frame, bank and entry, swap at the boundary of the pending tag, an announcement in the deadline frame played and one a frame later refused with ANNOUNCE_LATE, a differing entry and an index past the list with ANNOUNCE_ENTRY, an unknown tag with ANNOUNCE_TAG, the CASCADE interrupt
    * - root

@@ -12,6 +12,8 @@ module tb_casc;
   localparam int ListLength = 4;
   localparam int Pri = 600;
   localparam longint unsigned Watchdog = 3_000_000;
+  // Duty window of the limits below: one block of 2**4 cycles
+  localparam int DutyWindow = 16;
 
   // Register addresses
   localparam logic [17:0] AddrCtrl = 18'h008;
@@ -617,9 +619,18 @@ module tb_casc;
     rd_check(AddrCascCause, 32'd0, '1, "no cause for a good announcement");
 
     // ------------------------------------------------------------------
+    $display("casc: leaf START_READY a duty window after its last firing's next boundary");
+    check(!leaf_status.start_ready, "no START_READY while the leaf plays");
+    start = start + Pri;
+    to_frame(start - SetupFrames);
+    step(DutyWindow - 1);
+    check(!leaf_status.start_ready,
+          "no START_READY within a duty window of the boundary that follows the firing");
+    to_frame(start - SetupFrames + 3, 1);
+    check(leaf_status.start_ready, "START_READY once a duty window has passed, in whole frames");
+
     $display("casc: leaf swaps on an announcement of its pending tag");
     clear_records();
-    start = start + Pri;
     to_frame(start - SetupFrames + 3);
     announce(78, 0, list_model[1-model_active][0], leaf_bank, 8'h22, start);
     step(40);
