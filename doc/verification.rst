@@ -1712,7 +1712,12 @@ top-level tests.
    * - ``bank_swap/cover_leaf``
      - cover, 40 cycles
      - PASS
-     - 9.5 s
+     - 7.8 s
+     - --
+   * - ``bank_swap/prove_root``
+     - abc pdr, unbounded
+     - PASS
+     - 14.9 s
      - --
    * - ``line_bank/chain``
      - k-induction, unbounded, depth 14
@@ -1768,9 +1773,10 @@ top-level tests.
 The wall times were measured with ``make formal JOBS=2`` pinned to two cores
 with ``taskset``, on a machine whose eight cores were shared with other builds
 at a load of about 23. All 17 tasks took 4 min 36 s. The CPU times are those
-that SymbiYosys reports for the task. The two leaf tasks were added later and
-measured with ``python3 scripts/formal.py bank_swap/prove_leaf`` (and
-``cover_leaf``) on the shared machine, next to other builds and proofs.
+that SymbiYosys reports for the task. The leaf and root tasks were added later and
+measured one at a time with ``python3 scripts/formal.py bank_swap/prove_leaf``
+(and ``cover_leaf`` and ``prove_root``) on the shared machine, next to other
+builds and proofs.
 
 Bank swap
 ~~~~~~~~~
@@ -1822,6 +1828,13 @@ the leaf, an announced swap and a firing after it in steps 9, 19 and 15. The con
 ``a_leaf_pending_held`` and ``a_leaf_loads_tag`` in ``szb_seq`` and
 ``a_leaf_swap_own`` in ``szb_cfg_commit``, which the cascade testbench of
 ``dv/unit/cfg`` runs.
+
+``prove_root`` holds the role at ROOT with the leaf's status free and proves,
+besides the assertions of the SINGLE tasks, that the bank swaps at a boundary
+only when the leaf's status showed PENDING_VALID with the tag of the passed
+command two cycles before the acknowledge, the cycle whose status the boundary
+took with the swap request. The concurrent form is
+``a_root_swap_equal_tags`` in ``szb_cfg_commit``.
 
 Line bank
 ~~~~~~~~~
@@ -2015,6 +2028,11 @@ applied to a copy of the repository and never to the product.
      - ``assign swap_ack_o = ... && !stopping;``
      - ``bank_swap/prove_leaf``
      - fails, ``a_leaf_swap_announced`` in step 17
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 523
+     - ``assign swap_req_o = swap_ready && (!root || peer_match_q);``
+     - ``assign swap_req_o = swap_ready;``
+     - ``bank_swap/prove_root``
+     - fails, ``a_root_swap_equal_tags`` in step 16
    * - ``rtl/sum/szb_sum.sv`` 144
      - ``bank_q <= firing_i.bank;``
      - ``bank_q <= !firing_i.bank;``

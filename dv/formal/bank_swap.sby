@@ -5,15 +5,18 @@
 # reaches an idle swap, swaps at the first and a later boundary of a running sequencer,
 # and a cut. The leaf tasks prove property 1 on a leaf: its bank swaps only at a boundary that
 # follows an announcement of its pending tag, or while it is idle and the root is not running.
+# The root task proves that a running root swaps only while the leaf shows the same tag pending.
 [tasks]
 prove
 cover
 prove_leaf
 cover_leaf
+prove_root
 
 [options]
 prove: mode prove
 prove_leaf: mode prove
+prove_root: mode prove
 cover: mode cover
 cover: depth 30
 cover: vcd off
@@ -24,6 +27,7 @@ cover_leaf: vcd off
 [engines]
 prove: abc pdr
 prove_leaf: abc pdr
+prove_root: abc pdr
 cover: smtbmc bitwuzla
 cover_leaf: smtbmc bitwuzla
 
@@ -31,6 +35,7 @@ cover_leaf: smtbmc bitwuzla
 prove: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
 cover: read_slang --single-unit --no-synthesis-define -D FORMAL szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
 prove_leaf: read_slang --single-unit --no-synthesis-define -D FORMAL -D LEAF szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
+prove_root: read_slang --single-unit --no-synthesis-define -D FORMAL -D ROOT szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
 cover_leaf: read_slang --single-unit --no-synthesis-define -D FORMAL -D LEAF szb_pkg.sv szb_formal_hide_begin.svh szb_cfg_commit.sv szb_seq.sv szb_formal_hide_end.svh szb_bank_swap_formal.sv --top szb_bank_swap_formal
 prep -top szb_bank_swap_formal
 

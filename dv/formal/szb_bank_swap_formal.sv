@@ -40,6 +40,8 @@ module szb_bank_swap_formal
   // The role of the task, constant from reset
 `ifdef LEAF
   localparam szb_role_e Role = RoleLeaf;
+`elsif ROOT
+  localparam szb_role_e Role = RoleRoot;
 `else
   localparam szb_role_e Role = RoleSingle;
 `endif
@@ -441,6 +443,24 @@ module szb_bank_swap_formal
   a_leaf_swap_announced :
   assert property (@(posedge clk_i) !rst_ni || Role != RoleLeaf || active_bank == bank_q ||
       leaf_swap_q || (idle_q && !peer_running_past_q));
+
+  // A root swaps at a boundary only when the leaf's status showed the pending tag in the
+  // cycle from which the boundary took the request (two cycles before the acknowledge)
+  logic [2:0] peer_match_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_match_q <= '0;
+    end else begin
+      peer_match_q <= {
+        peer_match_q[1:0], peer_leaf_i.pending_valid && peer_leaf_i.pending_tag == pending_tag
+      };
+    end
+  end
+
+  a_root_swap_equal_tags :
+  assert property (@(posedge clk_i) !rst_ni || Role != RoleRoot || active_bank == bank_q ||
+      !at_boundary_q || peer_match_q[2]);
 
   // Only a root announces
   a_no_announce :
