@@ -298,3 +298,42 @@ or list, held until acknowledged) with ``fetch_ack``, which answers at the
 earliest in the cycle after the request rises, then ``fetch_beat`` (valid, 128-bit data) with
 ``fetch_beat_ready`` from ``szb_cfg``, and ``fetch_done`` with ``fetch_error``.
 The DMA register block is inside ``szb_dma``.
+
+Cascade link
+------------
+
+``szb_casc`` sits between the link ports of the top and the sequencer, the
+configuration unit and the summation. In SINGLE role every signal below stays
+idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``role``
+     - ``szb_cfg`` to ``szb_casc`` and ``szb_sum``
+     - ``CASC_CTRL.ROLE``
+   * - ``synced``, ``casc_running``
+     - ``szb_seq`` to ``szb_casc`` (``synced`` also to ``szb_cfg``)
+     - own SYNCED, and the running state that the link unit's loss check uses
+   * - ``announce_out``, ``announce_in``
+     - ``szb_seq`` to ``szb_casc``, and back
+     - a root's announcement of a boundary, and a leaf's decoded one, each valid for one cycle
+   * - ``leaf_status``, ``root_status``
+     - ``szb_cfg`` to ``szb_casc``
+     - the chip's own status word fields
+   * - ``peer_leaf``, ``peer_root``, ``link_up``
+     - ``szb_casc`` to ``szb_cfg`` (``peer_root.running`` also to ``szb_seq``)
+     - the latest status of the other chip, and the link state
+   * - ``casc_cause``, ``casc_miss``, ``casc_drop``
+     - ``szb_casc`` to ``szb_cfg``
+     - one-cycle cause events, missed beams and dropped frames for ``CASC_CAUSE`` and the counters
+   * - ``casc_sum``
+     - ``szb_sum`` to ``szb_casc``
+     - a leaf's exact beam sums of one depth sample, valid for one cycle
+   * - ``casc_key``, ``casc_leaf``
+     - ``szb_sum`` to ``szb_casc``, and back
+     - a root's key of its own sample, and the matched leaf sums ``CascMatchLatency`` cycles later
+

@@ -1958,11 +1958,14 @@ bits, the bank and the depth of the frame's sample word. No decision of either
 unit reads a sum, so these marks only name each sum, and the headers, types,
 ``tlast`` and the order of words stay free, malformed frames included.
 
-The assertions say that a matched sum reaches ``szb_sum`` only in the cycle in
-which it adds the leaf sum of its own sample, two cycles after the key, and
-only on a beam of that sample whose mark carries the beam, the firing bits, the
-bank and the depth of that sample. The firing number is compared in the four
-bits that the link carries. k-induction proves them without a bound, at depth
+The assertions say that ``szb_sum`` keys its own sample, with the firing
+number, bank and depth of the last announcement and partial and the beams of
+its beam count, and that a matched sum comes back only ``CascMatchLatency``
+cycles after such a key and only on a beam of that sample whose mark carries
+the beam, the firing bits, the bank and the depth of that sample. The firing
+number is compared in the four bits that the link carries. At this size a root
+holds its partials for three cycles, so that the matched sums pass a register
+before the saturation stage adds them. k-induction proves them without a bound, at depth
 16, together with five auxiliary invariants of the harness:
 
 * ``a_parse``: the receiver's word index and skip state are those of the frame
@@ -1976,7 +1979,7 @@ bits that the link carries. k-induction proves them without a bound, at depth
   of the last announcement and partial.
 
 The cover task reaches a match on each beam in step 10, a match behind
-discarded stale entries in step 14 and a missed beam in step 6. The concurrent
+discarded stale entries in step 14 and a missed beam in step 7. The concurrent
 forms are the match check at the end of ``szb_casc_align`` (the picked entry
 has the key's firing bits, bank and depth and a valid beam) and
 ``a_casc_match_keyed`` in ``szb_top`` (a match comes only for a valid beam of
@@ -1993,11 +1996,11 @@ tests.
    * - ``casc_align/prove``
      - k-induction, unbounded, depth 16
      - PASS
-     - 11.8 s
+     - 26.4 s
    * - ``casc_align/cover``
      - cover, 40 cycles
      - PASS
-     - 7.9 s
+     - 7.7 s
 
 ``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 2-beat
 output buffer and no table fetch. It enables the writer and gives two

@@ -49,8 +49,6 @@ module szb_casc_align_formal
   localparam int unsigned FifoIndexWidth = $clog2(FifoDepth);
   localparam int unsigned PosWidth = 3;
   localparam int unsigned LastPos = 1 + NumBeams;
-  // A partial of this size reaches the add of the leaf sum two cycles later,
-  // where the link unit answers the key that the partial raised
   localparam int unsigned AddDelay = CascMatchLatency;
   localparam int unsigned MarkWidth = 23;
 
@@ -150,7 +148,7 @@ module szb_casc_align_formal
     if (rst_ni) begin
       if (part_valid_i) assume (gap_q == '0 && !loading_q && !firing_i.valid);
       if (load_i.valid || load_done_i) assume (loading_q && !firing_i.valid);
-      if (firing_i.valid) assume (u_sum.stage_q == '0);
+      if (firing_i.valid) assume (gap_q == '0 && u_sum.stage_q == '0);
     end
   end
 
@@ -208,7 +206,7 @@ module szb_casc_align_formal
     end
   end
 
-  // Follow the root's own sample from its partial to the add
+  // Follow the root's own sample from its partial, and its key to the answer
   logic [31:0] firing_q;
   logic bank_q;
   logic [2:0] beam_count_q;
@@ -230,15 +228,26 @@ module szb_casc_align_formal
         beam_count_q <= firing_i.beam_count;
       end
       if (part_valid_i) depth_q <= part_line_i.depth;
-      add_pipe_q <= {add_pipe_q[AddDelay-2:0], part_valid_i};
+      add_pipe_q <= {add_pipe_q[AddDelay-2:0], key.valid};
     end
   end
 
   assign add = add_pipe_q[AddDelay-1];
 
-  // Property 2 on the root: a leaf sum is handed over only in the cycle in which the
-  // summation adds it, and only for a beam of the root's sample whose firing bits, bank
-  // and depth index are those of the leaf's sample, in the leaf's beam word of that beam
+  // Property 2 on the root: the summation keys its own sample, a leaf sum comes only as
+  // the answer to that key, and only for a beam of the root's sample whose firing bits,
+  // bank and depth index are those of the leaf's sample, in the leaf's beam word of that
+  // beam
+  logic [NumBeams-1:0] own_beams;
+
+  always_comb begin
+    for (int b = 0; b < NumBeams; b++) own_beams[b] = 3'(b) < beam_count_q;
+  end
+
+  a_key_own :
+  assert property (@(posedge clk_i) !rst_ni || !key.valid || (key.firing == firing_q &&
+      key.bank == bank_q && key.depth == depth_q && key.beam_valid[NumBeams-1:0] == own_beams));
+
   for (genvar b = 0; b < NumBeams; b++) begin : g_beam
     a_add_only :
     assert property (@(posedge clk_i) !rst_ni || !leaf.match[b] || add);
