@@ -187,6 +187,9 @@ class CommitChecker(RunVerdict):
                 "waited": len(passed_over), "group": group_mode,
                 "resolution": (pass_high - pass_low) + (swap_high - swap_low)}
 
+    def load_commits(self, path):
+        return parse_commits(path)
+
     def group_mode(self, tag):
         """GROUP bit of the commit of an image, found by its tag."""
         return any(self.case.groups[index] for index, image_tag in enumerate(self.case.tags) if image_tag == tag)
@@ -221,7 +224,7 @@ class CommitChecker(RunVerdict):
         if not self.have_files(commits_path, lines_path):
             return self.finish()
         try:
-            releases, commits, ended = parse_commits(commits_path)
+            releases, commits, ended = self.load_commits(commits_path)
             run = parse_run(lines_path)
         except (CommitFormatError, RunFormatError) as error:
             self.fail(str(error))

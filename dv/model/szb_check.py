@@ -19,7 +19,8 @@ from .szb_rx_model import (FLAG_DELAY_RANGE, FLAG_RX_ERROR, FLAG_SUM_SAT, Firing
 from .szb_stimulus import read_stim_hex
 
 DONE_BIT = 1 << 31
-FLAG_NAMES = {0: "RX_ERROR", 1: "DELAY_RANGE", 2: "SUM_SAT", 3: "TX_FAULT", 4: "TX_ABORTED", 5: "CMP_SAT"}
+FLAG_NAMES = {0: "RX_ERROR", 1: "DELAY_RANGE", 2: "SUM_SAT", 3: "TX_FAULT", 4: "TX_ABORTED", 5: "CMP_SAT",
+              6: "CASCADE_ERROR", 7: "CASCADED"}
 PREDICTED_FLAGS = FLAG_RX_ERROR | FLAG_DELAY_RANGE | FLAG_SUM_SAT | FLAG_CMP_SAT
 MAX_REPORTED = 8
 POSITION_NAMES = ("single", "first", "middle", "last")
@@ -221,6 +222,9 @@ def rounding_floor(samples):
 
 
 class Checker:
+    # Flags that the model gives; the others come from the transmit path
+    predicted_flags = PREDICTED_FLAGS
+
     def __init__(self, case_path, run_dir, repo_root):
         self.case = load_case(case_path)
         self.run_dir = run_dir
@@ -554,7 +558,7 @@ class Checker:
         # Flags
         seen_flags = line.flags
         expected_flags = result.flags
-        if seen_flags & PREDICTED_FLAGS != expected_flags:
+        if seen_flags & self.predicted_flags != expected_flags:
             self.fail(f"{label}: flags {self.flag_text(seen_flags)}, expected "
                       f"{self.flag_text(expected_flags)}")
             data_ok = False
@@ -563,8 +567,8 @@ class Checker:
         if forbidden:
             self.fail(f"{label}: flags {'+'.join(forbidden)}, which the case forbids")
             data_ok = False
-        if seen_flags & ~PREDICTED_FLAGS and not self.case.model.get("transmit_flags", False):
-            self.fail(f"{label}: unexpected flags {self.flag_text(seen_flags & ~PREDICTED_FLAGS)}")
+        if seen_flags & ~self.predicted_flags and not self.case.model.get("transmit_flags", False):
+            self.fail(f"{label}: unexpected flags {self.flag_text(seen_flags & ~self.predicted_flags)}")
             data_ok = False
         return data_ok
 

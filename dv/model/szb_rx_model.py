@@ -253,8 +253,20 @@ def effective_positions(delays, latency, depths, taps=TAPS):
     return q, q == delays
 
 
-def receive_line(receive, image, profile, start_frame, taps, coefficients, beams):
-    """Expected RF lines of one firing for beams 0..beams-1."""
+@dataclass
+class TreeSums:
+    """Exact adder-tree sums of one firing's line on one chip, before saturation and gain."""
+    sums: np.ndarray
+    depth: np.ndarray
+    positions: np.ndarray
+    good: np.ndarray
+    weights: np.ndarray
+    overflow: np.ndarray
+    rx_error: bool
+
+
+def tree_sums(receive, profile, start_frame, taps, coefficients):
+    """Exact beam sums of every depth sample, shape (beams, count), with what the flags need."""
     delays, phases, weights = taps
     elements = delays.shape[0]
     length = coefficients.shape[1]
@@ -278,20 +290,35 @@ def receive_line(receive, image, profile, start_frame, taps, coefficients, beams
         contribution[:, slot, :], overflow[:, slot, :] = fine_delay(
             coefficients, window, phases[:, slot, :], weights[:, slot, :])
     contribution = np.where(good, contribution, 0)
-    beam_sum = contribution.sum(axis=0)
-    beam_sum, sum_saturated = sat(beam_sum, BEAM_SUM_MIN, BEAM_SUM_MAX)
-    gain = gain_at(profile.gain, depth)
-    rf, rf_saturated = sat((beam_sum * gain[None, :] + (1 << 11)) >> 12, RF_MIN, RF_MAX)
-
-    # Flags per beam line
     span = np.arange(start_frame, start_frame + profile.latency + profile.start + profile.count)
-    rx_error = bool(receive.error(span).any())
+    return TreeSums(sums=contribution.sum(axis=0), depth=depth, positions=q, good=good,
+                    weights=weights, overflow=overflow, rx_error=bool(receive.error(span).any()))
+
+
+def tree_flags(tree, beam):
+    """Flags that a chip's own tree gives a beam line, RX_ERROR and DELAY_RANGE."""
+    flags = FLAG_RX_ERROR if tree.rx_error else 0
+    if ((~tree.good[:, beam, :]) & (tree.weights[:, beam, :] != 0)).any():
+        flags |= FLAG_DELAY_RANGE
+    return flags
+
+
+def finish_lines(tree, profile, beams, total=None, extra_flags=None):
+    """Saturate, apply the gain and demodulate the beam sums of a tree.
+
+    total replaces the tree's own sums (a cascade root adds the leaf's), and
+    extra_flags per beam are ORed into the line flags.
+    """
+    beam_sum = tree.sums if total is None else total
+    beam_sum, sum_saturated = sat(beam_sum, BEAM_SUM_MIN, BEAM_SUM_MAX)
+    gain = gain_at(profile.gain, tree.depth)
+    rf, rf_saturated = sat((beam_sum * gain[None, :] + (1 << 11)) >> 12, RF_MIN, RF_MAX)
     results = []
     for beam in range(beams):
-        flags = FLAG_RX_ERROR if rx_error else 0
-        bad_active = (~good[:, beam, :]) & (weights[:, beam, :] != 0)
-        if bad_active.any():
-            flags |= FLAG_DELAY_RANGE
+        flags = tree_flags(tree, beam)
+        if extra_flags is not None:
+            flags |= extra_flags[beam]
+        bad_active = (~tree.good[:, beam, :]) & (tree.weights[:, beam, :] != 0)
         if sum_saturated[beam].any() or rf_saturated[beam].any():
             flags |= FLAG_SUM_SAT
         result = LineResult(
@@ -299,8 +326,9 @@ def receive_line(receive, image, profile, start_frame, taps, coefficients, beams
             beam_sum_saturations=int(sum_saturated[beam].sum()),
             rf_saturations=int(rf_saturated[beam].sum()),
             delay_range_taps=int(bad_active.sum()),
-            interp_overflows=int((overflow[:, beam, :] & good[:, beam, :]).sum()),
-            positions=q[:, beam, :].astype(np.int32), good=good[:, beam, :], data=rf[beam])
+            interp_overflows=int((tree.overflow[:, beam, :] & tree.good[:, beam, :]).sum()),
+            positions=tree.positions[:, beam, :].astype(np.int32), good=tree.good[:, beam, :],
+            data=rf[beam])
 
         # Demodulate an IQ line
         if is_iq(profile):
@@ -312,3 +340,9 @@ def receive_line(receive, image, profile, start_frame, taps, coefficients, beams
                 result.flags |= FLAG_SUM_SAT
         results.append(result)
     return results
+
+
+def receive_line(receive, image, profile, start_frame, taps, coefficients, beams):
+    """Expected RF lines of one firing for beams 0..beams-1."""
+    tree = tree_sums(receive, profile, start_frame, taps, coefficients)
+    return finish_lines(tree, profile, beams)

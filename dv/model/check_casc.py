@@ -1,0 +1,363 @@
+# Two-chip line check
+
+import argparse
+import math
+import os
+import sys
+import traceback
+
+import numpy as np
+
+if __package__ in (None, ""):
+    sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
+    __package__ = "dv.model"
+
+from . import szb_geometry as geometry
+from .build_case import load_case
+from .check_commit import CommitChecker, parse_commits
+from .szb_afe_log import AfeLogError, afe_samples, read_afe_log
+from .szb_casc_model import (CAUSE_NAMES, FLAG_CASCADE_ERROR, FLAG_CASCADED, LINK_CYCLES, cascade_lines,
+                             miss_count)
+from .szb_check import PREDICTED_FLAGS, Checker, RunFormatError, parse_run, rounding_floor
+from .szb_iqd_model import is_iq
+from .szb_rx_model import ReceiveInput, finish_lines, gain_at, tree_sums
+
+REPO_ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+# The root holds the leaf's pass once the leaf's next status word has crossed the link
+STATUS_DELAY = LINK_CYCLES + 2 * 10
+
+
+def read_casc_log(path):
+    """Records of casc.txt: REG <chip> <name> <value>, and the other records as field lists."""
+    registers = {}
+    records = []
+    ended = False
+    with open(path) as handle:
+        for raw in handle:
+            fields = raw.split()
+            if not fields:
+                continue
+            if fields[0] == "REG":
+                registers[(fields[1], fields[2])] = int(fields[3], 16)
+            elif fields[0] == "END":
+                ended = True
+            else:
+                records.append(fields)
+    return registers, records, ended
+
+
+class CascChecker(Checker):
+    predicted_flags = PREDICTED_FLAGS | FLAG_CASCADE_ERROR | FLAG_CASCADED
+
+    def __init__(self, root_case, root_dir, leaf_case, leaf_dir, policy):
+        super().__init__(root_case, root_dir, REPO_ROOT)
+        self.leaf_case = load_case(leaf_case)
+        self.leaf_dir = leaf_dir
+        self.policy = policy
+        self.leaf_generators = {}
+        self.trees = {}
+        self.misses_seen = 0
+        self.flagged_lines = 0
+
+    # Leaf samples and sessions
+    def leaf_receive(self, receive):
+        key = id(receive)
+        if getattr(self, "_leaf_key", None) != key:
+            session = self.leaf_sessions[self.session_index]
+            images = self.case.images
+            firings = [type(firing)(firing.number, firing.start, firing.bank,
+                                    self.leaf_case.images[images.index(firing.image)])
+                       for firing in receive.firings]
+            self._leaf = ReceiveInput(
+                samples=self.leaf_samples, lock_index=session.lock_index, lock_afe=session.lock_afe,
+                track=receive.track, shift=receive.shift, dc_initial=receive.dc_initial,
+                periodic=receive.periodic, firings=firings,
+                first_firing_known=receive.first_firing_known)
+            self._leaf_key = key
+        return self._leaf
+
+    def leaf_taps(self, image_index, profile_index, beams, transmit):
+        saved = self.case, self.generators
+        self.case, self.generators = self.leaf_case, self.leaf_generators
+        try:
+            return self.generator(image_index, profile_index, beams, transmit)
+        finally:
+            self.case, self.generators = saved
+
+    # Expected root lines: both trees summed before the one saturation
+    def expected(self, receive, record):
+        image_index = record["image"]
+        entry = record["entry"]
+        beams = min(entry.beams, self.case.build.beams)
+        profile = self.case.images[image_index].rx_profiles[entry.rx]
+        leaf_profile = self.leaf_case.images[image_index].rx_profiles[entry.rx]
+        _, (delay, phase, weight, _, _) = self.generator(image_index, entry.rx, entry.beams,
+                                                         self.transmit_of(record))
+        root_tree = tree_sums(receive, profile, record["start"], (delay, phase, weight), self.coefficients)
+        _, (delay, phase, weight, _, _) = self.leaf_taps(image_index, entry.rx, entry.beams,
+                                                         self.transmit_of(record))
+        leaf_tree = tree_sums(self.leaf_receive(receive), leaf_profile, record["start"],
+                              (delay, phase, weight), self.coefficients)
+        self.trees[(self.session_index, record["start"])] = (root_tree, leaf_tree, profile, beams)
+        return cascade_lines(root_tree, leaf_tree, profile, beams)
+
+    def check_line(self, line, record, result, group_size=1):
+        if line.flags & FLAG_CASCADE_ERROR and self.policy.get("misses", "none") != "none":
+            root_tree, leaf_tree, profile, beams = self.trees[(self.session_index, record["start"])]
+            if is_iq(profile):
+                self.fail(f"descriptor {line.descriptor}: CASCADE_ERROR on an IQ line, which the "
+                          f"checker cannot split into missed samples")
+                return False
+
+            # Take every sample as either the whole sum or the root's alone
+            seen = line.samples()[:profile.count]
+            whole = result.data
+            alone = finish_lines(root_tree, profile, beams)[line.beam].data
+            missed = np.zeros(root_tree.sums.shape, dtype=bool)
+            missed[line.beam] = (seen != whole) & (seen == alone)
+            result = cascade_lines(root_tree, leaf_tree, profile, beams, missed)[line.beam]
+
+            # A miss where the leaf's sum changes no output sample cannot be told from the data
+            result.flags |= FLAG_CASCADE_ERROR
+            count = miss_count(missed, beams)
+            self.misses_seen += count
+            self.flagged_lines += 1
+            print(f"check_casc: descriptor {line.descriptor} (firing {line.firing}, beam {line.beam}): "
+                  f"CASCADE_ERROR, {count} samples without the leaf's sum")
+        return super().check_line(line, record, result, group_size)
+
+    # Float64 delay-and-sum of the whole array
+    def figures(self, receive, records, results, members):
+        per_profile = {}
+        leaf_receive = self.leaf_receive(receive)
+        chips = ((self.case, receive, self.generator),
+                 (self.leaf_case, leaf_receive, self.leaf_taps))
+        for number in sorted(members):
+            record = records[number]
+            entry = record["entry"]
+            profile = self.case.images[record["image"]].rx_profiles[entry.rx]
+            depth = geometry.depths(profile)
+            gain = gain_at(profile.gain, depth).astype(np.float64) / 4096.0
+            stats = per_profile.setdefault((record["image"], entry.rx),
+                                           {"signal": 0.0, "error": 0.0, "lines": 0, "delay": 0.0,
+                                            "points": 0.0, "channels": [], "floor": 0.0})
+            trees = self.trees.get((self.session_index, record["start"]))
+            if trees is None:
+                continue
+            reference = [np.zeros(len(depth)) for _ in results[number]]
+            for chip_index, (case, chip_receive, taps_of) in enumerate(chips):
+                image = case.images[record["image"]]
+                chip_profile = image.rx_profiles[entry.rx]
+                tree = trees[chip_index]
+                generator, (_, _, weight, fine, active) = taps_of(record["image"], entry.rx, entry.beams,
+                                                                  self.transmit_of(record))
+                stimulus = case.stimulus
+                mapping = image.element_map
+                unmasked = set(image.mask)
+
+                def signal(element, index, chip_receive=chip_receive, stimulus=stimulus, mapping=mapping,
+                           unmasked=unmasked):
+                    channel = mapping[element]
+                    if channel not in unmasked:
+                        return np.zeros_like(index)
+                    afe = chip_receive.lock_afe + (index - chip_receive.lock_index)
+                    value = stimulus.channel_signal(channel, afe)
+                    if not chip_receive.periodic:
+                        value = np.where((afe >= 0) & (afe <= stimulus.length - 1), value, 0.0)
+                    return value
+
+                for beam in range(len(reference)):
+                    settings = chip_profile.beams[beam]
+                    wave = image.tx_profiles[entry.tx].wave
+                    exact = geometry.delay(chip_profile, image.positions_um, settings, depth,
+                                           case.build.channels, wave=wave)
+                    if active[:, beam, :].any():
+                        error = np.abs(fine[:, beam, :] / 256.0 - exact)
+                        stats["delay"] = max(stats["delay"], float(error[active[:, beam, :]].max()))
+                    points = generator.exact_points(beam)[:, :-1]
+                    starts = generator.segment_starts()[:-1]
+                    exact_points = geometry.delay(chip_profile, image.positions_um, settings, starts,
+                                                  case.build.channels, wave=wave)
+                    stats["points"] = max(stats["points"], float(np.abs(points / 256.0 - exact_points).max()))
+                    taps = weight[:, beam, :] * tree.good[:, beam, :]
+                    reference[beam] += geometry.delay_and_sum(signal, taps, exact, record["start"]) * gain
+            for beam, result in enumerate(results[number]):
+                line_signal = float(np.sum(reference[beam] ** 2))
+                line_error = float(np.sum((result.rf - reference[beam]) ** 2))
+                stats["signal"] += line_signal
+                stats["error"] += line_error
+                stats["lines"] += 1
+                stats["floor"] += rounding_floor(len(reference[beam]))
+                if line_signal > rounding_floor(len(reference[beam])):
+                    ratio = 10 * math.log10(line_signal / max(line_error, 1e-30))
+                    if "lowest" not in stats or ratio < stats["lowest"][0]:
+                        stats["lowest"] = (ratio, beam, number)
+        return per_profile
+
+    # Whole run
+    def run(self):
+        self.leaf_samples = afe_samples(self.leaf_case, self.leaf_dir, self.fail)
+        path = os.path.join(self.leaf_dir, "lines.txt")
+        try:
+            leaf_run = parse_run(path)
+        except (OSError, RunFormatError) as error:
+            self.fail(f"leaf lines.txt: {error}")
+            return self.finish()
+        if not leaf_run.ended:
+            self.fail("leaf lines.txt has no END record")
+        if any(session.lines for session in leaf_run.sessions):
+            self.fail("the leaf published lines")
+        self.leaf_sessions = leaf_run.sessions
+        self.leaf_counters = leaf_run.counters
+        if self.leaf_counters.get("published", 0):
+            self.fail(f"leaf LINES_PUBLISHED {self.leaf_counters['published']}")
+        self.session_index = 0
+        return super().run()
+
+    def check_session(self, session, counters):
+        if self.session_index >= len(self.leaf_sessions):
+            self.fail(f"root session {self.session_index} has no leaf session")
+            self.session_index += 1
+            return
+        leaf = self.leaf_sessions[self.session_index]
+        print(f"check_casc: session {self.session_index}: leaf lock index {leaf.lock_index} at AFE sample "
+              f"{leaf.lock_afe}, {len(leaf.commits)} commits")
+        for tag, code, _ in leaf.commits:
+            matches = [index for index, image_tag in enumerate(self.leaf_case.tags) if image_tag == tag]
+            if not matches:
+                self.fail(f"leaf COMMIT tag {tag} is not a tag of the case")
+            elif code != self.leaf_case.expect_codes[matches[0]]:
+                self.fail(f"leaf commit tag {tag}: code {code}, expected "
+                          f"{self.leaf_case.expect_codes[matches[0]]}")
+        super().check_session(session, counters)
+        for line in session.lines:
+            if not line.flags & FLAG_CASCADED:
+                self.fail(f"descriptor {line.descriptor}: root line without CASCADED")
+        self.session_index += 1
+
+
+def check_lockstep(root_dir, leaf_dir, fail):
+    """Both chips' pulsers start every firing in the same cycle."""
+    try:
+        root = read_afe_log(os.path.join(root_dir, "afe.txt"))
+        leaf = read_afe_log(os.path.join(leaf_dir, "afe.txt"))
+    except (OSError, AfeLogError) as error:
+        fail(f"afe.txt: {error}")
+        return
+    root_fires = [cycle for cycle, _ in root.fires]
+    leaf_fires = [cycle for cycle, _ in leaf.fires]
+    only_root = sorted(set(root_fires) - set(leaf_fires))
+    only_leaf = sorted(set(leaf_fires) - set(root_fires))
+    print(f"check_casc: lockstep: {len(root_fires)} root transmits, {len(leaf_fires)} leaf transmits, "
+          f"{len(only_root)} only on the root, {len(only_leaf)} only on the leaf")
+    if not root_fires:
+        fail("no transmit on the root")
+    if only_root:
+        fail(f"root transmits with no leaf transmit in the same cycle: {only_root[:8]}")
+    if only_leaf:
+        fail(f"leaf transmits with no root transmit in the same cycle: {only_leaf[:8]}")
+
+
+class CascCommitChecker(CommitChecker):
+    """Commit timing of the root, with the pass taken when the root holds both chips' passes."""
+
+    tool = "check_commit"
+
+    def __init__(self, case_path, run_dir, leaf_dir):
+        super().__init__(case_path, run_dir)
+        self.leaf_dir = leaf_dir
+
+    def load_commits(self, path):
+        releases, commits, ended = parse_commits(path)
+        leaf_path = os.path.join(self.leaf_dir, "commits.txt")
+        if not os.path.isfile(leaf_path):
+            self.fail(f"{leaf_path} is missing")
+            return releases, commits, ended
+        _, leaf_commits, leaf_ended = parse_commits(leaf_path)
+        if not leaf_ended:
+            self.fail("leaf commits.txt has no END record")
+        for commit in commits:
+            if commit.get("result") != 0:
+                continue
+            twins = [leaf for leaf in leaf_commits if leaf["tag"] == commit["tag"] and "pending" in leaf]
+            if not twins or "pending" not in commit:
+                self.fail(f"tag {commit['tag']}: the leaf's pass was not seen while running")
+                continue
+            leaf_low, leaf_high = twins[0]["pending"]
+            low, high = commit["pending"]
+            commit["pending"] = (max(low, leaf_low), max(high, leaf_high + STATUS_DELAY))
+            self.say(f"tag {commit['tag']}: root pass {low} to {high}, leaf pass {leaf_low} to {leaf_high}, "
+                     f"both held by the root from {commit['pending'][0]} to {commit['pending'][1]}")
+            if "swap" in commit and "swap" in twins[0]:
+                root_swap, leaf_swap = commit["swap"], twins[0]["swap"]
+                self.say(f"tag {commit['tag']}: swap seen on the root {root_swap}, on the leaf {leaf_swap}")
+        return releases, commits, ended
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Check a two-chip run against the cascade model")
+    parser.add_argument("case")
+    parser.add_argument("run_dir")
+    args = parser.parse_args(argv)
+    import json
+    with open(args.case) as handle:
+        spec = json.load(handle)
+    policy = spec["model"].get("cascade", {})
+    root_dir = os.path.join(args.run_dir, "root")
+    leaf_dir = os.path.join(args.run_dir, "leaf")
+    root_case = os.path.join(root_dir, "case.json")
+    leaf_case = os.path.join(leaf_dir, "case.json")
+    failed = 0
+    try:
+        checker = CascChecker(root_case, root_dir, leaf_case, leaf_dir, policy)
+        failed |= checker.run()
+        errors = []
+        check_lockstep(root_dir, leaf_dir, errors.append)
+
+        # Cascade registers at the end of the run
+        path = os.path.join(args.run_dir, "casc.txt")
+        if not os.path.isfile(path):
+            errors.append(f"{path} is missing")
+        else:
+            registers, _, ended = read_casc_log(path)
+            if not ended:
+                errors.append("casc.txt has no END record")
+            misses = registers.get(("root", "CASC_MISS_COUNT"))
+            print(f"check_casc: CASC_MISS_COUNT {misses}, {checker.misses_seen} missed samples in "
+                  f"{checker.flagged_lines} flagged lines")
+            expected_causes = {chip: set(policy.get(f"{chip}_causes", [])) for chip in ("root", "leaf")}
+            for chip in ("root", "leaf"):
+                cause = registers.get((chip, "CASC_CAUSE"))
+                if cause is None:
+                    errors.append(f"casc.txt lacks {chip} CASC_CAUSE")
+                    continue
+                names = {name for bit, name in enumerate(CAUSE_NAMES) if cause >> bit & 1}
+                print(f"check_casc: {chip} CASC_CAUSE {cause:#04x} {sorted(names)}, expected "
+                      f"{sorted(expected_causes[chip])}")
+                if names != expected_causes[chip]:
+                    errors.append(f"{chip} CASC_CAUSE {sorted(names)}, expected {sorted(expected_causes[chip])}")
+            mode = policy.get("misses", "none")
+            if misses is None:
+                errors.append("casc.txt lacks the root's CASC_MISS_COUNT")
+            elif mode == "none" and (misses or checker.flagged_lines):
+                errors.append(f"CASC_MISS_COUNT {misses} and {checker.flagged_lines} CASCADE_ERROR lines "
+                              f"where the case expects none")
+            elif mode == "required" and not checker.flagged_lines:
+                errors.append("the case injects a link fault, but no line carries CASCADE_ERROR")
+            elif mode != "none" and misses < checker.misses_seen:
+                errors.append(f"CASC_MISS_COUNT {misses} below the {checker.misses_seen} samples that "
+                              f"lack the leaf's sum")
+        for message in errors:
+            print(f"check_casc: ERROR {message}")
+        failed |= bool(errors)
+        failed |= CascCommitChecker(root_case, root_dir, leaf_dir).run()
+    except Exception as error:
+        traceback.print_exc()
+        print(f"check_casc: ERROR checker crashed: {type(error).__name__}: {error}")
+        failed = 1
+    print("check_casc: FAIL" if failed else "check_casc: PASS")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
