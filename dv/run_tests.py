@@ -46,9 +46,13 @@ def case_build(command):
     if not match or "build/test" not in command:
         return None
     try:
-        return json.loads((ROOT / match.group(1)).read_text()).get("build")
+        case = json.loads((ROOT / match.group(1)).read_text())
     except (OSError, ValueError):
         return None
+    # A two-chip case runs on the two-chip testbench of its build
+    if "cascade" in case:
+        return f"casc_{case.get('build')}"
+    return case.get("build")
 
 
 def start_order(test):
@@ -63,7 +67,12 @@ def start_order(test):
 
 
 def build_command(build, jobs):
-    return f"make -C dv/tb BUILD={build} OUT={ROOT / 'build' / 'test' / f'tb_{build}'} BUILD_JOBS={jobs}"
+    testbench = "single"
+    if build.startswith("casc_"):
+        testbench = "casc"
+        build = build.removeprefix("casc_")
+    folder = f"tb_casc_{build}" if testbench == "casc" else f"tb_{build}"
+    return f"make -C dv/tb TB={testbench} BUILD={build} OUT={ROOT / 'build' / 'test' / folder} BUILD_JOBS={jobs}"
 
 
 def run_one(name, command, log_dir, timeout, coverage=None):

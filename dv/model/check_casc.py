@@ -212,9 +212,64 @@ class CascChecker(Checker):
         if self.leaf_counters.get("published", 0):
             self.fail(f"leaf LINES_PUBLISHED {self.leaf_counters['published']}")
         self.session_index = 0
+
+        # Sessions begin at each LOCK; a RELEASE of the root before a LOCK marks a root reset
+        self.root_releases = self.releases_per_session()
         return super().run()
 
+    def releases_per_session(self):
+        """For each root session after the first, whether a reset of the root came before it."""
+        path = os.path.join(self.run_dir, "commits.txt")
+        if not os.path.isfile(path):
+            return []
+        with open(path) as handle:
+            releases = sum(1 for line in handle if line.startswith("RELEASE"))
+        count = 0
+        lines_path = os.path.join(self.run_dir, "lines.txt")
+        if os.path.isfile(lines_path):
+            with open(lines_path) as handle:
+                count = sum(1 for line in handle if line.startswith("LOCK"))
+        # Every session after the first follows a reset when the root was released once per session
+        return [False] + [releases >= count] * max(0, count - 1)
+
+    def banks(self, session):
+        """Passes alternate the banks, from bank 0 after a reset of the root.
+
+        A session that a sync restart began without a reset of the root goes on
+        from the root's last bank, so its first pass is taken in either bank.
+        """
+        if self.session_index == 0 or self.root_reset_before(self.session_index):
+            return super().banks(session)
+        saved = session.commits
+        bank_image = []
+        for tag, code, bank_after in saved:
+            matches = [i for i, image_tag in enumerate(self.case.tags) if image_tag == tag]
+            if not matches:
+                self.fail(f"COMMIT tag {tag} is not a tag of the case")
+                continue
+            index = matches[0]
+            if code != self.case.expect_codes[index]:
+                self.fail(f"commit tag {tag}: code {code}, expected {self.case.expect_codes[index]}")
+            if code == 0:
+                if bank_image and bank_after == bank_image[-1][0]:
+                    self.fail(f"commit tag {tag}: active bank {bank_after} did not swap")
+                bank_image.append((bank_after, index))
+        return bank_image
+
+    def root_reset_before(self, index):
+        """Whether the root was reset between session index - 1 and session index."""
+        return index < len(self.root_releases) and self.root_releases[index]
+
     def check_session(self, session, counters):
+        # A sync restart without a reset of the root leaves its descriptor numbers running
+        if session.lines and session.lines[0].descriptor != 0 and self.session_index > 0 \
+                and not self.root_reset_before(self.session_index):
+            offset = session.lines[0].descriptor
+            print(f"check_casc: session {self.session_index} continues the descriptors from {offset}")
+            for line in session.lines:
+                line.descriptor -= offset
+            if counters is not None:
+                counters = dict(counters, published=counters["published"] - offset)
         if self.session_index >= len(self.leaf_sessions):
             self.fail(f"root session {self.session_index} has no leaf session")
             self.session_index += 1
@@ -319,7 +374,7 @@ def main(argv=None):
         if not os.path.isfile(path):
             errors.append(f"{path} is missing")
         else:
-            registers, _, ended = read_casc_log(path)
+            registers, records, ended = read_casc_log(path)
             if not ended:
                 errors.append("casc.txt has no END record")
             misses = registers.get(("root", "CASC_MISS_COUNT"))
@@ -336,6 +391,17 @@ def main(argv=None):
                       f"{sorted(expected_causes[chip])}")
                 if names != expected_causes[chip]:
                     errors.append(f"{chip} CASC_CAUSE {sorted(names)}, expected {sorted(expected_causes[chip])}")
+            # Causes read at the events of the run, before the testbench cleared them
+            for chip in ("root", "leaf"):
+                wanted = set(policy.get(f"{chip}_event_causes", []))
+                seen = set()
+                for fields in records:
+                    if fields[0] == "CAUSE" and fields[1] == chip:
+                        value = int(fields[2], 16)
+                        seen |= {name for bit, name in enumerate(CAUSE_NAMES) if value >> bit & 1}
+                print(f"check_casc: {chip} causes read at the events {sorted(seen)}, required {sorted(wanted)}")
+                if not wanted <= seen:
+                    errors.append(f"{chip} causes at the events {sorted(seen)} lack {sorted(wanted - seen)}")
             mode = policy.get("misses", "none")
             if misses is None:
                 errors.append("casc.txt lacks the root's CASC_MISS_COUNT")

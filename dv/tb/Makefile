@@ -3,7 +3,19 @@
 SHELL     := /bin/bash
 ROOT      := $(abspath ../..)
 BUILD     ?= reduced
+# single is the one-chip testbench, casc the two-chip one
+TB        ?= single
+ifeq ($(TB),casc)
+OUT       ?= $(ROOT)/build/tb_casc_$(BUILD)
+TB_TOP    := szb_tb_casc_top
+TB_LIST   := dv/tb/tb_casc.f
+else ifeq ($(TB),single)
 OUT       ?= $(ROOT)/build/tb_$(BUILD)
+TB_TOP    := szb_tb_top
+TB_LIST   := dv/tb/tb.f
+else
+$(error TB must be single or casc)
+endif
 
 # Fail early when a file list of the top is missing
 TOP_READY := $(shell cd $(ROOT) && test -f rtl/top/top.f && \
@@ -42,13 +54,13 @@ OPT_LARGE ?= -O0
 # builds go without it. A gate netlist keeps it, since it is made of gates.
 # The option must follow -O2, which turns every optimization back on.
 GATE_FLAGS := $(if $(SZB_GLS_NETLIST),,-fno-gate)
-VFLAGS    := --binary --timing --assert -j $(BUILD_JOBS) --top-module szb_tb_top --output-groups 0 \
+VFLAGS    := --binary --timing --assert -j $(BUILD_JOBS) --top-module $(TB_TOP) --output-groups 0 \
              --x-assign unique --x-initial unique \
              -Wno-fatal -Wno-lint -Wno-style \
              --timescale 1ps/1ps -O2 $(GATE_FLAGS) --Mdir $(OUT)/obj -o ../szb_tb \
              -MAKEFLAGS "-f $(ROOT)/dv/tb/compile.mk OPT_LARGE=$(OPT_LARGE)"
 
-SOURCES   := $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.f $(ROOT)/dv/tb/*.sv) $(ROOT)/dv/tb/tb.f \
+SOURCES   := $(wildcard $(ROOT)/rtl/*/*.sv $(ROOT)/rtl/*/*.f $(ROOT)/dv/tb/*.sv) $(ROOT)/$(TB_LIST) \
              $(ROOT)/dv/tb/compile.mk \
              $(SZB_GLS_NETLIST) $(if $(SZB_GLS_NETLIST),$(addprefix $(ROOT)/,$(shell cat $(ROOT)/dv/gls/gls.f)))
 
@@ -57,9 +69,9 @@ all: $(OUT)/szb_tb
 
 $(OUT)/szb_tb: $(SOURCES) $(OUT)/dut.txt
 	@test "$(TOP_READY)" = yes -o -n "$(DUT)$(SZB_GLS_NETLIST)" || { echo "rtl/top/top.f or a file list it names is missing"; exit 1; }
-	@echo "building the $(BUILD) testbench against $(DUT_NAME)"
+	@echo "building the $(BUILD) $(TB) testbench against $(DUT_NAME)"
 	@mkdir -p $(OUT)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(DEFINES) $(DUT_FILES) -f dv/tb/tb.f \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(DEFINES) $(DUT_FILES) -f $(TB_LIST) \
 	  2>&1 | tee $(OUT)/build.log; test $${PIPESTATUS[0]} -eq 0
 	@echo "built $(OUT)/szb_tb"
 
@@ -68,7 +80,7 @@ $(OUT)/szb_tb: $(SOURCES) $(OUT)/dut.txt
 VERILATOR_PATH := $(shell command -v $(VERILATOR))
 $(OUT)/dut.txt: FORCE
 	@mkdir -p $(OUT)
-	@echo "$(DUT_NAME) $(VERILATOR_PATH) $(OPT_LARGE) $(GATE_FLAGS)" | cmp -s - $@ || echo "$(DUT_NAME) $(VERILATOR_PATH) $(OPT_LARGE) $(GATE_FLAGS)" > $@
+	@echo "$(TB) $(DUT_NAME) $(VERILATOR_PATH) $(OPT_LARGE) $(GATE_FLAGS)" | cmp -s - $@ || echo "$(TB) $(DUT_NAME) $(VERILATOR_PATH) $(OPT_LARGE) $(GATE_FLAGS)" > $@
 
 FORCE:
 

@@ -5,7 +5,9 @@ module szb_afe_model
 #(
     parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull,
     parameter type axis_req_t = szb_pkg::szb_axis_req_t,
-    parameter type axis_rsp_t = szb_pkg::szb_axis_rsp_t
+    parameter type axis_rsp_t = szb_pkg::szb_axis_rsp_t,
+    // Chip name of a two-chip testbench, which prefixes the chip's own plusargs
+    parameter string Name = ""
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -441,6 +443,21 @@ module szb_afe_model
     return 16'(value);
   endfunction
 
+  // Restart the time base at a sync edge, with block cycle 0 in the given cycle
+  function automatic void restart_time_base(longint unsigned at_cycle);
+    awaiting_ready = 1'b0;
+    ready_cycle = longint'(at_cycle);
+    aligned = 1'b0;
+    clear_marked();
+    if (log_fd != 0) $fdisplay(log_fd, "READY %0d", ready_cycle);
+  endfunction
+
+  // Plusarg of this chip, or the shared one
+  function automatic string own_key(string key);
+    if (Name != "" && $test$plusargs({Name, "_", key, "="})) return {Name, "_", key};
+    return key;
+  endfunction
+
   // Clear the record of marked groups, after a reset of the block
   function automatic void clear_marked();
     foreach (first_marked[l]) first_marked[l] = -1;
@@ -482,14 +499,14 @@ module szb_afe_model
       channel_element[c] = -1;
       dc[c] = 0;
     end
-    seed = arg_int("seed", 1);
-    skew_max = arg_int("lane_skew", 0);
-    jitter_max = arg_int("lane_jitter", 0);
-    start_delay = arg_int("afe_start", 0);
-    kind = arg_str("fault", "none");
-    fault_sample = int'(arg_int("fault_sample", 0));
-    fault_lane = int'(arg_int("fault_lane", 0));
-    fault_len = int'(arg_int("fault_len", 1));
+    seed = arg_int(own_key("seed"), 1);
+    skew_max = arg_int(own_key("lane_skew"), 0);
+    jitter_max = arg_int(own_key("lane_jitter"), 0);
+    start_delay = arg_int(own_key("afe_start"), 0);
+    kind = arg_str(own_key("fault"), "none");
+    fault_sample = int'(arg_int(own_key("fault_sample"), 0));
+    fault_lane = int'(arg_int(own_key("fault_lane"), 0));
+    fault_len = int'(arg_int(own_key("fault_len"), 1));
     case (kind)
       "none": fault_kind = FaultNone;
       "drop": fault_kind = FaultDrop;
@@ -504,10 +521,10 @@ module szb_afe_model
     endcase
     if (skew_max > 2 * FramePeriod) tb_error("+lane_skew is above two groups");
     clear_marked();
-    path = arg_str("afe_geometry", "");
+    path = arg_str(own_key("afe_geometry"), "");
     if (path == "") tb_error("no +afe_geometry given");
     else load_geometry(path);
-    path = {arg_str("run_dir", "."), "/afe.txt"};
+    path = {arg_str(Name == "" ? "run_dir" : {Name, "_dir"}, "."), "/afe.txt"};
     log_fd = $fopen(path, "w");
     if (log_fd == 0) tb_error($sformatf("cannot write %s", path));
   end

@@ -34,6 +34,13 @@ package szb_tb_pkg;
   localparam logic [17:0] RegTxDutyMax = 18'h00078;
   localparam logic [17:0] RegTxWatchdogTimeout = 18'h0007C;
 
+  // Cascade registers
+  localparam logic [17:0] RegCascCtrl = 18'h00080;
+  localparam logic [17:0] RegCascStatus = 18'h00084;
+  localparam logic [17:0] RegCascCause = 18'h00088;
+  localparam logic [17:0] RegCascMissCount = 18'h0008C;
+  localparam logic [17:0] RegCascDropCount = 18'h00090;
+
   // DMA registers
   localparam logic [17:0] RegDmaCtrl = 18'h00100;
   localparam logic [17:0] RegDmaStatus = 18'h00104;
@@ -89,6 +96,18 @@ package szb_tb_pkg;
   localparam int unsigned IrqTxFault = 7;
   localparam int unsigned IrqHoldoff = 8;
   localparam int unsigned IrqBits = 9;
+  localparam int unsigned IrqCascade = 9;
+  localparam int unsigned RoleSingle = 0;
+  localparam int unsigned RoleRoot = 1;
+  localparam int unsigned RoleLeaf = 2;
+  localparam int unsigned CascSynced = 0;
+  localparam int unsigned CascLinkUp = 1;
+  localparam int unsigned CascPeerSynced = 2;
+  localparam int unsigned CascPeerHealthy = 3;
+  localparam int unsigned CascPeerStartReady = 4;
+  localparam int unsigned CascPeerPendingValid = 5;
+  localparam int unsigned CascPeerActiveValid = 6;
+  localparam int unsigned CascPeerRunning = 7;
   localparam int unsigned CommitFetchImage = 0;
   localparam int unsigned CommitFetchList = 1;
   localparam int unsigned CommitGroup = 2;

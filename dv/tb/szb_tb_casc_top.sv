@@ -1,0 +1,443 @@
+// Szolnok-BF two-chip testbench
+
+module szb_tb_casc_top;
+  import szb_tb_pkg::*;
+
+`ifdef SZB_REDUCED
+  localparam szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgReduced;
+`else
+  localparam szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull;
+`endif
+
+  localparam int unsigned HalfPeriod = 1175;
+  localparam int unsigned FrameCycles = 10;
+  localparam int unsigned SyncLatency = 4;
+  localparam int unsigned SyncPeriodCycles = 64 * FrameCycles;
+  localparam int unsigned ReadyTimeout = 400_000;
+  localparam int unsigned StopTimeout = 200_000;
+
+  logic clk;
+  logic rst_root_n;
+  logic rst_leaf_n;
+  logic sync;
+  logic irq_root;
+  logic irq_leaf;
+  logic transmit_root;
+  logic transmit_leaf;
+  longint unsigned transmit_root_cycle;
+  longint unsigned transmit_leaf_cycle;
+  szb_pkg::szb_casc_req_t up_send_req;
+  szb_pkg::szb_casc_rsp_t up_send_rsp;
+  szb_pkg::szb_casc_req_t up_recv_req;
+  szb_pkg::szb_casc_rsp_t up_recv_rsp;
+  szb_pkg::szb_casc_req_t down_send_req;
+  szb_pkg::szb_casc_rsp_t down_send_rsp;
+  szb_pkg::szb_casc_req_t down_recv_req;
+  szb_pkg::szb_casc_rsp_t down_recv_rsp;
+  longint unsigned cycle;
+
+  initial clk = 1'b0;
+  always #(HalfPeriod) clk = ~clk;
+
+  // Root, with the leaf's partial sums arriving on casc_in
+  szb_tb_casc_chip #(
+      .Cfg (Cfg),
+      .Name("root")
+  ) u_root (
+      .clk_i           (clk),
+      .rst_ni          (rst_root_n),
+      .sync_i          (sync),
+      .cycle_i         (cycle),
+      .casc_in_req_i   (up_recv_req),
+      .casc_in_rsp_o   (up_recv_rsp),
+      .casc_out_req_o  (down_send_req),
+      .casc_out_rsp_i  (down_send_rsp),
+      .irq_o           (irq_root),
+      .transmit_o      (transmit_root),
+      .transmit_cycle_o(transmit_root_cycle)
+  );
+
+  szb_tb_casc_chip #(
+      .Cfg (Cfg),
+      .Name("leaf")
+  ) u_leaf (
+      .clk_i           (clk),
+      .rst_ni          (rst_leaf_n),
+      .sync_i          (sync),
+      .cycle_i         (cycle),
+      .casc_in_req_i   (down_recv_req),
+      .casc_in_rsp_o   (down_recv_rsp),
+      .casc_out_req_o  (up_send_req),
+      .casc_out_rsp_i  (up_send_rsp),
+      .irq_o           (irq_leaf),
+      .transmit_o      (transmit_leaf),
+      .transmit_cycle_o(transmit_leaf_cycle)
+  );
+
+  // Link, wired crosswise
+  szb_tb_casc_link #(
+      .Name("up")
+  ) u_up (
+      .clk_i     (clk),
+      .send_req_i(up_send_req),
+      .send_rsp_o(up_send_rsp),
+      .recv_req_o(up_recv_req)
+  );
+
+  szb_tb_casc_link #(
+      .Name("down")
+  ) u_down (
+      .clk_i     (clk),
+      .send_req_i(down_send_req),
+      .send_rsp_o(down_send_rsp),
+      .recv_req_o(down_recv_req)
+  );
+
+  // Cycle count and watchdog
+  longint unsigned max_cycles;
+
+  initial begin
+    cycle = 0;
+    max_cycles = arg_int("max_cycles", 2_000_000);
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= max_cycles) begin
+      tb_error($sformatf("watchdog: %0d cycles", max_cycles));
+      finish_run();
+    end
+  end
+
+  // Receivers never back-pressure
+  always @(negedge clk) begin
+    if (rst_root_n && up_recv_rsp.tready !== 1'b1) tb_error("root casc_in tready low out of reset");
+    if (rst_leaf_n && down_recv_rsp.tready !== 1'b1) tb_error("leaf casc_in tready low out of reset");
+  end
+
+  // Sync edges: the register of the block takes sync_i at rising edge P, so
+  // sync_i goes high at the falling edge before it, where cycle reads P.
+  longint unsigned sync_edges[$];
+  longint unsigned sync_base;
+  bit sync_noise;
+  szb_tb_rand sync_rng;
+
+  initial begin
+    sync = 1'b0;
+    sync_noise = arg_int("sync_noise", 0) != 0;
+    sync_rng = new(arg_int("seed", 1), 43);
+  end
+
+  always @(negedge clk) begin
+    bit level;
+    level = 0;
+    foreach (sync_edges[i]) if (cycle >= sync_edges[i] && cycle < sync_edges[i] + 4) level = 1;
+    if (sync_noise) level = sync_rng.chance(30);
+    sync = level;
+  end
+
+  // Pulser starts of both chips, which must fall in the same cycle
+  int unsigned transmits_root;
+  int unsigned transmits_leaf;
+
+  initial begin
+    transmits_root = 0;
+    transmits_leaf = 0;
+  end
+
+  always @(posedge clk) begin
+    if (transmit_root) transmits_root++;
+    if (transmit_leaf) transmits_leaf++;
+    if (lockstep && transmit_root != transmit_leaf) begin
+      tb_error($sformatf("transmit start on the %s alone (root %0d, leaf %0d)",
+                         transmit_root ? "root" : "leaf", transmit_root_cycle, transmit_leaf_cycle));
+    end
+  end
+
+  // Scenario settings
+  string run_dir;
+  int casc_fd;
+  bit single;
+  bit lockstep;
+  int unsigned lines_target;
+  int unsigned sync_period;
+  int unsigned commit2_after_lines;
+  string commit2_order;
+  int unsigned reject_after_lines;
+  int unsigned reset_after_lines;
+  string reset_chip;
+  int unsigned reset_length;
+  int unsigned lines_after_reset;
+  int unsigned misplaced_after_lines;
+  int unsigned role_write_after_lines;
+  bit expect_stop;
+  int unsigned recommit_image;
+
+  function automatic void finish_run();
+    if (casc_fd != 0) $fflush(casc_fd);
+    $display("[%0t] cycles %0d, root transmits %0d, leaf transmits %0d, lines %0d", $time, cycle,
+             transmits_root, transmits_leaf, u_root.published);
+    if (error_count == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("[%0t] %0d errors", $time, error_count);
+      $display("FAIL");
+      $fatal(1, "testbench errors");
+    end
+  endfunction
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // One sync edge; when both chips are idle it restarts both time bases
+  task automatic sync_edge(bit restart, int unsigned offset_cycles);
+    longint unsigned at;
+    at = cycle + 8 + offset_cycles;
+    if (!restart) begin
+      // Place the edge on the time base, then move it by the offset
+      at = sync_base + (cycle + 8 - sync_base + SyncPeriodCycles - 1) / SyncPeriodCycles * SyncPeriodCycles +
+          offset_cycles;
+    end
+    sync_edges.push_back(at);
+    tb_info($sformatf("sync edge registered in cycle %0d%s", at, restart ? ", restarting both time bases" : ""));
+    while (cycle < at + SyncLatency + 1) @(posedge clk);
+    if (restart) begin
+      sync_base = at;
+      u_root.u_afe.restart_time_base(at + SyncLatency + 1);
+      u_leaf.u_afe.restart_time_base(at + SyncLatency + 1);
+    end
+    wait_cycles(8);
+  endtask
+
+  task automatic write_cause(string chip, logic [31:0] value);
+    $fdisplay(casc_fd, "CAUSE %s %08h %0d", chip, value, cycle);
+  endtask
+
+  task automatic snapshot_causes();
+    logic [31:0] value;
+    u_root.read(RegCascCause, value);
+    write_cause("root", value);
+    u_leaf.read(RegCascCause, value);
+    write_cause("leaf", value);
+  endtask
+
+  // Wait until the root sees a leaf that allows RUN
+  task automatic wait_peer_ready(int unsigned tag);
+    logic [31:0] value;
+    longint unsigned start;
+    start = cycle;
+    forever begin
+      u_root.read(RegCascStatus, value);
+      if (value[CascSynced] && value[CascLinkUp] && value[CascPeerSynced] && value[CascPeerHealthy] &&
+          value[CascPeerStartReady] && value[CascPeerActiveValid] && value[15:8] == 8'(tag) &&
+          value[31:24] == 8'(tag)) begin
+        break;
+      end
+      if (cycle - start > ReadyTimeout) begin
+        tb_error($sformatf("root never saw the leaf ready for RUN with tag %0d, CASC_STATUS %h", tag, value));
+        return;
+      end
+      wait_cycles(64);
+    end
+    tb_info($sformatf("root sees the leaf ready, CASC_STATUS %h", value));
+  endtask
+
+  task automatic run_root();
+    u_root.write_accepted(RegCtrl, 32'h1 << CtrlRun, "RUN on the root");
+  endtask
+
+  // Bring both chips up: roles, sync, lock, banks, then RUN
+  task automatic start_pair(int unsigned image, bit first_time);
+    if (!single) begin
+      u_root.set_role(RoleRoot);
+      u_leaf.set_role(RoleLeaf);
+      sync_edge(1, 0);
+    end else begin
+      sync_edge(1, 0);
+    end
+    fork
+      u_root.log_lock();
+      if (!single) u_leaf.log_lock();
+    join
+    if (first_time) begin
+      u_root.load(image);
+      if (!single) u_leaf.load(image);
+    end
+    fork
+      u_root.commit(image, 0);
+      if (!single) u_leaf.commit(image, 0);
+    join
+    u_root.enable_transmit();
+    if (!single) begin
+      u_leaf.enable_transmit();
+      u_leaf.write_refused(RegCtrl, 32'h1 << CtrlRun, "RUN on the leaf");
+      wait_peer_ready(u_root.image_tag[image]);
+    end
+    u_root.start_dma();
+    run_root();
+  endtask
+
+  // Commits on both chips while running
+  task automatic commit_running();
+    if (commit2_order == "root_first") begin
+      fork
+        u_root.commit(1, 1);
+        begin
+          wait_cycles(arg_int("commit2_gap", 2000));
+          u_leaf.commit(1, 1);
+        end
+      join
+    end else begin
+      fork
+        u_leaf.commit(1, 1);
+        begin
+          wait_cycles(arg_int("commit2_gap", 2000));
+          u_root.commit(1, 1);
+        end
+      join
+    end
+  endtask
+
+  // A rejected leaf commit with a second one queued behind it, and the root's commit of the second
+  task automatic reject_and_queue();
+    logic [7:0] first_count;
+    logic [7:0] second_count;
+    logic [7:0] code;
+    u_leaf.issue(1, 1, first_count);
+    u_leaf.issue(2, 1, second_count);
+    u_leaf.wait_result(1, first_count, 0, code);
+    fork
+      u_leaf.wait_result(2, first_count + 8'd1, 1, code);
+      begin
+        wait_cycles(arg_int("commit2_gap", 2000));
+        u_root.commit(2, 1);
+      end
+    join
+  endtask
+
+  // Reset one chip alone while both run, then sync, recommit both and run again
+  task automatic reset_alone();
+    logic [31:0] value;
+    bit stopped;
+    tb_info($sformatf("resetting the %s alone", reset_chip));
+    #(HalfPeriod / 2);
+    if (reset_chip == "root") rst_root_n = 1'b0;
+    else rst_leaf_n = 1'b0;
+    wait_cycles(reset_length);
+    @(negedge clk);
+    if (reset_chip == "root") begin
+      rst_root_n = 1'b1;
+      u_root.log_release();
+      u_root.after_reset();
+    end else begin
+      rst_leaf_n = 1'b1;
+      u_leaf.log_release();
+      u_leaf.after_reset();
+    end
+
+    // The other chip stops, and RUN stays refused until the pair is synced and committed again
+    u_root.poll_bit(RegStatus, StatusRunning, 0, StopTimeout, "root still running after the reset",
+                    value, stopped);
+    wait_cycles(2000);
+    snapshot_causes();
+    if (reset_chip == "leaf") u_root.write_refused(RegCtrl, 32'h1 << CtrlRun, "RUN before the sync edge");
+    u_root.write(RegCascCause, 32'hFF);
+    u_leaf.write(RegCascCause, 32'hFF);
+    if (reset_chip == "root") u_root.load(recommit_image);
+    else u_leaf.load(recommit_image);
+    u_root.published = 0;
+    start_pair(recommit_image, 0);
+  endtask
+
+  // Scenario
+  initial begin
+    int unsigned after;
+    rst_root_n = 1'b1;
+    rst_leaf_n = 1'b1;
+    #(HalfPeriod / 4);
+    rst_root_n = 1'b0;
+    rst_leaf_n = 1'b0;
+    error_count = 0;
+    casc_fd = 0;
+    sync_base = 0;
+    run_dir = arg_str("run_dir", ".");
+    single = arg_int("single", 0) != 0;
+    lockstep = !single;
+    lines_target = arg_int("lines", 4);
+    sync_period = arg_int("sync_period", 0);
+    commit2_after_lines = arg_int("commit2_after_lines", 0);
+    commit2_order = arg_str("commit2_order", "leaf_first");
+    reject_after_lines = arg_int("reject_after_lines", 0);
+    reset_after_lines = arg_int("reset_after_lines", 0);
+    reset_chip = arg_str("reset_chip", "root");
+    reset_length = arg_int("reset_length", 4);
+    lines_after_reset = arg_int("lines_after_reset", 2);
+    misplaced_after_lines = arg_int("misplaced_after_lines", 0);
+    role_write_after_lines = arg_int("role_write_after_lines", 0);
+    expect_stop = arg_int("expect_stop", 0) != 0;
+    recommit_image = arg_int("recommit_image", 0);
+    casc_fd = $fopen({run_dir, "/casc.txt"}, "w");
+    if (casc_fd == 0) tb_error($sformatf("cannot write %s/casc.txt", run_dir));
+    tb_info($sformatf("two-chip testbench: %0d channels per chip, %0d lines, %s", Cfg.NumChannels,
+                      lines_target, single ? "both chips SINGLE" : "root and leaf"));
+
+    // Reset both and access each in the first cycle after it
+    wait_cycles(8);
+    @(negedge clk);
+    rst_root_n = 1'b1;
+    rst_leaf_n = 1'b1;
+    u_root.log_release();
+    u_leaf.log_release();
+    fork
+      u_root.after_reset();
+      u_leaf.after_reset();
+    join
+    start_pair(0, 1);
+
+    // Periodic sync edges on the time base, which must give no error
+    if (sync_period != 0) begin
+      fork
+        forever begin
+          wait_cycles(sync_period * FrameCycles);
+          sync_edge(0, 0);
+        end
+      join_none
+    end
+
+    // Events at a line count
+    after = commit2_after_lines + reject_after_lines + reset_after_lines + misplaced_after_lines +
+        role_write_after_lines;
+    if (after != 0) u_root.wait_lines(after, "lines before the event");
+    if (commit2_after_lines != 0) commit_running();
+    if (reject_after_lines != 0) reject_and_queue();
+    if (role_write_after_lines != 0) begin
+      u_root.write_refused(RegCascCtrl, 32'(RoleRoot), "CASC_CTRL write while running");
+      u_leaf.write_refused(RegCascCtrl, 32'(RoleLeaf), "CASC_CTRL write on a leaf that plays a firing");
+    end
+    if (misplaced_after_lines != 0) sync_edge(0, 5 * FrameCycles);
+    if (reset_after_lines != 0) begin
+      reset_alone();
+      u_root.wait_lines(lines_after_reset, "lines after the reset");
+    end else if (!expect_stop) begin
+      u_root.wait_lines(lines_target, "lines");
+    end
+
+    // Stop, or wait for the stop that an injected fault causes
+    disable fork;
+    sync_edges.delete();
+    u_root.stop(!expect_stop);
+    wait_cycles(4000);
+    snapshot_causes();
+    u_root.log_counters(casc_fd);
+    u_leaf.log_counters(casc_fd);
+    $fdisplay(casc_fd, "END");
+    $fclose(casc_fd);
+    casc_fd = 0;
+    u_root.close_logs();
+    u_leaf.close_logs();
+    finish_run();
+  end
+
+endmodule
