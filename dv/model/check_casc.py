@@ -58,6 +58,7 @@ class CascChecker(Checker):
         self.trees = {}
         self.misses_seen = 0
         self.flagged_lines = 0
+        self.last_firing_flags = None
 
     # Leaf samples and sessions
     def leaf_receive(self, receive):
@@ -285,13 +286,17 @@ class CascChecker(Checker):
                 self.fail(f"leaf commit tag {tag}: code {code}, expected "
                           f"{self.leaf_case.expect_codes[matches[0]]}")
         super().check_session(session, counters)
+        if session.lines:
+            last = max(line.firing for line in session.lines)
+            self.last_firing_flags = (last, sum(1 for line in session.lines
+                                                if line.firing == last and line.flags & FLAG_CASCADE_ERROR))
         for line in session.lines:
             if not line.flags & FLAG_CASCADED:
                 self.fail(f"descriptor {line.descriptor}: root line without CASCADED")
         self.session_index += 1
 
 
-def check_lockstep(root_dir, leaf_dir, fail):
+def check_lockstep(root_dir, leaf_dir, fail, skips=0):
     """Both chips' pulsers start every firing in the same cycle."""
     try:
         root = read_afe_log(os.path.join(root_dir, "afe.txt"))
@@ -307,8 +312,8 @@ def check_lockstep(root_dir, leaf_dir, fail):
           f"{len(only_root)} only on the root, {len(only_leaf)} only on the leaf")
     if not root_fires:
         fail("no transmit on the root")
-    if only_root:
-        fail(f"root transmits with no leaf transmit in the same cycle: {only_root[:8]}")
+    if len(only_root) > skips:
+        fail(f"root transmits with no leaf transmit in the same cycle: {only_root[:8]}, the case allows {skips}")
     if only_leaf:
         fail(f"leaf transmits with no root transmit in the same cycle: {only_leaf[:8]}")
 
@@ -367,7 +372,7 @@ def main(argv=None):
         checker = CascChecker(root_case, root_dir, leaf_case, leaf_dir, policy)
         failed |= checker.run()
         errors = []
-        check_lockstep(root_dir, leaf_dir, errors.append)
+        check_lockstep(root_dir, leaf_dir, errors.append, int(spec.get("tb", {}).get("lockstep_skips", 0)))
 
         # Cascade registers at the end of the run
         path = os.path.join(args.run_dir, "casc.txt")
@@ -380,17 +385,19 @@ def main(argv=None):
             misses = registers.get(("root", "CASC_MISS_COUNT"))
             print(f"check_casc: CASC_MISS_COUNT {misses}, {checker.misses_seen} missed samples in "
                   f"{checker.flagged_lines} flagged lines")
-            expected_causes = {chip: set(policy.get(f"{chip}_causes", [])) for chip in ("root", "leaf")}
             for chip in ("root", "leaf"):
+                required = set(policy.get(f"{chip}_causes", []))
+                allowed = required | set(policy.get(f"{chip}_causes_allowed", []))
                 cause = registers.get((chip, "CASC_CAUSE"))
                 if cause is None:
                     errors.append(f"casc.txt lacks {chip} CASC_CAUSE")
                     continue
                 names = {name for bit, name in enumerate(CAUSE_NAMES) if cause >> bit & 1}
-                print(f"check_casc: {chip} CASC_CAUSE {cause:#04x} {sorted(names)}, expected "
-                      f"{sorted(expected_causes[chip])}")
-                if names != expected_causes[chip]:
-                    errors.append(f"{chip} CASC_CAUSE {sorted(names)}, expected {sorted(expected_causes[chip])}")
+                print(f"check_casc: {chip} CASC_CAUSE {cause:#04x} {sorted(names)} at the end, required "
+                      f"{sorted(required)}, allowed {sorted(allowed)}")
+                if not required <= names or not names <= allowed:
+                    errors.append(f"{chip} CASC_CAUSE {sorted(names)}, required {sorted(required)}, "
+                                  f"allowed {sorted(allowed)}")
             # Causes read at the events of the run, before the testbench cleared them
             for chip in ("root", "leaf"):
                 wanted = set(policy.get(f"{chip}_event_causes", []))
@@ -402,6 +409,13 @@ def main(argv=None):
                 print(f"check_casc: {chip} causes read at the events {sorted(seen)}, required {sorted(wanted)}")
                 if not wanted <= seen:
                     errors.append(f"{chip} causes at the events {sorted(seen)} lack {sorted(wanted - seen)}")
+            drops = registers.get(("leaf", "CASC_DROP_COUNT"))
+            print(f"check_casc: leaf CASC_DROP_COUNT {drops}, root CASC_DROP_COUNT "
+                  f"{registers.get(('root', 'CASC_DROP_COUNT'))}")
+            if policy.get("leaf_drops") == "required" and not drops:
+                errors.append("the case stalls the link, but the leaf counted no dropped frame")
+            if policy.get("leaf_drops", "none") == "none" and drops:
+                errors.append(f"leaf CASC_DROP_COUNT {drops} where the case expects none")
             mode = policy.get("misses", "none")
             if misses is None:
                 errors.append("casc.txt lacks the root's CASC_MISS_COUNT")
@@ -410,9 +424,17 @@ def main(argv=None):
                               f"where the case expects none")
             elif mode == "required" and not checker.flagged_lines:
                 errors.append("the case injects a link fault, but no line carries CASCADE_ERROR")
+            elif mode == "required" and checker.flagged_lines < policy.get("min_flagged", 1):
+                errors.append(f"{checker.flagged_lines} lines carry CASCADE_ERROR, the case needs "
+                              f"{policy.get('min_flagged', 1)}")
             elif mode != "none" and misses < checker.misses_seen:
                 errors.append(f"CASC_MISS_COUNT {misses} below the {checker.misses_seen} samples that "
                               f"lack the leaf's sum")
+        if policy.get("last_firing_whole") and checker.last_firing_flags is not None:
+            number, flagged = checker.last_firing_flags
+            print(f"check_casc: last published firing {number}: {flagged} lines with CASCADE_ERROR")
+            if flagged:
+                errors.append(f"the last firing {number} after the faults is not whole")
         for message in errors:
             print(f"check_casc: ERROR {message}")
         failed |= bool(errors)

@@ -36,6 +36,7 @@ module szb_tb_casc_link
   longint unsigned break_cycle;
   longint unsigned cut_cycle;
   longint unsigned cut_length;
+  longint unsigned retag_cycle;
   bit noise;
 
   // State of the faults
@@ -43,6 +44,7 @@ module szb_tb_casc_link
   bit dropping;
   bit lose_done;
   bit break_done;
+  bit retag_done;
   int unsigned frame_word;
   int unsigned words_sent;
   int unsigned words_lost;
@@ -72,12 +74,14 @@ module szb_tb_casc_link
     break_cycle = setting("break_cycle", '1);
     cut_cycle = setting("cut_cycle", '1);
     cut_length = setting("cut_length", '1);
+    retag_cycle = setting("retag_cycle", '1);
     noise = setting("noise", 0) != 0;
     rng = new(int'(setting("seed", arg_int("seed", 1))), Name == "up" ? 41 : 42);
     frame_open = 0;
     dropping = 0;
     lose_done = 0;
     break_done = 0;
+    retag_done = 0;
     frame_word = 0;
     words_sent = 0;
     words_lost = 0;
@@ -101,6 +105,7 @@ module szb_tb_casc_link
   always @(posedge clk_i) begin
     longint unsigned due;
     bit drop;
+    logic [31:0] data;
     cycle <= cycle + 1;
     if (send_req_i.tvalid && send_rsp_o.tready) begin
       drop = 0;
@@ -124,6 +129,15 @@ module szb_tb_casc_link
         tb_info($sformatf("link %s: word 1 of a frame dropped at cycle %0d", Name, cycle));
       end
       if (cut_at(cycle)) drop = 1;
+
+      // Give the first announcement after the retag cycle a commit tag that no chip holds
+      data = send_req_i.tdata;
+      if (!retag_done && cycle >= retag_cycle && data[31:28] == szb_pkg::CascTypeAnnounce) begin
+        retag_done = 1;
+        data[23:16] = data[23:16] ^ 8'hA5;
+        tb_info($sformatf("link %s: announcement tag %0d sent as %0d at cycle %0d", Name,
+                          send_req_i.tdata[23:16], data[23:16], cycle));
+      end
       frame_open = !send_req_i.tlast;
       frame_word++;
       if (drop) begin
@@ -135,7 +149,7 @@ module szb_tb_casc_link
           tb_error($sformatf("link %s: word of cycle %0d due in cycle %0d", Name, cycle, due));
         end
         last_due = due;
-        queue.push_back('{data: send_req_i.tdata, last: send_req_i.tlast, due: due});
+        queue.push_back('{data: data, last: send_req_i.tlast, due: due});
         words_sent++;
       end
     end

@@ -139,8 +139,10 @@ module szb_tb_casc_top;
   // Pulser starts of both chips, which must fall in the same cycle
   int unsigned transmits_root;
   int unsigned transmits_leaf;
+  int unsigned lockstep_skips;
 
   initial begin
+    lockstep_skips = arg_int("lockstep_skips", 0);
     transmits_root = 0;
     transmits_leaf = 0;
   end
@@ -149,8 +151,15 @@ module szb_tb_casc_top;
     if (transmit_root) transmits_root++;
     if (transmit_leaf) transmits_leaf++;
     if (lockstep && transmit_root != transmit_leaf) begin
-      tb_error($sformatf("transmit start on the %s alone (root %0d, leaf %0d)",
-                         transmit_root ? "root" : "leaf", transmit_root_cycle, transmit_leaf_cycle));
+      // A firing that the leaf refuses to play starts on the root alone
+      if (transmit_root && lockstep_skips != 0) begin
+        lockstep_skips--;
+        tb_info($sformatf("transmit start on the root alone at cycle %0d, allowed by the case",
+                          transmit_root_cycle));
+      end else begin
+        tb_error($sformatf("transmit start on the %s alone (root %0d, leaf %0d)",
+                           transmit_root ? "root" : "leaf", transmit_root_cycle, transmit_leaf_cycle));
+      end
     end
   end
 
@@ -172,6 +181,9 @@ module szb_tb_casc_top;
   int unsigned role_write_after_lines;
   bit expect_stop;
   int unsigned recommit_image;
+  int unsigned fault_after_lines;
+  string fault_plan;
+  int unsigned fault_delay;
 
   function automatic void finish_run();
     if (casc_fd != 0) $fflush(casc_fd);
@@ -351,6 +363,32 @@ module szb_tb_casc_top;
     start_pair(recommit_image, 0);
   endtask
 
+  // Link faults, one per firing from the next transmit on, each fault_delay cycles into it
+  task automatic link_faults();
+    string kind;
+    int position;
+    position = 0;
+    while (position < fault_plan.len()) begin
+      kind = "";
+      while (position < fault_plan.len() && fault_plan[position] != ",") begin
+        kind = {kind, string'(fault_plan[position])};
+        position++;
+      end
+      position++;
+      @(posedge clk iff transmit_root);
+      wait_cycles(fault_delay);
+      tb_info($sformatf("link fault %s at cycle %0d", kind, cycle));
+      case (kind)
+        "lose": u_up.lose_cycle = cycle;
+        "break": u_up.break_cycle = cycle;
+        "stall": u_up.stall_cycle = cycle + 1;
+        "cut": u_up.cut_cycle = cycle;
+        "retag": u_down.retag_cycle = cycle;
+        default: tb_error($sformatf("unknown link fault %s", kind));
+      endcase
+    end
+  endtask
+
   // Scenario
   initial begin
     int unsigned after;
@@ -378,6 +416,9 @@ module szb_tb_casc_top;
     role_write_after_lines = arg_int("role_write_after_lines", 0);
     expect_stop = arg_int("expect_stop", 0) != 0;
     recommit_image = arg_int("recommit_image", 0);
+    fault_after_lines = arg_int("fault_after_lines", 0);
+    fault_plan = arg_str("fault_plan", "");
+    fault_delay = arg_int("fault_delay", 3000);
     casc_fd = $fopen({run_dir, "/casc.txt"}, "w");
     if (casc_fd == 0) tb_error($sformatf("cannot write %s/casc.txt", run_dir));
     tb_info($sformatf("two-chip testbench: %0d channels per chip, %0d lines, %s", Cfg.NumChannels,
@@ -408,7 +449,7 @@ module szb_tb_casc_top;
 
     // Events at a line count
     after = commit2_after_lines + reject_after_lines + reset_after_lines + misplaced_after_lines +
-        role_write_after_lines;
+        role_write_after_lines + fault_after_lines;
     if (after != 0) u_root.wait_lines(after, "lines before the event");
     if (commit2_after_lines != 0) commit_running();
     if (reject_after_lines != 0) reject_and_queue();
@@ -417,6 +458,7 @@ module szb_tb_casc_top;
       u_leaf.write_refused(RegCascCtrl, 32'(RoleLeaf), "CASC_CTRL write on a leaf that plays a firing");
     end
     if (misplaced_after_lines != 0) sync_edge(0, 5 * FrameCycles);
+    if (fault_after_lines != 0) link_faults();
     if (reset_after_lines != 0) begin
       reset_alone();
       u_root.wait_lines(lines_after_reset, "lines after the reset");
