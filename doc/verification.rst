@@ -88,6 +88,8 @@ targets are measured against.
      - pulser trace checker, cycle by cycle against ``szb_tx_model``
    * - ``szb_verdict``
      - error list, verdict and command line shared by the checkers
+   * - ``szb_casc_model``, ``casc_case``, ``check_casc``
+     - the root's lines of a two-chip pair, the two-chip case builder and its line, cause, lockstep and commit check (see Two-chip testbench)
 
 A case in ``dv/tests/cases`` is a JSON file. Its ``model`` section describes
 the probe, the images in commit order (receive profiles, list entries, the
@@ -1034,6 +1036,156 @@ Testbench cases
    * - ``tb_reset_ports``
      - reset with a transmit burst, a table fetch, line writes and an APB read in flight, every port checked in reset, an APB write and read in the first cycle after it, a second session
 
+Two-chip testbench
+~~~~~~~~~~~~~~~~~~
+
+``szb_tb_casc_top`` plays a root and a leaf of the same build as a board
+would wire them (see :doc:`cascade`). The leaf's ``casc_out`` reaches the
+root's ``casc_in`` through one link model and the root's ``casc_out`` reaches
+the leaf through another, and both chips see the same ``sync_i``. Each chip
+has its own AFE model, which sends the echoes of its own elements at their
+places in the whole array, its own pulser model, APB driver and host-memory
+model. The root's memory holds its descriptor ring. Both chips load their
+banks through the APB windows, so neither fetches a table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``szb_tb_casc_top.sv``
+     - clock, the resets of either chip, sync edges, the scenario, the lockstep check of the pulsers, ``casc.txt``
+   * - ``szb_tb_casc_chip.sv``
+     - one block with its models, and the host software of one chip: role, lock, load, commit, ring and line log
+   * - ``szb_tb_casc_link.sv``
+     - one direction of the link: latency, jitter, a stall of ``tready``, a lost or broken frame, a cut, a rewritten announcement tag, noise
+
+To build it and run a two-chip case, run::
+
+    make -C dv/tb TB=casc BUILD=reduced
+    python3 dv/tests/run_casc_case.py dv/tests/cases/casc_linear32.json
+
+``make test`` builds it when the list holds a two-chip case, and the runner
+writes ``casc.txt`` and one folder per chip (``root`` and ``leaf``, each with
+the inputs, ``lines.txt``, ``afe.txt`` and ``commits.txt`` of that chip) to
+``build/tb_runs/<case>``.
+
+A two-chip case describes the whole array of twice the build's channels in
+its ``model`` section, as a single-chip case describes its probe, and gives
+every ``t0``. ``dv/model/casc_case.py`` splits it into the two chips' cases.
+The root takes the lower half of the elements (``root_first``), and each chip's
+image holds the positions of its own elements. Each profile gets the leaf
+latency that keeps both halves inside the ring bounds and a root latency
+larger by ``cascade.lead`` frames (10 by default), unless the case gives
+``leaf_latency`` or ``root_latency``. Both lists take the root's PRIs, so the
+leaf's entries equal the announced ones. Settings under ``tb`` go to both
+chips, those under ``root_tb`` and ``leaf_tb`` to one, and those under
+``link`` to the link models (``link_up_<name>`` for the leaf-to-root direction
+alone, ``link_down_<name>`` for the other).
+
+The host software resets both chips, sets the roles, gives one sync edge that
+restarts both time bases, waits for lock on both and logs it, loads and
+commits the first image on both chips with the same tag, checks that RUN on
+the leaf gets PSLVERR, waits until the root's ``CASC_STATUS`` shows the leaf
+synced, healthy, start-ready and active with the root's own tag, and writes
+RUN to the root. Every sync edge that restarts the time bases also restarts
+the AFE models' block cycle 0 at the edge plus ``SyncLatency``. At the end it
+stops the root and logs the counters of both chips and their cascade
+registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - meaning
+   * - ``link_latency``, ``link_jitter``
+     - delay of each word in cycles, and a random addition of up to ``jitter``, at most 64 together (8 and 0 by default)
+   * - ``link_up_stall_length``
+     - cycles of ``tready`` low in a ``stall`` of the fault plan
+   * - ``link_noise``
+     - random words on the receiver's input while the link carries none
+   * - ``fault_after_lines``, ``fault_plan``, ``fault_delay``
+     - after that many lines, one link fault per firing, ``fault_delay`` cycles (3,000) after its transmit starts: ``lose`` (a whole leaf frame), ``break`` (word 1 of a leaf frame), ``stall``, ``cut`` (every later leaf word) or ``retag`` (the tag of the next announcement)
+   * - ``commit2_after_lines``, ``commit2_order``, ``commit2_gap``
+     - commit image 1 on both chips while running, ``leaf_first`` or ``root_first``, the second ``commit2_gap`` cycles after the first
+   * - ``reject_after_lines``
+     - commit image 1 on the leaf, which is rejected, with image 2 queued behind it, and image 2 on the root
+   * - ``reset_after_lines``, ``reset_chip``, ``lines_after_reset``, ``recommit_image``
+     - reset one chip alone, access it in the first cycle after the release, wait for the root to stop, require PSLVERR on RUN before the sync edge after a leaf reset, clear both chips' causes, sync, commit the image on both and run again
+   * - ``sync_period``
+     - a sync edge on the time base every that many frames while running
+   * - ``misplaced_after_lines``
+     - one sync edge five frames off the time base
+   * - ``role_write_after_lines``
+     - a ``CASC_CTRL`` write on both chips while running, which must get PSLVERR
+   * - ``expect_stop``
+     - wait for the root to stop on its own instead of writing STOP
+   * - ``lockstep_skips``
+     - transmits that the root may start alone (firings that the leaf refuses)
+   * - ``single``, ``sync_noise``
+     - leave both chips in SINGLE role, and drive ``sync_i`` at random
+
+``dv/model/check_casc.py`` checks a run. Every root line must equal the
+cascade model bit for bit (the sum of both chips' exact tree sums of the
+samples that each AFE model sent, one saturation, the gain), carry CASCADED,
+and carry the leaf's RX_ERROR and DELAY_RANGE. Where the case allows misses, a
+line with CASCADE_ERROR is split sample by sample into samples equal to the
+whole sum and samples equal to the root's sum alone, and must then match the
+model with those samples missed. ``CASC_MISS_COUNT`` must be at least the
+number of missed samples, and the case's ``cascade`` policy says whether
+misses are forbidden, allowed or required, which causes each chip must hold at
+the end or at an event, whether the leaf must have dropped frames, and whether
+the last firing must be whole. Both pulser models must report every transmit
+start in the same cycle. The RF error is measured against the float64
+delay-and-sum over both chips' elements, and the delay error over both chips'
+delay generators. The commit timing check of the root takes the pass as the
+later of both chips' passes, with the leaf's plus 84 cycles for its status
+word to reach the root. A SINGLE-role case is checked as a block without the
+cascade, with ``check_lines`` and ``check_commit`` on the root.
+
+``python3 -m pytest dv/model/test_casc_model.py dv/model/test_casc_checks.py``
+(``casc_model_selftest``) compares two 16-element halves with one 32-element
+model of the same geometry, checks a missed sample, the one saturation after
+the sum and the leaf's flags, and runs the checker on runs that the model
+writes, with a wrong sample, the root's sum alone, a missing CASCADED flag and
+missed samples, each of which must fail or be counted, and the lockstep check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what it exercises
+   * - ``casc_linear32``
+     - a 32-element linear array, every element active at depth, three point targets at f_s/4, link latency 30 to 60 cycles, the 48 dB target and the delay target on both chips
+   * - ``casc_beams_iq_compound``
+     - two beams at full rate in RF and IQ and a compound group of two firings, link jitter of 40 cycles, no dropped line
+   * - ``casc_commit_running``
+     - a commit on both chips while running, the leaf's first, swapped at the first boundary after the root holds both passes
+   * - ``casc_commit_reject_queued``
+     - a rejected leaf commit with a second queued behind it, then the second on the root
+   * - ``casc_reset_root``
+     - the root reset alone mid-run, LINK_LOSS on the leaf, both recommitted after a sync edge, a second session
+   * - ``casc_reset_leaf``
+     - the leaf reset alone mid-run, LINK_LOSS on the root, RUN refused until the sync edge, a second session
+   * - ``casc_announce_tag``
+     - an announcement with a tag that the leaf does not hold, ANNOUNCE_TAG on the leaf, PEER_UNHEALTHY and a stop on the root
+   * - ``casc_sync_periodic``
+     - sync edges every 64 frames while running with no error, and ``CASC_CTRL`` writes refused while running
+   * - ``casc_sync_misplaced``
+     - a sync edge off the time base, SYNC_ERROR and a stop of the root
+   * - ``casc_link_faults``
+     - a lost leaf frame, a stall of 60 cycles and a broken frame mid-line, each line flagged and counted, dropped frames on the leaf, LEAF_DROP, the last firing whole
+   * - ``casc_link_loss``
+     - the leaf's link cut mid-line, LINK_LOSS and a stop of the root
+   * - ``casc_single_noise``
+     - both chips SINGLE with random words on both links and random sync edges, the root's lines bit-exact as without the cascade
+
+The two-chip testbench does not yet compare the pulser outputs with the
+transmit model cycle by cycle (``check_pulser``), and no case yet covers the
+leaf's list near the duty limit with the root's pass one PRI after the
+leaf's, a RUN refused until the leaf is start-ready after a long transmit, or
+a probe change with a burst in flight on both chips.
+
 Line log
 ~~~~~~~~
 
@@ -1232,6 +1384,10 @@ reported without failing the target.
      - the seeded random cases, lines and pulser trace checked against the model
    * - ``compound_check_selftest``
      - the compound line, count and swap-mode checks on runs that the model writes, each with its failing variants
+   * - ``casc_model_selftest``
+     - the cascade model against one model of the whole array, and the two-chip checks on runs that the model writes, each with its failing variants
+   * - ``top_casc_*``
+     - the two-chip cases of Two-chip testbench, end to end on both chips
 
 The transmit cases run with ``run_tx_case.py``, which adds the pulser check
 to the line check.
