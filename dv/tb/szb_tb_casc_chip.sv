@@ -150,6 +150,7 @@ module szb_tb_casc_chip
   bit watch_swap_seen;
   longint unsigned watch_prev_start;
   int unsigned watch_tag;
+  bit issued_running[int unsigned];
 
   initial begin
     ring_valid = 0;
@@ -283,6 +284,7 @@ module szb_tb_casc_chip
     u_apb.read(RegCascStatus, value);
     if (value[CascSynced]) fail($sformatf("CASC_STATUS %h shows SYNCED after reset", value));
     ring_valid = 0;
+    published = 0;
     epoch++;
   endtask
 
@@ -320,17 +322,37 @@ module szb_tb_casc_chip
     end
   endtask
 
-  // Write COMMIT and note the count of results before it
-  task automatic issue(int unsigned index, bit running, output logic [7:0] count_before);
+  // Place a bank in host memory and point the table fetch at it
+  task automatic stage_fetch(int unsigned index);
+    logic [39:0] image_addr;
+    logic [39:0] list_addr;
+    int unsigned words;
+    int unsigned entries;
+    image_addr = 40'h40_0000_0000 + 40'h00_0010_0000 * 40'(index);
+    list_addr = 40'h40_0800_0000 + 40'h00_0010_0000 * 40'(index);
+    words = u_mem.load_hex(image_path[index], image_addr, 32);
+    entries = u_mem.load_hex(list_path[index], list_addr, 64);
+    u_apb.write(RegCommitImageAddrLo, image_addr[31:0]);
+    u_apb.write(RegCommitImageAddrHi, {24'h0, image_addr[39:32]});
+    u_apb.write(RegCommitImageWords, words);
+    u_apb.write(RegCommitListAddrLo, list_addr[31:0]);
+    u_apb.write(RegCommitListAddrHi, {24'h0, list_addr[39:32]});
+    u_apb.write(RegCommitListEntries, entries);
+  endtask
+
+  // Write COMMIT, with the table fetch or of the bank in the windows, and note the count of results before it
+  task automatic issue(int unsigned index, bit running, output logic [7:0] count_before, input bit fetch = 1);
     logic [31:0] result;
     bit refused;
+    if (fetch) stage_fetch(index);
     u_apb.read(RegCommitResult, result);
     count_before = result[31:24];
-    u_apb.write_status(RegCommit, {16'h0, 8'(image_tag[index]), 8'h0}, refused);
+    u_apb.write_status(RegCommit, {16'h0, 8'(image_tag[index]), 6'h0, fetch, fetch}, refused);
     if (refused) fail($sformatf("COMMIT of tag %0d refused", image_tag[index]));
     say($sformatf("commit tag %0d of image %0d issued", image_tag[index], index));
     if (running) begin
       $fdisplay(commits_fd, "ISSUE %0d %0d", image_tag[index], cycle_i);
+      issued_running[image_tag[index]] = 1;
       watching = 1;
       watch_tag = image_tag[index];
       watch_pending_seen = 0;
@@ -385,7 +407,8 @@ module szb_tb_casc_chip
     code = result[15:8];
     if (result[7:0] != 8'(image_tag[index])) fail($sformatf("result tag %0d, issued %0d", result[7:0], image_tag[index]));
     $fdisplay(lines_fd, "COMMIT %0d %0d %0d", result[7:0], result[15:8], status[StatusActiveBank]);
-    if (watching) begin
+    if (issued_running.exists(int'(result[7:0]))) begin
+      issued_running.delete(int'(result[7:0]));
       $fdisplay(commits_fd, "RESULT %0d %0d %0d %0d", result[7:0], result[15:8], cycle_i,
                 status[StatusActiveBank]);
     end
@@ -395,13 +418,13 @@ module szb_tb_casc_chip
       fail($sformatf("commit tag %0d: code %0d, the case expects %0d", result[7:0], result[15:8],
                      expect_code[index]));
     end
-    watching = 0;
+    if (result[7:0] == 8'(watch_tag)) watching = 0;
   endtask
 
-  task automatic commit(int unsigned index, bit running);
+  task automatic commit(int unsigned index, bit running, bit fetch = 1);
     logic [7:0] earlier;
     logic [7:0] code;
-    issue(index, running, earlier);
+    issue(index, running, earlier, fetch);
     wait_result(index, earlier, running, code);
   endtask
 

@@ -260,13 +260,13 @@ module szb_tb_casc_top;
     u_root.write_accepted(RegCtrl, 32'h1 << CtrlRun, "RUN on the root");
   endtask
 
-  // Bring both chips up: roles, sync, lock, banks, then RUN
-  task automatic start_pair(int unsigned image, bit first_time);
+  // Bring both chips up: roles, sync, lock, banks, then RUN. The first
+  // commit after power-up takes the bank from the APB windows, the others fetch it.
+  task automatic start_pair(int unsigned image, bit first_time, bit new_ring);
+    // A SINGLE block ignores sync_i, which the case then drives at random
     if (!single) begin
       u_root.set_role(RoleRoot);
       u_leaf.set_role(RoleLeaf);
-      sync_edge(1, 0);
-    end else begin
       sync_edge(1, 0);
     end
     fork
@@ -274,12 +274,14 @@ module szb_tb_casc_top;
       if (!single) u_leaf.log_lock();
     join
     if (first_time) begin
-      u_root.load(image);
-      if (!single) u_leaf.load(image);
+      fork
+        u_root.load(image);
+        if (!single) u_leaf.load(image);
+      join
     end
     fork
-      u_root.commit(image, 0);
-      if (!single) u_leaf.commit(image, 0);
+      u_root.commit(image, 0, !first_time);
+      if (!single) u_leaf.commit(image, 0, !first_time);
     join
     u_root.enable_transmit();
     if (!single) begin
@@ -287,7 +289,7 @@ module szb_tb_casc_top;
       u_leaf.write_refused(RegCtrl, 32'h1 << CtrlRun, "RUN on the leaf");
       wait_peer_ready(u_root.image_tag[image]);
     end
-    u_root.start_dma();
+    if (new_ring) u_root.start_dma();
     run_root();
   endtask
 
@@ -319,6 +321,7 @@ module szb_tb_casc_top;
     logic [7:0] code;
     u_leaf.issue(1, 1, first_count);
     u_leaf.issue(2, 1, second_count);
+    if (second_count != first_count) tb_error("the first leaf command finished before the second was queued");
     u_leaf.wait_result(1, first_count, 0, code);
     fork
       u_leaf.wait_result(2, first_count + 8'd1, 1, code);
@@ -349,18 +352,24 @@ module szb_tb_casc_top;
       u_leaf.after_reset();
     end
 
-    // The other chip stops, and RUN stays refused until the pair is synced and committed again
+    // The other chip stops
     u_root.poll_bit(RegStatus, StatusRunning, 0, StopTimeout, "root still running after the reset",
                     value, stopped);
     wait_cycles(2000);
     snapshot_causes();
-    if (reset_chip == "leaf") u_root.write_refused(RegCtrl, 32'h1 << CtrlRun, "RUN before the sync edge");
     u_root.write(RegCascCause, 32'hFF);
     u_leaf.write(RegCascCause, 32'hFF);
-    if (reset_chip == "root") u_root.load(recommit_image);
-    else u_leaf.load(recommit_image);
-    u_root.published = 0;
-    start_pair(recommit_image, 0);
+
+    // A leaf that is committed again still waits for a sync edge before the root may run
+    if (reset_chip == "leaf") begin
+      u_leaf.set_role(RoleLeaf);
+      u_leaf.commit(recommit_image, 0);
+      wait_cycles(400);
+      u_root.write_refused(RegCtrl, 32'h1 << CtrlRun, "RUN before the sync edge");
+      u_root.read(RegCascStatus, value);
+      tb_info($sformatf("root CASC_STATUS %h before the sync edge", value));
+    end
+    start_pair(recommit_image, 0, reset_chip == "root");
   endtask
 
   // Link faults, one per firing from the next transmit on, each fault_delay cycles into it
@@ -435,7 +444,7 @@ module szb_tb_casc_top;
       u_root.after_reset();
       u_leaf.after_reset();
     join
-    start_pair(0, 1);
+    start_pair(0, 1, 1);
 
     // Periodic sync edges on the time base, which must give no error
     if (sync_period != 0) begin
@@ -461,7 +470,7 @@ module szb_tb_casc_top;
     if (fault_after_lines != 0) link_faults();
     if (reset_after_lines != 0) begin
       reset_alone();
-      u_root.wait_lines(lines_after_reset, "lines after the reset");
+      u_root.wait_lines(u_root.published + lines_after_reset, "lines after the reset");
     end else if (!expect_stop) begin
       u_root.wait_lines(lines_target, "lines");
     end
