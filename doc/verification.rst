@@ -1118,6 +1118,8 @@ registers.
      - one sync edge five frames off the time base
    * - ``role_write_after_lines``
      - a ``CASC_CTRL`` write on both chips while running, which must get PSLVERR
+   * - ``stop_after_lines``, ``lines_after_restart``
+     - STOP the root, require PSLVERR on RUN while the leaf is not start-ready, wait for it and RUN again
    * - ``expect_stop``
      - wait for the root to stop on its own instead of writing STOP
    * - ``lockstep_skips``
@@ -1163,6 +1165,8 @@ missed samples, each of which must fail or be counted, and the lockstep check.
      - a commit on both chips while running, the leaf's first, swapped at the first boundary after the root holds both passes
    * - ``casc_commit_reject_queued``
      - a rejected leaf commit with a second queued behind it, then the second on the root
+   * - ``casc_duty_restart``
+     - transmits of 1,000 pulse cycles per firing, a duty window of 61,440 cycles and a duty limit of 37,000 (the list's duty walk is 25,000 and its check across a swap 28,000 plus the live estimate), the leaf's commit one PRI before the root's, no fault, then STOP and a RUN refused until the leaf is start-ready
    * - ``casc_reset_root``
      - the root reset alone mid-run, LINK_LOSS on the leaf, both recommitted after a sync edge, a second session
    * - ``casc_reset_leaf``
@@ -1181,10 +1185,9 @@ missed samples, each of which must fail or be counted, and the lockstep check.
      - both chips SINGLE with random words on both links and random sync edges, the root's lines bit-exact as without the cascade
 
 The two-chip testbench does not yet compare the pulser outputs with the
-transmit model cycle by cycle (``check_pulser``), and no case yet covers the
-leaf's list near the duty limit with the root's pass one PRI after the
-leaf's, a RUN refused until the leaf is start-ready after a long transmit, or
-a probe change with a burst in flight on both chips.
+transmit model cycle by cycle (``check_pulser``), and no case yet covers a
+probe change with a burst in flight on both chips or a leaf fault cleared
+before RUN.
 
 Line log
 ~~~~~~~~

@@ -182,6 +182,8 @@ module szb_tb_casc_top;
   bit expect_stop;
   int unsigned recommit_image;
   int unsigned fault_after_lines;
+  int unsigned stop_after_lines;
+  int unsigned lines_after_restart;
   string fault_plan;
   int unsigned fault_delay;
 
@@ -398,6 +400,23 @@ module szb_tb_casc_top;
     end
   endtask
 
+  // STOP, then RUN, which the root refuses until the leaf is start-ready again
+  task automatic stop_and_restart();
+    logic [31:0] value;
+    longint unsigned stopped_at;
+    u_root.stop(1);
+    stopped_at = cycle;
+    u_root.read(RegCascStatus, value);
+    if (value[CascPeerStartReady]) begin
+      tb_error($sformatf("the leaf is start-ready right after its last firing, CASC_STATUS %h", value));
+    end else begin
+      u_root.write_refused(RegCtrl, 32'h1 << CtrlRun, "RUN before the leaf is start-ready");
+    end
+    wait_peer_ready(value[31:24]);
+    tb_info($sformatf("leaf start-ready %0d cycles after the root stopped", cycle - stopped_at));
+    run_root();
+  endtask
+
   // Scenario
   initial begin
     int unsigned after;
@@ -426,6 +445,8 @@ module szb_tb_casc_top;
     expect_stop = arg_int("expect_stop", 0) != 0;
     recommit_image = arg_int("recommit_image", 0);
     fault_after_lines = arg_int("fault_after_lines", 0);
+    stop_after_lines = arg_int("stop_after_lines", 0);
+    lines_after_restart = arg_int("lines_after_restart", 2);
     fault_plan = arg_str("fault_plan", "");
     fault_delay = arg_int("fault_delay", 3000);
     casc_fd = $fopen({run_dir, "/casc.txt"}, "w");
@@ -461,6 +482,11 @@ module szb_tb_casc_top;
         role_write_after_lines + fault_after_lines;
     if (after != 0) u_root.wait_lines(after, "lines before the event");
     if (commit2_after_lines != 0) commit_running();
+    if (stop_after_lines != 0) begin
+      u_root.wait_lines(stop_after_lines, "lines before the STOP");
+      stop_and_restart();
+      lines_target = u_root.published + lines_after_restart;
+    end
     if (reject_after_lines != 0) reject_and_queue();
     if (role_write_after_lines != 0) begin
       u_root.write_refused(RegCascCtrl, 32'(RoleRoot), "CASC_CTRL write while running");
