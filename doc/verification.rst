@@ -1166,7 +1166,7 @@ missed samples, each of which must fail or be counted, and the lockstep check.
    * - ``casc_commit_reject_queued``
      - a rejected leaf commit with a second queued behind it, then the second on the root
    * - ``casc_duty_restart``
-     - transmits of 1,000 pulse cycles per firing, a duty window of 61,440 cycles and a duty limit of 37,000 (the list's duty walk is 25,000 and its check across a swap 28,000 plus the live estimate), the leaf's commit one PRI before the root's, no fault, then STOP and a RUN refused until the leaf is start-ready
+     - transmits of 1,000 pulse cycles per firing, duty blocks of 4,096 cycles with 15 in the window and a duty limit of 37,000 (the list's duty walk is 25,000 and its check across a swap 28,000 plus the live estimate), the leaf's commit one PRI before the root's, no fault, then STOP and a RUN refused until the leaf is start-ready
    * - ``casc_reset_root``
      - the root reset alone mid-run, LINK_LOSS on the leaf, both recommitted after a sync edge, a second session
    * - ``casc_reset_leaf``

@@ -174,7 +174,7 @@ module szb_tb_casc_link
     end
 
     // Hold tready low in the stall
-    send_rsp_o.tready <= !(cycle + 1 >= stall_cycle && cycle + 1 - stall_cycle < stall_length);
+    send_rsp_o.tready <= !(cycle >= stall_cycle && cycle - stall_cycle < stall_length);
     if (!send_rsp_o.tready) stalled_cycles++;
   end
 
