@@ -1120,6 +1120,8 @@ registers.
      - a ``CASC_CTRL`` write on both chips while running, which must get PSLVERR
    * - ``stop_after_lines``, ``lines_after_restart``
      - STOP the root, require PSLVERR on RUN while the leaf is not start-ready, wait for it and RUN again
+   * - ``probe_after_lines``, ``probe_delay``, ``probe_new``, ``resume_image``
+     - change ``probe_id_i`` of both chips ``probe_delay`` cycles into a burst, require the holdoff on both and RUN refused, commit the new probe's image on both, require the holdoff released and RUN with no other commit
    * - ``expect_stop``
      - wait for the root to stop on its own instead of writing STOP
    * - ``lockstep_skips``
@@ -1167,6 +1169,8 @@ missed samples, each of which must fail or be counted, and the lockstep check.
      - a rejected leaf commit with a second queued behind it, then the second on the root
    * - ``casc_duty_restart``
      - transmits of 1,000 pulse cycles per firing, duty blocks of 4,096 cycles with 15 in the window and a duty limit of 37,000 (the list's duty walk is 25,000 and its check across a swap 28,000 plus the live estimate), the leaf's commit one PRI before the root's, no fault, then STOP and a RUN refused until the leaf is start-ready
+   * - ``casc_probe_change``
+     - a probe change 100 cycles into a burst on both chips, TX_ABORTED, the new probe's image committed on both, RUN with no other commit
    * - ``casc_reset_root``
      - the root reset alone mid-run, LINK_LOSS on the leaf, both recommitted after a sync edge, a second session
    * - ``casc_reset_leaf``
@@ -1186,8 +1190,7 @@ missed samples, each of which must fail or be counted, and the lockstep check.
 
 The two-chip testbench does not yet compare the pulser outputs with the
 transmit model cycle by cycle (``check_pulser``), and no case yet covers a
-probe change with a burst in flight on both chips or a leaf fault cleared
-before RUN.
+leaf fault cleared before RUN.
 
 Line log
 ~~~~~~~~

@@ -184,6 +184,10 @@ module szb_tb_casc_top;
   int unsigned fault_after_lines;
   int unsigned stop_after_lines;
   int unsigned lines_after_restart;
+  int unsigned probe_after_lines;
+  int unsigned probe_delay;
+  logic [7:0] probe_new;
+  int unsigned resume_image;
   string fault_plan;
   int unsigned fault_delay;
 
@@ -417,6 +421,39 @@ module szb_tb_casc_top;
     run_root();
   endtask
 
+  // A probe change in a burst on both chips, then the new probe's image
+  // committed on both, which releases the holdoff, and RUN with no other commit
+  task automatic probe_change();
+    logic [31:0] value;
+    bit held;
+    @(posedge clk iff transmit_root);
+    wait_cycles(probe_delay);
+    @(negedge clk);
+    u_root.probe_id = probe_new;
+    u_leaf.probe_id = probe_new;
+    tb_info($sformatf("probe ID changed to %0d on both chips in a burst", probe_new));
+    u_root.poll_bit(RegStatus, StatusHoldoff, 1, StopTimeout, "no holdoff on the root", value, held);
+    u_leaf.poll_bit(RegStatus, StatusHoldoff, 1, StopTimeout, "no holdoff on the leaf", value, held);
+    u_root.poll_bit(RegStatus, StatusRunning, 0, StopTimeout, "root still running in holdoff", value, held);
+    u_root.write_refused(RegCtrl, 32'h1 << CtrlRun, "RUN in holdoff");
+    wait_cycles(2000);
+    snapshot_causes();
+    fork
+      u_root.commit(resume_image, 0);
+      u_leaf.commit(resume_image, 0);
+    join
+    u_root.read(RegStatus, value);
+    if (value[StatusHoldoff]) tb_error($sformatf("root holdoff still set after the commit, STATUS %h", value));
+    u_leaf.read(RegStatus, value);
+    if (value[StatusHoldoff]) tb_error($sformatf("leaf holdoff still set after the commit, STATUS %h", value));
+    u_root.write(RegCascCause, 32'hFF);
+    u_leaf.write(RegCascCause, 32'hFF);
+    u_root.enable_transmit();
+    u_leaf.enable_transmit();
+    wait_peer_ready(u_root.image_tag[resume_image]);
+    run_root();
+  endtask
+
   // Scenario
   initial begin
     int unsigned after;
@@ -447,6 +484,10 @@ module szb_tb_casc_top;
     fault_after_lines = arg_int("fault_after_lines", 0);
     stop_after_lines = arg_int("stop_after_lines", 0);
     lines_after_restart = arg_int("lines_after_restart", 2);
+    probe_after_lines = arg_int("probe_after_lines", 0);
+    probe_delay = arg_int("probe_delay", 100);
+    probe_new = 8'(arg_hex("probe_new", 0));
+    resume_image = arg_int("resume_image", 1);
     fault_plan = arg_str("fault_plan", "");
     fault_delay = arg_int("fault_delay", 3000);
     casc_fd = $fopen({run_dir, "/casc.txt"}, "w");
@@ -482,6 +523,11 @@ module szb_tb_casc_top;
         role_write_after_lines + fault_after_lines;
     if (after != 0) u_root.wait_lines(after, "lines before the event");
     if (commit2_after_lines != 0) commit_running();
+    if (probe_after_lines != 0) begin
+      u_root.wait_lines(probe_after_lines, "lines before the probe change");
+      probe_change();
+      lines_target = u_root.published + lines_after_restart;
+    end
     if (stop_after_lines != 0) begin
       u_root.wait_lines(stop_after_lines, "lines before the STOP");
       stop_and_restart();
