@@ -22,6 +22,7 @@ module szb_rxin_map #(
     input  logic                                                         clk_i,
     input  logic                                                         rst_ni,
     input  szb_pkg::szb_time_t                                           time_i,
+    input  logic                                                         restart_i,
     input  logic                                                         chan_valid_i,
     input  logic                 [LaneChannelWidth-1:0]                  chan_index_i,
     input  logic                                                         chan_bank_i,
@@ -220,6 +221,9 @@ module szb_rxin_map #(
     if (!rst_ni) begin
       error_popped_q   <= 1'b1;
       error_selected_q <= 1'b1;
+    end else if (restart_i) begin
+      error_popped_q   <= 1'b1;
+      error_selected_q <= 1'b1;
     end else if (time_i.slot == szb_pkg::SlotWidth'(1)) begin
       error_popped_q   <= !(&group_valid_i);
       error_selected_q <= error_popped_q;
@@ -257,8 +261,11 @@ module szb_rxin_map #(
     @(posedge clk_i) disable iff (!rst_ni)
         chan_valid_i && (chan_index_i == '0) |-> (time_i.slot == szb_pkg::SlotWidth'(3));
   endproperty
+  // A vector due in the cycle of a restart keeps its index in the old frame
+  // count, where the coarse delay decoded its ring write
   property p_index_is_frame;
-    @(posedge clk_i) disable iff (!rst_ni) elem_valid_o |-> (elem_index_o == time_i.frame);
+    @(posedge clk_i) disable iff (!rst_ni)
+        elem_valid_o && !restart_i |-> (elem_index_o == time_i.frame);
   endproperty
   a_valid_in_slot_zero :
   assert property (p_valid_in_slot_zero);
