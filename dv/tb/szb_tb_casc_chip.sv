@@ -295,6 +295,12 @@ module szb_tb_casc_chip
     if (value[1:0] != 2'(role)) fail($sformatf("CASC_CTRL reads %h after writing role %0d", value, role));
   endtask
 
+  task automatic wait_locked();
+    logic [31:0] value;
+    bit locked;
+    poll_bit(RegRxStatus, RxLocked, 1, LockTimeout, "receiver not locked", value, locked);
+  endtask
+
   // Wait for lock and log it
   task automatic log_lock();
     logic [31:0] value;

@@ -109,10 +109,17 @@ module szb_tb_casc_top;
     end
   end
 
-  // Receivers never back-pressure
+  // Receivers never back-pressure. The internal reset outlasts rst_ni by a
+  // synchronizer whose length is not specified, so the check starts 16 cycles
+  // after each release, the bound that the transmit checks allow it.
+  int unsigned root_out_of_reset;
+  int unsigned leaf_out_of_reset;
+
   always @(negedge clk) begin
-    if (rst_root_n && up_recv_rsp.tready !== 1'b1) tb_error("root casc_in tready low out of reset");
-    if (rst_leaf_n && down_recv_rsp.tready !== 1'b1) tb_error("leaf casc_in tready low out of reset");
+    root_out_of_reset = rst_root_n ? root_out_of_reset + 1 : 0;
+    leaf_out_of_reset = rst_leaf_n ? leaf_out_of_reset + 1 : 0;
+    if (root_out_of_reset > 16 && up_recv_rsp.tready !== 1'b1) tb_error("root casc_in tready low out of reset");
+    if (leaf_out_of_reset > 16 && down_recv_rsp.tready !== 1'b1) tb_error("leaf casc_in tready low out of reset");
   end
 
   // Sync edges: the register of the block takes sync_i at rising edge P, so
@@ -188,6 +195,7 @@ module szb_tb_casc_top;
   int unsigned probe_delay;
   logic [7:0] probe_new;
   int unsigned resume_image;
+  bit sync_before_lock;
   string fault_plan;
   int unsigned fault_delay;
 
@@ -273,6 +281,13 @@ module szb_tb_casc_top;
     if (!single) begin
       u_root.set_role(RoleRoot);
       u_leaf.set_role(RoleLeaf);
+      if (!sync_before_lock) begin
+        fork
+          u_root.wait_locked();
+          u_leaf.wait_locked();
+        join
+      end
+      wait_cycles(arg_int("sync_delay", 0));
       sync_edge(1, 0);
     end
     fork
@@ -488,6 +503,7 @@ module szb_tb_casc_top;
     probe_delay = arg_int("probe_delay", 100);
     probe_new = 8'(arg_hex("probe_new", 0));
     resume_image = arg_int("resume_image", 1);
+    sync_before_lock = arg_int("sync_before_lock", 0) != 0;
     fault_plan = arg_str("fault_plan", "");
     fault_delay = arg_int("fault_delay", 3000);
     casc_fd = $fopen({run_dir, "/casc.txt"}, "w");
