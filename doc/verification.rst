@@ -1840,8 +1840,10 @@ Three files of ``dv/formal`` prove that a bank swaps only at a firing boundary
 after a validator pass (``bank_swap``), that no line carries two bank tags
 (``line_bank``) and that every line is written whole or counted as dropped
 (``line_whole``). The last two include ``szb_cmp``, so they cover compound
-lines and cut groups. ``make formal`` runs them with the other proofs, and you run
-one file with ``python3 scripts/formal.py line_whole``. Each harness
+lines and cut groups. A fourth file, ``casc_align``, extends the second
+property to the leaf sums that a cascade root adds. ``make formal`` runs them
+with the other proofs, and you run one file with ``python3 scripts/formal.py
+line_whole``. Each harness
 instantiates the units unchanged in a small configuration built from
 ``szb_cfg_t``, drives their other ports from free inputs, and states each
 property as a clocked assertion of one expression. The concurrent form of each
