@@ -2150,7 +2150,7 @@ has the key's firing bits, bank and depth and a valid beam) and
 the key raised ``CascMatchLatency`` cycles before). They run in the two-chip
 tests.
 
-.. list-table:: Results of ``python3 scripts/formal.py casc_align``
+.. list-table:: Results of ``python3 scripts/formal.py casc_align --jobs 2``
    :header-rows: 1
 
    * - task
@@ -2160,11 +2160,11 @@ tests.
    * - ``casc_align/prove``
      - k-induction, unbounded, depth 16
      - PASS
-     - 26.4 s
+     - 22.4 s
    * - ``casc_align/cover``
      - cover, 40 cycles
      - PASS
-     - 7.7 s
+     - 8.7 s
 
 ``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 2-beat
 output buffer and no table fetch. It enables the writer and gives two
