@@ -122,10 +122,13 @@ frame 0 after a sync restart of the time base, which happens only in the ROOT
 or LEAF role. The receiver then drops its lock and clears
 ``RX_LOCK_INDEX``, and every lane empties its FIFO, returns to the wait state
 and hunts for its next marker as after reset. The word offered in the restart
-cycle is dropped, ``tready`` stays high, and nothing that the restart causes
-is counted as a lane error. The receiver aligns again on the next marked groups
-with the rule above, so after a marker period or less ``RX_LOCK_INDEX`` holds
-an index of the restarted frame count.
+cycle is dropped, ``tready`` stays high, and the restart itself counts no lane
+error. The receiver aligns again on the next marked groups with the rule
+above, so after a marker period or less ``RX_LOCK_INDEX`` holds an index of the
+restarted frame count. As after reset, a restart that falls between the
+markers of two lanes of the same group sends the earlier lane on to the
+marker after it, and the other lane's FIFO overflows while it waits, which is
+counted.
 
 A restart can come in any slot, so the slot schedule is cut short. The DC
 units end their pass, and the channels already read still update their
