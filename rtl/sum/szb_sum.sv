@@ -280,10 +280,18 @@ module szb_sum #(
     end
   end
 
-  // Decode the role, a cascade stop counts only in a cascade
-  assign is_root = (role_i == RoleRoot);
-  assign is_leaf = (role_i == RoleLeaf);
-  assign casc_flag = casc_flag_i && (role_i != RoleSingle);
+  // Register the role, which changes only between lines, to keep the port off
+  // the adders. A cascade stop counts only in a cascade.
+  szb_role_e role_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) role_q <= RoleSingle;
+    else role_q <= role_i;
+  end
+
+  assign is_root = (role_q == RoleRoot);
+  assign is_leaf = (role_q == RoleLeaf);
+  assign casc_flag = casc_flag_i && (role_q != RoleSingle);
 
   // Add the slices of each beam
   for (genvar b = 0; b < NumBeams; b++) begin : g_beam
@@ -310,7 +318,7 @@ module szb_sum #(
         .sum_o  (tree_sum[b])
     );
 
-    assign leaf_sum = (is_root && leaf_match[b]) ? leaf_q.sum[b] : '0;
+    assign leaf_sum = leaf_q.sum[b];
     assign total = TotalWidth'(tree_sum[b]) + TotalWidth'(leaf_sum);
     assign sum_wide = ScaledWidth'(sum_q[b]);
     assign gain_wide = ScaledWidth'({1'b0, gain_q});
@@ -356,9 +364,20 @@ module szb_sum #(
   end
 
   // Collect the misses and the leaf flags of the root's line
+  // Register the leaf sums, a beam without a match adds zero
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) leaf_q <= '0;
-    else leaf_q <= casc_leaf_i;
+    if (!rst_ni) begin
+      leaf_q <= '0;
+    end else begin
+      leaf_q <= '0;
+      for (int b = 0; b < NumBeams; b++) begin
+        if (is_root && casc_leaf_i.match[b]) begin
+          leaf_q.match[b] <= 1'b1;
+          leaf_q.sum[b]   <= casc_leaf_i.sum[b];
+          leaf_q.flags[b] <= casc_leaf_i.flags[b];
+        end
+      end
+    end
   end
 
   assign leaf_match = leaf_q.match[NumBeams-1:0];
@@ -377,7 +396,7 @@ module szb_sum #(
     end else if (stage[TreeLevels]) begin
       miss_line_q <= miss_so_far;
       for (int b = 0; b < NumBeams; b++) begin
-        leaf_flags_q[b] <= (is_root && leaf_match[b]) ? leaf_q.flags[b] : '0;
+        leaf_flags_q[b] <= leaf_q.flags[b];
       end
     end
   end
