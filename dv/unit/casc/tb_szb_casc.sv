@@ -668,6 +668,24 @@ module tb_szb_casc;
     if (cycle > TimeoutCycles) check_abort($sformatf("watchdog after %0d cycles", cycle));
   endtask
 
+  // Run the cycles from one process, so that the scenario waits without a
+  // copy of the cycle at every wait
+  int requested = 0;
+  int completed = 0;
+
+  initial begin
+    forever begin
+      wait (completed < requested);
+      step();
+      completed++;
+    end
+  end
+
+  task automatic tick(int cycles = 1);
+    requested += cycles;
+    wait (completed == requested);
+  endtask
+
   // Plan one firing: the leaf's samples, and the root's keys a lead later
   task automatic plan_firing(int start, int lead, int count, int first_key, bit keys,
                              bit partial_valid, int key_change = 0);
@@ -732,8 +750,8 @@ module tb_szb_casc;
       plan_firing(start, lead, count, first_key, 1, partial_valid, key_change);
       start += count + lead + 1;
     end
-    while (leaf_plan.size() > 0 || key_plan.size() > 0) step();
-    repeat (40) step();
+    while (leaf_plan.size() > 0 || key_plan.size() > 0) tick();
+    tick(40);
     $display("%s: %0d beam matches, %0d misses, %0d errors so far", name,
              count_matches - match_base, count_misses - miss_base, errors);
   endtask
@@ -781,17 +799,17 @@ module tb_szb_casc;
         flight[c].push_back('{word: '{last: next_random(4) == 0, data: random_word()},
                               arrive: cycle});
       end
-      step();
+      tick();
     end
     for (int c = 0; c < 2; c++) flight[c].delete();
-    repeat (5) step();
+    tick(5);
     $display("single role: %0d errors so far", errors);
 
     // Take the roles
-    while (time_base.slot != 4'd4) step();
+    while (time_base.slot != 4'd4) tick();
     role[Leaf] = RoleLeaf;
     role[Root] = RoleRoot;
-    repeat (30) step();
+    tick(30);
 
     // Clean link, then jitter, stalls, lost and malformed frames
     set_link(CascLinkCycles, 0, 0, 0);
@@ -824,8 +842,8 @@ module tb_szb_casc;
     // Leaf samples that the root never asks for, beyond the FIFO
     fifo_drops = count_fifo_drops;
     plan_firing(int'(time_base.frame) + 2, 0, 30, 0, 0, 0);
-    while (leaf_plan.size() > 0) step();
-    repeat (80) step();
+    while (leaf_plan.size() > 0) tick();
+    tick(80);
     run_firings("after an overflow", 4, CascLeadMin, CascLeadMax, 0, 0);
     check(count_fifo_drops > fifo_drops, "the FIFO never overflowed");
 
@@ -839,33 +857,33 @@ module tb_szb_casc;
     set_link(CascLinkCycles, 0, 0, 0);
     windows = count_window;
     leaf_offset = 12;
-    repeat (400) step();
+    tick(400);
     leaf_offset = 0;
-    repeat (200) step();
+    tick(200);
     check(count_window > windows, "no frame window error");
     synced[Root] = 1'b0;
     synced[Leaf] = 1'b0;
     leaf_offset = 20;
     windows = count_window;
-    repeat (200) step();
+    tick(200);
     check(count_window == windows, "window error while not synced");
     leaf_offset = 0;
     synced[Root] = 1'b1;
     synced[Leaf] = 1'b1;
-    repeat (200) step();
+    tick(200);
 
     // The link falls silent in both directions, then comes back
     losses = count_loss;
     for (int c = 0; c < 2; c++) mute[c] = 1;
-    repeat (300) step();
+    tick(300);
     for (int c = 0; c < 2; c++) mute[c] = 0;
-    repeat (200) step();
+    tick(200);
     running[Leaf] = 1'b0;
     running[Root] = 1'b0;
     for (int c = 0; c < 2; c++) mute[c] = 1;
-    repeat (300) step();
+    tick(300);
     for (int c = 0; c < 2; c++) mute[c] = 0;
-    repeat (200) step();
+    tick(200);
     running[Leaf] = 1'b1;
     running[Root] = 1'b1;
     check(count_loss == losses + 2, $sformatf("%0d link losses, expected 2", count_loss - losses));
@@ -874,18 +892,18 @@ module tb_szb_casc;
     // Reset in mid-traffic, with words on the link and a frame in the first cycle after it
     set_link(CascLinkCycles, 2, 0, 0);
     plan_firing(int'(time_base.frame) + 2, 12, 40, 0, 1, 0);
-    repeat (250) step();
-    while (flight[Leaf].size() < 3 || flight[Root].size() < 1) step();
+    tick(250);
+    while (flight[Leaf].size() < 3 || flight[Root].size() < 1) tick();
     rst_n = 1'b0;
     leaf_plan.delete();
     key_plan.delete();
-    repeat (4) step();
-    while (time_base.slot != 4'd0) step();
+    tick(4);
+    while (time_base.slot != 4'd0) tick();
     rst_n = 1'b1;
     begin
       int words;
       words = flight[Leaf].size() + flight[Root].size();
-      repeat (100) step();
+      tick(100);
       count_reset_words = words - flight[Leaf].size() - flight[Root].size();
     end
     check(count_reset_words > 0, "no word crossed the link after the reset");
@@ -894,7 +912,7 @@ module tb_szb_casc;
     // Back to a single chip
     role[Leaf] = RoleSingle;
     role[Root] = RoleSingle;
-    repeat (200) step();
+    tick(200);
 
     $display("%0d matches, %0d misses, %0d stale discarded in %0d bursts", count_matches,
              count_misses, count_stale, count_burst);
