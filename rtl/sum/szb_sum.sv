@@ -363,7 +363,6 @@ module szb_sum #(
     casc_key.beam_valid[NumBeams-1:0] = beam_valid;
   end
 
-  // Collect the misses and the leaf flags of the root's line
   // Register the leaf sums, a beam without a match adds zero
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -382,6 +381,7 @@ module szb_sum #(
 
   assign leaf_match = leaf_q.match[NumBeams-1:0];
 
+  // Collect the misses and the leaf flags of the root's line
   always_comb begin
     for (int b = 0; b < NumBeams; b++) begin
       miss_so_far[b] = (is_root && stage[TreeLevels] && beam_valid[b] && !leaf_match[b])
