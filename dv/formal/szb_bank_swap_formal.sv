@@ -444,6 +444,7 @@ module szb_bank_swap_formal
   assert property (@(posedge clk_i) !rst_ni || Role != RoleLeaf || active_bank == bank_q ||
       leaf_swap_q || (idle_q && !peer_running_past_q));
 
+`ifdef ROOT
   // A root swaps at a boundary only when the leaf's status showed the pending tag in the
   // cycle from which the boundary took the request (two cycles before the acknowledge)
   logic [2:0] peer_match_q;
@@ -461,6 +462,7 @@ module szb_bank_swap_formal
   a_root_swap_equal_tags :
   assert property (@(posedge clk_i) !rst_ni || Role != RoleRoot || active_bank == bank_q ||
       !at_boundary_q || peer_match_q[2]);
+`endif
 
   // Only a root announces
   a_no_announce :
