@@ -214,24 +214,13 @@ class CascChecker(Checker):
             self.fail(f"leaf LINES_PUBLISHED {self.leaf_counters['published']}")
         self.session_index = 0
 
-        # Sessions begin at each LOCK; a RELEASE of the root before a LOCK marks a root reset
-        self.root_releases = self.releases_per_session()
+        # Sessions begin at each LOCK, and the first ones after the start follow the root's resets
+        self.root_resets = 0
+        path = os.path.join(os.path.dirname(self.run_dir), "casc.txt")
+        if os.path.isfile(path):
+            _, records, _ = read_casc_log(path)
+            self.root_resets = sum(1 for fields in records if fields[:2] == ["RESET", "root"])
         return super().run()
-
-    def releases_per_session(self):
-        """For each root session after the first, whether a reset of the root came before it."""
-        path = os.path.join(self.run_dir, "commits.txt")
-        if not os.path.isfile(path):
-            return []
-        with open(path) as handle:
-            releases = sum(1 for line in handle if line.startswith("RELEASE"))
-        count = 0
-        lines_path = os.path.join(self.run_dir, "lines.txt")
-        if os.path.isfile(lines_path):
-            with open(lines_path) as handle:
-                count = sum(1 for line in handle if line.startswith("LOCK"))
-        # Every session after the first follows a reset when the root was released once per session
-        return [False] + [releases >= count] * max(0, count - 1)
 
     def banks(self, session):
         """Passes alternate the banks, from bank 0 after a reset of the root.
@@ -259,7 +248,17 @@ class CascChecker(Checker):
 
     def root_reset_before(self, index):
         """Whether the root was reset between session index - 1 and session index."""
-        return index < len(self.root_releases) and self.root_releases[index]
+        return 0 < index <= self.root_resets
+
+    def firings(self, session, bank_image):
+        """A restart without a reset of the root goes on with its firing numbers."""
+        records = super().firings(session, bank_image)
+        if self.session_index > 0 and not self.root_reset_before(self.session_index) and session.lines:
+            first = min(line.firing for line in session.lines)
+            for number in [number for number, record in records.items()
+                           if number < first and record.get("inferred")]:
+                del records[number]
+        return records
 
     def check_session(self, session, counters):
         # A sync restart without a reset of the root leaves its descriptor numbers running
@@ -273,6 +272,10 @@ class CascChecker(Checker):
                 counters = dict(counters, published=counters["published"] - offset)
         if self.session_index >= len(self.leaf_sessions):
             self.fail(f"root session {self.session_index} has no leaf session")
+            self.session_index += 1
+            return
+        if not session.lines:
+            self.fail(f"session {self.session_index}: the root published no line")
             self.session_index += 1
             return
         leaf = self.leaf_sessions[self.session_index]

@@ -218,8 +218,9 @@ module szb_tb_casc_chip
   endtask
 
   // Logs
-  function automatic void log_release();
-    if (commits_fd != 0) $fdisplay(commits_fd, "RELEASE %0d", cycle_i);
+  // Start of a time base: the release of reset, or one cycle before frame 0 of a sync restart
+  function automatic void log_release(longint unsigned at);
+    if (commits_fd != 0) $fdisplay(commits_fd, "RELEASE %0d", at);
   endfunction
 
   function automatic void close_logs();
@@ -293,6 +294,8 @@ module szb_tb_casc_chip
     write_accepted(RegCascCtrl, 32'(role), $sformatf("CASC_CTRL role %0d", role));
     u_apb.read(RegCascCtrl, value);
     if (value[1:0] != 2'(role)) fail($sformatf("CASC_CTRL reads %h after writing role %0d", value, role));
+    u_apb.read(RegCascStatus, value);
+    if (value[CascSynced]) fail($sformatf("CASC_STATUS %h shows SYNCED after a CASC_CTRL write", value));
   endtask
 
   task automatic wait_locked();
@@ -528,14 +531,14 @@ module szb_tb_casc_chip
 
   // Counters of the line log and the cascade registers of casc.txt
   task automatic log_counters(int fd);
-    logic [31:0] value[11];
-    logic [17:0] addr[11] = '{RegDropNobuf, RegDropOverflow, RegDropBresp, RegDropHalted, RegDropSize,
+    logic [31:0] value[13];
+    logic [17:0] addr[13] = '{RegDropNobuf, RegDropOverflow, RegDropBresp, RegDropHalted, RegDropSize,
                               RegLinesPublished, RegFiringCount, RegCascStatus, RegCascCause,
-                              RegCascMissCount, RegCascDropCount};
+                              RegCascMissCount, RegCascDropCount, RegDropCompound, RegCmpSatCount};
     string name[4] = '{"CASC_STATUS", "CASC_CAUSE", "CASC_MISS_COUNT", "CASC_DROP_COUNT"};
     foreach (addr[i]) u_apb.read(addr[i], value[i]);
-    $fdisplay(lines_fd, "COUNTERS nobuf=%0d overflow=%0d bresp=%0d halted=%0d size=%0d published=%0d firing=%0d",
-              value[0], value[1], value[2], value[3], value[4], value[5], value[6]);
+    $fdisplay(lines_fd, "COUNTERS nobuf=%0d overflow=%0d bresp=%0d halted=%0d size=%0d published=%0d compound=%0d cmp_sat=%0d firing=%0d",
+              value[0], value[1], value[2], value[3], value[4], value[5], value[11], value[12], value[6]);
     for (int i = 0; i < 4; i++) $fdisplay(fd, "REG %s %s %08h", Name, name[i], value[7+i]);
     $fdisplay(fd, "REG %s FIRING_COUNT %08h", Name, value[6]);
     say($sformatf("published %0d, firings %0d, CASC_STATUS %h CASC_CAUSE %h MISS %0d DROP %0d", value[5],

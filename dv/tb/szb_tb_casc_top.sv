@@ -233,6 +233,8 @@ module szb_tb_casc_top;
       sync_base = at;
       u_root.u_afe.restart_time_base(at + SyncLatency + 1);
       u_leaf.u_afe.restart_time_base(at + SyncLatency + 1);
+      u_root.log_release(at + SyncLatency - 1);
+      u_leaf.log_release(at + SyncLatency - 1);
     end
     wait_cycles(8);
   endtask
@@ -272,6 +274,26 @@ module szb_tb_casc_top;
 
   task automatic run_root();
     u_root.write_accepted(RegCtrl, 32'h1 << CtrlRun, "RUN on the root");
+    if (arg_int("casc_watch", 0) != 0) fork watch_cascade(arg_int("casc_watch", 0)); join_none
+  endtask
+
+  // Print every change of both chips' cascade status and causes, for debugging a case
+  task automatic watch_cascade(int unsigned period);
+    logic [31:0] value[4];
+    logic [31:0] last[4];
+    last = '{default: '1};
+    forever begin
+      wait_cycles(period);
+      u_root.read(RegCascStatus, value[0]);
+      u_root.read(RegCascCause, value[1]);
+      u_leaf.read(RegCascStatus, value[2]);
+      u_leaf.read(RegCascCause, value[3]);
+      if (value != last) begin
+        tb_info($sformatf("cycle %0d: root CASC_STATUS %h CASC_CAUSE %h, leaf CASC_STATUS %h CASC_CAUSE %h",
+                          cycle, value[0], value[1], value[2], value[3]));
+      end
+      last = value;
+    end
   endtask
 
   // Bring both chips up: roles, sync, lock, banks, then RUN. The first
@@ -363,13 +385,12 @@ module szb_tb_casc_top;
     else rst_leaf_n = 1'b0;
     wait_cycles(reset_length);
     @(negedge clk);
+    $fdisplay(casc_fd, "RESET %s %0d", reset_chip, cycle);
     if (reset_chip == "root") begin
       rst_root_n = 1'b1;
-      u_root.log_release();
       u_root.after_reset();
     end else begin
       rst_leaf_n = 1'b1;
-      u_leaf.log_release();
       u_leaf.after_reset();
     end
 
@@ -516,8 +537,7 @@ module szb_tb_casc_top;
     @(negedge clk);
     rst_root_n = 1'b1;
     rst_leaf_n = 1'b1;
-    u_root.log_release();
-    u_leaf.log_release();
+    if (single) u_root.log_release(cycle);
     fork
       u_root.after_reset();
       u_leaf.after_reset();
