@@ -256,6 +256,40 @@ reads ``duty_block_log2`` and ``duty_blocks`` from ``safe_limits_i`` and
 counts the cycles since it last stopped, a frame at a time, to hold the first
 boundary after a RUN for the duty window.
 
+In the ROOT and LEAF roles the two units also exchange the cascade state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - description
+   * - ``role``, ``role_write``
+     - ``szb_cfg``
+     - ``CASC_CTRL.ROLE``, and a one-cycle pulse after an accepted write of it
+   * - ``synced``
+     - ``szb_seq``
+     - SYNCED, set by a restart and cleared by reset, ``role_write`` and SYNC_ERROR
+   * - ``seq_cause``
+     - ``szb_seq``
+     - one-cycle events of SYNC_ERROR, ANNOUNCE_LATE, ANNOUNCE_ENTRY and ANNOUNCE_TAG
+   * - ``quiet``
+     - ``szb_seq``
+     - a whole duty window has passed since the sequencer stopped, or on a leaf since the boundary that would have followed its last played firing
+   * - ``active_tag``, ``active_valid``, ``pending_tag``, ``pending_valid``, ``pending_length``
+     - ``szb_cfg``
+     - the commit tags, and the list length of the passed command
+   * - ``list_rd_pending``
+     - ``szb_seq``
+     - with ``list_rd_req``, read the pending list instead of the active one (a leaf's check of an announcement of its pending tag)
+   * - ``casc_stop``, ``casc_abort``, ``casc_fault``
+     - ``szb_cfg``
+     - a root's stopping cause is set, with the leaf's holdoff or fault
+
+``szb_seq`` drives ``restart_o`` for one cycle in slot 0 of frame 0 after a
+restart, for ``szb_rxin`` to relock, and ``casc_flag_o`` for the summation's
+CASCADE_ERROR flag with the same timing as ``tx_flags``.
+
 Configuration and DMA
 ---------------------
 
@@ -264,3 +298,42 @@ or list, held until acknowledged) with ``fetch_ack``, which answers at the
 earliest in the cycle after the request rises, then ``fetch_beat`` (valid, 128-bit data) with
 ``fetch_beat_ready`` from ``szb_cfg``, and ``fetch_done`` with ``fetch_error``.
 The DMA register block is inside ``szb_dma``.
+
+Cascade link
+------------
+
+``szb_casc`` sits between the link ports of the top and the sequencer, the
+configuration unit and the summation. In SINGLE role every signal below stays
+idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from, to
+     - meaning
+   * - ``role``
+     - ``szb_cfg`` to ``szb_casc`` and ``szb_sum``
+     - ``CASC_CTRL.ROLE``
+   * - ``synced``, ``casc_running``
+     - ``szb_seq`` to ``szb_casc`` (``synced`` also to ``szb_cfg``)
+     - own SYNCED, and the running state that the link unit's loss check uses
+   * - ``announce_out``, ``announce_in``
+     - ``szb_seq`` to ``szb_casc``, and back
+     - a root's announcement of a boundary, and a leaf's decoded one, each valid for one cycle
+   * - ``leaf_status``, ``root_status``
+     - ``szb_cfg`` to ``szb_casc``
+     - the chip's own status word fields
+   * - ``peer_leaf``, ``peer_root``, ``link_up``
+     - ``szb_casc`` to ``szb_cfg`` (``peer_root.running`` also to ``szb_seq``)
+     - the latest status of the other chip, and the link state
+   * - ``casc_cause``, ``casc_miss``, ``casc_drop``
+     - ``szb_casc`` to ``szb_cfg``
+     - one-cycle cause events, missed beams and dropped frames for ``CASC_CAUSE`` and the counters
+   * - ``casc_sum``
+     - ``szb_sum`` to ``szb_casc``
+     - a leaf's exact beam sums of one depth sample, valid for one cycle
+   * - ``casc_key``, ``casc_leaf``
+     - ``szb_sum`` to ``szb_casc``, and back
+     - a root's key of its own sample, and the matched leaf sums ``CascMatchLatency`` cycles later
+

@@ -88,6 +88,8 @@ targets are measured against.
      - pulser trace checker, cycle by cycle against ``szb_tx_model``
    * - ``szb_verdict``
      - error list, verdict and command line shared by the checkers
+   * - ``szb_casc_model``, ``casc_case``, ``check_casc``
+     - the root's lines of a two-chip pair, the two-chip case builder and its line, cause, lockstep and commit check (see Two-chip testbench)
 
 A case in ``dv/tests/cases`` is a JSON file. Its ``model`` section describes
 the probe, the images in commit order (receive profiles, list entries, the
@@ -1047,6 +1049,162 @@ Testbench cases
    * - ``tb_reset_ports``
      - reset with a transmit burst, a table fetch, line writes and an APB read in flight, every port checked in reset, an APB write and read in the first cycle after it, a second session
 
+Two-chip testbench
+~~~~~~~~~~~~~~~~~~
+
+``szb_tb_casc_top`` plays a root and a leaf of the same build as a board
+would wire them (see :doc:`cascade`). The leaf's ``casc_out`` reaches the
+root's ``casc_in`` through one link model and the root's ``casc_out`` reaches
+the leaf through another, and both chips see the same ``sync_i``. Each chip
+has its own AFE model, which sends the echoes of its own elements at their
+places in the whole array, its own pulser model, APB driver and host-memory
+model. The root's memory holds its descriptor ring. Both chips load their
+banks through the APB windows, so neither fetches a table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``szb_tb_casc_top.sv``
+     - clock, the resets of either chip, sync edges, the scenario, the lockstep check of the pulsers, ``casc.txt``
+   * - ``szb_tb_casc_chip.sv``
+     - one block with its models, and the host software of one chip: role, lock, load, commit, ring and line log
+   * - ``szb_tb_casc_link.sv``
+     - one direction of the link: latency, jitter, a stall of ``tready``, a lost or broken frame, a cut, a rewritten announcement tag, noise
+
+To build it and run a two-chip case, run::
+
+    make -C dv/tb TB=casc BUILD=reduced
+    python3 dv/tests/run_casc_case.py dv/tests/cases/casc_linear32.json
+
+``make test`` builds it when the list holds a two-chip case, and the runner
+writes ``casc.txt`` and one folder per chip (``root`` and ``leaf``, each with
+the inputs, ``lines.txt``, ``afe.txt`` and ``commits.txt`` of that chip) to
+``build/tb_runs/<case>``.
+
+A two-chip case describes the whole array of twice the build's channels in
+its ``model`` section, as a single-chip case describes its probe, and gives
+every ``t0``. ``dv/model/casc_case.py`` splits it into the two chips' cases.
+The root takes the lower half of the elements (``root_first``), and each chip's
+image holds the positions of its own elements. Each profile gets the leaf
+latency that keeps both halves inside the ring bounds and a root latency
+larger by ``cascade.lead`` frames (10 by default), unless the case gives
+``leaf_latency`` or ``root_latency``. Both lists take the root's PRIs, so the
+leaf's entries equal the announced ones. Settings under ``tb`` go to both
+chips, those under ``root_tb`` and ``leaf_tb`` to one, and those under
+``link`` to the link models (``link_up_<name>`` for the leaf-to-root direction
+alone, ``link_down_<name>`` for the other).
+
+The host software resets both chips, sets the roles, gives one sync edge that
+restarts both time bases, waits for lock on both and logs it, loads and
+commits the first image on both chips with the same tag, checks that RUN on
+the leaf gets PSLVERR, waits until the root's ``CASC_STATUS`` shows the leaf
+synced, healthy, start-ready and active with the root's own tag, and writes
+RUN to the root. Every sync edge that restarts the time bases also restarts
+the AFE models' block cycle 0 at the edge plus ``SyncLatency``. At the end it
+stops the root and logs the counters of both chips and their cascade
+registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - meaning
+   * - ``link_latency``, ``link_jitter``
+     - delay of each word in cycles, and a random addition of up to ``jitter``, at most 64 together (8 and 0 by default)
+   * - ``link_up_stall_length``
+     - cycles of ``tready`` low in a ``stall`` of the fault plan
+   * - ``link_noise``
+     - random words on the receiver's input while the link carries none
+   * - ``fault_after_lines``, ``fault_plan``, ``fault_delay``
+     - after that many lines, one link fault per firing, ``fault_delay`` cycles (3,000) after its transmit starts: ``lose`` (a whole leaf frame), ``break`` (word 1 of a leaf frame), ``stall``, ``cut`` (every later leaf word) or ``retag`` (the tag of the next announcement)
+   * - ``commit2_after_lines``, ``commit2_order``, ``commit2_gap``
+     - commit image 1 on both chips while running, ``leaf_first`` or ``root_first``, the second ``commit2_gap`` cycles after the first
+   * - ``reject_after_lines``
+     - commit image 1 on the leaf, which is rejected, with image 2 queued behind it, and image 2 on the root
+   * - ``reset_after_lines``, ``reset_chip``, ``lines_after_reset``, ``recommit_image``
+     - reset one chip alone, access it in the first cycle after the release, wait for the root to stop, require PSLVERR on RUN before the sync edge after a leaf reset, clear both chips' causes, sync, commit the image on both and run again
+   * - ``sync_period``
+     - a sync edge on the time base every that many frames while running
+   * - ``misplaced_after_lines``
+     - one sync edge five frames off the time base
+   * - ``role_write_after_lines``
+     - a ``CASC_CTRL`` write on both chips while running, which must get PSLVERR
+   * - ``stop_after_lines``, ``lines_after_restart``
+     - STOP the root, require PSLVERR on RUN while the leaf is not start-ready, wait for it and RUN again
+   * - ``probe_after_lines``, ``probe_delay``, ``probe_new``, ``resume_image``
+     - change ``probe_id_i`` of both chips ``probe_delay`` cycles into a burst, require the holdoff on both and RUN refused, commit the new probe's image on both, require the holdoff released and RUN with no other commit
+   * - ``expect_stop``
+     - wait for the root to stop on its own instead of writing STOP
+   * - ``lockstep_skips``
+     - transmits that the root may start alone (firings that the leaf refuses)
+   * - ``single``, ``sync_noise``
+     - leave both chips in SINGLE role, and drive ``sync_i`` at random
+
+``dv/model/check_casc.py`` checks a run. Every root line must equal the
+cascade model bit for bit (the sum of both chips' exact tree sums of the
+samples that each AFE model sent, one saturation, the gain), carry CASCADED,
+and carry the leaf's RX_ERROR and DELAY_RANGE. Where the case allows misses, a
+line with CASCADE_ERROR is split sample by sample into samples equal to the
+whole sum and samples equal to the root's sum alone, and must then match the
+model with those samples missed. ``CASC_MISS_COUNT`` must be at least the
+number of missed samples, and the case's ``cascade`` policy says whether
+misses are forbidden, allowed or required, which causes each chip must hold at
+the end or at an event, whether the leaf must have dropped frames, and whether
+the last firing must be whole. Both pulser models must report every transmit
+start in the same cycle. The RF error is measured against the float64
+delay-and-sum over both chips' elements, and the delay error over both chips'
+delay generators. The commit timing check of the root takes the pass as the
+later of both chips' passes, with the leaf's plus 84 cycles for its status
+word to reach the root. A SINGLE-role case is checked as a block without the
+cascade, with ``check_lines`` and ``check_commit`` on the root.
+
+``python3 -m pytest dv/model/test_casc_model.py dv/model/test_casc_checks.py``
+(``casc_model_selftest``) compares two 16-element halves with one 32-element
+model of the same geometry, checks a missed sample, the one saturation after
+the sum and the leaf's flags, and runs the checker on runs that the model
+writes, with a wrong sample, the root's sum alone, a missing CASCADED flag and
+missed samples, each of which must fail or be counted, and the lockstep check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what it exercises
+   * - ``casc_linear32``
+     - a 32-element linear array, every element active at depth, three point targets at f_s/4, link latency 30 to 60 cycles, the 48 dB target and the delay target on both chips
+   * - ``casc_beams_iq_compound``
+     - two beams at full rate in RF and IQ and a compound group of two firings, link jitter of 40 cycles, no dropped line
+   * - ``casc_commit_running``
+     - a commit on both chips while running, the leaf's first, swapped at the first boundary after the root holds both passes
+   * - ``casc_commit_reject_queued``
+     - a rejected leaf commit with a second queued behind it, then the second on the root
+   * - ``casc_duty_restart``
+     - transmits of 1,000 pulse cycles per firing, duty blocks of 4,096 cycles with 15 in the window and a duty limit of 37,000 (the list's duty walk is 25,000 and its check across a swap 28,000 plus the live estimate), the leaf's commit one PRI before the root's, no fault, then STOP and a RUN refused until the leaf is start-ready
+   * - ``casc_probe_change``
+     - a probe change 100 cycles into a burst on both chips, TX_ABORTED, the new probe's image committed on both, RUN with no other commit
+   * - ``casc_reset_root``
+     - the root reset alone mid-run, LINK_LOSS on the leaf, both recommitted after a sync edge, a second session
+   * - ``casc_reset_leaf``
+     - the leaf reset alone mid-run, LINK_LOSS on the root, RUN refused until the sync edge, a second session
+   * - ``casc_announce_tag``
+     - an announcement with a tag that the leaf does not hold, ANNOUNCE_TAG on the leaf, PEER_UNHEALTHY and a stop on the root
+   * - ``casc_sync_periodic``
+     - sync edges every 64 frames while running with no error, and ``CASC_CTRL`` writes refused while running
+   * - ``casc_sync_misplaced``
+     - a sync edge off the time base, SYNC_ERROR and a stop of the root
+   * - ``casc_link_faults``
+     - a lost leaf frame, a stall of 60 cycles and a broken frame mid-line, each line flagged and counted, dropped frames on the leaf, LEAF_DROP, the last firing whole
+   * - ``casc_link_loss``
+     - the leaf's link cut mid-line, LINK_LOSS and a stop of the root
+   * - ``casc_single_noise``
+     - both chips SINGLE with random words on both links and random sync edges, the root's lines bit-exact as without the cascade
+
+The two-chip testbench does not yet compare the pulser outputs with the
+transmit model cycle by cycle (``check_pulser``), and no case yet covers a
+leaf fault cleared before RUN.
+
 Line log
 ~~~~~~~~
 
@@ -1245,6 +1403,10 @@ reported without failing the target.
      - the seeded random cases, lines and pulser trace checked against the model
    * - ``compound_check_selftest``
      - the compound line, count and swap-mode checks on runs that the model writes, each with its failing variants
+   * - ``casc_model_selftest``
+     - the cascade model against one model of the whole array, and the two-chip checks on runs that the model writes, each with its failing variants
+   * - ``top_casc_*``
+     - the two-chip cases of Two-chip testbench, end to end on both chips
 
 The transmit cases run with ``run_tx_case.py``, which adds the pulser check
 to the line check.
@@ -1711,8 +1873,10 @@ Three files of ``dv/formal`` prove that a bank swaps only at a firing boundary
 after a validator pass (``bank_swap``), that no line carries two bank tags
 (``line_bank``) and that every line is written whole or counted as dropped
 (``line_whole``). The last two include ``szb_cmp``, so they cover compound
-lines and cut groups. ``make formal`` runs them with the other proofs, and you run
-one file with ``python3 scripts/formal.py line_whole``. Each harness
+lines and cut groups. A fourth file, ``casc_align``, extends the second
+property to the leaf sums that a cascade root adds. ``make formal`` runs them
+with the other proofs, and you run one file with ``python3 scripts/formal.py
+line_whole``. Each harness
 instantiates the units unchanged in a small configuration built from
 ``szb_cfg_t``, drives their other ports from free inputs, and states each
 property as a clocked assertion of one expression. The concurrent form of each
@@ -1737,6 +1901,21 @@ top-level tests.
      - PASS
      - 14.6 s
      - 7 s
+   * - ``bank_swap/prove_leaf``
+     - abc pdr, unbounded
+     - PASS
+     - 683.9 s
+     - 574 s
+   * - ``bank_swap/cover_leaf``
+     - cover, 40 cycles
+     - PASS
+     - 7.8 s
+     - --
+   * - ``bank_swap/prove_root``
+     - abc pdr, unbounded
+     - PASS
+     - 14.9 s
+     - --
    * - ``line_bank/chain``
      - k-induction, unbounded, depth 14
      - PASS
@@ -1791,7 +1970,10 @@ top-level tests.
 The wall times were measured with ``make formal JOBS=2`` pinned to two cores
 with ``taskset``, on a machine whose eight cores were shared with other builds
 at a load of about 23. All 17 tasks took 4 min 36 s. The CPU times are those
-that SymbiYosys reports for the task.
+that SymbiYosys reports for the task. The leaf and root tasks were added later and
+measured one at a time with ``python3 scripts/formal.py bank_swap/prove_leaf``
+(and ``cover_leaf`` and ``prove_root``) on the shared machine, next to other
+builds and proofs.
 
 Bank swap
 ~~~~~~~~~
@@ -1824,6 +2006,32 @@ task also reaches a cut. The harness does not check that a swap comes within
 two (or 17) boundaries of the validator's duty sample, nor the contents that
 the swap makes active. The ``dv/unit/cfg`` tests
 and the top-level commit cases cover them.
+
+The tasks ``prove`` and ``cover`` hold the role at SINGLE. The leaf tasks
+(``prove_leaf`` and ``cover_leaf``) hold it at LEAF and make the leaf's inputs
+free as well: the role write (only while the sequencer is idle), sync, the
+announcements from the link (at least 31 cycles apart, the shortest gap of two
+link frames with an announcement), the root's RUNNING and the leaf status of
+the other chip. They add property 1 on a leaf: the bank swaps at a boundary
+only after an announcement of the pending tag, or while the leaf is idle and
+the root's status showed RUNNING clear in the cycle of the decision. The tag is
+watched through a free input held constant from reset, so the check holds for
+every tag. An announcement answers at the next boundary, except one that
+arrives while the leaf checks another, which waits for the boundary after it,
+so the watch survives a boundary that comes less than eight cycles after the
+announcement. abc pdr proves this and every assertion of the SINGLE tasks
+that applies to a leaf without a bound. ``cover_leaf`` reaches an idle swap of
+the leaf, an announced swap and a firing after it in steps 9, 19 and 15. The concurrent forms are ``a_leaf_swap_announced``,
+``a_leaf_pending_held`` and ``a_leaf_loads_tag`` in ``szb_seq`` and
+``a_leaf_swap_own`` in ``szb_cfg_commit``, which the cascade testbench of
+``dv/unit/cfg`` runs.
+
+``prove_root`` holds the role at ROOT with the leaf's status free and proves,
+besides the assertions of the SINGLE tasks, that the bank swaps at a boundary
+only when the leaf's status showed PENDING_VALID with the tag of the passed
+command two cycles before the acknowledge, the cycle whose status the boundary
+took with the swap request. The concurrent form is
+``a_root_swap_equal_tags`` in ``szb_cfg_commit``.
 
 Line bank
 ~~~~~~~~~
@@ -1931,6 +2139,66 @@ concurrent forms are ``a_fixed_latency``, ``a_pending_bound`` and the group
 order assertions in ``szb_cmp_beam`` and the line accounting of the unit
 test.
 
+Cascade alignment
+~~~~~~~~~~~~~~~~~
+
+On a root, property 2 extends to the leaf sums: the root adds a leaf sum only
+when its firing number, bank, beam and depth index are those of the root's own
+sample. ``casc_align`` proves it on ``szb_casc`` in the ROOT role joined to the
+root's ``szb_sum``, as in ``szb_top``, with two beams and two slices
+(``szb_casc_align_formal``). The link input, the partials with their line
+records, the firing announcement, the load bus, the time base and the other
+inputs of the link unit are free. The assumptions are those of the ``chain``
+task for the partials, and one on the link. The beam words of a frame that
+follows the leaf frame format carry, in bits 22:0, the beam, the four firing
+bits, the bank and the depth of the frame's sample word. No decision of either
+unit reads a sum, so these marks only name each sum, and the headers, types,
+``tlast`` and the order of words stay free, malformed frames included.
+
+The assertions say that ``szb_sum`` keys its own sample, with the firing
+number, bank and depth of the last announcement and partial and the beams of
+its beam count, and that a matched sum comes back only ``CascMatchLatency``
+cycles after such a key and only on a beam of that sample whose mark carries
+the beam, the firing bits, the bank and the depth of that sample. The firing
+number is compared in the four bits that the link carries. At this size a root
+holds its partials for three cycles, so that the matched sums pass a register
+before the saturation stage adds them. k-induction proves them without a bound, at depth
+16, together with five auxiliary invariants of the harness:
+
+* ``a_parse``: the receiver's word index and skip state are those of the frame
+  format applied to the link, and it holds the frame's sample word;
+* ``a_words``: the beam words of the frame so far and the frame handed to the
+  FIFO carry the marks of their sample word;
+* ``a_fifo``: the FIFO count is the distance from head to tail, and every held
+  entry carries the marks of its own firing bits, bank and depth;
+* ``a_hits``: an entry found in the compare cycle has the key of that cycle;
+* ``a_firing``: ``szb_sum`` holds the firing number, bank, beam count and depth
+  of the last announcement and partial.
+
+The cover task reaches a match on each beam in step 10, a match behind
+discarded stale entries in step 14 and a missed beam in step 7. The concurrent
+forms are the match check at the end of ``szb_casc_align`` (the picked entry
+has the key's firing bits, bank and depth and a valid beam) and
+``a_casc_match_keyed`` in ``szb_top`` (a match comes only for a valid beam of
+the key raised ``CascMatchLatency`` cycles before). They run in the two-chip
+tests.
+
+.. list-table:: Results of ``python3 scripts/formal.py casc_align --jobs 2``
+   :header-rows: 1
+
+   * - task
+     - method and depth
+     - result
+     - wall time
+   * - ``casc_align/prove``
+     - k-induction, unbounded, depth 16
+     - PASS
+     - 22.4 s
+   * - ``casc_align/cover``
+     - cover, 40 cycles
+     - PASS
+     - 8.7 s
+
 ``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 2-beat
 output buffer and no table fetch. It enables the writer and gives two
 descriptors through the register bus. The samples with every header field,
@@ -1997,21 +2265,31 @@ applied to a copy of the repository and never to the product.
      - new text
      - task
      - result
-   * - ``rtl/cfg/szb_cfg_commit.sv`` 273
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 310
      - ``if (valid_code_i == ValPass) begin``
      - ``if (valid_code_i != ValFetchError) begin``
      - ``bank_swap/prove``
-     - fails, ``a_swap_after_pass`` in step 9
-   * - ``rtl/seq/szb_seq.sv`` 241
+     - fails, ``a_swap_after_pass`` in step 11
+   * - ``rtl/seq/szb_seq.sv`` 469
      - ``assign swap_ack_o = (state_q == StSwap) && swap_req_q ...``
      - ``assign swap_ack_o = (state_q == StRead) && swap_req_q ...``
      - ``bank_swap/prove``
      - fails, ``a_swap_at_boundary`` in step 25
-   * - ``rtl/cfg/szb_cfg_commit.sv`` 475
-     - ``assign swap_req_o = swap_pending && !(exec_q.group && group_open_q);``
-     - ``assign swap_req_o = swap_pending;``
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 522
+     - ``assign swap_ready = swap_pending && (leaf || !(exec_q.group && group_open_q));``
+     - ``assign swap_ready = swap_pending;``
      - ``bank_swap/prove``
      - fails, ``a_group_swap_closed`` in step 24
+   * - ``rtl/seq/szb_seq.sv`` 469
+     - ``assign swap_ack_o = ... && !stopping && (!leaf || tag_pending_q);``
+     - ``assign swap_ack_o = ... && !stopping;``
+     - ``bank_swap/prove_leaf``
+     - fails, ``a_leaf_swap_announced`` in step 17
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 523
+     - ``assign swap_req_o = swap_ready && (!root || peer_match_q);``
+     - ``assign swap_req_o = swap_ready;``
+     - ``bank_swap/prove_root``
+     - fails, ``a_root_swap_equal_tags`` in step 16
    * - ``rtl/sum/szb_sum.sv`` 144
      - ``bank_q <= firing_i.bank;``
      - ``bank_q <= !firing_i.bank;``
