@@ -130,6 +130,8 @@ module szb_top
   logic role_write;
   logic synced;
   logic restart;
+  logic slot_rst_n;
+  logic cdly_elem_valid;
   logic quiet;
   szb_casc_cause_t seq_cause;
   szb_casc_announce_t announce_out;
@@ -222,6 +224,7 @@ module szb_top
       .sync_i           (sync_i),
       .synced_o         (synced),
       .restart_o        (restart),
+      .slot_rst_no      (slot_rst_n),
       .cause_o          (seq_cause),
       .announce_o       (announce_out),
       .announce_i       (announce_in),
@@ -381,7 +384,7 @@ module szb_top
       .Cfg(Cfg)
   ) u_dgen (
       .clk_i      (clk_i),
-      .rst_ni     (rst_n),
+      .rst_ni     (slot_rst_n),
       .time_i     (time_base),
       .firing_i   (firing),
       .load_i     (load),
@@ -391,14 +394,18 @@ module szb_top
       .dly_tap_o  (dly_tap)
   );
 
+  // Drop the element sample of the old time base that szb_rxin presents in the first cycle after
+  // a restart, where the coarse delay has just left its reset
+  assign cdly_elem_valid = elem_valid && !restart;
+
   szb_cdly #(
       .Cfg(Cfg)
   ) u_cdly (
       .clk_i            (clk_i),
-      .rst_ni           (rst_n),
+      .rst_ni           (slot_rst_n),
       .time_i           (time_base),
       .firing_i         (firing),
-      .elem_valid_i     (elem_valid),
+      .elem_valid_i     (cdly_elem_valid),
       .elem_sample_i    (elem_sample),
       .elem_index_i     (elem_index),
       .elem_error_i     (elem_error),
@@ -417,7 +424,7 @@ module szb_top
       .Cfg(Cfg)
   ) u_fdly (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_ni            (slot_rst_n),
       .time_i            (time_base),
       .win_valid_i       (win_valid),
       .win_line_i        (win_line),
@@ -435,7 +442,7 @@ module szb_top
       .Cfg(Cfg)
   ) u_sum (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_ni            (slot_rst_n),
       .time_i            (time_base),
       .firing_i          (firing),
       .load_i            (load),
@@ -512,7 +519,7 @@ module szb_top
       .Cfg(Cfg)
   ) u_txbf (
       .clk_i   (clk_i),
-      .rst_ni  (rst_n),
+      .rst_ni  (slot_rst_n),
       .time_i  (time_base),
       .firing_i(firing),
       .load_i  (load),

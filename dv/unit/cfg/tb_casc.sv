@@ -215,6 +215,7 @@ module tb_casc;
       .sync_i           (sync),
       .synced_o         (synced),
       .restart_o        (restart),
+      .slot_rst_no      (),
       .cause_o          (seq_cause),
       .announce_o       (announce_out),
       .announce_i       (announce_in),

@@ -43,6 +43,7 @@ szb_seq #(
     .sync_i           (1'b0),
     .synced_o         (),
     .restart_o        (),
+    .slot_rst_no      (),
     .cause_o          (),
     .announce_o       (),
     .announce_i       ('0),
