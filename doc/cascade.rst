@@ -173,6 +173,21 @@ sets the chip's SYNCED bit (``CASC_STATUS.SYNCED``), and ``szb_rxin`` drops its
 lock and relocks on the next marked groups as after reset, so ``RX_LOCKED``
 falls for the time it takes.
 
+The edge can come in any slot, so the restart usually cuts the running frame
+short. It cannot wait for the end of that frame, because the slots of two
+chips are in step only if they left reset in the same cycle, and a chip that
+was reset alone is brought back into step by this restart. Instead, the units
+that follow the slot schedule (``szb_dgen``, ``szb_cdly``, ``szb_fdly``,
+``szb_sum`` and ``szb_txbf``) are held in reset in cycle ``e + 3`` and leave it
+in cycle ``e + 4`` as they leave the block reset, with the time base at slot 0
+of frame 0. None of them therefore ever sees a frame of other than ten cycles.
+They lose nothing that a later firing needs, because every firing loads its
+profiles again. The element sample that ``szb_rxin`` presents in cycle
+``e + 4`` belongs to the old time base and is dropped. The other units keep
+their state. A line that is still being received when the restart comes is
+cut, so you send a restarting edge only after the last line of a run has been
+published.
+
 An edge while the chip is running does not restart anything. It is checked: in
 cycle ``e + 4`` the time base must be at slot 0 of a frame that is a multiple
 of 64 (``SyncPeriodFrames``). Otherwise the SYNC_ERROR cause is set and SYNCED
@@ -401,10 +416,11 @@ Inside the block
 ``szb_casc`` is the link layer. It composes and sends the chip's link frames,
 checks and decodes the arriving ones, keeps the root's link FIFO and hands the
 root's summation the leaf sums, and detects link loss, the frame window and
-malformed frames. ``szb_seq`` owns ``sync_i``, the restart, SYNCED and the
-running check, builds the root's announcements and plays a leaf's announced
-firings with their checks. ``szb_cfg`` holds the role, the tags, the swap and
-RUN rules, ``CASC_CAUSE`` and the counters.
+malformed frames. ``szb_seq`` owns ``sync_i``, the restart with the reset of
+the slot-scheduled units, SYNCED and the running check, builds the root's
+announcements and plays a leaf's announced firings with their checks.
+``szb_cfg`` holds the role, the tags, the swap and RUN rules, ``CASC_CAUSE``
+and the counters.
 
 .. list-table:: ``szb_casc`` ports
    :header-rows: 1
