@@ -197,6 +197,7 @@ module szb_seq
   // They leave it as after reset, with the time base at slot 0 of frame 0, because the jump would
   // otherwise cut their frame short. The reset comes from a register, so it cannot glitch.
   assign slot_rst_no = rst_ni && !restart;
+
   assign sync_error = check_pipe_q[SyncLatency-1] && !(frame_start && frame_q[$clog2(
       SyncPeriodFrames
   )-1:0] == '0);
@@ -695,7 +696,8 @@ module szb_seq
 
   // The slot-scheduled units are reset only in the cycle that loads the time base
   property p_slot_reset_restart;
-    @(posedge clk_i) disable iff (!rst_ni) !slot_rst_no |-> restart ##1 slot_q == '0 && frame_q == '0;
+    @(posedge clk_i) disable iff (!rst_ni)
+      !slot_rst_no |-> restart ##1 slot_q == '0 && frame_q == '0;
   endproperty
   a_slot_reset_restart :
   assert property (p_slot_reset_restart);
