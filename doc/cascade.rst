@@ -199,7 +199,9 @@ Both status words carry SYNCED and bits 4:0 of the sender's frame count. While
 both chips are SYNCED, a receiver computes, in the cycle in which a status word
 arrives, ``d = (own frame - sent frame) mod 32``. Because a word takes at most
 64 cycles plus the ten cycles of its frame, ``d`` must be 0 to 8
-(``CascWindowFrames``). Another value sets the FRAME_WINDOW cause.
+(``CascWindowFrames``). Another value sets the FRAME_WINDOW cause. The check
+rests for ``CascLossCycles`` cycles after a restart, because the status words
+sent before it carry frame counts of the old time base.
 
 Partial sums
 ~~~~~~~~~~~~
@@ -445,6 +447,10 @@ and the counters.
      - in
      - 1
      - root: ``STATUS.RUNNING``; leaf: an announced firing in progress or the latest root status RUNNING
+   * - ``restart_i``
+     - in
+     - 1
+     - the first cycle of a restarted time base
    * - ``casc_in_req_i``, ``casc_in_rsp_o``, ``casc_out_req_o``, ``casc_out_rsp_i``
      - --
      - ``casc_req_t``, ``casc_rsp_t``

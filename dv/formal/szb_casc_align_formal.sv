@@ -93,6 +93,7 @@ module szb_casc_align_formal
       .time_i        (time_i),
       .synced_i      (synced_i),
       .running_i     (running_i),
+      .restart_i     (1'b0),
       .casc_in_req_i (casc_in_req_i),
       .casc_in_rsp_o (casc_in_rsp),
       .casc_out_req_o(casc_out_req),

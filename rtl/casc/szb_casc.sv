@@ -12,6 +12,7 @@ module szb_casc #(
     input szb_pkg::szb_time_t time_i,
     input logic               synced_i,
     input logic               running_i,
+    input logic               restart_i,
 
     input  casc_req_t casc_in_req_i,
     output casc_rsp_t casc_in_rsp_o,
@@ -89,6 +90,7 @@ module szb_casc #(
       .time_i        (time_i),
       .synced_i      (synced_i),
       .running_i     (running_i),
+      .restart_i     (restart_i),
       .casc_in_req_i (casc_in_req_i),
       .casc_in_rsp_o (casc_in_rsp_o),
       .peer_leaf_o   (peer_leaf_o),

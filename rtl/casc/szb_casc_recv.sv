@@ -17,6 +17,7 @@ module szb_casc_recv #(
     /* verilator lint_on UNUSEDSIGNAL */
     input logic               synced_i,
     input logic               running_i,
+    input logic               restart_i,
 
     input  casc_req_t casc_in_req_i,
     output casc_rsp_t casc_in_rsp_o,
@@ -53,6 +54,7 @@ module szb_casc_recv #(
   szb_casc_root_status_t peer_root_q;
   szb_casc_announce_t announce_q;
   logic [LossWidth-1:0] silence_q;
+  logic [LossWidth-1:0] settle_q;
   szb_casc_cause_t cause_q;
   logic entry_valid_q;
 
@@ -209,6 +211,18 @@ module szb_casc_recv #(
 
   assign link_up_o = (silence_q != LossWidth'(CascLossCycles));
 
+  // Rest the window check after a restart of the time base while status words sent before it can
+  // still arrive, because they carry frame counts of the old time base
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (restart_i) begin
+      settle_q <= LossWidth'(CascLossCycles);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
   // Raise the link causes
   assign frame_distance = time_i.frame[CascFrameBits-1:0] - casc_in_req_i.tdata[20:16];
 
@@ -220,8 +234,8 @@ module szb_casc_recv #(
       if (!flush_i && (is_leaf || is_root)) begin
         cause_q.link_loss <= running_i && !status_word
             && silence_q == LossWidth'(CascLossCycles - 1);
-        cause_q.frame_window <= status_word && synced_i && casc_in_req_i.tdata[27]
-            && frame_distance > CascFrameBits'(CascWindowFrames);
+        cause_q.frame_window <= status_word && synced_i && settle_q == '0
+            && casc_in_req_i.tdata[27] && frame_distance > CascFrameBits'(CascWindowFrames);
         cause_q.leaf_drop <= is_root && beat && !skip_q && !word_ok;
       end
     end
@@ -248,6 +262,10 @@ module szb_casc_recv #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !cause_o.peer_unhealthy && !cause_o.sync_error && !cause_o.announce_late
           && !cause_o.announce_entry && !cause_o.announce_tag);
+
+  // No window error from a status word of the old time base after a restart
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart_i |=> !cause_o.frame_window [* CascLossCycles]);
 
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -337,6 +337,7 @@ module szb_top
       .time_i        (time_base),
       .synced_i      (synced),
       .running_i     (casc_running),
+      .restart_i     (restart),
       .casc_in_req_i (casc_in_req_i),
       .casc_in_rsp_o (casc_in_rsp_o),
       .casc_out_req_o(casc_out_req_o),

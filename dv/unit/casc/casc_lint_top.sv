@@ -42,6 +42,7 @@ module casc_lint_top (
         .time_i        (time_i),
         .synced_i      (synced_i),
         .running_i     (running_i),
+        .restart_i     (1'b0),
         .casc_in_req_i (casc_in_req_i[c]),
         .casc_in_rsp_o (casc_in_rsp_o[c]),
         .casc_out_req_o(casc_out_req_o[c]),

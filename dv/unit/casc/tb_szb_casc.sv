@@ -98,6 +98,7 @@ module tb_szb_casc;
         .time_i        (chip_time[c]),
         .synced_i      (synced[c]),
         .running_i     (running[c]),
+        .restart_i     (1'b0),
         .casc_in_req_i (in_req[c]),
         .casc_in_rsp_o (in_rsp[c]),
         .casc_out_req_o(out_req[c]),
