@@ -15,8 +15,10 @@ beam on seven, each multiplier taking the products of one pipeline stage in
 turn. One square root, one reciprocal and one CORDIC serve every check. Its
 working tables are kept in RAMs, one row per receive profile (pairs, smallest
 PRI, beam count, grouping) and one row per transmit profile (wave kind,
-direction or source, source distance, time offset). The result does not depend
-on this order, only the time does.
+direction or source, source distance, time offset). Both tables are
+register-file macros in either build, also in the reduced build, where they
+hold fewer than 4,096 bits and a RAM would otherwise be built from flops. The
+result does not depend on this order, only the time does.
 
 Ports and handshake
 -------------------

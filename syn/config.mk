@@ -23,15 +23,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-SZB_MACROS = fakeram_512x8 fakeram7_2048x39 fakeregfile_128x64
+SZB_MACROS = fakeram_512x8 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(SZB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(SZB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export MACRO_PLACE_HALO = 2 2
 
-# Every RAM over 4,096 bits is a macro behind the RAM wrappers. The arrays
-# left above that size are the constant coefficient and sine tables of the
-# interpolators and the NCO, which map to logic with no storage, so the check
-# is raised to let them through.
+# Every RAM over 4,096 bits is a macro behind the RAM wrappers, and so is a
+# smaller one that asks for it. The arrays left above that size are the
+# constant coefficient and sine tables of the interpolators and the NCO,
+# which map to logic with no storage, so the check is raised to let them
+# through.
 export SYNTH_MEMORY_MAX_BITS = 32768
 export GDS_ALLOW_EMPTY = fake.*
 

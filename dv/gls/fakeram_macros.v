@@ -86,3 +86,33 @@ module fakeregfile_128x64 (
   );
 
 endmodule
+
+module fakeregfile_32x46 (
+    input  wire        wclk,
+    input  wire        rclk,
+    input  wire        wen_in,
+    input  wire [ 4:0] waddr_in,
+    input  wire [45:0] wdata_in,
+    input  wire [45:0] wmask_in,
+    input  wire        ren_in,
+    input  wire [ 4:0] raddr_in,
+    output wire [45:0] rdata_out
+);
+
+  szb_gls_ram #(
+      .Depth    (32),
+      .AddrWidth(5),
+      .Width    (46)
+  ) u_ram (
+      .wclk (wclk),
+      .wen  (wen_in),
+      .waddr(waddr_in),
+      .wdata(wdata_in),
+      .wmask(wmask_in),
+      .rclk (rclk),
+      .ren  (ren_in),
+      .raddr(raddr_in),
+      .rdata(rdata_out)
+  );
+
+endmodule

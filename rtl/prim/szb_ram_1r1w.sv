@@ -3,6 +3,7 @@
 module szb_ram_1r1w #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 128,
+    parameter bit Macro = 1'b0,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
@@ -17,10 +18,12 @@ module szb_ram_1r1w #(
 `ifdef SZB_ASAP7_MACROS
   localparam int unsigned Bits = Depth * Width;
 
-  if (Bits > 4096) begin : g_macro
+  // Keep a small array in the small register file when asked to
+  if (Bits > 4096 || Macro) begin : g_macro
     szb_ram_1r1w_tiled #(
         .Depth(Depth),
-        .Width(Width)
+        .Width(Width),
+        .Small(Bits <= 4096)
     ) u_tiled (
         .clk_i  (clk_i),
         .we_i   (we_i),

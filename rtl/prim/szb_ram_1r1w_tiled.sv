@@ -3,6 +3,7 @@
 module szb_ram_1r1w_tiled #(
     parameter int unsigned Depth = 1024,
     parameter int unsigned Width = 128,
+    parameter bit Small = 1'b0,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
@@ -14,9 +15,9 @@ module szb_ram_1r1w_tiled #(
     output logic [    Width-1:0] rdata_o
 );
 
-  localparam int unsigned MacroDepth = 128;
-  localparam int unsigned MacroWidth = 64;
-  localparam int unsigned MacroAddrWidth = 7;
+  localparam int unsigned MacroDepth = Small ? 32 : 128;
+  localparam int unsigned MacroWidth = Small ? 46 : 64;
+  localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
@@ -53,17 +54,31 @@ module szb_ram_1r1w_tiled #(
 
   for (genvar row = 0; row < Rows; row++) begin : g_row
     for (genvar col = 0; col < Cols; col++) begin : g_col
-      fakeregfile_128x64 u_macro (
-          .wclk     (clk_i),
-          .rclk     (clk_i),
-          .wen_in   (we_i && (wrow == RowWidth'(row))),
-          .waddr_in (waddr_macro),
-          .wdata_in (wdata_pad[col*MacroWidth+:MacroWidth]),
-          .wmask_in ({MacroWidth{1'b1}}),
-          .ren_in   (re_i && (rrow == RowWidth'(row))),
-          .raddr_in (raddr_macro),
-          .rdata_out(rdata_row[row][col*MacroWidth+:MacroWidth])
-      );
+      if (Small) begin : g_small
+        fakeregfile_32x46 u_macro (
+            .wclk     (clk_i),
+            .rclk     (clk_i),
+            .wen_in   (we_i && (wrow == RowWidth'(row))),
+            .waddr_in (waddr_macro),
+            .wdata_in (wdata_pad[col*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .ren_in   (re_i && (rrow == RowWidth'(row))),
+            .raddr_in (raddr_macro),
+            .rdata_out(rdata_row[row][col*MacroWidth+:MacroWidth])
+        );
+      end else begin : g_large
+        fakeregfile_128x64 u_macro (
+            .wclk     (clk_i),
+            .rclk     (clk_i),
+            .wen_in   (we_i && (wrow == RowWidth'(row))),
+            .waddr_in (waddr_macro),
+            .wdata_in (wdata_pad[col*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .ren_in   (re_i && (rrow == RowWidth'(row))),
+            .raddr_in (raddr_macro),
+            .rdata_out(rdata_row[row][col*MacroWidth+:MacroWidth])
+        );
+      end
     end
   end
 

@@ -215,7 +215,8 @@ module szb_valid_list #(
 
   szb_ram_1r1w #(
       .Depth(Cfg.NumRxProfiles),
-      .Width($bits(row_t))
+      .Width($bits(row_t)),
+      .Macro(1'b1)
   ) u_rows (
       .clk_i  (clk_i),
       .we_i   (row_we),

@@ -151,7 +151,8 @@ module szb_valid_txwave #(
   // Wave table of the used profiles, read by the transmit-term walk
   szb_ram_1r1w #(
       .Depth(Cfg.NumTxProfiles),
-      .Width($bits(szb_valid_pkg::szb_valid_wave_t))
+      .Width($bits(szb_valid_pkg::szb_valid_wave_t)),
+      .Macro(1'b1)
   ) u_table (
       .clk_i  (clk_i),
       .we_i   (row_final_q),
