@@ -10,7 +10,7 @@ each check, so that you can model the result bit for bit.
 
 The validator is one sequential engine. A sequencer steps through the checks in
 a fixed order (see Order and time). The ring bounds take 4 cycles per element
-and beam on eight multipliers, and the transmit terms 7 cycles per pair and
+and beam on seven multipliers, and the transmit terms 7 cycles per pair and
 beam on seven, each multiplier taking the products of one pipeline stage in
 turn. One square root, one reciprocal and one CORDIC serve every check. Its
 working tables are kept in RAMs, one row per receive profile (pairs, smallest

@@ -110,26 +110,25 @@ module szb_valid_geom #(
     end
   end
 
-  // Scale partial products, x on one multiplier and z on the other
+  // Scale partial products on one multiplier: x high, x low, z high, z low
   logic signed [13:0] scale_hi, scale_lo, scale_part;
-  logic signed [30:0] kx_product, kz_product;
+  logic signed [16:0] offset_part;
+  logic signed [30:0] k_product;
   logic signed [30:0] kx_hi_q, kx_lo_q, kz_hi_q, kz_lo_q;
 
-  assign scale_hi   = signed'({1'b0, profile_i.scale[ScaleWidth-1:ScaleSplit]});
-  assign scale_lo   = signed'({1'b0, profile_i.scale[ScaleSplit-1:0]});
-  assign scale_part = phase_q[0] ? scale_lo : scale_hi;
-  assign kx_product = dx_1_q * scale_part;
-  assign kz_product = dz_1_q * scale_part;
+  assign scale_hi    = signed'({1'b0, profile_i.scale[ScaleWidth-1:ScaleSplit]});
+  assign scale_lo    = signed'({1'b0, profile_i.scale[ScaleSplit-1:0]});
+  assign scale_part  = phase_q[0] ? scale_lo : scale_hi;
+  assign offset_part = phase_q[1] ? dz_1_q : dx_1_q;
+  assign k_product   = offset_part * scale_part;
 
   always_ff @(posedge clk_i) begin
-    if (phase_q == PhaseBits'(0)) begin
-      kx_hi_q <= kx_product;
-      kz_hi_q <= kz_product;
-    end
-    if (phase_q == PhaseBits'(1)) begin
-      kx_lo_q <= kx_product;
-      kz_lo_q <= kz_product;
-    end
+    unique case (phase_q)
+      PhaseBits'(0): kx_hi_q <= k_product;
+      PhaseBits'(1): kx_lo_q <= k_product;
+      PhaseBits'(2): kz_hi_q <= k_product;
+      default: kz_lo_q <= k_product;
+    endcase
   end
 
   // Offset in samples, rounded to 12 fraction bits
@@ -144,12 +143,20 @@ module szb_valid_geom #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vx_3_q        <= '0;
-      vz_3_q        <= '0;
       on_origin_3_q <= 1'b0;
     end else if (advance && valid_1_q) begin
       vx_3_q        <= VWidth'(vx_full >>> VShift);
-      vz_3_q        <= VWidth'(vz_full >>> VShift);
       on_origin_3_q <= on_origin_1_q;
+    end
+  end
+
+  // The low z product is registered with the round's last phase, so the z offset is taken one
+  // cycle into the next round, which is still before stage 4 reads it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vz_3_q <= '0;
+    end else if (phase_q == PhaseBits'(0) && valid_3_q) begin
+      vz_3_q <= VWidth'(vz_full >>> VShift);
     end
   end
 
