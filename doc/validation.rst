@@ -10,13 +10,15 @@ each check, so that you can model the result bit for bit.
 
 The validator is one sequential engine. A sequencer steps through the checks in
 a fixed order (see Order and time). The ring bounds take 4 cycles per element
-and beam on eight multipliers, and the transmit terms 7 cycles per pair and
+and beam on seven multipliers, and the transmit terms 7 cycles per pair and
 beam on seven, each multiplier taking the products of one pipeline stage in
 turn. One square root, one reciprocal and one CORDIC serve every check. Its
 working tables are kept in RAMs, one row per receive profile (pairs, smallest
 PRI, beam count, grouping) and one row per transmit profile (wave kind,
-direction or source, source distance, time offset). The result does not depend
-on this order, only the time does.
+direction or source, source distance, time offset). Both tables are
+register-file macros in either build, also in the reduced build, where they
+hold fewer than 4,096 bits and a RAM would otherwise be built from flops. The
+result does not depend on this order, only the time does.
 
 Ports and handshake
 -------------------
