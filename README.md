@@ -316,9 +316,19 @@ the analysis where there is one.
 - The DUTY check before a GROUP-mode swap counts 17 old firings at twice
   `burst_max`, because nothing knows how many firings the open group still
   has, so a list near the duty limit can be rejected in GROUP mode only.
-- The validator keeps its transmit term pipeline, wave table and pair
-  bitmap in flops, not in RAMs behind the wrapper (111,429 cells at full
-  size in a run before the shared square root).
+- The validator misses the size that the architecture aims at (well under
+  40,000 cells in either build). It is one sequential engine with its wave
+  table and per-profile pair table in register-file macros, one shared
+  CORDIC and one shared square root, and every part of it is under 30,000
+  cells, but its ring check keeps seven multipliers and its transmit-term
+  pipeline seven more, because the two checks overlap in time and the budget
+  of 262,144 cycles does not leave room to run them one after the other on one
+  pool. After two attempts the best figures are 81,977 cells in the reduced
+  build (from about 147,000) and 104,426 at full size (from about 239,000),
+  synthesized alone (`make synth SYNTH_TOP=szb_valid`, and the same flow on a
+  reduced wrapper kept outside the repository). A pipeline that takes the
+  transmit terms in about six cycles per pair and beam would let the two
+  checks share one pool of multipliers.
 - A compound accumulator word has 40 bits and the widest one-port macro 39,
   so half the bits of its 64 macros (8 in the reduced build) are unused.
 - The `szb_dma` parts of `line_bank` and `line_whole` are bounded at 20 and
