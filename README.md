@@ -203,7 +203,8 @@ in `doc/implementation.rst`.
 ### Layout of the reduced top
 
 Every part comes from one netlist, synthesized by `make pnr` from 97bc266,
-whose RTL is that of this release (574,134 cells). The units and parts and
+whose RTL is that of release 1.0 with compounding (574,134 cells). The layout
+has not been run on the RTL of this version. The units and parts and
 the resources that scale with the configuration are listed in
 `doc/implementation.rst` (Layout of the reduced top). Routed parts are timed
 on extracted parasitics, and a part that stopped after its global routes on
@@ -277,7 +278,10 @@ the analysis where there is one.
   second attempt at the layout of the reduced top (the first on the netlist
   of 373f624), the best figure of each part is in the layout table, and
   `szb_iqd_fir`, `szb_dgen_wave` and five parts of the validator have not
-  been laid out from any netlist.
+  been laid out from any netlist. The layout has not been run on the RTL of
+  this version, whose validator, delay generator, transmit beamformer and
+  coarse delay changed, so the table below describes the netlist of 97bc266
+  and its validator parts no longer exist under those names.
 - `szb_cdly_elem` timed alone with the half-period input budget of
   `syn/constraint.sdc` misses by 9.0 ps at the slow corner on its new back
   read address (`follow_i` into the ring macro address). Inside `szb_cdly`
