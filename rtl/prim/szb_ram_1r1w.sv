@@ -3,7 +3,10 @@
 module szb_ram_1r1w #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 128,
+    // Read only by the macro mapping of the flow
+    /* verilator lint_off UNUSEDPARAM */
     parameter bit Macro = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
