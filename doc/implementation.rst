@@ -68,18 +68,21 @@ flow. Each unit is then timed alone from the same netlists by
 ``syn/time_unit.sh``, with the constraints on its own ports.
 
 Every row comes from the current ``syn/constraint.sdc``. The rows marked
-cc0105e come from the RTL of that commit, which has the validator as one
-sequential engine, the delay generator's square-root lanes sized from the
+cc0105e and 72f5157 come from the RTL of those commits. 72f5157 is the RTL of
+this version (a later change only adds a lint waiver to the RAM wrapper). It
+has the validator as one sequential engine with its small tables in
+register-file macros, the delay generator's square-root lanes sized from the
 configuration, the registered HV level of the transmit beamformer and the
-coarse-delay window that follows a falling delay. The configuration unit with
-its validator and the coarse delay were synthesized by ``make synth
-SYNTH_UNITS_ONLY=1`` at cc0105e. The transmit beamformer and the delay
+coarse-delay window that follows a falling delay. cc0105e differs from it only
+in the validator. The configuration unit with its validator was synthesized
+by ``make synth SYNTH_UNITS_ONLY=1`` at 72f5157, and the coarse delay at
+cc0105e. The transmit beamformer and the delay
 generator were synthesized alone by ``make synth SYNTH_TOP=<unit>`` from files
 whose logic is that of cc0105e (their later changes are in assertions). The
 other units were synthesized again at 5088faa, whose files of these units equal
 those of cc0105e, and gave the same cells and slacks as the rows below. ``make
 synth SYNTH_REUSE=1`` stitched all of them under ``szb_top`` and timed the top
-whole in 259 s. The rows of 853b097 and 373f624 below describe the earlier
+whole in 286 s. The rows of 853b097 and 373f624 below describe the earlier
 runs. The units were synthesized by ``make synth SYNTH_UNITS_ONLY=1``, with
 ``SYNTH_UNITS`` naming them, while the RTL of the others was still changing. The rows marked 373f624 were synthesized from that
 commit, whose files of these units are the same as in 853b097, because the
@@ -107,14 +110,14 @@ runs and two timing runs of this flow at a time.
      - run time
      - measured by
    * - ``szb_top`` (stitched)
-     - cc0105e
-     - 3,530,387
+     - 72f5157
+     - 3,529,716
      - 371,511
      - 620
      - +512.5 ps
      - a control register of the coarse delay (``control_q[127]``) through the
        back read address into the ring macros of element 0
-     - 259 s (stitching and timing)
+     - 286 s (stitching and timing)
      - ``make synth SYNTH_REUSE=1``
    * - ``szb_seq``
      - 853b097
@@ -157,14 +160,14 @@ runs and two timing runs of this flow at a time.
      - 5 min 24 s and 15 s
      - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_dma``
    * - ``szb_cfg`` with ``szb_valid``
-     - cc0105e
-     - 113,693
+     - 72f5157
+     - 113,022
      - 13,771
      - 28
-     - +232.1 ps
-     - ``duty_used_i[5]`` into the duty total of a swap in the validator
+     - +256.8 ps
+     - ``duty_used_i[2]`` into the duty total of a swap in the validator
        (``swap_total_q[35]``)
-     - 9 min 23 s and about 1 min
+     - 7 min 46 s and about 1 min
      - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_cfg``
    * - ``szb_txbf``
      - cc0105e

@@ -179,7 +179,7 @@ other rows of a test only after its first row has built it.
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 71 drawn rows: 61 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset; row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 80 to 88, drawn over the lines changed in this version (delay generator, coarse delay, transmit beamformer, validator), all killed by their unit tests (`scripts/mutants.py run --id 80 ... --id 88`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top of cc0105e (3,530,387 cells, 371,511 flops, 620 macros), from the coarse delay's control registers into its ring macros; every unit timed alone +34.0 ps or more (`szb_rxin`, from the time base), with the port budgets of `syn/constraint.sdc` (table in `doc/implementation.rst`) | `make synth SYNTH_REUSE=1`; `make synth SYNTH_UNITS_ONLY=1`, `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top of 72f5157 (3,529,716 cells, 371,511 flops, 620 macros), from the coarse delay's control registers into its ring macros; every unit timed alone +34.0 ps or more (`szb_rxin`, from the time base), with the port budgets of `syn/constraint.sdc` (table in `doc/implementation.rst`) | `make synth SYNTH_REUSE=1`; `make synth SYNTH_UNITS_ONLY=1`, `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 97bc266 (574,134 cells, 66,533 flops, 92 macros), both parts in one call: in Verilator the whole `linear16` case, 53,457 cycles, 8 of 8 lines bit-exact, 0 lane errors, 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time); in Icarus from X every control output known after reset and 200 cycles equal to the RTL run | `make gls` |
 | reduced layout, setup and hold at WC and BC, DRC | 0 or more, no violation | from the one reduced netlist of 97bc266: 13 of the 36 parts routed and met at both corners with 0 DRC; the others stopped at the global route or earlier, and 7 were not laid out (layout table below) | `make pnr PNR_UNITS=<part>` |
 
