@@ -181,6 +181,7 @@ other rows of a test only after its first row has built it.
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top of 72f5157 (3,529,716 cells, 371,511 flops, 620 macros), from the coarse delay's control registers into its ring macros; every unit timed alone +34.0 ps or more (`szb_rxin`, from the time base), with the port budgets of `syn/constraint.sdc` (table in `doc/implementation.rst`) | `make synth SYNTH_REUSE=1`; `make synth SYNTH_UNITS_ONLY=1`, `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 97bc266 (574,134 cells, 66,533 flops, 92 macros), both parts in one call: in Verilator the whole `linear16` case, 53,457 cycles, 8 of 8 lines bit-exact, 0 lane errors, 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time); in Icarus from X every control output known after reset and 200 cycles equal to the RTL run | `make gls` |
+| reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 483,254 cells, 58,126 flops and 96 macros from 72f5157 (574,134 from 97bc266); the distinct parts add up to 323,464 cells; the largest are `szb_dma` 32,110 (over), `szb_dgen_exact_logic` 28,451 (was 42,085), `szb_valid_pair_logic` 27,895 (was 51,742) and `szb_rxin` 26,651 (table in `doc/implementation.rst`) | `make pnr PNR_UNITS=` (synthesis only) |
 | reduced layout, setup and hold at WC and BC, DRC | 0 or more, no violation | from the one reduced netlist of 97bc266: 13 of the 36 parts routed and met at both corners with 0 DRC; the others stopped at the global route or earlier, and 7 were not laid out (layout table below) | `make pnr PNR_UNITS=<part>` |
 
 The six properties are proved by `make formal` at small sizes, each also
@@ -286,6 +287,11 @@ the analysis where there is one.
   this version, whose validator, delay generator, transmit beamformer and
   coarse delay changed, so the table below describes the netlist of 97bc266
   and its validator parts no longer exist under those names.
+- In the reduced netlist of this version `szb_dma`, which is laid out whole,
+  has 32,110 cells, over the 30,000 that a part may have, and the distinct
+  parts add up to 323,464 cells, above the 250,000 that the architecture aims
+  at (the validator is the largest share, see above). The validator's wave
+  wrapper (3 cells) is cut from `szb_valid_logic` and belongs to no part.
 - `szb_cdly_elem` timed alone with the half-period input budget of
   `syn/constraint.sdc` misses by 9.0 ps at the slow corner on its new back
   read address (`follow_i` into the ring macro address). Inside `szb_cdly`
