@@ -36,7 +36,11 @@ sequencer, the APB4 registers with the C header `sw/szb_regs.h`, the AXI4 DMA,
 the specification in `doc/`, the Python reference model and the testbenches,
 six SymbiYosys proofs and the mutant table. Since then the block has gained
 coherent plane-wave and diverging-wave compounding across firings
-(`doc/compounding.rst`). The known issues below are part of the block. Not
+(`doc/compounding.rst`). In this version the validator is one sequential
+engine with a validation budget of 262,144 cycles, the delay generator has as
+many square-root lanes as its build needs, the HV level leaves a register, and
+a coarse-delay window follows a delay that falls with depth. The known issues
+below are part of the block. Not
 yet built: the 256-channel build that cascades partial sums between two
 chips, coded excitation with pulse compression, per-region sound-speed
 correction, and dead-element detection with aperture re-weighting.
@@ -173,10 +177,11 @@ other rows of a test only after its first row has built it.
 | compound line whole or counted | every group published whole or counted once per beam | STOP, fault and probe change mid-group each counted once with the next group whole; `cmp_host_stall`: 10 lines published and 6 dropped whole and counted | `make test` (`top_cmp_stop_run`, `top_cmp_fault_run`, `top_cmp_probe_run`, `top_cmp_host_stall`) |
 | full bank and list validation | 262,144 cycles | 193,387 cycles worst case (full build, `pass_compound_worst_case`: 64 transmit and 64 receive profiles, 4 beams, 128 elements, 4,096 entries naming 4,096 pairs, diverging waves, groups of 16); 25,411 in the reduced build; the same after a reset in the middle of a ring check with a start in the first cycle after it | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
-| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 62 drawn rows: 52 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset (rows 47 and 76 to 78 run again after the `line_bank` invariants were added, 154 s); row 79, written for the demodulator's numbering check, killed by `iqd_unit`; the 21 rows 55 to 75 took 12 min (1,010 CPU s) with two jobs, and a whole run of the table before rows 49 to 54 were added took 27 min 23 s (2,334 CPU s), with rows 47 and 48 not judged, because their proof harnesses did not yet elaborate with the compounding configuration (both are killed on the current harnesses, and rows 49 to 51 too) | `make mutants JOBS=2`, `scripts/mutants.py run --id 55 ... --id 75 --jobs 2`, `scripts/mutants.py run --id 47 --id 76 --id 77 --id 78 --jobs 1`, `scripts/mutants.py run --id 79 --jobs 1`, `dv/mutants/mutants.rst` |
+| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 71 drawn rows: 61 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset; row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 80 to 88, drawn over the lines changed in this version (delay generator, coarse delay, transmit beamformer, validator), all killed by their unit tests (`scripts/mutants.py run --id 80 ... --id 88`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top of cc0105e (3,530,387 cells, 371,511 flops, 620 macros), from the coarse delay's control registers into its ring macros; every unit timed alone +34.0 ps or more (`szb_rxin`, from the time base), with the port budgets of `syn/constraint.sdc` (table in `doc/implementation.rst`) | `make synth SYNTH_REUSE=1`; `make synth SYNTH_UNITS_ONLY=1`, `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top of 72f5157 (3,529,716 cells, 371,511 flops, 620 macros), from the coarse delay's control registers into its ring macros; every unit timed alone +34.0 ps or more (`szb_rxin`, from the time base), with the port budgets of `syn/constraint.sdc` (table in `doc/implementation.rst`) | `make synth SYNTH_REUSE=1`; `make synth SYNTH_UNITS_ONLY=1`, `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 97bc266 (574,134 cells, 66,533 flops, 92 macros), both parts in one call: in Verilator the whole `linear16` case, 53,457 cycles, 8 of 8 lines bit-exact, 0 lane errors, 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time); in Icarus from X every control output known after reset and 200 cycles equal to the RTL run | `make gls` |
+| reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 483,254 cells, 58,126 flops and 96 macros from 72f5157 (574,134 from 97bc266); the distinct parts add up to 323,464 cells; the largest are `szb_dma` 32,110 (over), `szb_dgen_exact_logic` 28,451 (was 42,085), `szb_valid_pair_logic` 27,895 (was 51,742) and `szb_rxin` 26,651 (table in `doc/implementation.rst`) | `make pnr PNR_UNITS=` (synthesis only) |
 | reduced layout, setup and hold at WC and BC, DRC | 0 or more, no violation | from the one reduced netlist of 97bc266: 13 of the 36 parts routed and met at both corners with 0 DRC; the others stopped at the global route or earlier, and 7 were not laid out (layout table below) | `make pnr PNR_UNITS=<part>` |
 
 The six properties are proved by `make formal` at small sizes, each also
@@ -203,7 +208,8 @@ in `doc/implementation.rst`.
 ### Layout of the reduced top
 
 Every part comes from one netlist, synthesized by `make pnr` from 97bc266,
-whose RTL is that of this release (574,134 cells). The units and parts and
+whose RTL is that of release 1.0 with compounding (574,134 cells). The layout
+has not been run on the RTL of this version. The units and parts and
 the resources that scale with the configuration are listed in
 `doc/implementation.rst` (Layout of the reduced top). Routed parts are timed
 on extracted parasitics, and a part that stopped after its global routes on
@@ -277,7 +283,15 @@ the analysis where there is one.
   second attempt at the layout of the reduced top (the first on the netlist
   of 373f624), the best figure of each part is in the layout table, and
   `szb_iqd_fir`, `szb_dgen_wave` and five parts of the validator have not
-  been laid out from any netlist.
+  been laid out from any netlist. The layout has not been run on the RTL of
+  this version, whose validator, delay generator, transmit beamformer and
+  coarse delay changed, so the table below describes the netlist of 97bc266
+  and its validator parts no longer exist under those names.
+- In the reduced netlist of this version `szb_dma`, which is laid out whole,
+  has 32,110 cells, over the 30,000 that a part may have, and the distinct
+  parts add up to 323,464 cells, above the 250,000 that the architecture aims
+  at (the validator is the largest share, see above). The validator's wave
+  wrapper (3 cells) is cut from `szb_valid_logic` and belongs to no part.
 - `szb_cdly_elem` timed alone with the half-period input budget of
   `syn/constraint.sdc` misses by 9.0 ps at the slow corner on its new back
   read address (`follow_i` into the ring macro address). Inside `szb_cdly`
@@ -316,9 +330,19 @@ the analysis where there is one.
 - The DUTY check before a GROUP-mode swap counts 17 old firings at twice
   `burst_max`, because nothing knows how many firings the open group still
   has, so a list near the duty limit can be rejected in GROUP mode only.
-- The validator keeps its transmit term pipeline, wave table and pair
-  bitmap in flops, not in RAMs behind the wrapper (111,429 cells at full
-  size in a run before the shared square root).
+- The validator misses the size that the architecture aims at (well under
+  40,000 cells in either build). It is one sequential engine with its wave
+  table and per-profile pair table in register-file macros, one shared
+  CORDIC and one shared square root, and every part of it is under 30,000
+  cells, but its ring check keeps seven multipliers and its transmit-term
+  pipeline seven more, because the two checks overlap in time and the budget
+  of 262,144 cycles does not leave room to run them one after the other on one
+  pool. After two attempts the best figures are 81,977 cells in the reduced
+  build (from about 147,000) and 104,426 at full size (from about 239,000),
+  synthesized alone (`make synth SYNTH_TOP=szb_valid`, and the same flow on a
+  reduced wrapper kept outside the repository). A pipeline that takes the
+  transmit terms in about six cycles per pair and beam would let the two
+  checks share one pool of multipliers.
 - A compound accumulator word has 40 bits and the widest one-port macro 39,
   so half the bits of its 64 macros (8 in the reduced build) are unused.
 - The `szb_dma` parts of `line_bank` and `line_whole` are bounded at 20 and
