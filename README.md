@@ -129,21 +129,21 @@ pytest), shares one compiler cache between all Verilator builds of the run and
 runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list is empty at present.
-On a clean clone with an empty HOME, `.ci/run` with coverage passed in 51 min
-14 s on two cores pinned with `taskset`, on the RTL, tests and scripts of this
-version (its later changes are to documents and the flows outside CI), on an eight-core machine shared with
-other builds, with 115 tests, 17 formal tasks and 74 mutant rows (72 run, 2
-waived). It took 99.9 CPU minutes in all (user and system, as `times` reports
-at the end of the run). The steps took these times.
+On a clean clone of 144c957 with an empty HOME, `.ci/run` with coverage passed
+in 52 min 2 s on two cores pinned with `taskset`, on an eight-core machine
+shared with other builds. The later commits change only documents. It ran 116
+tests, 17 formal tasks and 83 mutant rows (81 run, 2 waived), and took 101.9
+CPU minutes in all (user and system, as `times` reports at the end of the
+run). The steps took these times.
 
 | step | wall time | CPU time |
 |---|---|---|
-| `make test COVERAGE=1` | 1,770 s | 3,241 s: 1,053 s for the two instrumented testbench builds from an empty compiler cache (reduced 415 s, full 638 s), 931 s for the unit tests and model self-tests, 1,253 s for the 97 top-level cases |
-| `make lint`, beside `make test` | 133 s | not counted apart |
-| `make elab`, beside `make test` | 346 s | not counted apart |
-| `make coverage COVERAGE_FROM=test` | 2 s | |
-| `make formal` | 180 s | |
-| `make mutants` | 1,118 s | 2,156 s |
+| `make test COVERAGE=1` | 1,918 s | 3,592 s, with both instrumented testbench builds from an empty compiler cache |
+| `make lint`, beside `make test` | 142 s | not counted apart |
+| `make elab`, beside `make test` | 461 s | not counted apart |
+| `make coverage COVERAGE_FROM=test` | 3 s | |
+| `make formal` | 191 s | |
+| `make mutants` | 1,007 s | 1,942 s |
 
 Lint and elaboration run in the background while `make test` keeps both
 cores busy, so their time is part of that of `make test`. The top-level
