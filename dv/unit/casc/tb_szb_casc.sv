@@ -910,6 +910,25 @@ module tb_szb_casc;
     check(count_reset_words > 0, "no word crossed the link after the reset");
     run_firings("after reset", 10, CascLeadMin, CascLeadMax, 0, 1);
 
+    // Change the root to LEAF and back while its receiver holds part of a leaf frame
+    // The stop keeps the role writes legal, and no slot 0 falls in the LEAF cycles, so
+    // the root composes no leaf frame.
+    begin
+      int match_base;
+      set_link(CascLinkCycles, 0, 0, 0);
+      running[Root] = 1'b0;
+      tick(20);
+      while (parse_skip[Root] || parse_index[Root] == 0 || time_base.slot == 4'd9) tick();
+      role[Root] = RoleLeaf;
+      tick(2);
+      role[Root] = RoleRoot;
+      tick();
+      running[Root] = 1'b1;
+      match_base = count_matches;
+      run_firings("direct role change", 4, CascLeadMin, CascLeadMax, 0, 0);
+      check(count_matches > match_base, "no match after a direct role change");
+    end
+
     // Back to a single chip
     role[Leaf] = RoleSingle;
     role[Root] = RoleSingle;

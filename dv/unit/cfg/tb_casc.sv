@@ -262,13 +262,14 @@ module tb_casc;
   int results = 0;
 
   // Build an image that the validator passes, with a list whose entries name the variant
-  function automatic void make_image(input int variant, input bit good = 1'b1);
+  function automatic void make_image(input int variant, input bit good = 1'b1,
+                                     input int length = ListLength);
     logic [31:0] crc;
     for (int w = 0; w < ImageWords; w++) image_a[w] = '0;
     image_a[0] = good ? ImageMagic : ~ImageMagic;
     image_a[1] = {24'b0, probe_id};
     image_a[2] = {16'b0, 8'(NumRx), 8'(NumTx)};
-    image_a[3] = 32'(ListLength);
+    image_a[3] = 32'(length);
     for (int r = 0; r < NumRx; r++) image_a[RxBase+64*r] = {8'b0, 8'd32, 16'd49280};
     for (int j = 0; j < ListLength; j++) begin
       list_a[j] = {9'b0, 3'd1, 20'(Pri), 16'(100 * variant + j), 8'((variant + j) % NumRx),
@@ -278,7 +279,7 @@ module tb_casc;
     for (int w = 0; w < UsedWords; w++) crc = crc_word(crc, (w == 4 || w == 5) ? 32'b0 : image_a[w]);
     image_a[4] = ~crc;
     crc = '1;
-    for (int j = 0; j < ListLength; j++) begin
+    for (int j = 0; j < length; j++) begin
       crc = crc_word(crc, list_a[j][31:0]);
       crc = crc_word(crc, list_a[j][63:32]);
     end
@@ -360,8 +361,9 @@ module tb_casc;
   endtask
 
   // Load a variant into the inactive bank, commit it and keep its list in the model
-  task automatic load_commit(input int variant, input logic [7:0] tag, input string what);
-    make_image(variant);
+  task automatic load_commit(input int variant, input logic [7:0] tag, input string what,
+                             input int length = ListLength);
+    make_image(variant, 1'b1, length);
     window_load();
     wr(AddrCommit, {16'b0, tag, 8'b0}, 1'b0, what);
     results++;
@@ -723,6 +725,38 @@ module tb_casc;
     rd_check(AddrCascCtrl, 32'd0, '1, "role after reset");
     check(!active_valid && !pending_valid && active_tag == '0 && !synced,
           "reset clears the tags and SYNCED");
+    peer_root = '0;
+
+    // ------------------------------------------------------------------
+    $display("casc: pending tag's index checked against the pending list, not the active one");
+    wr(AddrCascCtrl, 32'd2, 1'b0, "role LEAF");
+    to_frame(frame_model + 3, 7);
+    sync_edge(1'b1);
+    load_commit(6, 8'h66, "leaf commit of a short list", 2);
+    wait_result(8'h66, "leaf commit of a short list");
+    step(20);
+    check(active_valid && active_tag == 8'h66, "leaf swaps to the short list while idle");
+    model_active = active_bank;
+    peer_root.running = 1'b1;
+    peer_root.synced = 1'b1;
+    step(4);
+    load_commit(7, 8'h77, "leaf commit of a full list");
+    wait_pending(8'h77, "leaf commit of a full list");
+    clear_records();
+    leaf_bank = !active_bank;
+    start = frame_model + SetupFrames + 2;
+    to_frame(start - SetupFrames + 3);
+    announce(90, ListLength - 1, list_model[1-model_active][ListLength-1], leaf_bank, 8'h77,
+             start);
+    step(40);
+    check(swaps_at_boundary == 1 && active_tag == 8'h77 && !pending_valid,
+          "leaf swaps on an index past the active list but within the pending one");
+    model_active = active_bank;
+    to_frame(start + 1);
+    expect_leaf_firing(90, list_model[model_active][ListLength-1], leaf_bank, start,
+                       "index within the pending list");
+    rd_check(AddrCascCause, 32'd0, '1, "no cause for an index within the pending list");
+    do_reset();
     peer_root = '0;
 
     // ------------------------------------------------------------------
