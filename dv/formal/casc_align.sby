@@ -44,4 +44,5 @@ szb_formal_hide_begin.svh
 ../../rtl/casc/szb_casc_align.sv
 ../../rtl/casc/szb_casc.sv
 szb_formal_hide_end.svh
+szb_formal_sum_env.svh
 szb_casc_align_formal.sv

@@ -96,6 +96,7 @@ szb_formal_hide_begin.svh
 ../../rtl/dma/szb_dma_writer.sv
 ../../rtl/dma/szb_dma.sv
 szb_formal_hide_end.svh
+szb_formal_sum_env.svh
 szb_formal_line_frame.sv
 szb_line_whole_formal.sv
 szb_line_bank_formal.sv

@@ -28,23 +28,8 @@ module szb_casc_align_formal
     input szb_casc_sum_t                                               leaf_sum_i
 );
 
-  localparam szb_cfg_t Cfg = '{
-      NumChannels: 8 * NumSlices,
-      NumLanes: 2,
-      NumBeams: NumBeams,
-      RingDepth: 1024,
-      NumTxProfiles: 16,
-      NumRxProfiles: 16,
-      ImageWords: 4096,
-      ListDepth: 16,
-      AxiAddrWidth: 40,
-      AxiDataWidth: 128,
-      AxiIdWidth: 4,
-      OutBufBeats: 16,
-      ApbAddrWidth: 18,
-      AccDepth: 16
-  };
-  localparam int unsigned GapWidth = $clog2(SlotsPerFrame);
+`include "szb_formal_sum_env.svh"
+
   localparam int unsigned FifoDepth = CascFifoFrames;
   localparam int unsigned FifoIndexWidth = $clog2(FifoDepth);
   localparam int unsigned PosWidth = 3;
@@ -113,44 +98,9 @@ module szb_casc_align_formal
       .drop_o        ()
   );
 
-  // Start in reset, for the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) started_q <= 1'b1;
-
-  always_comb assume (rst_ni == started_q);
-
-  // Frame the partials and the load
-  // A partial comes at most once per frame and never while the firing's profile loads, and
-  // a firing is announced only with no sample in the summation (Internal interfaces, Firing
-  // and load bus).
-  logic loading_q;
-  logic [GapWidth-1:0] gap_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      loading_q <= 1'b0;
-      gap_q     <= '0;
-    end else begin
-      if (firing_i.valid) begin
-        loading_q <= 1'b1;
-      end else if (load_done_i) begin
-        loading_q <= 1'b0;
-      end
-      if (part_valid_i) begin
-        gap_q <= GapWidth'(SlotsPerFrame - 1);
-      end else if (gap_q != '0) begin
-        gap_q <= gap_q - 1'b1;
-      end
-    end
-  end
-
+  // Announce a firing only with no sample in the summation (Internal interfaces)
   always_comb begin
-    if (rst_ni) begin
-      if (part_valid_i) assume (gap_q == '0 && !loading_q && !firing_i.valid);
-      if (load_i.valid || load_done_i) assume (loading_q && !firing_i.valid);
-      if (firing_i.valid) assume (gap_q == '0 && u_sum.stage_q == '0);
-    end
+    if (rst_ni && firing_i.valid) assume (gap_q == '0 && u_sum.stage_q == '0);
   end
 
   // Mark every leaf sum with the sample that it belongs to

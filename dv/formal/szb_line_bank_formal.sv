@@ -21,24 +21,9 @@ module szb_line_bank_formal
     input logic                                                        pick_i
 );
 
-  localparam szb_cfg_t Cfg = '{
-      NumChannels: 8 * NumSlices,
-      NumLanes: 2,
-      NumBeams: NumBeams,
-      RingDepth: 1024,
-      NumTxProfiles: 16,
-      NumRxProfiles: 16,
-      ImageWords: 4096,
-      ListDepth: 16,
-      AxiAddrWidth: 40,
-      AxiDataWidth: 128,
-      AxiIdWidth: 4,
-      OutBufBeats: 16,
-      ApbAddrWidth: 18,
-      AccDepth: 16
-  };
+`include "szb_formal_sum_env.svh"
+
   localparam int unsigned BeamWidth = (NumBeams > 1) ? $clog2(NumBeams) : 1;
-  localparam int unsigned GapWidth = $clog2(SlotsPerFrame);
 
   szb_beam_t [NumBeams-1:0] sum_beam;
   logic sum_sat;
@@ -84,56 +69,29 @@ module szb_line_bank_formal
       .sat_o      (iqd_sat)
   );
 
-  // Start in reset, for the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) started_q <= 1'b1;
-
-  always_comb assume (rst_ni == started_q);
-
-  // Frame the partials and the load
-  // A partial comes at most once per frame and never while the firing's profile loads, a
-  // line starts after the last one ended, and a firing has one line (Internal interfaces). The load bus streams only
-  // between the firing and load_done (Firing and load bus).
-  logic loading_q;
+  // Frame the lines
+  // A line starts after the last one ended, and a firing has one line (Internal interfaces).
   logic part_open_q;
   logic line_taken_q;
-  logic [GapWidth-1:0] gap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loading_q    <= 1'b0;
       part_open_q  <= 1'b0;
       line_taken_q <= 1'b0;
-      gap_q        <= '0;
     end else begin
-      if (firing_i.valid) begin
-        loading_q <= 1'b1;
-      end else if (load_done_i) begin
-        loading_q <= 1'b0;
-      end
       if (firing_i.valid) begin
         line_taken_q <= 1'b0;
       end else if (part_valid_i && part_line_i.first) begin
         line_taken_q <= 1'b1;
       end
-      if (part_valid_i) begin
-        part_open_q <= !part_line_i.last;
-        gap_q <= GapWidth'(SlotsPerFrame - 1);
-      end else if (gap_q != '0) begin
-        gap_q <= gap_q - 1'b1;
-      end
+      if (part_valid_i) part_open_q <= !part_line_i.last;
     end
   end
 
   always_comb begin
-    if (rst_ni) begin
-      if (part_valid_i) begin
-        assume (gap_q == '0 && !loading_q && !firing_i.valid);
-        assume (part_line_i.first == !part_open_q);
-        assume (!part_line_i.first || !line_taken_q);
-      end
-      if (load_i.valid || load_done_i) assume (loading_q && !firing_i.valid);
+    if (rst_ni && part_valid_i) begin
+      assume (part_line_i.first == !part_open_q);
+      assume (!part_line_i.first || !line_taken_q);
     end
   end
 
