@@ -2149,7 +2149,9 @@ root's ``szb_sum``, as in ``szb_top``, with two beams and two slices
 (``szb_casc_align_formal``). The link input, the partials with their line
 records, the firing announcement, the load bus, the time base and the other
 inputs of the link unit are free. The assumptions are those of the ``chain``
-task for the partials, and one on the link. The beam words of a frame that
+task for the partials, and one on the link. Both harnesses take the
+configuration, the reset in the first cycle and the framing of the partials
+and the load bus from one include, ``szb_formal_sum_env.svh``. The beam words of a frame that
 follows the leaf frame format carry, in bits 22:0, the beam, the four firing
 bits, the bank and the depth of the frame's sample word. No decision of either
 unit reads a sum, so these marks only name each sum, and the headers, types,
@@ -2198,6 +2200,11 @@ tests.
      - cover, 40 cycles
      - PASS
      - 8.7 s
+
+Once both harnesses took their environment from the include, ``python3
+scripts/formal.py casc_align line_bank/chain line_bank/chain_cover`` passed
+again, one task at a time on a machine at a load of about 18, in 37.1 s,
+10.3 s, 50.3 s and 126.7 s.
 
 ``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 2-beat
 output buffer and no table fetch. It enables the writer and gives two
@@ -2255,7 +2262,9 @@ Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
 Each proof was shown to fail on deliberate test bugs, each a one-line change
-applied to a copy of the repository and never to the product.
+applied to a copy of the repository and never to the product. The rows of the
+cascade tasks are rows 101 to 103 of the mutant table, so ``make mutants``
+repeats them.
 
 .. list-table::
    :header-rows: 1
@@ -2270,7 +2279,7 @@ applied to a copy of the repository and never to the product.
      - ``if (valid_code_i != ValFetchError) begin``
      - ``bank_swap/prove``
      - fails, ``a_swap_after_pass`` in step 11
-   * - ``rtl/seq/szb_seq.sv`` 469
+   * - ``rtl/seq/szb_seq.sv`` 476
      - ``assign swap_ack_o = (state_q == StSwap) && swap_req_q ...``
      - ``assign swap_ack_o = (state_q == StRead) && swap_req_q ...``
      - ``bank_swap/prove``
@@ -2280,16 +2289,21 @@ applied to a copy of the repository and never to the product.
      - ``assign swap_ready = swap_pending;``
      - ``bank_swap/prove``
      - fails, ``a_group_swap_closed`` in step 24
-   * - ``rtl/seq/szb_seq.sv`` 469
+   * - ``rtl/seq/szb_seq.sv`` 476
      - ``assign swap_ack_o = ... && !stopping && (!leaf || tag_pending_q);``
      - ``assign swap_ack_o = ... && !stopping;``
      - ``bank_swap/prove_leaf``
-     - fails, ``a_leaf_swap_announced`` in step 17
+     - fails, ``a_leaf_swap_announced`` in step 16
    * - ``rtl/cfg/szb_cfg_commit.sv`` 523
      - ``assign swap_req_o = swap_ready && (!root || peer_match_q);``
      - ``assign swap_req_o = swap_ready;``
      - ``bank_swap/prove_root``
-     - fails, ``a_root_swap_equal_tags`` in step 16
+     - fails, ``a_root_swap_equal_tags`` in step 24
+   * - ``rtl/casc/szb_casc_align.sv`` 87
+     - ``same_firing = (entry_q[i].firing == key_i.firing[3:0]) && (entry_q[i].bank == key_i.bank);``
+     - ``same_firing = (entry_q[i].firing == key_i.firing[3:0]);``
+     - ``casc_align/prove``
+     - fails, ``a_hits`` in step 9
    * - ``rtl/sum/szb_sum.sv`` 144
      - ``bank_q <= firing_i.bank;``
      - ``bank_q <= !firing_i.bank;``
