@@ -5,6 +5,9 @@
 # reaches an idle swap, swaps at the first and a later boundary of a running sequencer,
 # and a cut. The leaf tasks prove property 1 on a leaf: its bank swaps only at a boundary that
 # follows an announcement of its pending tag, or while it is idle and the root is not running.
+# prove_leaf is an unbounded proof by k-induction with eight auxiliary invariants in the
+# harness. Its depth of 20 lets the base case reach a leaf's announced swap (step 16 for the
+# test bug that drops the tag check), so such a fault gives a trace from reset.
 # The root task proves that a running root swaps only while the leaf shows the same tag pending.
 [tasks]
 prove
@@ -16,6 +19,7 @@ prove_root
 [options]
 prove: mode prove
 prove_leaf: mode prove
+prove_leaf: depth 20
 prove_root: mode prove
 cover: mode cover
 cover: depth 30
@@ -26,7 +30,7 @@ cover_leaf: vcd off
 
 [engines]
 prove: abc pdr
-prove_leaf: abc pdr
+prove_leaf: smtbmc yices
 prove_root: abc pdr
 cover: smtbmc bitwuzla
 cover_leaf: smtbmc bitwuzla

@@ -445,6 +445,68 @@ module szb_bank_swap_formal
   assert property (@(posedge clk_i) !rst_ni || Role != RoleLeaf || active_bank == bank_q ||
       leaf_swap_q || (idle_q && !peer_running_past_q));
 
+`ifdef LEAF
+  // Auxiliary invariants for the induction of the leaf task
+  // The harness cannot name the state types of szb_seq and szb_cfg_commit, so their codes
+  // are repeated here. A changed code fails the proof rather than passing it.
+  localparam logic [2:0] SeqArmed = 3'd1;
+  localparam logic [2:0] SeqSwap = 3'd3;
+  localparam logic [2:0] SeqRead = 3'd4;
+  localparam logic [2:0] SeqFetch = 3'd5;
+  localparam logic [2:0] SeqCheck = 3'd6;
+  localparam logic [3:0] CommitIdle = 4'd0;
+  localparam logic [3:0] CommitLength = 4'd7;
+  localparam logic [3:0] CommitLengthWait = 4'd8;
+  localparam logic [3:0] CommitSwap = 4'd9;
+
+  logic checking;
+  logic [3:0] age_bound;
+
+  assign checking = u_seq.state_q inside {SeqCheck, SeqRead, SeqFetch, SeqSwap};
+
+  // Bound the age of an announcement that arrived during the check, which starts with the take
+  always_comb begin
+    unique case (u_seq.state_q)
+      SeqCheck: age_bound = 4'd0;
+      SeqRead: age_bound = 4'd1;
+      SeqFetch: age_bound = 4'd3;
+      default: age_bound = 4'd4;
+    endcase
+  end
+
+  a_leaf_never_armed :
+  assert property (@(posedge clk_i) !rst_ni || u_seq.state_q != SeqArmed);
+
+  a_leaf_read_answered :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (u_seq.state_q == SeqFetch ? list_read_q inside {2'b01, 2'b10} :
+       u_seq.state_q inside {SeqCheck, SeqRead, SeqSwap} ? list_read_q == 2'b00 : 1'b1));
+
+  a_leaf_play_announced :
+  assert property (@(posedge clk_i) !rst_ni || !checking || u_seq.play_q.tag != watch_q ||
+      announced_q);
+
+  a_leaf_held_announced :
+  assert property (@(posedge clk_i) !rst_ni || !u_seq.held_valid_q ||
+      u_seq.held_q.tag != watch_q || (announced_q && (!checking || announce_age_q <= age_bound)));
+
+  a_leaf_pending_kept :
+  assert property (@(posedge clk_i) !rst_ni ||
+      !(u_seq.state_q inside {SeqRead, SeqFetch, SeqSwap}) || !u_seq.tag_pending_q ||
+      (pending_valid && pending_tag == u_seq.play_q.tag));
+
+  a_valid_open :
+  assert property (@(posedge clk_i) !rst_ni || !valid_open_q || validating);
+
+  a_exec_held :
+  assert property (@(posedge clk_i) !rst_ni || u_commit.state_q == CommitIdle ||
+      u_commit.exec_valid_q);
+
+  a_pass_kept :
+  assert property (@(posedge clk_i) !rst_ni ||
+      !(u_commit.state_q inside {CommitLength, CommitLengthWait, CommitSwap}) || pass_q);
+`endif
+
 `ifdef ROOT
   // A root swaps at a boundary only when the leaf's status showed the pending tag in the
   // cycle from which the boundary took the request (two cycles before the acknowledge)
