@@ -48,6 +48,10 @@ def cut_nets(spec):
     script = [f"select -assert-min 1 w:{net}" for net in cut + exposed]
     script += [f"expose -cut -sep _ w:{net}" for net in cut]
     script += [f"expose w:{net}" for net in exposed]
+    # Leave the cut block's own outputs uncompared, so that the block leaves the miter. Both
+    # copies see the same inputs from the same reset, which the exposed nets show.
+    if spec.get("drop_cut_outputs"):
+        script += [f"delete -port w:{net}" for net in cut]
     return script + ["opt_clean"] if script else []
 
 
