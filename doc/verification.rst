@@ -1902,10 +1902,10 @@ top-level tests.
      - 14.6 s
      - 7 s
    * - ``bank_swap/prove_leaf``
-     - abc pdr, unbounded
+     - k-induction, unbounded, depth 20
      - PASS
-     - 683.9 s
-     - 574 s
+     - 5.8 s
+     - --
    * - ``bank_swap/cover_leaf``
      - cover, 40 cycles
      - PASS
@@ -1973,7 +1973,9 @@ at a load of about 23. All 17 tasks took 4 min 36 s. The CPU times are those
 that SymbiYosys reports for the task. The leaf and root tasks were added later and
 measured one at a time with ``python3 scripts/formal.py bank_swap/prove_leaf``
 (and ``cover_leaf`` and ``prove_root``) on the shared machine, next to other
-builds and proofs.
+builds and proofs. ``prove_leaf`` took 683.9 s (574 s CPU) with abc pdr. It
+now runs by k-induction with the auxiliary invariants below and took 5.8 s in
+``python3 scripts/formal.py bank_swap``, at a load of about 18.
 
 Bank swap
 ~~~~~~~~~
@@ -2019,8 +2021,32 @@ watched through a free input held constant from reset, so the check holds for
 every tag. An announcement answers at the next boundary, except one that
 arrives while the leaf checks another, which waits for the boundary after it,
 so the watch survives a boundary that comes less than eight cycles after the
-announcement. abc pdr proves this and every assertion of the SINGLE tasks
-that applies to a leaf without a bound. ``cover_leaf`` reaches an idle swap of
+announcement. k-induction with yices proves this and every assertion of the
+SINGLE tasks that applies to a leaf without a bound, at depth 20, together
+with eight auxiliary invariants of the harness, each an assertion of one
+expression:
+
+* ``a_leaf_never_armed``: a leaf never arms on its own;
+* ``a_leaf_read_answered``: a list read of the check is in flight exactly
+  while the sequencer waits for it;
+* ``a_leaf_play_announced``: an announcement of the watched tag that the leaf
+  checks or swaps on has set the watch;
+* ``a_leaf_held_announced``: so has a held announcement of the watched tag,
+  and one that arrived during a check is no older than the check;
+* ``a_leaf_pending_kept``: from the check of the pending tag to the boundary,
+  the commit logic keeps that tag pending;
+* ``a_valid_open``, ``a_exec_held`` and ``a_pass_kept``: the validator is
+  answered only while the commit logic validates, a command is held in every
+  state but idle, and a pass stays recorded from the validator's answer to the
+  swap.
+
+The harness repeats the codes of the sequencer's and the commit logic's
+states, which it cannot name, so a changed code fails these invariants. The
+depth of 20 lets the base case reach an announced swap (step 16 for the test
+bug below), so such a fault gives a trace from reset. abc pdr needed 683.9 s
+for the same task without the invariants, and runs that cut the frame
+arithmetic, the quiet window and the entry check to free values, or left the
+announcement spacing free, had not finished after 11 and 15 minutes. ``cover_leaf`` reaches an idle swap of
 the leaf, an announced swap and a firing after it in steps 9, 19 and 15. The concurrent forms are ``a_leaf_swap_announced``,
 ``a_leaf_pending_held`` and ``a_leaf_loads_tag`` in ``szb_seq`` and
 ``a_leaf_swap_own`` in ``szb_cfg_commit``, which the cascade testbench of
