@@ -11,8 +11,9 @@ if __package__ in (None, ""):
     __package__ = "dv.model"
 
 from .build_case import MARKER_PERIOD, PRI_MARGIN, describe, load_case, write_case
-from .szb_casc_model import LEAD_MAX, LEAD_MIN, lead_inside, split_elements
+from .szb_casc_model import LEAD_MAX, LEAD_MIN, lead_inside, leaf_swap_bound, split_elements
 from .szb_image import BUILDS, linear_positions
+from .szb_tx_model import Limits
 
 CHIPS = ("root", "leaf")
 
@@ -153,6 +154,22 @@ def split_case(spec, out_dir):
     return cases, held, latencies
 
 
+def check_leaf_swaps(spec, leaf):
+    """A leaf commit written while the pair runs passes only if its swap holds at every boundary."""
+    consistent = True
+    limits = Limits.from_tb(leaf.tb)
+    for index in spec.get("cascade", {}).get("leaf_running_commits", []):
+        old, new = leaf.images[index - 1], leaf.images[index]
+        bound = leaf_swap_bound(old, new, limits)
+        code = leaf.expect_codes[index]
+        say(f"leaf image {index}: duty bound {bound} across a swap at any boundary after image {index - 1}, "
+            f"duty_max {limits.duty_max}, expected code {code}")
+        if (bound <= limits.duty_max) != (code == 0):
+            say(f"leaf image {index}: the expected code {code} does not follow from the bound")
+            consistent = False
+    return consistent
+
+
 def plusargs(spec, out_dir, chip_args):
     """Plusargs of the two-chip testbench: shared settings, link settings, then each chip's own."""
     result = [f"+{key}={value}" for key, value in spec.get("tb", {}).items()]
@@ -180,6 +197,7 @@ def build(case_path, out_dir):
             f"{latencies[chip]}")
         consistent &= all(list(describe(case)))
         chip_args[chip] = write_case(case, os.path.join(out_dir, chip))
+    consistent &= check_leaf_swaps(spec, cases["leaf"][0])
     args = plusargs(spec, out_dir, chip_args)
     with open(os.path.join(out_dir, "plusargs.txt"), "w") as handle:
         handle.write("\n".join(args) + "\n")

@@ -14,17 +14,22 @@ if __package__ in (None, ""):
 
 from . import szb_geometry as geometry
 from .build_case import load_case
-from .check_commit import CommitChecker, parse_commits
+from .check_commit import SETUP_FRAMES, SLOTS, CommitChecker, parse_commits
 from .szb_afe_log import AfeLogError, afe_samples, read_afe_log
 from .szb_casc_model import (CAUSE_NAMES, FLAG_CASCADE_ERROR, FLAG_CASCADED, LINK_CYCLES, cascade_lines,
                              miss_count)
-from .szb_check import PREDICTED_FLAGS, Checker, RunFormatError, parse_run, rounding_floor
+from .szb_check import FLAG_NAMES, PREDICTED_FLAGS, Checker, RunFormatError, parse_run, rounding_floor
 from .szb_iqd_model import is_iq
 from .szb_rx_model import ReceiveInput, finish_lines, gain_at, tree_sums
 
 REPO_ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 # The root holds the leaf's pass once the leaf's next status word has crossed the link
 STATUS_DELAY = LINK_CYCLES + 2 * 10
+# The transmit starts a few cycles into its frame, and the testbench polls CASC_STATUS every 64 cycles
+READY_EARLY = 20
+READY_LATE = STATUS_DELAY + 64 + 40
+# A leaf's boundary follows the root's by the announcement, at most AnnounceDeadlineFrames later
+ANNOUNCE_DEADLINE = 16 * 10
 
 
 def read_casc_log(path):
@@ -59,6 +64,7 @@ class CascChecker(Checker):
         self.misses_seen = 0
         self.flagged_lines = 0
         self.last_firing_flags = None
+        self.line_flags = []
 
     # Leaf samples and sessions
     def leaf_receive(self, receive):
@@ -141,11 +147,13 @@ class CascChecker(Checker):
             gain = gain_at(profile.gain, depth).astype(np.float64) / 4096.0
             stats = per_profile.setdefault((record["image"], entry.rx),
                                            {"signal": 0.0, "error": 0.0, "lines": 0, "delay": 0.0,
-                                            "points": 0.0, "channels": [], "floor": 0.0})
+                                            "points": 0.0, "channels": [], "floor": 0.0,
+                                            "chip_delay": [0.0, 0.0], "active_deepest": None})
             trees = self.trees.get((self.session_index, record["start"]))
             if trees is None:
                 continue
             reference = [np.zeros(len(depth)) for _ in results[number]]
+            deepest = [np.zeros(0) for _ in results[number]]
             for chip_index, (case, chip_receive, taps_of) in enumerate(chips):
                 image = case.images[record["image"]]
                 chip_profile = image.rx_profiles[entry.rx]
@@ -174,7 +182,9 @@ class CascChecker(Checker):
                                            case.build.channels, wave=wave)
                     if active[:, beam, :].any():
                         error = np.abs(fine[:, beam, :] / 256.0 - exact)
-                        stats["delay"] = max(stats["delay"], float(error[active[:, beam, :]].max()))
+                        worst = float(error[active[:, beam, :]].max())
+                        stats["delay"] = max(stats["delay"], worst)
+                        stats["chip_delay"][chip_index] = max(stats["chip_delay"][chip_index], worst)
                     points = generator.exact_points(beam)[:, :-1]
                     starts = generator.segment_starts()[:-1]
                     exact_points = geometry.delay(chip_profile, image.positions_um, settings, starts,
@@ -182,6 +192,15 @@ class CascChecker(Checker):
                     stats["points"] = max(stats["points"], float(np.abs(points / 256.0 - exact_points).max()))
                     taps = weight[:, beam, :] * tree.good[:, beam, :]
                     reference[beam] += geometry.delay_and_sum(signal, taps, exact, record["start"]) * gain
+                    deepest[beam] = np.concatenate([deepest[beam], taps[:, -1].astype(np.float64)])
+
+            # Elements that add to the deepest sample, over both chips
+            for beam, last in enumerate(deepest):
+                active_count = int(np.count_nonzero(last))
+                if stats["active_deepest"] is None or active_count < stats["active_deepest"]:
+                    stats["active_deepest"] = active_count
+                if last.any():
+                    stats["channels"].append(last.sum() ** 2 / np.sum(last ** 2))
             for beam, result in enumerate(results[number]):
                 line_signal = float(np.sum(reference[beam] ** 2))
                 line_error = float(np.sum((result.rf - reference[beam]) ** 2))
@@ -194,6 +213,21 @@ class CascChecker(Checker):
                     if "lowest" not in stats or ratio < stats["lowest"][0]:
                         stats["lowest"] = (ratio, beam, number)
         return per_profile
+
+    def report_figures(self, per_profile):
+        super().report_figures(per_profile)
+        elements = 2 * self.case.build.channels
+        for (image_index, profile_index), stats in sorted(per_profile.items()):
+            label = f"image {image_index} profile {profile_index}"
+            root_delay, leaf_delay = stats["chip_delay"]
+            print(f"check_casc: {label}: worst delay error {root_delay:.4f} samples on the root, "
+                  f"{leaf_delay:.4f} on the leaf")
+            active = stats["active_deepest"]
+            print(f"check_casc: {label}: {active} of {elements} elements add to the deepest sample of "
+                  f"every line")
+            if self.policy.get("all_active_at_depth") and active != elements:
+                self.fail(f"{label}: {active} of {elements} elements add to the deepest sample, the case "
+                          f"needs every element")
 
     # Whole run
     def run(self):
@@ -296,7 +330,96 @@ class CascChecker(Checker):
         for line in session.lines:
             if not line.flags & FLAG_CASCADED:
                 self.fail(f"descriptor {line.descriptor}: root line without CASCADED")
+            self.line_flags.append((self.session_index, line.firing, line.beam, line.flags, line.count))
         self.session_index += 1
+
+
+def flag_names(flags):
+    return [name for bit, name in FLAG_NAMES.items() if flags >> bit & 1]
+
+
+def check_flag_pattern(checker, policy, misses, fail):
+    """Lines that carry CASCADE_ERROR, firing by firing, and the lines after them."""
+    firings = {}
+    for session, firing, beam, flags, count in checker.line_flags:
+        firings.setdefault((session, firing), []).append((beam, flags, count))
+    flagged = sorted(key for key, lines in firings.items()
+                     if any(flags & FLAG_CASCADE_ERROR for _, flags, _ in lines))
+    by_flag = {name: sum(1 for *_, flags, _ in checker.line_flags if name in flag_names(flags))
+               for name in FLAG_NAMES.values()}
+    print(f"check_casc: {len(checker.line_flags)} root lines in {len(firings)} firings, flags "
+          f"{ {name: count for name, count in by_flag.items() if count} }, firings with CASCADE_ERROR "
+          f"{[firing for _, firing in flagged]}")
+
+    # Each fault flags every line of its own firing, and the firings after the last are whole
+    wanted = policy.get("flagged_firings")
+    if wanted is not None:
+        if len(flagged) != wanted:
+            fail(f"{len(flagged)} firings carry CASCADE_ERROR, the case injects faults into {wanted}")
+        for key in flagged:
+            partial = [beam for beam, flags, _ in firings[key] if not flags & FLAG_CASCADE_ERROR]
+            if partial:
+                fail(f"firing {key[1]}: beams {partial} lack CASCADE_ERROR while the firing's other "
+                     f"lines carry it")
+        if flagged:
+            session, last = flagged[-1]
+            later = sorted(firing for other, firing in firings if other == session and firing > last)
+            print(f"check_casc: firings after the last flagged one {later}")
+            if not later:
+                fail(f"no firing was published after firing {last}, the last with CASCADE_ERROR")
+
+    # A miss flags its line, so the count is bounded by the samples of flagged lines
+    if policy.get("miss_bound") and misses is not None:
+        bound = sum(count for *_, flags, count in checker.line_flags if flags & FLAG_CASCADE_ERROR)
+        print(f"check_casc: CASC_MISS_COUNT {misses}, at most {bound} by the flagged lines' samples")
+        if misses > bound:
+            fail(f"CASC_MISS_COUNT {misses} exceeds the {bound} samples of the lines with CASCADE_ERROR")
+
+    # A fault that the leaf reports reaches the root's lines
+    if policy.get("tx_fault_lines") == "required" and not by_flag["TX_FAULT"]:
+        fail("the leaf latched a transmit fault while running, but no root line carries TX_FAULT")
+
+
+def duty_window(spec):
+    """Duty window W of the leaf's safety unit in cycles, from the testbench's limits."""
+    settings = dict(spec.get("tb", {}))
+    settings.update(spec.get("leaf_tb", {}))
+    block_log2 = int(str(settings.get("safe_duty_block_log2", "A")), 16)
+    blocks = int(str(settings.get("safe_duty_blocks", "8")), 16)
+    return (blocks + 1) << min(max(block_log2, 4), 24)
+
+
+def check_start_ready(spec, checker, records, leaf_dir, fail):
+    """The root sees the leaf start-ready a duty window after the boundary that would follow its last firing."""
+    readies = [(int(fields[1]), int(fields[2])) for fields in records if fields[0] == "READY"]
+    if not readies:
+        fail("the case checks when the leaf is start-ready, but casc.txt has no READY record")
+        return
+    pris = {entry.pri for image in checker.leaf_case.images for entry in image.entries}
+    if len(pris) != 1:
+        fail(f"the start-ready check needs one PRI in every list, the case has {sorted(pris)}")
+        return
+    pri = pris.pop()
+    window = duty_window(spec)
+    try:
+        fires = [cycle for cycle, _ in read_afe_log(os.path.join(leaf_dir, "afe.txt")).fires]
+    except (OSError, AfeLogError) as error:
+        fail(f"leaf afe.txt: {error}")
+        return
+    for stopped, seen in readies:
+        played = [cycle for cycle in fires if cycle < stopped]
+        if not played:
+            fail(f"no leaf transmit before the stop at cycle {stopped}")
+            continue
+        boundary = played[-1] + SLOTS * (pri - SETUP_FRAMES)
+        low = boundary + window - READY_EARLY
+        high = boundary + window + READY_LATE
+        print(f"check_casc: leaf's last transmit at cycle {played[-1]}, next boundary about {boundary}, "
+              f"duty window {window}, root saw it start-ready at cycle {seen} "
+              f"({seen - boundary - window:+d} cycles from the window's end, allowed {-READY_EARLY} to "
+              f"+{READY_LATE})")
+        if not low <= seen <= high:
+            fail(f"the root saw the leaf start-ready at cycle {seen}, expected {low} to {high}")
 
 
 def check_lockstep(root_dir, leaf_dir, fail, skips=0):
@@ -353,8 +476,36 @@ class CascCommitChecker(CommitChecker):
                      f"both held by the root from {commit['pending'][0]} to {commit['pending'][1]}")
             if "swap" in commit and "swap" in twins[0]:
                 root_swap, leaf_swap = commit["swap"], twins[0]["swap"]
+                commit["leaf_swap"] = leaf_swap
                 self.say(f"tag {commit['tag']}: swap seen on the root {root_swap}, on the leaf {leaf_swap}")
+            elif "swap" in commit:
+                self.fail(f"tag {commit['tag']}: the root swapped, but the leaf's swap was not seen")
         return releases, commits, ended
+
+    def measure(self, commit, release, records, after):
+        figure = super().measure(commit, release, records, after)
+        if figure is None:
+            return None
+        tag = figure["tag"]
+
+        # The swap comes within one PRI of the cycle in which the root holds both passes
+        bound = figure["pri"] + figure["resolution"]
+        self.say(f"tag {tag}: swap {figure['pass_to_swap']} cycles after the root holds both passes, "
+                 f"PRI {figure['pri']}, bound {bound}")
+        if figure["pass_to_swap"] > bound:
+            self.fail(f"tag {tag}: swap {figure['pass_to_swap']} cycles after the root holds both passes, "
+                      f"more than the PRI of {figure['pri']} cycles")
+
+        # The leaf swaps at the boundary that the root announces after its own swap
+        if "leaf_swap" in commit:
+            root_low, root_high = commit["swap"]
+            leaf_low, leaf_high = commit["leaf_swap"]
+            self.say(f"tag {tag}: the leaf swapped between {leaf_low} and {leaf_high}, the root between "
+                     f"{root_low} and {root_high}")
+            if leaf_high < root_low or leaf_low > root_high + ANNOUNCE_DEADLINE:
+                self.fail(f"tag {tag}: the leaf swapped between cycles {leaf_low} and {leaf_high}, not at the "
+                          f"boundary that the root announced after its swap between {root_low} and {root_high}")
+        return figure
 
 
 def main(argv=None):
@@ -433,6 +584,9 @@ def main(argv=None):
             elif mode != "none" and misses < checker.misses_seen:
                 errors.append(f"CASC_MISS_COUNT {misses} below the {checker.misses_seen} samples that "
                               f"lack the leaf's sum")
+            check_flag_pattern(checker, policy, misses, errors.append)
+            if policy.get("start_ready"):
+                check_start_ready(spec, checker, records, leaf_dir, errors.append)
         if policy.get("last_firing_whole") and checker.last_firing_flags is not None:
             number, flagged = checker.last_firing_flags
             print(f"check_casc: last published firing {number}: {flagged} lines with CASCADE_ERROR")

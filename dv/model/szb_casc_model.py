@@ -71,3 +71,52 @@ def split_elements(total, root_first=True):
     half = total // 2
     lower, upper = list(range(half)), list(range(half, total))
     return (lower, upper) if root_first else (upper, lower)
+
+
+def _starts(entries, count):
+    """Start frames of count firings of a list from its entry 0, wrapping."""
+    starts = [0]
+    for index in range(count - 1):
+        starts.append(starts[-1] + entries[index % len(entries)].pri)
+    return starts
+
+
+def leaf_swap_bound(old_image, new_image, limits):
+    """Duty bound of a running leaf's swap at a boundary it cannot know.
+
+    For every split of the duty window into p frames before the boundary and
+    the rest after it, the old list's largest on-time in any p frames plus the
+    new list's opening on-time in the rest, with one burst of the larger peak
+    per block boundary as in the duty walk. A firing that starts before the
+    old part and transmits into it counts whole, so the bound is an upper one.
+    """
+    from .szb_tx_model import SLOTS, pulse_cycles
+    old_bursts = [pulse_cycles(old_image.tx_profiles[entry.tx]) for entry in old_image.entries]
+    new_bursts = [pulse_cycles(new_image.tx_profiles[entry.tx]) for entry in new_image.entries]
+    window_frames = -(-(limits.duty_blocks + 1) * limits.block // SLOTS)
+    old_pri = min(entry.pri for entry in old_image.entries)
+    firings = window_frames // old_pri + 2 * len(old_image.entries) + 2
+    old_starts = _starts(old_image.entries, firings + len(old_image.entries))
+    new_count = window_frames // min(entry.pri for entry in new_image.entries) + 2
+    new_starts = _starts(new_image.entries, new_count)
+    peak = max(old_bursts + new_bursts)
+
+    def old_most(frames):
+        """Largest sum of old bursts that start in any interval of frames, plus the one before it."""
+        if frames <= 0:
+            return 0
+        best = 0
+        for first in range(len(old_image.entries)):
+            total = old_bursts[(first - 1) % len(old_bursts)]
+            for later in range(first, first + firings):
+                if old_starts[later] - old_starts[first] < frames:
+                    total += old_bursts[later % len(old_bursts)]
+            best = max(best, total)
+        return best
+
+    def new_opening(frames):
+        return sum(new_bursts[index % len(new_bursts)] for index, start in enumerate(new_starts)
+                   if start < frames)
+
+    worst = max(old_most(split) + new_opening(window_frames - split) for split in range(window_frames + 1))
+    return worst + limits.duty_blocks * peak

@@ -151,3 +151,26 @@ def test_lockstep_needs_equal_transmit_cycles():
         errors = []
         check_lockstep(os.path.join(out_dir, "root"), os.path.join(out_dir, "leaf"), errors.append)
         assert len(errors) == 2
+
+
+def test_flag_pattern_needs_whole_firings_after_the_faults():
+    from types import SimpleNamespace
+    from dv.model.check_casc import check_flag_pattern
+    error, cascaded = FLAG_CASCADE_ERROR | FLAG_CASCADED, FLAG_CASCADED
+    policy = {"flagged_firings": 2, "miss_bound": True}
+
+    def run(flags_by_firing, misses):
+        checker = SimpleNamespace(line_flags=[(0, firing, beam, flags, 384)
+                                              for firing, beams in flags_by_firing.items()
+                                              for beam, flags in enumerate(beams)])
+        errors = []
+        check_flag_pattern(checker, policy, misses, errors.append)
+        return errors
+
+    assert not run({1: [cascaded] * 2, 2: [error] * 2, 3: [error] * 2, 4: [cascaded] * 2}, 10)
+    # A fault firing with one clean beam, and no firing after the last fault
+    assert run({1: [cascaded] * 2, 2: [error, cascaded], 3: [error] * 2, 4: [cascaded] * 2}, 10)
+    assert run({1: [cascaded] * 2, 2: [error] * 2, 3: [error] * 2}, 10)
+    # A third flagged firing, and more misses than the flagged lines hold
+    assert run({1: [error] * 2, 2: [error] * 2, 3: [error] * 2, 4: [cascaded] * 2}, 10)
+    assert run({1: [cascaded] * 2, 2: [error] * 2, 3: [error] * 2, 4: [cascaded] * 2}, 4 * 384 + 1)

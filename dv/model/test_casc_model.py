@@ -11,7 +11,7 @@ if __package__ in (None, ""):
 
 from .build_case import auto_latency
 from .szb_casc_model import (FLAG_CASCADE_ERROR, FLAG_CASCADED, cascade_lines, leaf_latency,
-                             miss_count, split_elements)
+                             leaf_swap_bound, miss_count, split_elements)
 from .szb_dgen_model import DelayGenerator
 from .szb_image import REDUCED, Beam, Build, Image, RxProfile, gain_curve, hann_window, linear_positions
 from .szb_rx_model import (BEAM_SUM_MAX, FLAG_SUM_SAT, Firing, ReceiveInput, TreeSums, finish_lines,
@@ -151,3 +151,34 @@ def test_leaf_flags_ored_into_root():
     line = cascade_lines(root, leaf, profile, 1)[0]
     assert line.flags & 1
     assert line.flags & FLAG_CASCADE_ERROR == 0
+
+
+def duty_list(pris, bursts):
+    """A list whose entry i has PRI pris[i] frames and a transmit of bursts[i] pulse cycles."""
+    from types import SimpleNamespace
+    profiles = [SimpleNamespace(segments=[(burst, 1)]) for burst in bursts]
+    entries = [SimpleNamespace(pri=pri, tx=index) for index, pri in enumerate(pris)]
+    return SimpleNamespace(entries=entries, tx_profiles=profiles)
+
+
+def test_leaf_swap_bound_between_walk_and_swap_check():
+    from .szb_tx_model import Limits, duty_walk
+    limits = Limits(burst_max=1000, duty_block_log2=15, duty_blocks=1, duty_max=1 << 20)
+    image = duty_list([768, 768], [1000, 1000])
+    walk = duty_walk(image, limits)
+    bound = leaf_swap_bound(image, image, limits)
+    # Same list on both sides: at most one firing more than the walk, below the swap check
+    assert walk.walk <= bound <= walk.walk + 1000
+    assert bound < walk.swap
+
+
+def test_leaf_swap_bound_follows_the_heavier_list():
+    from .szb_tx_model import Limits
+    limits = Limits(burst_max=4000, duty_block_log2=15, duty_blocks=1, duty_max=1 << 20)
+    light = duty_list([768, 768], [500, 500])
+    heavy_opening = duty_list([768, 768, 768], [4000, 500, 500])
+    base = leaf_swap_bound(light, light, limits)
+    # A heavy first entry in the new list adds at the split just before its boundary
+    assert leaf_swap_bound(light, heavy_opening, limits) >= base + 3500
+    # An old list that is heavy everywhere counts in every split
+    assert leaf_swap_bound(duty_list([768], [2000]), light, limits) > base

@@ -198,6 +198,7 @@ module szb_tb_casc_top;
   bit sync_before_lock;
   string fault_plan;
   int unsigned fault_delay;
+  int unsigned leaf_fault_after_lines;
 
   function automatic void finish_run();
     if (casc_fd != 0) $fflush(casc_fd);
@@ -328,6 +329,11 @@ module szb_tb_casc_top;
     join
     u_root.enable_transmit();
     if (!single) begin
+      // A role write in the middle of a peer's frame discards its rest as malformed
+      if (!first_time && arg_int("clear_causes", 0) != 0) begin
+        u_root.write(RegCascCause, 32'hFF);
+        u_leaf.write(RegCascCause, 32'hFF);
+      end
       u_leaf.enable_transmit();
       u_leaf.write_refused(RegCtrl, 32'h1 << CtrlRun, "RUN on the leaf");
       wait_peer_ready(u_root.image_tag[image]);
@@ -394,10 +400,11 @@ module szb_tb_casc_top;
       u_leaf.after_reset();
     end
 
-    // The other chip stops
+    // The other chip stops. A leaf finishes its last announced firing, and
+    // refuses a CASC_CTRL write until then, so a case can wait longer.
     u_root.poll_bit(RegStatus, StatusRunning, 0, StopTimeout, "root still running after the reset",
                     value, stopped);
-    wait_cycles(2000);
+    wait_cycles(arg_int("reset_settle", 2000));
     snapshot_causes();
     u_root.write(RegCascCause, 32'hFF);
     u_leaf.write(RegCascCause, 32'hFF);
@@ -454,6 +461,49 @@ module szb_tb_casc_top;
     end
     wait_peer_ready(value[31:24]);
     tb_info($sformatf("leaf start-ready %0d cycles after the root stopped", cycle - stopped_at));
+    $fdisplay(casc_fd, "READY %0d %0d", stopped_at, cycle);
+    run_root();
+  endtask
+
+  // Kick the leaf's watchdog while the case asks for it
+  bit leaf_kicking;
+  int unsigned leaf_kick_period;
+
+  task automatic kick_leaf();
+    forever begin
+      wait_cycles(leaf_kick_period);
+      if (leaf_kicking) u_leaf.write(RegTxKick, TxKickKey);
+    end
+  endtask
+
+  // Let the leaf's watchdog run out in a firing, so that the root stops after
+  // the line, then clear the fault on the leaf and the causes, and run again
+  task automatic leaf_fault();
+    logic [31:0] value;
+    bit reached;
+    @(posedge clk iff transmit_root);
+    u_leaf.write(RegTxKick, TxKickKey);
+    leaf_kicking = 0;
+    $fdisplay(casc_fd, "LEAF_FAULT %0d", cycle);
+    tb_info($sformatf("last kick of the leaf's watchdog at cycle %0d, in a firing", cycle));
+    u_leaf.poll_bit(RegTxStatus, TxFault, 1, StopTimeout, "no transmit fault on the leaf", value, reached);
+    if (reached) tb_info($sformatf("leaf TX_STATUS %h at cycle %0d", value, cycle));
+    u_root.poll_bit(RegStatus, StatusRunning, 0, StopTimeout, "root still running after the leaf's fault",
+                    value, reached);
+    u_root.write_refused(RegCtrl, 32'h1 << CtrlRun, "RUN while the leaf's fault is latched");
+    wait_cycles(8000);
+    snapshot_causes();
+
+    // Kick, so that nothing persists, clear, and keep kicking
+    u_leaf.write(RegTxKick, TxKickKey);
+    u_leaf.write(RegTxClear, TxClearKey);
+    u_leaf.read(RegTxStatus, value);
+    if (value != 0) tb_error($sformatf("leaf TX_STATUS %h after the clear", value));
+    leaf_kicking = 1;
+    u_root.write(RegCascCause, 32'hFF);
+    u_leaf.write(RegCascCause, 32'hFF);
+    u_root.read(RegCascStatus, value);
+    wait_peer_ready(value[31:24]);
     run_root();
   endtask
 
@@ -527,6 +577,9 @@ module szb_tb_casc_top;
     sync_before_lock = arg_int("sync_before_lock", 0) != 0;
     fault_plan = arg_str("fault_plan", "");
     fault_delay = arg_int("fault_delay", 3000);
+    leaf_fault_after_lines = arg_int("leaf_fault_after_lines", 0);
+    leaf_kick_period = arg_int("leaf_kick_period", 0);
+    leaf_kicking = leaf_kick_period != 0;
     casc_fd = $fopen({run_dir, "/casc.txt"}, "w");
     if (casc_fd == 0) tb_error($sformatf("cannot write %s/casc.txt", run_dir));
     tb_info($sformatf("two-chip testbench: %0d channels per chip, %0d lines, %s", Cfg.NumChannels,
@@ -542,6 +595,7 @@ module szb_tb_casc_top;
       u_root.after_reset();
       u_leaf.after_reset();
     join
+    if (leaf_kick_period != 0) fork kick_leaf(); join_none
     start_pair(0, 1, 1);
 
     // Periodic sync edges on the time base, which must give no error
@@ -562,6 +616,11 @@ module szb_tb_casc_top;
     if (probe_after_lines != 0) begin
       u_root.wait_lines(probe_after_lines, "lines before the probe change");
       probe_change();
+      lines_target = u_root.published + lines_after_restart;
+    end
+    if (leaf_fault_after_lines != 0) begin
+      u_root.wait_lines(leaf_fault_after_lines, "lines before the leaf's fault");
+      leaf_fault();
       lines_target = u_root.published + lines_after_restart;
     end
     if (stop_after_lines != 0) begin
