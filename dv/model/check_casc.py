@@ -16,8 +16,8 @@ from . import szb_geometry as geometry
 from .build_case import load_case
 from .check_commit import SETUP_FRAMES, SLOTS, CommitChecker, parse_commits
 from .szb_afe_log import AfeLogError, afe_samples, read_afe_log
-from .szb_casc_model import (CAUSE_NAMES, FLAG_CASCADE_ERROR, FLAG_CASCADED, LINK_CYCLES, cascade_lines,
-                             miss_count)
+from .szb_casc_model import (CAUSE_NAMES, FLAG_CASCADE_ERROR, FLAG_CASCADED, LINK_CYCLES, LOSS_CYCLES,
+                             SYNC_LATENCY, cascade_lines, miss_count)
 from .szb_check import FLAG_NAMES, PREDICTED_FLAGS, Checker, RunFormatError, parse_run, rounding_floor
 from .szb_iqd_model import is_iq
 from .szb_rx_model import ReceiveInput, finish_lines, gain_at, tree_sums
@@ -28,6 +28,8 @@ STATUS_DELAY = LINK_CYCLES + 2 * 10
 # The transmit starts a few cycles into its frame, and the testbench polls CASC_STATUS every 64 cycles
 READY_EARLY = 20
 READY_LATE = STATUS_DELAY + 64 + 40
+# A boundary comes a few cycles after the cycle of its frame's slot 0
+STOP_SLACK = 20
 # A leaf's boundary follows the root's by the announcement, at most AnnounceDeadlineFrames later
 ANNOUNCE_DEADLINE = 16 * 10
 
@@ -375,6 +377,10 @@ def check_flag_pattern(checker, policy, misses, fail):
         if misses > bound:
             fail(f"CASC_MISS_COUNT {misses} exceeds the {bound} samples of the lines with CASCADE_ERROR")
 
+        # A firing that the leaf does not play misses in every sample of its lines
+        if policy.get("miss_whole_lines") and misses != bound:
+            fail(f"CASC_MISS_COUNT {misses}, the lines with CASCADE_ERROR miss the leaf in all {bound} samples")
+
     # A fault that the leaf reports reaches the root's lines
     if policy.get("tx_fault_lines") == "required" and not by_flag["TX_FAULT"]:
         fail("the leaf latched a transmit fault while running, but no root line carries TX_FAULT")
@@ -422,7 +428,34 @@ def check_start_ready(spec, checker, records, leaf_dir, fail):
             fail(f"the root saw the leaf start-ready at cycle {seen}, expected {low} to {high}")
 
 
-def check_lockstep(root_dir, leaf_dir, fail, skips=0):
+def check_stop_after_line(policy, records, root_dir, fail):
+    """A root that stops on a cascade error starts no firing whose boundary follows the error."""
+    kind = policy["stop_after"]
+    if kind == "sync":
+        events = [int(fields[1]) for fields in records if fields[0] == "SYNC" and fields[2] == "0"]
+        latest = SYNC_LATENCY
+    else:
+        events = [int(fields[2]) for fields in records if fields[0] == "FAULT" and fields[1] == kind]
+        latest = LINK_CYCLES + LOSS_CYCLES
+    if not events:
+        fail(f"the case stops the root on a {kind} event, but casc.txt records none")
+        return
+    event = events[-1]
+    try:
+        fires = [cycle for cycle, _ in read_afe_log(os.path.join(root_dir, "afe.txt")).fires]
+    except (OSError, AfeLogError) as error:
+        fail(f"root afe.txt: {error}")
+        return
+    before = [cycle for cycle in fires if cycle <= event]
+    late = [cycle for cycle in fires if cycle - SLOTS * SETUP_FRAMES > event + latest + STOP_SLACK]
+    print(f"check_casc: {kind} event at cycle {event}, cause by cycle {event + latest}, last root transmit "
+          f"before it at {before[-1] if before else None}, {len(fires) - len(before)} after it, "
+          f"{len(late)} with their boundary after the cause")
+    if late:
+        fail(f"the root started firings at cycles {late[:4]} after the {kind} error at cycle {event}")
+
+
+def check_lockstep(root_dir, leaf_dir, fail, skips=0, required=None):
     """Both chips' pulsers start every firing in the same cycle."""
     try:
         root = read_afe_log(os.path.join(root_dir, "afe.txt"))
@@ -442,6 +475,8 @@ def check_lockstep(root_dir, leaf_dir, fail, skips=0):
         fail(f"root transmits with no leaf transmit in the same cycle: {only_root[:8]}, the case allows {skips}")
     if only_leaf:
         fail(f"leaf transmits with no root transmit in the same cycle: {only_leaf[:8]}")
+    if required is not None and len(only_root) != required:
+        fail(f"{len(only_root)} firings on the root alone, the leaf must refuse exactly {required}")
 
 
 class CascCommitChecker(CommitChecker):
@@ -526,7 +561,8 @@ def main(argv=None):
         checker = CascChecker(root_case, root_dir, leaf_case, leaf_dir, policy)
         failed |= checker.run()
         errors = []
-        check_lockstep(root_dir, leaf_dir, errors.append, int(spec.get("tb", {}).get("lockstep_skips", 0)))
+        check_lockstep(root_dir, leaf_dir, errors.append, int(spec.get("tb", {}).get("lockstep_skips", 0)),
+                       policy.get("root_alone_firings"))
 
         # Cascade registers at the end of the run
         path = os.path.join(args.run_dir, "casc.txt")
@@ -585,6 +621,8 @@ def main(argv=None):
                 errors.append(f"CASC_MISS_COUNT {misses} below the {checker.misses_seen} samples that "
                               f"lack the leaf's sum")
             check_flag_pattern(checker, policy, misses, errors.append)
+            if policy.get("stop_after"):
+                check_stop_after_line(policy, records, root_dir, errors.append)
             if policy.get("start_ready"):
                 check_start_ready(spec, checker, records, leaf_dir, errors.append)
         if policy.get("last_firing_whole") and checker.last_firing_flags is not None:

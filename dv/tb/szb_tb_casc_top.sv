@@ -122,6 +122,12 @@ module szb_tb_casc_top;
     if (leaf_out_of_reset > 16 && down_recv_rsp.tready !== 1'b1) tb_error("leaf casc_in tready low out of reset");
   end
 
+  // A SINGLE block leaves casc_out idle, whatever arrives on casc_in and sync_i
+  always @(posedge clk) begin
+    if (single && rst_root_n && down_send_req.tvalid === 1'b1) tb_error("casc_out of the SINGLE root is not idle");
+    if (single && rst_leaf_n && up_send_req.tvalid === 1'b1) tb_error("casc_out of the SINGLE leaf is not idle");
+  end
+
   // Sync edges: the register of the block takes sync_i at rising edge P, so
   // sync_i goes high at the falling edge before it, where cycle reads P.
   longint unsigned sync_edges[$];
@@ -229,6 +235,7 @@ module szb_tb_casc_top;
     end
     sync_edges.push_back(at);
     tb_info($sformatf("sync edge registered in cycle %0d%s", at, restart ? ", restarting both time bases" : ""));
+    if (casc_fd != 0) $fdisplay(casc_fd, "SYNC %0d %0d", at, restart);
     while (cycle < at + SyncLatency + 1) @(posedge clk);
     if (restart) begin
       sync_base = at;
@@ -436,6 +443,7 @@ module szb_tb_casc_top;
       @(posedge clk iff transmit_root);
       wait_cycles(fault_delay);
       tb_info($sformatf("link fault %s at cycle %0d", kind, cycle));
+      $fdisplay(casc_fd, "FAULT %s %0d", kind, cycle);
       case (kind)
         "lose": u_up.lose_cycle = cycle;
         "break": u_up.break_cycle = cycle;
@@ -540,6 +548,17 @@ module szb_tb_casc_top;
     run_root();
   endtask
 
+  // A SINGLE block ignores the link and sync_i, so it shows no sync, no link and no cause
+  task automatic single_registers();
+    logic [31:0] value;
+    u_root.read(RegCascStatus, value);
+    if (value[CascSynced] || value[CascLinkUp]) tb_error($sformatf("SINGLE root CASC_STATUS %h", value));
+    u_root.read(RegCascCause, value);
+    if (value != 0) tb_error($sformatf("SINGLE root CASC_CAUSE %h", value));
+    u_root.read(RegCascMissCount, value);
+    if (value != 0) tb_error($sformatf("SINGLE root CASC_MISS_COUNT %h", value));
+  endtask
+
   // Scenario
   initial begin
     int unsigned after;
@@ -633,7 +652,14 @@ module szb_tb_casc_top;
       u_root.write_refused(RegCascCtrl, 32'(RoleRoot), "CASC_CTRL write while running");
       u_leaf.write_refused(RegCascCtrl, 32'(RoleLeaf), "CASC_CTRL write on a leaf that plays a firing");
     end
-    if (misplaced_after_lines != 0) sync_edge(0, 5 * FrameCycles);
+    if (misplaced_after_lines != 0) begin
+      // Optionally place the edge in a line, fault_delay cycles after a transmit
+      if (arg_int("misplaced_in_line", 0) != 0) begin
+        @(posedge clk iff transmit_root);
+        wait_cycles(fault_delay);
+      end
+      sync_edge(0, 5 * FrameCycles);
+    end
     if (fault_after_lines != 0) link_faults();
     if (reset_after_lines != 0) begin
       reset_alone();
@@ -650,6 +676,7 @@ module szb_tb_casc_top;
     snapshot_causes();
     u_root.log_counters(casc_fd);
     u_leaf.log_counters(casc_fd);
+    if (single) single_registers();
     $fdisplay(casc_fd, "END");
     $fclose(casc_fd);
     casc_fd = 0;
