@@ -258,6 +258,10 @@ class CascChecker(Checker):
             self.root_resets = sum(1 for fields in records if fields[:2] == ["RESET", "root"])
         return super().run()
 
+    def stops_allowed(self):
+        """A root that stops on a leaf's fault is run again after the clear."""
+        return super().stops_allowed() or "leaf_fault_after_lines" in self.case.tb
+
     def banks(self, session):
         """Passes alternate the banks, from bank 0 after a reset of the root.
 
@@ -376,6 +380,10 @@ def check_flag_pattern(checker, policy, misses, fail):
         print(f"check_casc: CASC_MISS_COUNT {misses}, at most {bound} by the flagged lines' samples")
         if misses > bound:
             fail(f"CASC_MISS_COUNT {misses} exceeds the {bound} samples of the lines with CASCADE_ERROR")
+
+        # A stop on the leaf's fault misses nothing, because the leaf finishes its line
+        if "miss_count" in policy and misses != policy["miss_count"]:
+            fail(f"CASC_MISS_COUNT {misses}, the case expects {policy['miss_count']}")
 
         # A firing that the leaf does not play misses in every sample of its lines
         if policy.get("miss_whole_lines") and misses != bound:
