@@ -374,6 +374,14 @@ def check_flag_pattern(checker, policy, misses, fail):
             if not later:
                 fail(f"no firing was published after firing {last}, the last with CASCADE_ERROR")
 
+    # A root that stops on a cascade error flags the lines of the firing in flight, and only those
+    if policy.get("in_flight_flagged") and firings:
+        last = max(firings)
+        print(f"check_casc: firing {last[1]} was in flight at the stop")
+        if flagged != [last] or any(not flags & FLAG_CASCADE_ERROR for _, flags, _ in firings[last]):
+            fail(f"firings {[firing for _, firing in flagged]} carry CASCADE_ERROR, the stop flags every line "
+                 f"of firing {last[1]} alone")
+
     # A miss flags its line, so the count is bounded by the samples of flagged lines
     if policy.get("miss_bound") and misses is not None:
         bound = sum(count for *_, flags, count in checker.line_flags if flags & FLAG_CASCADE_ERROR)
