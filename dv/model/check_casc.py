@@ -637,6 +637,19 @@ def main(argv=None):
                 errors.append(f"CASC_MISS_COUNT {misses} below the {checker.misses_seen} samples that "
                               f"lack the leaf's sum")
             check_flag_pattern(checker, policy, misses, errors.append)
+
+            # SYNCED at the end, which only reset, a CASC_CTRL write or SYNC_ERROR clears
+            for chip, wanted in policy.get("synced_at_end", {}).items():
+                status = registers.get((chip, "CASC_STATUS"))
+                synced = None if status is None else bool(status & 1)
+                print(f"check_casc: {chip} SYNCED {synced} at the end, expected {wanted}")
+                if synced != wanted:
+                    errors.append(f"{chip} SYNCED is {synced} at the end, the case expects {wanted}")
+            if "periodic_edges_min" in policy:
+                edges = sum(1 for fields in records if fields[0] == "SYNC" and fields[2] == "0")
+                print(f"check_casc: {edges} sync edges on the time base while running")
+                if edges < policy["periodic_edges_min"]:
+                    errors.append(f"{edges} sync edges while running, the case needs {policy['periodic_edges_min']}")
             if policy.get("stop_after"):
                 check_stop_after_line(policy, records, root_dir, errors.append)
             if policy.get("start_ready"):

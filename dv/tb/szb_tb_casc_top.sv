@@ -122,6 +122,26 @@ module szb_tb_casc_top;
     if (leaf_out_of_reset > 16 && down_recv_rsp.tready !== 1'b1) tb_error("leaf casc_in tready low out of reset");
   end
 
+  // Each chip is accessed in the first cycle after its reset ends
+  logic root_reset_q;
+  logic leaf_reset_q;
+
+  initial begin
+    root_reset_q = 1'b0;
+    leaf_reset_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    root_reset_q <= rst_root_n;
+    leaf_reset_q <= rst_leaf_n;
+    if (rst_root_n && !root_reset_q && u_root.apb_req.psel !== 1'b1) begin
+      tb_error($sformatf("no APB access on the root in the first cycle after its reset, cycle %0d", cycle));
+    end
+    if (rst_leaf_n && !leaf_reset_q && u_leaf.apb_req.psel !== 1'b1) begin
+      tb_error($sformatf("no APB access on the leaf in the first cycle after its reset, cycle %0d", cycle));
+    end
+  end
+
   // A SINGLE block leaves casc_out idle, whatever arrives on casc_in and sync_i
   always @(posedge clk) begin
     if (single && rst_root_n && down_send_req.tvalid === 1'b1) tb_error("casc_out of the SINGLE root is not idle");
