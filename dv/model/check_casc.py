@@ -70,8 +70,10 @@ class CascChecker(Checker):
 
     # Leaf samples and sessions
     def leaf_receive(self, receive):
-        key = id(receive)
-        if getattr(self, "_leaf_key", None) != key:
+        # Keep the receive input itself, because an id() can be reused once it is freed
+        key = (self.session_index, receive)
+        cached = getattr(self, "_leaf_key", None)
+        if cached is None or cached[0] != key[0] or cached[1] is not receive:
             session = self.leaf_sessions[self.session_index]
             images = self.case.images
             firings = [type(firing)(firing.number, firing.start, firing.bank,
