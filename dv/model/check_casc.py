@@ -153,6 +153,7 @@ class CascChecker(Checker):
                                            {"signal": 0.0, "error": 0.0, "lines": 0, "delay": 0.0,
                                             "points": 0.0, "channels": [], "floor": 0.0,
                                             "chip_delay": [0.0, 0.0], "active_deepest": None})
+            stats["iq"] = is_iq(profile)
             trees = self.trees.get((self.session_index, record["start"]))
             if trees is None:
                 continue
