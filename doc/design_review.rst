@@ -5,8 +5,9 @@ The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through the plan and
 reported the faults they could show. The change of the fine delay to eight
 taps was reviewed in the same way, a second review of the plan raised five
-more cases, the compounding extension raised five, and the area budget one. The code review table keeps faults found in the RTL and its
-tests. Each row gives the case, its severity, the fix taken (or the reason for
+more cases, the compounding extension raised five, and the two-chip cascade
+with the area budget of the reduced build five. The code review table keeps
+faults found in the RTL and its tests. Each row gives the case, its severity, the fix taken (or the reason for
 none) and the test or run that covers it. Tests are named as in
 ``dv/tests/tests.list``. A test named here that is listed in
 ``dv/tests/known_failures.txt`` does not yet cover its case.
@@ -304,13 +305,12 @@ requirements and the plan.
        ``szb_cmp`` counts it there.
      - ``top_cmp_swap_to_singles``
 
-Review of the area budget
--------------------------
+Cascade review
+--------------
 
-The area budget of the reduced build was reviewed together with the two-chip
-cascade by one reviewer who had only the requirements and the plan. Findings
-DR-21 to DR-24 concern the cascade, which is not yet built, and are kept with
-its specification.
+The two-chip cascade (:doc:`cascade`) and the area budget of the reduced build
+were reviewed in the same way, by one reviewer with only the requirements and
+the plan. DR-21 to DR-24 concern the cascade and DR-25 the validation budget.
 
 .. list-table::
    :header-rows: 1
@@ -321,6 +321,76 @@ its specification.
      - severity
      - fix
      - covered by
+   * - DR-21
+     - The leaf passes 200 us into firing ``j`` and checks the duty up to
+       boundary ``j + 1``, but the root passes at 220 us and swaps at
+       ``j + 2``, so the old firing ``j + 1`` transmits on the leaf unchecked
+       and can trip its limiter. A leaf never sees RUN, so the duty wait of a
+       RUN has the same gap.
+     - medium
+     - A running leaf's duty check before a swap holds at every boundary: for
+       every split of the duty window, the old list's largest on-time before
+       the boundary plus the new list's opening on-time after it. A leaf is
+       START_READY once a whole duty window has passed, while it is idle,
+       since the boundary after its last played firing, and the root accepts
+       RUN only while the leaf shows START_READY. The root swaps at the first
+       boundary after it holds both passes.
+     - ``top_casc_duty_restart`` (the leaf's commit one PRI before the
+       root's, near the duty limit, no fault, then STOP and a RUN refused
+       until the leaf is start-ready); ``cfg_unit`` (``tb_casc``,
+       START_READY of a leaf that played nothing and of one whose last
+       firing lies a duty window behind)
+   * - DR-22
+     - The root alone is reset, so its bank bit returns to 0 while the leaf's
+       stays 1. After both chips are committed again the bank numbers match,
+       but the leaf's half of every line is one commit behind, with no flag.
+     - high
+     - The chips are paired by the commit tag, never by the bank bit. The
+       leaf's status word carries its active and pending tags, the root swaps
+       only when the leaf's pending tag equals its own, and every announcement
+       names the active tag. A leaf refuses an announcement whose tag is
+       neither its active nor its pending tag (ANNOUNCE_TAG). A reset, a
+       ``CASC_CTRL`` write or a failed command clears the leaf's pending
+       state.
+     - ``top_casc_reset_root`` (the root reset alone mid-run, both committed
+       again, every line bit-exact); ``top_casc_reset_leaf``;
+       ``top_casc_announce_tag`` (an announcement retagged on the link);
+       ``top_casc_commit_running``; ``top_casc_commit_reject_queued``;
+       ``cfg_unit`` (``tb_casc``, tags and swaps, an unknown tag);
+       ``make formal`` (``bank_swap/prove_leaf`` and ``bank_swap/prove_root``)
+   * - DR-23
+     - The leaf leaves its holdoff only through an announced swap, and the
+       root announces only while it runs, but it refuses RUN while the leaf is
+       held off, so after a probe change the pair never starts again.
+     - high
+     - The leaf's status word gives its health (FAULT, HOLDOFF, CASC_ERROR,
+       SYNCED) apart from its commit state (tags, START_READY). While the root
+       is not running, each chip swaps at once on its own pass. The root
+       accepts RUN, and its restart after a holdoff release, when the leaf is
+       healthy, SYNCED and START_READY with an active tag equal to the
+       root's.
+     - ``top_casc_probe_change`` (a probe change in a burst on both chips,
+       the new probe's image committed on both, RUN with no other commit);
+       ``cfg_unit`` (``tb_casc``, idle swaps of a leaf and a root, RUN
+       refused for each unmet condition)
+   * - DR-24
+     - A leaf reset alone at root frame 5,000,000 restarts its frame count at
+       0, so it either waits 118 ms for the announced start frame or finds
+       every announcement late, while the root publishes lines of half the
+       aperture. A restart two cycles after each sync edge makes every later
+       periodic edge meet frame ``64 j - 1``, slot 8, and flag an error.
+     - medium
+     - Each chip has a SYNCED bit, set by a restart edge and cleared by reset,
+       a ``CASC_CTRL`` write or SYNC_ERROR, and both status words carry it
+       with the low bits of the frame count. RUN on the root needs both chips
+       SYNCED, and a frame count outside the window sets FRAME_WINDOW. A sync
+       edge while running is checked in the cycle in which a restart from it
+       would start frame 0.
+     - ``top_casc_reset_leaf`` (RUN refused until the sync edge);
+       ``top_casc_sync_periodic``; ``top_casc_sync_misplaced``;
+       ``casc_unit`` (frame counts outside the window, none checked while not
+       synced); ``cfg_unit`` (``tb_casc``, restart in cycle ``e + 4``,
+       periodic and misplaced edges)
    * - DR-25
      - A validator with one sequential engine cannot meet 65,536 cycles: a
        full bank needs 32,768 element-beam ring checks of about seven
