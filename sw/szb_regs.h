@@ -255,6 +255,8 @@
 #define SZB_LINE_TX_FAULT               0x00080000u
 #define SZB_LINE_TX_ABORTED             0x00100000u
 #define SZB_LINE_CMP_SAT                0x00200000u
+#define SZB_LINE_CASCADE_ERROR          0x00400000u
+#define SZB_LINE_CASCADED               0x00800000u
 
 /* Receiver */
 #define SZB_RX_CTRL                     0x800u
