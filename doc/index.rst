@@ -12,7 +12,6 @@ host memory. The design notes describe the units behind it.
    interface
    delay_arithmetic
    compounding
-   cascade
    coefficients
    validation
 

@@ -134,7 +134,7 @@ Top-level ports
      - out
      - ``casc_rsp_t``
      - ``tready`` = 0
-     - ``tready`` of the cascade link, high out of reset
+     - ``tready`` of the cascade link, low in reset and in the first cycle after it and high otherwise, in every role
    * - ``casc_out_req_o``
      - out
      - ``casc_req_t``
@@ -149,7 +149,7 @@ Top-level ports
      - in
      - 1
      - --
-     - board sync, synchronous to ``clk_i``, ignored in SINGLE role
+     - board sync, synchronous to ``clk_i`` and seen by both chips of a pair in the same cycle, ignored in SINGLE role
    * - ``irq_o``
      - out
      - 1
@@ -235,14 +235,16 @@ synchronizer after it rises:
   ``rready`` are low and ``pready`` is low, so no port accepts a transfer
   (``bready`` and ``rready`` rise one cycle after the internal reset ends);
 * every pulser output is 00 and ``hv_sel_o`` is 0;
-* no bank is valid, so the transmit holdoff is set and RUN is refused.
+* no bank is valid, so the transmit holdoff is set and RUN is refused;
+* ``casc_out`` offers no word, and the role returns to SINGLE.
 
 An APB access in progress when ``rst_ni`` falls gets no response before the
 reset. If the manager still holds it when the internal reset ends, it is
 carried out again from its start and completes then. A commit in
 progress is lost without a result, and the sequencer, the DMA and the lanes
 start again as after power-up. The first APB access after reset completes
-normally. AXI4 has no way to cancel
+normally. The other chip of a cascade pair sees a reset of this chip as a loss
+of the link (see Requests that meet in a cascade). AXI4 has no way to cancel
 a burst in flight, so ``rst_ni`` must also reset the interconnect port that the
 AXI4 manager drives. For a reset that software plans, write STOP, wait for the
 sequencer to be idle, set the DMA drain bit and wait for DMA IDLE (no AW, W, B,
@@ -886,14 +888,106 @@ watchdog count. The duty blocks start again at cycle 0. A burst cut by reset
 is not resumed, and its channel starts the next firing with a burst count of
 0.
 
-Bank image
-----------
-
-*(Image layout, list entries, commit, validation, DMA descriptors and registers
-follow in the sections below.)*
-
 .. include:: image.rst
 
 .. include:: dma.rst
+
+.. include:: cascade.rst
+   :end-before: Registers
+
+Requests that meet in a cascade
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the outcome wherever two requests of a cascade pair meet on
+one register, one piece of state or the link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - requests
+     - outcome
+   * - ``CASC_CTRL`` write while ``STATUS.RUNNING`` is set
+     - PSLVERR, counted in ``REFUSED_COUNT``. Nothing changes. ``STATUS.RUNNING``
+       is set on a root from an accepted RUN, including the duty wait, until
+       it stops, and on a leaf while it checks or plays an announced firing.
+   * - ``CASC_CTRL`` write on a leaf between two announced firings
+     - Accepted, because the leaf's ``STATUS.RUNNING`` is clear. The write
+       clears SYNCED and the pending state, so a running root stops after the
+       line with PEER_UNHEALTHY.
+   * - ``CASC_CTRL`` write after a root has stopped, before its last line is
+       published
+     - A change of the role empties the link FIFO, so the rest of that line
+       would lose the leaf's sums. You write ``CASC_CTRL`` only after the last
+       line of a run has been published.
+   * - ``CASC_CTRL`` write and a commit
+     - Every accepted write clears SYNCED, also one that keeps the role. A
+       command that waits for its swap goes back to validation, and a
+       validation in progress is run again after it, so every pass that
+       waits for its swap was checked in the current role. On a leaf the
+       pending tag is clear until the command passes again.
+   * - ``CASC_CTRL`` write and a restart in the same cycle
+     - SYNCED stays clear.
+   * - sync edge (seen in cycle ``e``) while the chip is idle
+     - Restart: cycle ``e + 4`` is slot 0 of frame 0 and SYNCED is set. A RUN
+       accepted on a root between ``e`` and ``e + 4`` does not stop the
+       restart. Its first boundary comes after the restart, on the restarted
+       time base.
+   * - sync edge while running (on a leaf also while the latest root status
+       shows RUNNING)
+     - Checked in cycle ``e + 4`` and never a restart. Off the time base it
+       sets SYNC_ERROR and clears SYNCED, and the root stops after the line
+       (a leaf's SYNC_ERROR reaches the root as PEER_UNHEALTHY).
+   * - commit on both chips while the root is idle
+     - Each chip swaps at once on its own pass. The order of the two commits
+       is free. RUN on the root is accepted only when both active tags are
+       equal.
+   * - commit on both chips while the root runs
+     - The order of the two passes is free. The leaf holds its pass as
+       pending. The root swaps at the first boundary after the cycle in which
+       it holds its own pass and the leaf's latest status shows the same
+       pending tag, and the commit target counts from that cycle. The leaf
+       swaps at the boundary of the first announcement that names its
+       pending tag, so both chips swap at the boundary of the same firing.
+   * - commit that fails on the leaf while the root runs
+     - The leaf's pending state is cleared. The root's passed command waits
+       for its swap (``STATUS.COMMIT_BUSY``) until the leaf passes a command
+       with the same tag, or the root stops and swaps at once.
+   * - announcement whose tag is neither the leaf's active nor its pending
+       tag
+     - ANNOUNCE_TAG. The leaf does not fire that firing, and its CASC_ERROR
+       stops the root after the line (PEER_UNHEALTHY).
+   * - GROUP bit of a commit on either chip
+     - It applies at the root. A leaf ignores it and swaps at the announced
+       boundary.
+   * - reset of the root alone
+     - The leaf finishes the firing that it plays and stops when
+       announcements stop, with LINK_LOSS if its status showed the root
+       running. The root comes out of reset in SINGLE role, not SYNCED.
+   * - reset of the leaf alone
+     - A running root stops after the line with LINK_LOSS, and then shows
+       PEER_UNHEALTHY. It refuses RUN until a sync edge has restarted both
+       idle chips and the leaf has been committed again, because reset
+       clears the leaf's SYNCED, pending state and active tag.
+   * - a receiver that leaves reset inside a frame
+     - The rest of that frame is discarded as one malformed frame (LEAF_DROP
+       on a root). The FRAME_WINDOW check rests for ``CascLossCycles``
+       cycles after a restart.
+   * - cause event and a clearing write of ``CASC_CAUSE`` in one cycle
+     - The bit stays set, and so does ``IRQ_STATUS.CASCADE``. PEER_UNHEALTHY
+       is set again in every cycle in which a running root sees an unhealthy
+       leaf, so you clear it after the root has stopped.
+   * - count event and a clearing write of ``CASC_MISS_COUNT`` or
+       ``CASC_DROP_COUNT`` in one cycle
+     - The counter is cleared and the event is lost.
+
+The line flags of the cascade are set as follows. A root sets CASCADED on
+every line that it publishes, a leaf publishes no line, and a block in SINGLE
+role sets neither flag. CASCADE_ERROR is set on a root line with at least one
+missed beam sample, and on the lines in flight when the root stops on a
+cascade cause, unless the leaf reported a fault or a holdoff, which give
+TX_FAULT or TX_ABORTED. The leaf's flags of a beam are ORed into the root's
+line at its last sample, and a compound line carries the OR of the flags of
+its group.
 
 .. include:: registers.rst
