@@ -1866,6 +1866,69 @@ The RF figures of the reduced cases are printed but not required, because a
 16-element aperture cannot reach 48 dB. The full-build cases are in the test
 list but were not run here (see the known issues).
 
+Cascade cases
+~~~~~~~~~~~~~
+
+The two-chip cases (``top_casc_*``) run on the two-chip testbench and are
+checked by ``check_casc`` (see Two-chip testbench). Every case also checks the
+rules that hold in every run: each root line bit-exact against the cascade
+model with CASCADED set, both chips' transmits starting in the same cycle, the
+causes that each chip may hold and the commit timing of the root. The table
+gives the requirement of the cascade that each test covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requirement
+     - covered by
+   * - the root's line equals one 256-channel tree, 48 dB and the delay target
+       over both chips
+     - ``top_casc_linear32``; ``casc_model_selftest`` (two halves against one
+       model of the whole array)
+   * - every beam at full rate in RF and IQ, and compound groups, with no
+       dropped sample
+     - ``top_casc_beams_iq_compound``
+   * - a leaf sum is added only to the root's sample of the same firing, bank,
+       beam and depth
+     - ``casc_align`` of ``make formal``; ``casc_unit`` (other bank, other
+       firing, stale entries, a short lead)
+   * - link frames, the FIFO, lost and malformed frames, sender drops and the
+       miss count
+     - ``casc_unit``; ``top_casc_link_faults`` (a lost frame, a stall and a
+       broken frame, LEAF_DROP and dropped frames on the leaf)
+   * - link loss stops the root after the line
+     - ``top_casc_link_loss``; ``casc_unit``
+   * - commits paired by tag, the swap at the first boundary after the root
+       holds both passes (DR-22)
+     - ``top_casc_commit_running``; ``top_casc_commit_reject_queued``;
+       ``cfg_unit`` (``tb_casc``); ``bank_swap/prove_leaf`` and
+       ``bank_swap/prove_root`` of ``make formal``
+   * - announcements checked on the leaf: deadline, entry and tag
+     - ``top_casc_announce_tag`` (tag); ``cfg_unit`` (``tb_casc``, all three)
+   * - duty across a swap on a leaf and START_READY before RUN (DR-21)
+     - ``top_casc_duty_restart``; ``cfg_unit`` (``tb_casc``, START_READY)
+   * - holdoff on both chips and RUN after the new probe's commits (DR-23)
+     - ``top_casc_probe_change``
+   * - sync restart, SYNCED, periodic and misplaced sync edges, the frame
+       window (DR-24)
+     - ``top_casc_sync_periodic``; ``top_casc_sync_misplaced``;
+       ``cfg_unit`` (``tb_casc``, sync); ``casc_unit`` (frame window)
+   * - reset of one chip alone, and an access in the first cycle after it
+     - ``top_casc_reset_root``; ``top_casc_reset_leaf``; ``casc_unit``
+       (reset in mid-traffic); ``cfg_unit`` (``tb_casc``, counters and reset)
+   * - ``CASC_CTRL`` refused while running
+     - ``top_casc_sync_periodic``; ``cfg_unit`` (``tb_casc``, role register)
+   * - SINGLE role ignores the link and ``sync_i``
+     - ``top_casc_single_noise``; ``casc_unit`` (single role)
+
+``top_casc_reset_root`` is listed in ``dv/tests/known_failures.txt``, so it
+does not yet cover its rows. These parts of the cascade have no test yet: a
+leaf fault cleared before RUN (the second half of DR-23), the leaf's duty
+check at a swap later than two boundaries after its pass, a ``CASC_CTRL``
+write on a leaf between two announced firings, and the pulser outputs of both
+chips against the transmit model cycle by cycle.
+
 Proofs of the bank and line properties
 --------------------------------------
 

@@ -410,9 +410,9 @@ the analysis where there is one.
   announced firing, so the write is refused and SYNCED stays set. The root's
   own role write lands inside a leaf frame, whose rest the root discards with
   LEAF_DROP, and the root then refuses RUN with that cause set.
-- A leaf's validator checks the duty across a swap as a single chip does, for
-  a swap within two boundaries of the sample, and the leaf does not validate
-  again while it waits. The cascade specification requires a check that holds
+- A leaf's validator checks the duty across a swap as a single chip does, counting
+  the old firings up to the second boundary after its pass, and the leaf does
+  not validate again while it waits. The cascade specification requires a check that holds
   at every boundary, so a root that swaps later than that can let the leaf's
   old list trip the leaf's DUTY limiter (review finding DR-21).
 - On a leaf, `CASC_CTRL` is refused only while the leaf checks or plays a
