@@ -191,6 +191,11 @@ other rows of a test only after its first row has built it.
 | compounding at full rate | 4 beams of IQ at decimation 1, 16,383 samples, K = 16, no lost sample | at the top level (`cmp_k16_iq_full`, full build): 16 plane-wave firings, the 4 compound lines of 16,383 IQ samples each published and bit-exact, DROP_COMPOUND 0, every other drop counter 0, 0 lane errors, in 2,733,521 cycles (37.7 CPU min of simulation, 3.6 CPU min of line check at 2.7 GB); in the unit test (full configuration) every sample of the 4 x 16,383-sample group compounded and emitted with the fixed 7-cycle latency | `make test-long` (`top_cmp_k16_iq_full`); `make test` (`cmp_unit`) |
 | compound commit and cuts | first boundary, zero mixed-bank lines, no skipped firing; in GROUP mode the first boundary with no open group | `cmp_commit_cut`: swap at the first boundary, the open group cut and counted once per beam (2); `cmp_commit_group`: swap after 3 boundaries with a group open, no cut; `cmp_commit_repeat`: 3 GROUP swaps, 20 lines, no cut; `cmp_swap_to_singles`: cut counted at the swap; 0 mixed-bank lines and 0 skipped firings in all | `make test` (`check_commit`, `top_cmp_*`) |
 | compound line whole or counted | every group published whole or counted once per beam | STOP, fault and probe change mid-group each counted once with the next group whole; `cmp_host_stall`: 10 lines published and 6 dropped whole and counted | `make test` (`top_cmp_stop_run`, `top_cmp_fault_run`, `top_cmp_probe_run`, `top_cmp_host_stall`) |
+| RF error of a cascade pair against float64 delay-and-sum over both chips | 48 dB below signal | 50.1 dB over the 4 lines of `casc_linear32` (two reduced blocks, 32-element linear array, three point targets at f_s/4, 2 beams, link latency 30 cycles plus up to 30 of jitter); lowest single line 49.8 dB; delay error 0.0055 samples worst | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_linear32.json --build-root build/test` (`top_casc_linear32` of `make test`) |
+| cascade root lines against the fixed-point model of the whole array | bit-exact | 4 of 4 lines of `casc_linear32`, 8 of 8 of `casc_commit_running`, 8 of 8 of `casc_beams_iq_compound` and 10 of 10 of `casc_link_faults` (6 of them with missed leaf sums, checked with those samples missed), every line with CASCADED; both chips started every transmit in the same cycle | the same command on each case (`top_casc_*`) |
+| cascade commit to swap | first boundary after the root holds both passes, no mixed-bank line, no skipped firing | `casc_commit_running`: the leaf passes 2,000 cycles before the root, the swap comes at the first boundary, 528 cycles after the root holds both passes, in a PRI of 7,680 (`STATUS` polled, 36-cycle resolution); 0 mixed-bank lines, 0 skipped firings | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_commit_running.json --build-root build/test` |
+| link faults | a missing leaf sum adds zero, flags the line and is counted, the sender drops whole frames | `casc_link_faults` (one lost leaf frame, a stall of 60 cycles and one broken frame, one per firing): 6 lines with CASCADE_ERROR holding 8 samples without the leaf's sum, `CASC_MISS_COUNT` 10, 3 frames dropped whole by the leaf's sender (`CASC_DROP_COUNT`), LEAF_DROP on the root, the last firing whole | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_link_faults.json --build-root build/test` |
+| cascade at full rate | no dropped sample | `casc_beams_iq_compound` (2 beams of 384 samples in RF, in IQ at decimation 1 and in a compound group of two firings, link latency 20 cycles plus up to 40 of jitter): all 8 lines published, 0 missed leaf sums, every drop counter and `CASC_DROP_COUNT` 0 on both chips | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_beams_iq_compound.json --build-root build/test` |
 | full bank and list validation | 262,144 cycles | 193,387 cycles worst case (full build, `pass_compound_worst_case`: 64 transmit and 64 receive profiles, 4 beams, 128 elements, 4,096 entries naming 4,096 pairs, diverging waves, groups of 16); 25,411 in the reduced build; the same after a reset in the middle of a ring check with a start in the first cycle after it | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 71 drawn rows: 61 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset; row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 80 to 88, drawn over the lines changed in this version (delay generator, coarse delay, transmit beamformer, validator), all killed by their unit tests (`scripts/mutants.py run --id 80 ... --id 88`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
