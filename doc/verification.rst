@@ -2202,6 +2202,58 @@ concurrent forms are ``a_fixed_latency``, ``a_pending_bound`` and the group
 order assertions in ``szb_cmp_beam`` and the line accounting of the unit
 test.
 
+``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 2-beat
+output buffer and no table fetch. It enables the writer and gives two
+descriptors through the register bus. The samples with every header field,
+AWREADY, WREADY, ARREADY, the B and R responses and the descriptor contents are
+free. The assumptions follow AXI4 and the DMA's ports:
+
+* a B response follows the address and the last beat of its burst, and an R
+  beat follows its read;
+* a valid response holds until taken, and every ID is 0;
+* reads are descriptor reads of two beats, which an assertion checks;
+* a line of a beam starts after the previous one ended.
+
+The input rate is left free, which includes the one sample in ten cycles that
+the specification allows. A monitor follows a freely chosen line from its first
+sample at the port. It takes the line's record index and the burst tags from
+the DMA's own signals, counts the samples at the port and the bursts and
+responses at the AXI port, and asserts that:
+
+* the line is queued for write-back only when it has ended, with every beat
+  issued and every burst answered OKAY, and its descriptor address follows
+  the last response;
+* a drop comes only after every issued burst has its response, and no burst
+  follows the decision;
+* the descriptor gives the bytes written, the group size of the line's header
+  in word 3, and the samples written, and sets DONE;
+* the line is resolved by exactly one event, and it is resolved whenever the
+  unit is idle;
+* a drop names exactly one cause, and each drop counter and
+  ``LINES_PUBLISHED`` hold exactly their events;
+* ``DROP_COMPOUND`` holds exactly the compound drops of ``cmp_drop_i``, which
+  is free, and each of them raises LINE_DROP in the next cycle;
+* lines resolved never pass lines started, and equal them when the unit is
+  idle.
+
+The shortest path from reset to a published line takes 19 cycles: ENABLE and
+RING_PROD are written, one descriptor is fetched, a one-beat line is written
+and answered, and its descriptor is written back and answered. The bound of 21
+cycles is the smallest at which the cover task reaches a drop of every cause.
+It reaches a compound drop in step 2, DROP_NOBUF in 3, DROP_HALTED and
+DROP_SIZE in 9, DROP_BRESP in 18, a published RF line, a published IQ line, a
+published line of a 16-firing group and a failed write-back in 19, and
+DROP_OVERFLOW in 20, when a line overflows its 2-beat queue. The output buffer
+has 2 beats rather than 4 so that the overflow falls within the bound, and
+with 4 beats it is reached only in step 28, where the bounded proof had not
+passed step 26 after 7 minutes on the shared machine. The proof therefore covers every
+interleaving of the first lines up to their publication or drop of any cause.
+Longer lines, several beams, drain, halt and restart, and long write stalls lie
+beyond the bound. A run with two beams did not reach 20 cycles in the time
+budget. Steps count cycles from reset, which is step 0. They are left to ``make -C dv/unit/dma test``, whose
+accounting assertions (``a_never_twice``, ``a_all_resolved``,
+``a_publish_whole`` and ``a_event_exclusive``) are the concurrent forms.
+
 Cascade alignment
 ~~~~~~~~~~~~~~~~~
 
@@ -2261,58 +2313,6 @@ tests.
      - cover, 40 cycles
      - PASS
      - 8.7 s
-
-``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 2-beat
-output buffer and no table fetch. It enables the writer and gives two
-descriptors through the register bus. The samples with every header field,
-AWREADY, WREADY, ARREADY, the B and R responses and the descriptor contents are
-free. The assumptions follow AXI4 and the DMA's ports:
-
-* a B response follows the address and the last beat of its burst, and an R
-  beat follows its read;
-* a valid response holds until taken, and every ID is 0;
-* reads are descriptor reads of two beats, which an assertion checks;
-* a line of a beam starts after the previous one ended.
-
-The input rate is left free, which includes the one sample in ten cycles that
-the specification allows. A monitor follows a freely chosen line from its first
-sample at the port. It takes the line's record index and the burst tags from
-the DMA's own signals, counts the samples at the port and the bursts and
-responses at the AXI port, and asserts that:
-
-* the line is queued for write-back only when it has ended, with every beat
-  issued and every burst answered OKAY, and its descriptor address follows
-  the last response;
-* a drop comes only after every issued burst has its response, and no burst
-  follows the decision;
-* the descriptor gives the bytes written, the group size of the line's header
-  in word 3, and the samples written, and sets DONE;
-* the line is resolved by exactly one event, and it is resolved whenever the
-  unit is idle;
-* a drop names exactly one cause, and each drop counter and
-  ``LINES_PUBLISHED`` hold exactly their events;
-* ``DROP_COMPOUND`` holds exactly the compound drops of ``cmp_drop_i``, which
-  is free, and each of them raises LINE_DROP in the next cycle;
-* lines resolved never pass lines started, and equal them when the unit is
-  idle.
-
-The shortest path from reset to a published line takes 19 cycles: ENABLE and
-RING_PROD are written, one descriptor is fetched, a one-beat line is written
-and answered, and its descriptor is written back and answered. The bound of 21
-cycles is the smallest at which the cover task reaches a drop of every cause.
-It reaches a compound drop in step 2, DROP_NOBUF in 3, DROP_HALTED and
-DROP_SIZE in 9, DROP_BRESP in 18, a published RF line, a published IQ line, a
-published line of a 16-firing group and a failed write-back in 19, and
-DROP_OVERFLOW in 20, when a line overflows its 2-beat queue. The output buffer
-has 2 beats rather than 4 so that the overflow falls within the bound, and
-with 4 beats it is reached only in step 28, where the bounded proof had not
-passed step 26 after 7 minutes on the shared machine. The proof therefore covers every
-interleaving of the first lines up to their publication or drop of any cause.
-Longer lines, several beams, drain, halt and restart, and long write stalls lie
-beyond the bound. A run with two beams did not reach 20 cycles in the time
-budget. Steps count cycles from reset, which is step 0. They are left to ``make -C dv/unit/dma test``, whose
-accounting assertions (``a_never_twice``, ``a_all_resolved``,
-``a_publish_whole`` and ``a_event_exclusive``) are the concurrent forms.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
