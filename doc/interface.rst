@@ -939,9 +939,10 @@ one register, one piece of state or the link.
        sets SYNC_ERROR and clears SYNCED, and the root stops after the line
        (a leaf's SYNC_ERROR reaches the root as PEER_UNHEALTHY).
    * - commit on both chips while the root is idle
-     - Each chip swaps at once on its own pass. The order of the two commits
-       is free. RUN on the root is accepted only when both active tags are
-       equal.
+     - Each chip swaps on its own pass as soon as it is idle, a leaf after
+       the boundary that would follow its last announced firing. The order of
+       the two commits is free. RUN on the root needs, among the conditions
+       of Commit across the pair, both active tags equal.
    * - commit on both chips while the root runs
      - The order of the two passes is free. The leaf holds its pass as
        pending. The root swaps at the first boundary after the cycle in which
