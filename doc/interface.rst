@@ -972,8 +972,7 @@ one register, one piece of state or the link.
        clears the leaf's SYNCED, pending state and active tag.
    * - a receiver that leaves reset inside a frame
      - The rest of that frame is discarded as one malformed frame (LEAF_DROP
-       on a root). The FRAME_WINDOW check rests for ``CascLossCycles``
-       cycles after a restart.
+       on a root).
    * - cause event and a clearing write of ``CASC_CAUSE`` in one cycle
      - The bit stays set, and so does ``IRQ_STATUS.CASCADE``. PEER_UNHEALTHY
        is set again in every cycle in which a running root sees an unhealthy
