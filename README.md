@@ -41,8 +41,8 @@ the specification in `doc/`, the Python reference model and the testbenches,
 six SymbiYosys proofs and the mutant table. Since then the block has gained
 coherent plane-wave and diverging-wave compounding across firings
 (`doc/compounding.rst`) and a two-chip cascade that forms a 256-channel
-beamformer from two blocks (`doc/cascade.rst`). In this version the validator is one sequential
-engine with a validation budget of 262,144 cycles, the delay generator has as
+beamformer from two blocks (`doc/cascade.rst`). In this version the
+validator is one sequential engine with a validation budget of 262,144 cycles, the delay generator has as
 many square-root lanes as its build needs, the HV level leaves a register, and
 a coarse-delay window follows a delay that falls with depth. The known issues
 below are part of the block. Not
@@ -111,8 +111,8 @@ correction, and dead-element detection with aperture re-weighting.
 
 The specification starts at `doc/index.rst`. `doc/interface.rst` gives the
 ports, the lane format, the arithmetic of the receive and transmit paths, the
-bank images, the descriptor ring, the cascade link and the registers. `sw/szb_regs.h` is the
-register header for software. `doc/design_review.rst` lists the review
+bank images, the descriptor ring, the cascade link and the registers.
+`sw/szb_regs.h` is the register header for software. `doc/design_review.rst` lists the review
 findings with the tests that cover them.
 
 ## Build and test
@@ -415,11 +415,12 @@ the analysis where there is one.
   announced firing, so the write is refused and SYNCED stays set. The root's
   own role write lands inside a leaf frame, whose rest the root discards with
   LEAF_DROP, and the root then refuses RUN with that cause set.
-- A leaf's validator checks the duty across a swap as a single chip does, counting
-  the old firings up to the second boundary after its pass, and the leaf does
-  not validate again while it waits. The cascade specification requires a check that holds
-  at every boundary, so a root that swaps later than that can let the leaf's
-  old list trip the leaf's DUTY limiter (review finding DR-21).
+- A leaf's validator checks the duty across a swap as a single chip does,
+  counting the old firings up to the second boundary after its pass, and the
+  leaf does not validate again while it waits. The cascade specification
+  requires a check that holds at every boundary, so a root that swaps later
+  than that can let the leaf's old list trip the leaf's DUTY limiter (review
+  finding DR-21).
 - On a leaf, `CASC_CTRL` is refused only while the leaf checks or plays a
   firing, so a write between two announced firings is accepted and stops a
   running root with PEER_UNHEALTHY.
