@@ -112,8 +112,8 @@ correction, and dead-element detection with aperture re-weighting.
 The specification starts at `doc/index.rst`. `doc/interface.rst` gives the
 ports, the lane format, the arithmetic of the receive and transmit paths, the
 bank images, the descriptor ring, the cascade link and the registers.
-`sw/szb_regs.h` is the register header for software. `doc/design_review.rst` lists the review
-findings with the tests that cover them.
+`sw/szb_regs.h` is the register header for software. `doc/design_review.rst`
+lists the review findings with the tests that cover them.
 
 ## Build and test
 
