@@ -1377,8 +1377,10 @@ reported without failing the target.
      - the committed coefficient table against its generator, then the interpolator and apodization arithmetic on every phase and on random windows
    * - ``sum_unit``
      - the adder tree, saturation at both ends, gain interpolation, tags and flags, reset in a line and in an overload
+   * - ``casc_unit``
+     - two ``szb_casc`` units in the ROOT and LEAF roles joined by a link model with the latency bound, jitter, stalls and lost and malformed frames (a wrong type, no ``tlast``, an early ``tlast``, a missing word), in both builds, against a reference of the frame rules and the FIFO in the testbench: matches and misses, a short lead, stale entries discarded, another bank or firing refused, FIFO overflow, whole frames dropped by a backed-up sender, the frame window, link loss, reset in mid-traffic with a frame in the first cycle after it, and the SINGLE role before and after
    * - ``cfg_unit``
-     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command, RUN with STOP and RUN while a STOP waits, a GROUP commit, compound saturation counts, the commit test with a swap that slips and the GROUP swap mode (swap held while a group is open, the 17th boundary), and the sequencer test (refused RUN, entry order and wrap, swap at a boundary, the duty wait of a RUN after a STOP, stops after a holdoff, a fault or a lost bank, compound positions, ``group_open`` and a cut at each cause), and the sequencer with the commit logic (a default swap that cuts a group, GROUP swaps that wait for the group's end, no skipped firing)
+     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command, RUN with STOP and RUN while a STOP waits, a GROUP commit, compound saturation counts, the commit test with a swap that slips and the GROUP swap mode (swap held while a group is open, the 17th boundary), and the sequencer test (refused RUN, entry order and wrap, swap at a boundary, the duty wait of a RUN after a STOP, stops after a holdoff, a fault or a lost bank, compound positions, ``group_open`` and a cut at each cause), and the sequencer with the commit logic (a default swap that cuts a group, GROUP swaps that wait for the group's end, no skipped firing), and the cascade test ``tb_casc`` (role register, sync, tags and swaps, leaf announcements, the root's RUN rule and announcements, cascade stops, counters and reset)
    * - ``rxin_unit``
      - lane skew and jitter, a dropped group, misplaced ``tlast`` and ``tuser``, overflow, every lane stopped and restarted at another marker phase, DC removal in both modes, saturation counters, map and mask switching at the start frame
    * - ``dma_unit``
