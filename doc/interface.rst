@@ -970,9 +970,11 @@ one register, one piece of state or the link.
        PEER_UNHEALTHY. It refuses RUN until a sync edge has restarted both
        idle chips and the leaf has been committed again, because reset
        clears the leaf's SYNCED, pending state and active tag.
-   * - a receiver that leaves reset inside a frame
+   * - a receiver that leaves reset, or takes a new role by a ``CASC_CTRL``
+       write, inside a frame of the other chip
      - The rest of that frame is discarded as one malformed frame (LEAF_DROP
-       on a root).
+       on a root). Because RUN is refused while a cause is set, you clear
+       ``CASC_CAUSE`` after the role writes and before RUN.
    * - cause event and a clearing write of ``CASC_CAUSE`` in one cycle
      - The bit stays set, and so does ``IRQ_STATUS.CASCADE``. PEER_UNHEALTHY
        is set again in every cycle in which a running root sees an unhealthy
