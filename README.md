@@ -211,12 +211,18 @@ of `make formal JOBS=2` pinned to two cores with `taskset`, on the shared
 eight-core machine at a load of about 23, not in CI: 4 min 36 s for all 17
 tasks, proofs and covers. The cover tasks took 14.6 s (`bank_swap`), 110.0 s,
 9.7 s and 20.3 s (`line_bank`), 16.4 s and 103.3 s (`line_whole`), 13.4 s
-(`pulser_clamp`) and 22.4 s (`ring_read`).
+(`pulser_clamp`) and 22.4 s (`ring_read`). The cascade tasks were timed
+alone with `python3 scripts/formal.py <task>` on the same shared machine,
+outside `make formal`. Their cover tasks took 8.3 s (`bank_swap/cover_leaf`)
+and 7.2 s (`casc_align/cover`).
 
 | property | task | harness | method and depth | time |
 |---|---|---|---|---|
 | a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 6.6 s |
+| on a leaf, the bank swaps only at an announced boundary of its pending tag after its own pass, or while the pair is idle | `bank_swap/prove_leaf` | the same in the LEAF role, with the role write, sync, announcements, the root's RUNNING and the leaf status free | unbounded (abc pdr) | 683.9 s (see the known issues) |
+| a running root swaps only while the leaf shows the same tag pending | `bank_swap/prove_root` | the same in the ROOT role, with the leaf's status free | unbounded (abc pdr) | 10.7 s |
 | no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | unbounded for `szb_sum` with `szb_iqd` (k-induction, depth 14, three auxiliary invariants; an RF line and the first and last sample of a two-sample IQ line reached in cycles 190 to 199), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 58.3 s, 14.5 s and 23.9 s |
+| a root adds a leaf sum only to its own sample of the same firing, bank, beam and depth | `casc_align` | `szb_casc` in the ROOT role with the root's `szb_sum`, two beams, two slices, link input free (malformed frames included) | unbounded (k-induction, depth 16, five auxiliary invariants) | 27.9 s |
 | no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 15.4 s |
 | burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 3.3 s |
 | a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 35.2 s |
@@ -429,3 +435,8 @@ the analysis where there is one.
   transmit model cycle by cycle. No two-chip case clears a leaf fault and then
   runs again, and ANNOUNCE_LATE, ANNOUNCE_ENTRY and FRAME_WINDOW are reached
   only by `cfg_unit` and `casc_unit`.
+- `bank_swap/prove_leaf` took 683.9 s when it was timed alone, close to the
+  900 s that `make formal` allows a task. At a machine load of about 18 it
+  did not finish within 1,500 s (`python3 scripts/formal.py
+  bank_swap/prove_leaf --timeout 1500`, abc pdr at frame 18 after 614 s of
+  its own time), where `make formal` fails.
