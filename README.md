@@ -287,7 +287,7 @@ the period on each side.
 | `szb_fdly_interp` | 15,839 | global route (detailed route not finished) | +597.9 / +745.4 (global routes) | +22.8 / +16.2 |  |  | 12.40 mW |
 | `szb_fdly_slice_logic` | 4,540 | global route (detailed route not finished) | +94.9 / +375.0 (global routes) | +25.0 / +19.1 |  |  | 0.82 mW |
 | `szb_fdly_logic` | 937 | routed, PASS | +309.4 / +431.6 | +12.1 / +24.3 | 0 | 1,990; 228 of 372 um² | 0.24 mW |
-| `szb_top_logic` | 193 | placement stopped |  |  |  |  |  | |
+| `szb_top_logic` | 193 | placement stopped |  |  |  |  |  |
 
 ## Known issues
 
