@@ -1377,8 +1377,10 @@ reported without failing the target.
      - the committed coefficient table against its generator, then the interpolator and apodization arithmetic on every phase and on random windows
    * - ``sum_unit``
      - the adder tree, saturation at both ends, gain interpolation, tags and flags, reset in a line and in an overload
+   * - ``casc_unit``
+     - two ``szb_casc`` units in the ROOT and LEAF roles joined by a link model with the latency bound, jitter, stalls and lost and malformed frames (a wrong type, no ``tlast``, an early ``tlast``, a missing word), in both builds, against a reference of the frame rules and the FIFO in the testbench: matches and misses, a short lead, stale entries discarded, another bank or firing refused, FIFO overflow, whole frames dropped by a backed-up sender, the frame window, link loss, reset in mid-traffic with a frame in the first cycle after it, and the SINGLE role before and after
    * - ``cfg_unit``
-     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command, RUN with STOP and RUN while a STOP waits, a GROUP commit, compound saturation counts, the commit test with a swap that slips and the GROUP swap mode (swap held while a group is open, the 17th boundary), and the sequencer test (refused RUN, entry order and wrap, swap at a boundary, the duty wait of a RUN after a STOP, stops after a holdoff, a fault or a lost bank, compound positions, ``group_open`` and a cut at each cause), and the sequencer with the commit logic (a default swap that cuts a group, GROUP swaps that wait for the group's end, no skipped firing)
+     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command, RUN with STOP and RUN while a STOP waits, a GROUP commit, compound saturation counts, the commit test with a swap that slips and the GROUP swap mode (swap held while a group is open, the 17th boundary), and the sequencer test (refused RUN, entry order and wrap, swap at a boundary, the duty wait of a RUN after a STOP, stops after a holdoff, a fault or a lost bank, compound positions, ``group_open`` and a cut at each cause), and the sequencer with the commit logic (a default swap that cuts a group, GROUP swaps that wait for the group's end, no skipped firing), and the cascade test ``tb_casc`` (role register, sync, tags and swaps, leaf announcements, the root's RUN rule and announcements, cascade stops, counters and reset)
    * - ``rxin_unit``
      - lane skew and jitter, a dropped group, misplaced ``tlast`` and ``tuser``, overflow, every lane stopped and restarted at another marker phase, DC removal in both modes, saturation counters, map and mask switching at the start frame
    * - ``dma_unit``
@@ -1866,6 +1868,69 @@ The RF figures of the reduced cases are printed but not required, because a
 16-element aperture cannot reach 48 dB. The full-build cases are in the test
 list but were not run here (see the known issues).
 
+Cascade cases
+~~~~~~~~~~~~~
+
+The two-chip cases (``top_casc_*``) run on the two-chip testbench and are
+checked by ``check_casc`` (see Two-chip testbench). Every case also checks the
+rules that hold in every run: each root line bit-exact against the cascade
+model with CASCADED set, both chips' transmits starting in the same cycle, the
+causes that each chip may hold and the commit timing of the root. The table
+gives the requirement of the cascade that each test covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requirement
+     - covered by
+   * - the root's line equals one 256-channel tree, 48 dB and the delay target
+       over both chips
+     - ``top_casc_linear32``; ``casc_model_selftest`` (two halves against one
+       model of the whole array)
+   * - every beam at full rate in RF and IQ, and compound groups, with no
+       dropped sample
+     - ``top_casc_beams_iq_compound``
+   * - a leaf sum is added only to the root's sample of the same firing, bank,
+       beam and depth
+     - ``casc_align`` of ``make formal``; ``casc_unit`` (other bank, other
+       firing, stale entries, a short lead)
+   * - link frames, the FIFO, lost and malformed frames, sender drops and the
+       miss count
+     - ``casc_unit``; ``top_casc_link_faults`` (a lost frame, a stall and a
+       broken frame, LEAF_DROP and dropped frames on the leaf)
+   * - link loss stops the root after the line
+     - ``top_casc_link_loss``; ``casc_unit``
+   * - commits paired by tag, the swap at the first boundary after the root
+       holds both passes (DR-22)
+     - ``top_casc_commit_running``; ``top_casc_commit_reject_queued``;
+       ``cfg_unit`` (``tb_casc``); ``bank_swap/prove_leaf`` and
+       ``bank_swap/prove_root`` of ``make formal``
+   * - announcements checked on the leaf: deadline, entry and tag
+     - ``top_casc_announce_tag`` (tag); ``cfg_unit`` (``tb_casc``, all three)
+   * - duty across a swap on a leaf and START_READY before RUN (DR-21)
+     - ``top_casc_duty_restart``; ``cfg_unit`` (``tb_casc``, START_READY)
+   * - holdoff on both chips and RUN after the new probe's commits (DR-23)
+     - ``top_casc_probe_change``
+   * - sync restart, SYNCED, periodic and misplaced sync edges, the frame
+       window (DR-24)
+     - ``top_casc_sync_periodic``; ``top_casc_sync_misplaced``;
+       ``cfg_unit`` (``tb_casc``, sync); ``casc_unit`` (frame window)
+   * - reset of one chip alone, and an access in the first cycle after it
+     - ``top_casc_reset_root``; ``top_casc_reset_leaf``; ``casc_unit``
+       (reset in mid-traffic); ``cfg_unit`` (``tb_casc``, counters and reset)
+   * - ``CASC_CTRL`` refused while running
+     - ``top_casc_sync_periodic``; ``cfg_unit`` (``tb_casc``, role register)
+   * - SINGLE role ignores the link and ``sync_i``
+     - ``top_casc_single_noise``; ``casc_unit`` (single role)
+
+``top_casc_reset_root`` is listed in ``dv/tests/known_failures.txt``, so it
+does not yet cover its rows. These parts of the cascade have no test yet: a
+leaf fault cleared before RUN (the second half of DR-23), the leaf's duty
+check at a swap later than two boundaries after its pass, a ``CASC_CTRL``
+write on a leaf between two announced firings, and the pulser outputs of both
+chips against the transmit model cycle by cycle.
+
 Proofs of the bank and line properties
 --------------------------------------
 
@@ -2139,6 +2204,58 @@ concurrent forms are ``a_fixed_latency``, ``a_pending_bound`` and the group
 order assertions in ``szb_cmp_beam`` and the line accounting of the unit
 test.
 
+``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 2-beat
+output buffer and no table fetch. It enables the writer and gives two
+descriptors through the register bus. The samples with every header field,
+AWREADY, WREADY, ARREADY, the B and R responses and the descriptor contents are
+free. The assumptions follow AXI4 and the DMA's ports:
+
+* a B response follows the address and the last beat of its burst, and an R
+  beat follows its read;
+* a valid response holds until taken, and every ID is 0;
+* reads are descriptor reads of two beats, which an assertion checks;
+* a line of a beam starts after the previous one ended.
+
+The input rate is left free, which includes the one sample in ten cycles that
+the specification allows. A monitor follows a freely chosen line from its first
+sample at the port. It takes the line's record index and the burst tags from
+the DMA's own signals, counts the samples at the port and the bursts and
+responses at the AXI port, and asserts that:
+
+* the line is queued for write-back only when it has ended, with every beat
+  issued and every burst answered OKAY, and its descriptor address follows
+  the last response;
+* a drop comes only after every issued burst has its response, and no burst
+  follows the decision;
+* the descriptor gives the bytes written, the group size of the line's header
+  in word 3, and the samples written, and sets DONE;
+* the line is resolved by exactly one event, and it is resolved whenever the
+  unit is idle;
+* a drop names exactly one cause, and each drop counter and
+  ``LINES_PUBLISHED`` hold exactly their events;
+* ``DROP_COMPOUND`` holds exactly the compound drops of ``cmp_drop_i``, which
+  is free, and each of them raises LINE_DROP in the next cycle;
+* lines resolved never pass lines started, and equal them when the unit is
+  idle.
+
+The shortest path from reset to a published line takes 19 cycles: ENABLE and
+RING_PROD are written, one descriptor is fetched, a one-beat line is written
+and answered, and its descriptor is written back and answered. The bound of 21
+cycles is the smallest at which the cover task reaches a drop of every cause.
+It reaches a compound drop in step 2, DROP_NOBUF in 3, DROP_HALTED and
+DROP_SIZE in 9, DROP_BRESP in 18, a published RF line, a published IQ line, a
+published line of a 16-firing group and a failed write-back in 19, and
+DROP_OVERFLOW in 20, when a line overflows its 2-beat queue. The output buffer
+has 2 beats rather than 4 so that the overflow falls within the bound, and
+with 4 beats it is reached only in step 28, where the bounded proof had not
+passed step 26 after 7 minutes on the shared machine. The proof therefore covers every
+interleaving of the first lines up to their publication or drop of any cause.
+Longer lines, several beams, drain, halt and restart, and long write stalls lie
+beyond the bound. A run with two beams did not reach 20 cycles in the time
+budget. Steps count cycles from reset, which is step 0. They are left to ``make -C dv/unit/dma test``, whose
+accounting assertions (``a_never_twice``, ``a_all_resolved``,
+``a_publish_whole`` and ``a_event_exclusive``) are the concurrent forms.
+
 Cascade alignment
 ~~~~~~~~~~~~~~~~~
 
@@ -2198,58 +2315,6 @@ tests.
      - cover, 40 cycles
      - PASS
      - 8.7 s
-
-``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 2-beat
-output buffer and no table fetch. It enables the writer and gives two
-descriptors through the register bus. The samples with every header field,
-AWREADY, WREADY, ARREADY, the B and R responses and the descriptor contents are
-free. The assumptions follow AXI4 and the DMA's ports:
-
-* a B response follows the address and the last beat of its burst, and an R
-  beat follows its read;
-* a valid response holds until taken, and every ID is 0;
-* reads are descriptor reads of two beats, which an assertion checks;
-* a line of a beam starts after the previous one ended.
-
-The input rate is left free, which includes the one sample in ten cycles that
-the specification allows. A monitor follows a freely chosen line from its first
-sample at the port. It takes the line's record index and the burst tags from
-the DMA's own signals, counts the samples at the port and the bursts and
-responses at the AXI port, and asserts that:
-
-* the line is queued for write-back only when it has ended, with every beat
-  issued and every burst answered OKAY, and its descriptor address follows
-  the last response;
-* a drop comes only after every issued burst has its response, and no burst
-  follows the decision;
-* the descriptor gives the bytes written, the group size of the line's header
-  in word 3, and the samples written, and sets DONE;
-* the line is resolved by exactly one event, and it is resolved whenever the
-  unit is idle;
-* a drop names exactly one cause, and each drop counter and
-  ``LINES_PUBLISHED`` hold exactly their events;
-* ``DROP_COMPOUND`` holds exactly the compound drops of ``cmp_drop_i``, which
-  is free, and each of them raises LINE_DROP in the next cycle;
-* lines resolved never pass lines started, and equal them when the unit is
-  idle.
-
-The shortest path from reset to a published line takes 19 cycles: ENABLE and
-RING_PROD are written, one descriptor is fetched, a one-beat line is written
-and answered, and its descriptor is written back and answered. The bound of 21
-cycles is the smallest at which the cover task reaches a drop of every cause.
-It reaches a compound drop in step 2, DROP_NOBUF in 3, DROP_HALTED and
-DROP_SIZE in 9, DROP_BRESP in 18, a published RF line, a published IQ line, a
-published line of a 16-firing group and a failed write-back in 19, and
-DROP_OVERFLOW in 20, when a line overflows its 2-beat queue. The output buffer
-has 2 beats rather than 4 so that the overflow falls within the bound, and
-with 4 beats it is reached only in step 28, where the bounded proof had not
-passed step 26 after 7 minutes on the shared machine. The proof therefore covers every
-interleaving of the first lines up to their publication or drop of any cause.
-Longer lines, several beams, drain, halt and restart, and long write stalls lie
-beyond the bound. A run with two beams did not reach 20 cycles in the time
-budget. Steps count cycles from reset, which is step 0. They are left to ``make -C dv/unit/dma test``, whose
-accounting assertions (``a_never_twice``, ``a_all_resolved``,
-``a_publish_whole`` and ``a_event_exclusive``) are the concurrent forms.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
