@@ -1377,8 +1377,10 @@ reported without failing the target.
      - the committed coefficient table against its generator, then the interpolator and apodization arithmetic on every phase and on random windows
    * - ``sum_unit``
      - the adder tree, saturation at both ends, gain interpolation, tags and flags, reset in a line and in an overload
+   * - ``casc_unit``
+     - two ``szb_casc`` units in the ROOT and LEAF roles joined by a link model with the latency bound, jitter, stalls and lost and malformed frames (a wrong type, no ``tlast``, an early ``tlast``, a missing word), in both builds, against a reference of the frame rules and the FIFO in the testbench: matches and misses, a short lead, stale entries discarded, another bank or firing refused, FIFO overflow, whole frames dropped by a backed-up sender, the frame window, link loss, reset in mid-traffic with a frame in the first cycle after it, and the SINGLE role before and after
    * - ``cfg_unit``
-     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command, RUN with STOP and RUN while a STOP waits, a GROUP commit, compound saturation counts, the commit test with a swap that slips and the GROUP swap mode (swap held while a group is open, the 17th boundary), and the sequencer test (refused RUN, entry order and wrap, swap at a boundary, the duty wait of a RUN after a STOP, stops after a holdoff, a fault or a lost bank, compound positions, ``group_open`` and a cut at each cause), and the sequencer with the commit logic (a default swap that cuts a group, GROUP swaps that wait for the group's end, no skipped firing)
+     - windows and strobes, the commit queue, pass and fail, swap at a boundary and while idle, list writes locked during validation (DR-09), a full-length list replaced, image and list fetch in one command, holdoff on a probe change, reset in a command, RUN with STOP and RUN while a STOP waits, a GROUP commit, compound saturation counts, the commit test with a swap that slips and the GROUP swap mode (swap held while a group is open, the 17th boundary), and the sequencer test (refused RUN, entry order and wrap, swap at a boundary, the duty wait of a RUN after a STOP, stops after a holdoff, a fault or a lost bank, compound positions, ``group_open`` and a cut at each cause), and the sequencer with the commit logic (a default swap that cuts a group, GROUP swaps that wait for the group's end, no skipped firing), and the cascade test ``tb_casc`` (role register, sync, tags and swaps, leaf announcements, the root's RUN rule and announcements, cascade stops, counters and reset)
    * - ``rxin_unit``
      - lane skew and jitter, a dropped group, misplaced ``tlast`` and ``tuser``, overflow, every lane stopped and restarted at another marker phase, DC removal in both modes, saturation counters, map and mask switching at the start frame
    * - ``dma_unit``
@@ -1866,6 +1868,69 @@ The RF figures of the reduced cases are printed but not required, because a
 16-element aperture cannot reach 48 dB. The full-build cases are in the test
 list but were not run here (see the known issues).
 
+Cascade cases
+~~~~~~~~~~~~~
+
+The two-chip cases (``top_casc_*``) run on the two-chip testbench and are
+checked by ``check_casc`` (see Two-chip testbench). Every case also checks the
+rules that hold in every run: each root line bit-exact against the cascade
+model with CASCADED set, both chips' transmits starting in the same cycle, the
+causes that each chip may hold and the commit timing of the root. The table
+gives the requirement of the cascade that each test covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requirement
+     - covered by
+   * - the root's line equals one 256-channel tree, 48 dB and the delay target
+       over both chips
+     - ``top_casc_linear32``; ``casc_model_selftest`` (two halves against one
+       model of the whole array)
+   * - every beam at full rate in RF and IQ, and compound groups, with no
+       dropped sample
+     - ``top_casc_beams_iq_compound``
+   * - a leaf sum is added only to the root's sample of the same firing, bank,
+       beam and depth
+     - ``casc_align`` of ``make formal``; ``casc_unit`` (other bank, other
+       firing, stale entries, a short lead)
+   * - link frames, the FIFO, lost and malformed frames, sender drops and the
+       miss count
+     - ``casc_unit``; ``top_casc_link_faults`` (a lost frame, a stall and a
+       broken frame, LEAF_DROP and dropped frames on the leaf)
+   * - link loss stops the root after the line
+     - ``top_casc_link_loss``; ``casc_unit``
+   * - commits paired by tag, the swap at the first boundary after the root
+       holds both passes (DR-22)
+     - ``top_casc_commit_running``; ``top_casc_commit_reject_queued``;
+       ``cfg_unit`` (``tb_casc``); ``bank_swap/prove_leaf`` and
+       ``bank_swap/prove_root`` of ``make formal``
+   * - announcements checked on the leaf: deadline, entry and tag
+     - ``top_casc_announce_tag`` (tag); ``cfg_unit`` (``tb_casc``, all three)
+   * - duty across a swap on a leaf and START_READY before RUN (DR-21)
+     - ``top_casc_duty_restart``; ``cfg_unit`` (``tb_casc``, START_READY)
+   * - holdoff on both chips and RUN after the new probe's commits (DR-23)
+     - ``top_casc_probe_change``
+   * - sync restart, SYNCED, periodic and misplaced sync edges, the frame
+       window (DR-24)
+     - ``top_casc_sync_periodic``; ``top_casc_sync_misplaced``;
+       ``cfg_unit`` (``tb_casc``, sync); ``casc_unit`` (frame window)
+   * - reset of one chip alone, and an access in the first cycle after it
+     - ``top_casc_reset_root``; ``top_casc_reset_leaf``; ``casc_unit``
+       (reset in mid-traffic); ``cfg_unit`` (``tb_casc``, counters and reset)
+   * - ``CASC_CTRL`` refused while running
+     - ``top_casc_sync_periodic``; ``cfg_unit`` (``tb_casc``, role register)
+   * - SINGLE role ignores the link and ``sync_i``
+     - ``top_casc_single_noise``; ``casc_unit`` (single role)
+
+``top_casc_reset_root`` is listed in ``dv/tests/known_failures.txt``, so it
+does not yet cover its rows. These parts of the cascade have no test yet: a
+leaf fault cleared before RUN (the second half of DR-23), the leaf's duty
+check at a swap later than two boundaries after its pass, a ``CASC_CTRL``
+write on a leaf between two announced firings, and the pulser outputs of both
+chips against the transmit model cycle by cycle.
+
 Proofs of the bank and line properties
 --------------------------------------
 
@@ -2165,73 +2230,6 @@ concurrent forms are ``a_fixed_latency``, ``a_pending_bound`` and the group
 order assertions in ``szb_cmp_beam`` and the line accounting of the unit
 test.
 
-Cascade alignment
-~~~~~~~~~~~~~~~~~
-
-On a root, property 2 extends to the leaf sums: the root adds a leaf sum only
-when its firing number, bank, beam and depth index are those of the root's own
-sample. ``casc_align`` proves it on ``szb_casc`` in the ROOT role joined to the
-root's ``szb_sum``, as in ``szb_top``, with two beams and two slices
-(``szb_casc_align_formal``). The link input, the partials with their line
-records, the firing announcement, the load bus, the time base and the other
-inputs of the link unit are free. The assumptions are those of the ``chain``
-task for the partials, and one on the link. Both harnesses take the
-configuration, the reset in the first cycle and the framing of the partials
-and the load bus from one include, ``szb_formal_sum_env.svh``. The beam words of a frame that
-follows the leaf frame format carry, in bits 22:0, the beam, the four firing
-bits, the bank and the depth of the frame's sample word. No decision of either
-unit reads a sum, so these marks only name each sum, and the headers, types,
-``tlast`` and the order of words stay free, malformed frames included.
-
-The assertions say that ``szb_sum`` keys its own sample, with the firing
-number, bank and depth of the last announcement and partial and the beams of
-its beam count, and that a matched sum comes back only ``CascMatchLatency``
-cycles after such a key and only on a beam of that sample whose mark carries
-the beam, the firing bits, the bank and the depth of that sample. The firing
-number is compared in the four bits that the link carries. At this size a root
-holds its partials for three cycles, so that the matched sums pass a register
-before the saturation stage adds them. k-induction proves them without a bound, at depth
-16, together with five auxiliary invariants of the harness:
-
-* ``a_parse``: the receiver's word index and skip state are those of the frame
-  format applied to the link, and it holds the frame's sample word;
-* ``a_words``: the beam words of the frame so far and the frame handed to the
-  FIFO carry the marks of their sample word;
-* ``a_fifo``: the FIFO count is the distance from head to tail, and every held
-  entry carries the marks of its own firing bits, bank and depth;
-* ``a_hits``: an entry found in the compare cycle has the key of that cycle;
-* ``a_firing``: ``szb_sum`` holds the firing number, bank, beam count and depth
-  of the last announcement and partial.
-
-The cover task reaches a match on each beam in step 10, a match behind
-discarded stale entries in step 14 and a missed beam in step 7. The concurrent
-forms are the match check at the end of ``szb_casc_align`` (the picked entry
-has the key's firing bits, bank and depth and a valid beam) and
-``a_casc_match_keyed`` in ``szb_top`` (a match comes only for a valid beam of
-the key raised ``CascMatchLatency`` cycles before). They run in the two-chip
-tests.
-
-.. list-table:: Results of ``python3 scripts/formal.py casc_align --jobs 2``
-   :header-rows: 1
-
-   * - task
-     - method and depth
-     - result
-     - wall time
-   * - ``casc_align/prove``
-     - k-induction, unbounded, depth 16
-     - PASS
-     - 22.4 s
-   * - ``casc_align/cover``
-     - cover, 40 cycles
-     - PASS
-     - 8.7 s
-
-Once both harnesses took their environment from the include, ``python3
-scripts/formal.py casc_align line_bank/chain line_bank/chain_cover`` passed
-again, one task at a time on a machine at a load of about 18, in 37.1 s,
-10.3 s, 50.3 s and 126.7 s.
-
 ``szb_line_whole_formal`` instantiates ``szb_dma`` with one beam, a 2-beat
 output buffer and no table fetch. It enables the writer and gives two
 descriptors through the register bus. The samples with every header field,
@@ -2283,6 +2281,74 @@ beyond the bound. A run with two beams did not reach 20 cycles in the time
 budget. Steps count cycles from reset, which is step 0. They are left to ``make -C dv/unit/dma test``, whose
 accounting assertions (``a_never_twice``, ``a_all_resolved``,
 ``a_publish_whole`` and ``a_event_exclusive``) are the concurrent forms.
+
+Cascade alignment
+~~~~~~~~~~~~~~~~~
+
+On a root, property 2 extends to the leaf sums: the root adds a leaf sum only
+when its firing number, bank, beam and depth index are those of the root's own
+sample. ``casc_align`` proves it on ``szb_casc`` in the ROOT role joined to
+the root's ``szb_sum``, as in ``szb_top``, with two beams and two slices
+(``szb_casc_align_formal``). The link input, the partials with their line
+records, the firing announcement, the load bus, the time base and the other
+inputs of the link unit are free. The assumptions are those of the ``chain``
+task for the partials, and one on the link. Both harnesses take the
+configuration, the reset in the first cycle and the framing of the partials
+and the load bus from one include, ``szb_formal_sum_env.svh``. The beam words
+of a frame that follows the leaf frame format carry, in bits 22:0, the beam,
+the four firing bits, the bank and the depth of the frame's sample word. No
+decision of either unit reads a sum, so these marks only name each sum, and
+the headers, types, ``tlast`` and the order of words stay free, malformed
+frames included.
+
+The assertions say that ``szb_sum`` keys its own sample, with the firing
+number, bank and depth of the last announcement and partial and the beams of
+its beam count, and that a matched sum comes back only ``CascMatchLatency``
+cycles after such a key and only on a beam of that sample whose mark carries
+the beam, the firing bits, the bank and the depth of that sample. The firing
+number is compared in the four bits that the link carries. At this size a root
+holds its partials for three cycles, so that the matched sums pass a register
+before the saturation stage adds them. k-induction proves them without a bound, at depth
+16, together with five auxiliary invariants of the harness:
+
+* ``a_parse``: the receiver's word index and skip state are those of the frame
+  format applied to the link, and it holds the frame's sample word;
+* ``a_words``: the beam words of the frame so far and the frame handed to the
+  FIFO carry the marks of their sample word;
+* ``a_fifo``: the FIFO count is the distance from head to tail, and every held
+  entry carries the marks of its own firing bits, bank and depth;
+* ``a_hits``: an entry found in the compare cycle has the key of that cycle;
+* ``a_firing``: ``szb_sum`` holds the firing number, bank, beam count and depth
+  of the last announcement and partial.
+
+The cover task reaches a match on each beam in step 10, a match behind
+discarded stale entries in step 14 and a missed beam in step 7. The concurrent
+forms are the match check at the end of ``szb_casc_align`` (the picked entry
+has the key's firing bits, bank and depth and a valid beam) and
+``a_casc_match_keyed`` in ``szb_top`` (a match comes only for a valid beam of
+the key raised ``CascMatchLatency`` cycles before). They run in the two-chip
+tests.
+
+.. list-table:: Results of ``python3 scripts/formal.py casc_align --jobs 2``
+   :header-rows: 1
+
+   * - task
+     - method and depth
+     - result
+     - wall time
+   * - ``casc_align/prove``
+     - k-induction, unbounded, depth 16
+     - PASS
+     - 22.4 s
+   * - ``casc_align/cover``
+     - cover, 40 cycles
+     - PASS
+     - 8.7 s
+
+Once both harnesses took their environment from the include, ``python3
+scripts/formal.py casc_align line_bank/chain line_bank/chain_cover`` passed
+again, one task at a time on a machine at a load of about 18, in 37.1 s,
+10.3 s, 50.3 s and 126.7 s.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~

@@ -122,6 +122,32 @@ module szb_tb_casc_top;
     if (leaf_out_of_reset > 16 && down_recv_rsp.tready !== 1'b1) tb_error("leaf casc_in tready low out of reset");
   end
 
+  // Each chip is accessed in the first cycle after its reset ends
+  logic root_reset_q;
+  logic leaf_reset_q;
+
+  initial begin
+    root_reset_q = 1'b0;
+    leaf_reset_q = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    root_reset_q <= rst_root_n;
+    leaf_reset_q <= rst_leaf_n;
+    if (rst_root_n && !root_reset_q && u_root.apb_req.psel !== 1'b1) begin
+      tb_error($sformatf("no APB access on the root in the first cycle after its reset, cycle %0d", cycle));
+    end
+    if (rst_leaf_n && !leaf_reset_q && u_leaf.apb_req.psel !== 1'b1) begin
+      tb_error($sformatf("no APB access on the leaf in the first cycle after its reset, cycle %0d", cycle));
+    end
+  end
+
+  // A SINGLE block leaves casc_out idle, whatever arrives on casc_in and sync_i
+  always @(posedge clk) begin
+    if (single && rst_root_n && down_send_req.tvalid === 1'b1) tb_error("casc_out of the SINGLE root is not idle");
+    if (single && rst_leaf_n && up_send_req.tvalid === 1'b1) tb_error("casc_out of the SINGLE leaf is not idle");
+  end
+
   // Sync edges: the register of the block takes sync_i at rising edge P, so
   // sync_i goes high at the falling edge before it, where cycle reads P.
   longint unsigned sync_edges[$];
@@ -198,6 +224,7 @@ module szb_tb_casc_top;
   bit sync_before_lock;
   string fault_plan;
   int unsigned fault_delay;
+  int unsigned leaf_fault_after_lines;
 
   function automatic void finish_run();
     if (casc_fd != 0) $fflush(casc_fd);
@@ -228,6 +255,7 @@ module szb_tb_casc_top;
     end
     sync_edges.push_back(at);
     tb_info($sformatf("sync edge registered in cycle %0d%s", at, restart ? ", restarting both time bases" : ""));
+    if (casc_fd != 0) $fdisplay(casc_fd, "SYNC %0d %0d", at, restart);
     while (cycle < at + SyncLatency + 1) @(posedge clk);
     if (restart) begin
       sync_base = at;
@@ -328,6 +356,11 @@ module szb_tb_casc_top;
     join
     u_root.enable_transmit();
     if (!single) begin
+      // A role write in the middle of a peer's frame discards its rest as malformed
+      if (!first_time && arg_int("clear_causes", 0) != 0) begin
+        u_root.write(RegCascCause, 32'hFF);
+        u_leaf.write(RegCascCause, 32'hFF);
+      end
       u_leaf.enable_transmit();
       u_leaf.write_refused(RegCtrl, 32'h1 << CtrlRun, "RUN on the leaf");
       wait_peer_ready(u_root.image_tag[image]);
@@ -394,10 +427,11 @@ module szb_tb_casc_top;
       u_leaf.after_reset();
     end
 
-    // The other chip stops
+    // The other chip stops. A leaf finishes its last announced firing, and
+    // refuses a CASC_CTRL write until then, so a case can wait longer.
     u_root.poll_bit(RegStatus, StatusRunning, 0, StopTimeout, "root still running after the reset",
                     value, stopped);
-    wait_cycles(2000);
+    wait_cycles(arg_int("reset_settle", 2000));
     snapshot_causes();
     u_root.write(RegCascCause, 32'hFF);
     u_leaf.write(RegCascCause, 32'hFF);
@@ -429,6 +463,7 @@ module szb_tb_casc_top;
       @(posedge clk iff transmit_root);
       wait_cycles(fault_delay);
       tb_info($sformatf("link fault %s at cycle %0d", kind, cycle));
+      $fdisplay(casc_fd, "FAULT %s %0d", kind, cycle);
       case (kind)
         "lose": u_up.lose_cycle = cycle;
         "break": u_up.break_cycle = cycle;
@@ -454,6 +489,49 @@ module szb_tb_casc_top;
     end
     wait_peer_ready(value[31:24]);
     tb_info($sformatf("leaf start-ready %0d cycles after the root stopped", cycle - stopped_at));
+    $fdisplay(casc_fd, "READY %0d %0d", stopped_at, cycle);
+    run_root();
+  endtask
+
+  // Kick the leaf's watchdog while the case asks for it
+  bit leaf_kicking;
+  int unsigned leaf_kick_period;
+
+  task automatic kick_leaf();
+    forever begin
+      wait_cycles(leaf_kick_period);
+      if (leaf_kicking) u_leaf.write(RegTxKick, TxKickKey);
+    end
+  endtask
+
+  // Let the leaf's watchdog run out in a firing, so that the root stops after
+  // the line, then clear the fault on the leaf and the causes, and run again
+  task automatic leaf_fault();
+    logic [31:0] value;
+    bit reached;
+    @(posedge clk iff transmit_root);
+    u_leaf.write(RegTxKick, TxKickKey);
+    leaf_kicking = 0;
+    $fdisplay(casc_fd, "LEAF_FAULT %0d", cycle);
+    tb_info($sformatf("last kick of the leaf's watchdog at cycle %0d, in a firing", cycle));
+    u_leaf.poll_bit(RegTxStatus, TxFault, 1, StopTimeout, "no transmit fault on the leaf", value, reached);
+    if (reached) tb_info($sformatf("leaf TX_STATUS %h at cycle %0d", value, cycle));
+    u_root.poll_bit(RegStatus, StatusRunning, 0, StopTimeout, "root still running after the leaf's fault",
+                    value, reached);
+    u_root.write_refused(RegCtrl, 32'h1 << CtrlRun, "RUN while the leaf's fault is latched");
+    wait_cycles(8000);
+    snapshot_causes();
+
+    // Kick, so that nothing persists, clear, and keep kicking
+    u_leaf.write(RegTxKick, TxKickKey);
+    u_leaf.write(RegTxClear, TxClearKey);
+    u_leaf.read(RegTxStatus, value);
+    if (value != 0) tb_error($sformatf("leaf TX_STATUS %h after the clear", value));
+    leaf_kicking = 1;
+    u_root.write(RegCascCause, 32'hFF);
+    u_leaf.write(RegCascCause, 32'hFF);
+    u_root.read(RegCascStatus, value);
+    wait_peer_ready(value[31:24]);
     run_root();
   endtask
 
@@ -488,6 +566,17 @@ module szb_tb_casc_top;
     u_leaf.enable_transmit();
     wait_peer_ready(u_root.image_tag[resume_image]);
     run_root();
+  endtask
+
+  // A SINGLE block ignores the link and sync_i, so it shows no sync, no link and no cause
+  task automatic single_registers();
+    logic [31:0] value;
+    u_root.read(RegCascStatus, value);
+    if (value[CascSynced] || value[CascLinkUp]) tb_error($sformatf("SINGLE root CASC_STATUS %h", value));
+    u_root.read(RegCascCause, value);
+    if (value != 0) tb_error($sformatf("SINGLE root CASC_CAUSE %h", value));
+    u_root.read(RegCascMissCount, value);
+    if (value != 0) tb_error($sformatf("SINGLE root CASC_MISS_COUNT %h", value));
   endtask
 
   // Scenario
@@ -527,6 +616,9 @@ module szb_tb_casc_top;
     sync_before_lock = arg_int("sync_before_lock", 0) != 0;
     fault_plan = arg_str("fault_plan", "");
     fault_delay = arg_int("fault_delay", 3000);
+    leaf_fault_after_lines = arg_int("leaf_fault_after_lines", 0);
+    leaf_kick_period = arg_int("leaf_kick_period", 0);
+    leaf_kicking = leaf_kick_period != 0;
     casc_fd = $fopen({run_dir, "/casc.txt"}, "w");
     if (casc_fd == 0) tb_error($sformatf("cannot write %s/casc.txt", run_dir));
     tb_info($sformatf("two-chip testbench: %0d channels per chip, %0d lines, %s", Cfg.NumChannels,
@@ -542,6 +634,7 @@ module szb_tb_casc_top;
       u_root.after_reset();
       u_leaf.after_reset();
     join
+    if (leaf_kick_period != 0) fork kick_leaf(); join_none
     start_pair(0, 1, 1);
 
     // Periodic sync edges on the time base, which must give no error
@@ -564,6 +657,11 @@ module szb_tb_casc_top;
       probe_change();
       lines_target = u_root.published + lines_after_restart;
     end
+    if (leaf_fault_after_lines != 0) begin
+      u_root.wait_lines(leaf_fault_after_lines, "lines before the leaf's fault");
+      leaf_fault();
+      lines_target = u_root.published + lines_after_restart;
+    end
     if (stop_after_lines != 0) begin
       u_root.wait_lines(stop_after_lines, "lines before the STOP");
       stop_and_restart();
@@ -574,7 +672,14 @@ module szb_tb_casc_top;
       u_root.write_refused(RegCascCtrl, 32'(RoleRoot), "CASC_CTRL write while running");
       u_leaf.write_refused(RegCascCtrl, 32'(RoleLeaf), "CASC_CTRL write on a leaf that plays a firing");
     end
-    if (misplaced_after_lines != 0) sync_edge(0, 5 * FrameCycles);
+    if (misplaced_after_lines != 0) begin
+      // Optionally place the edge in a line, fault_delay cycles after a transmit
+      if (arg_int("misplaced_in_line", 0) != 0) begin
+        @(posedge clk iff transmit_root);
+        wait_cycles(fault_delay);
+      end
+      sync_edge(0, 5 * FrameCycles);
+    end
     if (fault_after_lines != 0) link_faults();
     if (reset_after_lines != 0) begin
       reset_alone();
@@ -591,6 +696,7 @@ module szb_tb_casc_top;
     snapshot_causes();
     u_root.log_counters(casc_fd);
     u_leaf.log_counters(casc_fd);
+    if (single) single_registers();
     $fdisplay(casc_fd, "END");
     $fclose(casc_fd);
     casc_fd = 0;

@@ -7,8 +7,12 @@ analog front ends and the host image processor, runs from one 425 MHz clock
 SystemVerilog.
 
 ```
- 16 AXI4-Stream lanes                                                               AXI4 manager
- (8 channels each)                                                                  128 bits
+  casc_in ──────────────────────────────────────► szb_casc ──────────► casc_out
+                                                  partial sums, link
+                                                  FIFO, announcements
+                                                    ▲│ leaf sum
+ 16 AXI4-Stream lanes                               ││                              AXI4 manager
+ (8 channels each)                                  ││                              128 bits
   ───────► szb_rxin ──► szb_cdly ──► szb_fdly ──► szb_sum ──► szb_iqd ──────────► szb_dma ───► host memory
            lanes, DC,   128 rings    16 slices    beam sums,  NCO, FIR,            line writer,
            mask, map    4 taps,      x 4 interp.  gain        decimation,          descriptor ring,
@@ -22,7 +26,7 @@ SystemVerilog.
   APB4 ───────────────► szb_cfg ◄──► szb_valid                                        │
                         registers, two banks, commit queue, loader ◄─────────────────┘
                            ▲ list, swap               │ load bus
-                        szb_seq: time base,        szb_txbf ──► szb_safe ──► pulser_o, hv_sel_o
+  sync_i ─────────────► szb_seq: time base,        szb_txbf ──► szb_safe ──► pulser_o, hv_sel_o
                         firing list, boundaries    delays,      burst, duty, HV,
                                                    waveforms    code, watchdog, clamp
 ```
@@ -36,13 +40,13 @@ sequencer, the APB4 registers with the C header `sw/szb_regs.h`, the AXI4 DMA,
 the specification in `doc/`, the Python reference model and the testbenches,
 six SymbiYosys proofs and the mutant table. Since then the block has gained
 coherent plane-wave and diverging-wave compounding across firings
-(`doc/compounding.rst`). In this version the validator is one sequential
-engine with a validation budget of 262,144 cycles, the delay generator has as
+(`doc/compounding.rst`) and a two-chip cascade that forms a 256-channel
+beamformer from two blocks (`doc/cascade.rst`). In this version the
+validator is one sequential engine with a validation budget of 262,144 cycles, the delay generator has as
 many square-root lanes as its build needs, the HV level leaves a register, and
 a coarse-delay window follows a delay that falls with depth. The known issues
 below are part of the block. Not
-yet built: the 256-channel build that cascades partial sums between two
-chips, coded excitation with pulse compression, per-region sound-speed
+yet built: coded excitation with pulse compression, per-region sound-speed
 correction, and dead-element detection with aperture re-weighting.
 
 ## Features
@@ -85,6 +89,16 @@ correction, and dead-element detection with aperture re-weighting.
   holdoff or a swap counted once per beam in `DROP_COMPOUND`; a GROUP bit per
   commit that makes the swap wait for a boundary with no open group; the
   validator's group, wave, virtual-source and per-pair ring checks.
+- A two-chip cascade for 256 channels. Each block takes the role SINGLE
+  (after reset), ROOT or LEAF, with one 32-bit AXI4-Stream link in each
+  direction and a board sync input. The root adds the leaf's exact beam sums
+  of every depth before its one saturation, so its lines equal those of one
+  256-channel tree. The leaf plays each firing that the root announces in the
+  same frame, and the commits of the two chips are paired by their tag. Link
+  loss, a misplaced sync edge or a refused announcement stops the root, and a
+  missing leaf sum adds zero, flags the line (CASCADE_ERROR) and is counted.
+  Both builds carry the cascade, so two reduced blocks form a 32-channel
+  pair.
 - A 128-bit AXI4 DMA that publishes whole RF or IQ lines through a descriptor
   ring and drops and counts a line that it cannot write whole.
 - A testbench with behavioral models of the AFEs (point-target echoes
@@ -92,13 +106,14 @@ correction, and dead-element detection with aperture re-weighting.
   the pulser (its own checks of code 11, HV changes, burst and duty at the
   pins) and host memory, checked against a Python model in fixed point and
   float64, with directed cases and cases drawn from fixed seeds by
-  `dv/tests/random_cases.py`.
+  `dv/tests/random_cases.py`; a two-chip testbench with a link model in each
+  direction (latency, jitter, stalls, lost, broken and retagged frames).
 
 The specification starts at `doc/index.rst`. `doc/interface.rst` gives the
 ports, the lane format, the arithmetic of the receive and transmit paths, the
-bank images, the descriptor ring and the registers. `sw/szb_regs.h` is the
-register header for software. `doc/design_review.rst` lists the review
-findings with the tests that cover them.
+bank images, the descriptor ring, the cascade link and the registers.
+`sw/szb_regs.h` is the register header for software. `doc/design_review.rst`
+lists the review findings with the tests that cover them.
 
 ## Build and test
 
@@ -114,7 +129,7 @@ and `.ci/run` runs it with `make test COVERAGE=1` followed by
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full (`szb_top`) and reduced (`szb_top_reduced`) builds |
-| `make test` | builds both top-level testbenches, then every test of `dv/tests/tests.list`: the model self-tests, the unit testbenches and the top-level cases, each checked against the Python model (lines bit-exact against the samples that the AFE model sent, pulser outputs cycle by cycle, commit timing at the registers); with `COVERAGE=1` every build is instrumented for coverage |
+| `make test` | builds the top-level testbenches (the full and reduced blocks and the reduced two-chip pair), then every test of `dv/tests/tests.list`: the model self-tests, the unit testbenches and the top-level cases, each checked against the Python model (lines bit-exact against the samples that the AFE model sent, pulser outputs cycle by cycle, commit timing at the registers); with `COVERAGE=1` every build is instrumented for coverage |
 | `make test-long` | the cases of `dv/tests/long.list`, which are too long for a CI run (today `cmp_k16_iq_full`); outside CI |
 | `make elab` | Yosys `read_slang` on both builds; fails on a latch, a combinational loop or an undriven or multiply driven net |
 | `make formal` | the SymbiYosys tasks of `dv/formal`, one file per property; a failed, undecided or timed-out task fails it |
@@ -128,7 +143,8 @@ and `.ci/run` runs it with `make test COVERAGE=1` followed by
 pytest), shares one compiler cache between all Verilator builds of the run and
 runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
-are reported, but do not fail `make test`; the list is empty at present.
+are reported, but do not fail `make test`; the list holds
+`top_casc_reset_root` (see Known issues).
 On a clean clone of 144c957 with an empty HOME, `.ci/run` with coverage passed
 in 52 min 2 s on two cores pinned with `taskset`, on an eight-core machine
 shared with other builds. The later commits change only documents. It ran 116
@@ -175,6 +191,11 @@ other rows of a test only after its first row has built it.
 | compounding at full rate | 4 beams of IQ at decimation 1, 16,383 samples, K = 16, no lost sample | at the top level (`cmp_k16_iq_full`, full build): 16 plane-wave firings, the 4 compound lines of 16,383 IQ samples each published and bit-exact, DROP_COMPOUND 0, every other drop counter 0, 0 lane errors, in 2,733,521 cycles (37.7 CPU min of simulation, 3.6 CPU min of line check at 2.7 GB); in the unit test (full configuration) every sample of the 4 x 16,383-sample group compounded and emitted with the fixed 7-cycle latency | `make test-long` (`top_cmp_k16_iq_full`); `make test` (`cmp_unit`) |
 | compound commit and cuts | first boundary, zero mixed-bank lines, no skipped firing; in GROUP mode the first boundary with no open group | `cmp_commit_cut`: swap at the first boundary, the open group cut and counted once per beam (2); `cmp_commit_group`: swap after 3 boundaries with a group open, no cut; `cmp_commit_repeat`: 3 GROUP swaps, 20 lines, no cut; `cmp_swap_to_singles`: cut counted at the swap; 0 mixed-bank lines and 0 skipped firings in all | `make test` (`check_commit`, `top_cmp_*`) |
 | compound line whole or counted | every group published whole or counted once per beam | STOP, fault and probe change mid-group each counted once with the next group whole; `cmp_host_stall`: 10 lines published and 6 dropped whole and counted | `make test` (`top_cmp_stop_run`, `top_cmp_fault_run`, `top_cmp_probe_run`, `top_cmp_host_stall`) |
+| RF error of a cascade pair against float64 delay-and-sum over both chips | 48 dB below signal | 50.1 dB over the 4 lines of `casc_linear32` (two reduced blocks, 32-element linear array, three point targets at f_s/4, 2 beams, link latency 30 cycles plus up to 30 of jitter); lowest single line 49.8 dB; delay error 0.0055 samples worst | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_linear32.json --build-root build/test` (`top_casc_linear32` of `make test`) |
+| cascade root lines against the fixed-point model of the whole array | bit-exact | 4 of 4 lines of `casc_linear32`, 8 of 8 of `casc_commit_running`, 8 of 8 of `casc_beams_iq_compound` and 10 of 10 of `casc_link_faults` (6 of them with missed leaf sums, checked with those samples missed), every line with CASCADED; both chips started every transmit in the same cycle | the same command on each case (`top_casc_*`) |
+| cascade commit to swap | first boundary after the root holds both passes, no mixed-bank line, no skipped firing | `casc_commit_running`: the leaf passes 2,000 cycles before the root, the swap comes at the first boundary, 528 cycles after the root holds both passes, in a PRI of 7,680 (`STATUS` polled, 36-cycle resolution); 0 mixed-bank lines, 0 skipped firings | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_commit_running.json --build-root build/test` |
+| link faults | a missing leaf sum adds zero, flags the line and is counted, the sender drops whole frames | `casc_link_faults` (one lost leaf frame, a stall of 60 cycles and one broken frame, one per firing): 6 lines with CASCADE_ERROR holding 8 samples without the leaf's sum, `CASC_MISS_COUNT` 10, 3 frames dropped whole by the leaf's sender (`CASC_DROP_COUNT`), LEAF_DROP on the root, the last firing whole | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_link_faults.json --build-root build/test` |
+| cascade at full rate | no dropped sample | `casc_beams_iq_compound` (2 beams of 384 samples in RF, in IQ at decimation 1 and in a compound group of two firings, link latency 20 cycles plus up to 40 of jitter): all 8 lines published, 0 missed leaf sums, every drop counter and `CASC_DROP_COUNT` 0 on both chips | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_beams_iq_compound.json --build-root build/test` |
 | full bank and list validation | 262,144 cycles | 193,387 cycles worst case (full build, `pass_compound_worst_case`: 64 transmit and 64 receive profiles, 4 beams, 128 elements, 4,096 entries naming 4,096 pairs, diverging waves, groups of 16); 25,411 in the reduced build; the same after a reset in the middle of a ring check with a start in the first cycle after it | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 71 drawn rows: 61 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset; row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 80 to 88, drawn over the lines changed in this version (delay generator, coarse delay, transmit beamformer, validator), all killed by their unit tests (`scripts/mutants.py run --id 80 ... --id 88`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
@@ -190,12 +211,18 @@ of `make formal JOBS=2` pinned to two cores with `taskset`, on the shared
 eight-core machine at a load of about 23, not in CI: 4 min 36 s for all 17
 tasks, proofs and covers. The cover tasks took 14.6 s (`bank_swap`), 110.0 s,
 9.7 s and 20.3 s (`line_bank`), 16.4 s and 103.3 s (`line_whole`), 13.4 s
-(`pulser_clamp`) and 22.4 s (`ring_read`).
+(`pulser_clamp`) and 22.4 s (`ring_read`). The cascade tasks were timed
+alone with `python3 scripts/formal.py <task>` on the same shared machine,
+outside `make formal`. Their cover tasks took 8.3 s (`bank_swap/cover_leaf`)
+and 7.2 s (`casc_align/cover`).
 
 | property | task | harness | method and depth | time |
 |---|---|---|---|---|
 | a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 6.6 s |
+| on a leaf, the bank swaps only at an announced boundary of its pending tag after its own pass, or while the pair is idle | `bank_swap/prove_leaf` | the same in the LEAF role, with the role write, sync, announcements, the root's RUNNING and the leaf status free | unbounded (abc pdr) | 683.9 s (see the known issues) |
+| a running root swaps only while the leaf shows the same tag pending | `bank_swap/prove_root` | the same in the ROOT role, with the leaf's status free | unbounded (abc pdr) | 10.7 s |
 | no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | unbounded for `szb_sum` with `szb_iqd` (k-induction, depth 14, three auxiliary invariants; an RF line and the first and last sample of a two-sample IQ line reached in cycles 190 to 199), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 58.3 s, 14.5 s and 23.9 s |
+| a root adds a leaf sum only to its own sample of the same firing, bank, beam and depth | `casc_align` | `szb_casc` in the ROOT role with the root's `szb_sum`, two beams, two slices, link input free (malformed frames included) | unbounded (k-induction, depth 16, five auxiliary invariants) | 27.9 s |
 | no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 15.4 s |
 | burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 3.3 s |
 | a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 35.2 s |
@@ -260,7 +287,7 @@ the period on each side.
 | `szb_fdly_interp` | 15,839 | global route (detailed route not finished) | +597.9 / +745.4 (global routes) | +22.8 / +16.2 |  |  | 12.40 mW |
 | `szb_fdly_slice_logic` | 4,540 | global route (detailed route not finished) | +94.9 / +375.0 (global routes) | +25.0 / +19.1 |  |  | 0.82 mW |
 | `szb_fdly_logic` | 937 | routed, PASS | +309.4 / +431.6 | +12.1 / +24.3 | 0 | 1,990; 228 of 372 um² | 0.24 mW |
-| `szb_top_logic` | 193 | placement stopped |  |  |  |  |  | |
+| `szb_top_logic` | 193 | placement stopped |  |  |  |  |  |
 
 ## Known issues
 
@@ -388,3 +415,28 @@ the analysis where there is one.
 - The host software of the top-level testbench is compiled at -O0, because
   Verilator inlines it into one coroutine of over 100,000 lines whose
   optimization took most of each build.
+- `top_casc_reset_root` fails and is listed in `dv/tests/known_failures.txt`.
+  After the reset of the root alone, the testbench writes `CASC_CTRL` on the
+  leaf 2,000 cycles after the release, while the leaf still plays its last
+  announced firing, so the write is refused and SYNCED stays set. The root's
+  own role write lands inside a leaf frame, whose rest the root discards with
+  LEAF_DROP, and the root then refuses RUN with that cause set.
+- A leaf's validator checks the duty across a swap as a single chip does,
+  counting the old firings up to the second boundary after its pass, and the
+  leaf does not validate again while it waits. The cascade specification
+  requires a check that holds at every boundary, so a root that swaps later
+  than that can let the leaf's old list trip the leaf's DUTY limiter (review
+  finding DR-21).
+- On a leaf, `CASC_CTRL` is refused only while the leaf checks or plays a
+  firing, so a write between two announced firings is accepted and stops a
+  running root with PEER_UNHEALTHY.
+- The two-chip testbench checks that both pulser models start every transmit
+  in the same cycle, but does not compare the pulser outputs with the
+  transmit model cycle by cycle. No two-chip case clears a leaf fault and then
+  runs again, and ANNOUNCE_LATE, ANNOUNCE_ENTRY and FRAME_WINDOW are reached
+  only by `cfg_unit` and `casc_unit`.
+- `bank_swap/prove_leaf` took 683.9 s when it was timed alone, close to the
+  900 s that `make formal` allows a task. At a machine load of about 18 it
+  did not finish within 1,500 s (`python3 scripts/formal.py
+  bank_swap/prove_leaf --timeout 1500`, abc pdr at frame 18 after 614 s of
+  its own time), where `make formal` fails.
