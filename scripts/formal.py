@@ -93,6 +93,23 @@ def needed_tools(engines):
     return tools
 
 
+def wait_with_usage(process, timeout):
+    """Exit code (None on time-out) and CPU seconds of a task and the tools it waited for."""
+    deadline = time.monotonic() + timeout
+    timed_out = False
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if not timed_out and time.monotonic() > deadline:
+            # Stop the whole group, since a task leaves solvers running
+            os.killpg(process.pid, signal.SIGKILL)
+            timed_out = True
+        time.sleep(0.2)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return (None if timed_out else process.returncode), usage.ru_utime + usage.ru_stime
+
+
 def run_task(name, task, build_root, timeout):
     """Run one task and return its result row."""
     sby = FORMAL / f"{name}.sby"
@@ -109,12 +126,7 @@ def run_task(name, task, build_root, timeout):
     with open(log, "w") as out:
         process = subprocess.Popen(command, cwd=FORMAL, stdout=out, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+        code, cpu = wait_with_usage(process, timeout)
     seconds = time.monotonic() - start
 
     status_file = workdir / "status"
@@ -124,7 +136,7 @@ def run_task(name, task, build_root, timeout):
     elif code != 0 and status == "PASS":
         status = "ERROR"
     return {"name": label, "status": status, "method": method, "depth": depth,
-            "seconds": seconds, "log": log}
+            "seconds": seconds, "cpu": cpu, "log": log}
 
 
 def main():
@@ -175,6 +187,7 @@ def main():
     print(f"formal: {len(jobs)} task(s), {args.jobs} at a time, work in {build_root}", flush=True)
 
     rows = []
+    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_task, name, task, build_root, args.timeout)
                    for name, task in jobs]
@@ -182,6 +195,9 @@ def main():
             row = future.result()
             rows.append(row)
             print(f"formal: {row['name']} {row['status']} in {row['seconds']:.1f} s", flush=True)
+            # A task stopped at its time-out takes its solvers' time with it
+            if row["status"] != "TIMEOUT":
+                print(f"formal: {row['name']} used {row['cpu']:.1f} s CPU", flush=True)
             if row["status"] != "PASS":
                 print(f"formal: last lines of {row['log']}")
                 lines = row["log"].read_text(errors="replace").splitlines()
@@ -195,6 +211,10 @@ def main():
     for row in rows:
         print(f"{row['name']:<20} {row['status']:<8} {row['method']:<32} {row['depth']:<28} "
               f"{row['seconds']:>6.1f} s")
+    timed_out = sum(row["status"] == "TIMEOUT" for row in rows)
+    print(f"formal: {time.monotonic() - started:.0f} s, "
+          f"{sum(row['cpu'] for row in rows if row['status'] != 'TIMEOUT'):.0f} s CPU in all"
+          + (f", not counting {timed_out} task(s) stopped at the time-out" if timed_out else ""))
     passed = sum(row["status"] == "PASS" for row in rows)
     failed = len(rows) - passed
     print(f"formal: {passed} passed, {failed} failed")
