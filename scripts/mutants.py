@@ -321,6 +321,13 @@ def judge(row, args):
     return run_row(row, args.timeout)
 
 
+def start_order(row):
+    """Rank of a row in the start order, longest kind first."""
+    if row["status"].startswith("equivalent"):
+        return 0
+    return 1 if row["test"].startswith("formal_") else 2
+
+
 def build_key(row):
     """Test whose build a row shares with other rows, or None for a proof."""
     if row["status"].startswith("equivalent") or row["test"].startswith("formal_"):
@@ -343,8 +350,9 @@ def run(args):
             print(f"mutants: {row['id']} not run, {row['status']}")
         else:
             active.append(row)
-    # Start the proofs first, since they are the longest jobs
-    active.sort(key=lambda row: not row["status"].startswith("equivalent"))
+    # Start the longest jobs first: the repeated proofs, then the rows judged
+    # by a formal task, then the rows that rebuild a unit test
+    active.sort(key=start_order)
     print(f"mutants: running {len(active)} with {args.jobs} jobs, proofs repeated", flush=True)
     started = time.monotonic()
     cpu_total = 0.0
