@@ -5,7 +5,10 @@ include ../build.mk
 REPO_ROOT ?= $(abspath ../../..)
 BUILD_DIR ?= $(REPO_ROOT)/build/slice/cdly
 VERILATOR ?= verilator
-VFLAGS = $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
+# The full configuration simulates long enough that -Og pays for itself. With
+# coverage it compiled in 128 s rather than 85 s at -O0 and simulated in 43 s
+# rather than 136 s, and the reduced configuration broke even.
+VFLAGS = $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert -CFLAGS -Og --x-assign unique --x-initial unique -j 2 -Wno-fatal -Wno-lint -Wno-style \
          --top-module tb_szb_cdly -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cdly/cdly.f
 
 .PHONY: test test_full test_reduced clean
