@@ -455,7 +455,11 @@ class PulserChecker(RunVerdict):
         if not releases:
             self.fail("pulser.txt shows no release of reset")
             return self.finish()
-        release = releases[-1]
+        self.check_session(session, trace, releases[-1])
+        return self.finish()
+
+    def check_session(self, session, trace, release):
+        """Compare the trace with the model from the start of the block's time base at release."""
         firings, records = self.firings(session)
         say(f"{len(firings)} firings from the lines, {len(trace['changes'])} output changes, "
             f"{len(trace['writes'])} register writes, reset released at cycle {release}")
@@ -486,7 +490,7 @@ class PulserChecker(RunVerdict):
         if expected_first is None or observed_first is None:
             if expected_first != observed_first:
                 self.fail(f"the model drives first at {expected_first}, the trace at {observed_first}")
-                return self.finish()
+                return
             say("no output is driven, in the model or in the trace")
         else:
             offset = observed_first - expected_first
@@ -570,7 +574,6 @@ class PulserChecker(RunVerdict):
         minimum = self.settings.get("min_pulse_changes", 0)
         if driven < minimum:
             self.fail(f"{driven} output changes with a pulse, the case needs at least {minimum}")
-        return self.finish()
 
 
 def main(argv=None):

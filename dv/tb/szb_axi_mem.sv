@@ -4,12 +4,14 @@ module szb_axi_mem
   import szb_tb_pkg::*;
 #(
     parameter type axi_req_t = szb_pkg::szb_axi_req_t,
-    parameter type axi_rsp_t = szb_pkg::szb_axi_rsp_t
+    parameter type axi_rsp_t = szb_pkg::szb_axi_rsp_t,
+    // Managers sharing the memory, each with its own reset
+    parameter int unsigned NumPorts = 1
 ) (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  axi_req_t axi_req_i,
-    output axi_rsp_t axi_rsp_o
+    input  logic                    clk_i,
+    input  logic     [NumPorts-1:0] rst_ni,
+    input  axi_req_t [NumPorts-1:0] axi_req_i,
+    output axi_rsp_t [NumPorts-1:0] axi_rsp_o
 );
 
   localparam int unsigned BeatBytes = 16;
@@ -76,19 +78,15 @@ module szb_axi_mem
   longint unsigned watch_cycle;
 
   // Traffic state
-  szb_tb_rand rng;
   longint unsigned cycle;
-  burst_t aw_queue[$];
-  beat_t w_queue[$];
-  bresp_t b_queue[$];
-  read_t ar_queue[$];
+  int unsigned write_items[NumPorts];
+  int unsigned read_items[NumPorts];
   int unsigned descriptor_writes;
   int unsigned descriptor_reads;
   int unsigned data_writes;
   int unsigned write_bursts;
   int unsigned read_bursts;
   int unsigned error_responses;
-  int unsigned r_beat;
 
   // Memory access for the host
   function automatic logic [31:0] read32(logic [39:0] addr);
@@ -147,12 +145,19 @@ module szb_axi_mem
     return cycle >= stall_start && cycle < stall_start + stall_length;
   endfunction
 
+  // Items outstanding with every port
   function automatic int unsigned write_outstanding();
-    return aw_queue.size() + w_queue.size() + b_queue.size();
+    int unsigned total;
+    total = 0;
+    foreach (write_items[port]) total += write_items[port];
+    return total;
   endfunction
 
   function automatic int unsigned read_outstanding();
-    return ar_queue.size();
+    int unsigned total;
+    total = 0;
+    foreach (read_items[port]) total += read_items[port];
+    return total;
   endfunction
 
   function automatic bit in_error_range(logic [39:0] addr, int unsigned beats);
@@ -171,9 +176,6 @@ module szb_axi_mem
   endfunction
 
   initial begin
-    int unsigned seed;
-    seed = arg_int("seed", 1);
-    rng = new(seed, 7);
     aw_ready_pct = arg_int("aw_ready_pct", 100);
     w_ready_pct = arg_int("w_ready_pct", 100);
     ar_ready_pct = arg_int("ar_ready_pct", 100);
@@ -203,155 +205,170 @@ module szb_axi_mem
     write_bursts = 0;
     read_bursts = 0;
     error_responses = 0;
-    r_beat = 0;
+    write_items = '{default: 0};
+    read_items = '{default: 0};
   end
 
   always @(posedge clk_i) cycle <= cycle + 1;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      // Drop everything outstanding with the block
-      if (write_outstanding() + read_outstanding() != 0) begin
-        tb_info($sformatf("host memory: reset drops %0d write and %0d read items",
-                          write_outstanding(), read_outstanding()));
-      end
-      aw_queue.delete();
-      w_queue.delete();
-      b_queue.delete();
-      ar_queue.delete();
-      r_beat <= 0;
-      axi_rsp_o <= '0;
-    end else begin
-      axi_rsp_t rsp;
-      rsp = axi_rsp_o;
+  // One engine per port, each with its own queues and random draws
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_port
+    szb_tb_rand rng;
+    burst_t aw_queue[$];
+    beat_t w_queue[$];
+    bresp_t b_queue[$];
+    read_t ar_queue[$];
 
-      // Accept write addresses
-      if (axi_req_i.aw_valid && axi_rsp_o.aw_ready) begin
-        burst_t burst;
-        burst.addr = axi_req_i.aw.addr;
-        burst.beats = int'(axi_req_i.aw.len) + 1;
-        burst.done = 0;
-        burst.id = axi_req_i.aw.id;
-        burst.resp = RespOkay;
-        burst.descriptor = burst.addr >= ring_low && burst.addr < ring_high;
-        if (in_error_range(burst.addr, burst.beats)) burst.resp = RespSlverr;
-        if (burst.descriptor) begin
-          descriptor_writes++;
-          if (descriptor_writes == error_descriptor) begin
-            burst.resp = RespSlverr;
-            tb_info($sformatf("host memory: error response on descriptor write %0d",
-                              descriptor_writes));
-          end
-        end else begin
-          data_writes++;
-          if (data_writes == error_data_write) begin
-            burst.resp = RespSlverr;
-            tb_info($sformatf("host memory: error response on data write burst %0d", data_writes));
-          end
+    initial rng = new(arg_int("seed", 1), 7 + port);
+
+    always @(posedge clk_i or negedge rst_ni[port]) begin
+      if (!rst_ni[port]) begin
+        // Drop everything outstanding with the block
+        if (write_items[port] + read_items[port] != 0) begin
+          tb_info($sformatf("host memory: reset of port %0d drops %0d write and %0d read items", port,
+                            write_items[port], read_items[port]));
         end
-        aw_queue.push_back(burst);
-        write_bursts++;
-      end
+        aw_queue.delete();
+        w_queue.delete();
+        b_queue.delete();
+        ar_queue.delete();
+        write_items[port] = 0;
+        read_items[port] = 0;
+        axi_rsp_o[port] <= '0;
+      end else begin
+        axi_rsp_t rsp;
+        rsp = axi_rsp_o[port];
 
-      // Accept write data
-      if (axi_req_i.w_valid && axi_rsp_o.w_ready) begin
-        beat_t beat;
-        beat.data = axi_req_i.w.data;
-        beat.strb = axi_req_i.w.strb;
-        beat.last = axi_req_i.w.last;
-        w_queue.push_back(beat);
-      end
+        // Accept write addresses
+        if (axi_req_i[port].aw_valid && axi_rsp_o[port].aw_ready) begin
+          burst_t burst;
+          burst.addr = axi_req_i[port].aw.addr;
+          burst.beats = int'(axi_req_i[port].aw.len) + 1;
+          burst.done = 0;
+          burst.id = axi_req_i[port].aw.id;
+          burst.resp = RespOkay;
+          burst.descriptor = burst.addr >= ring_low && burst.addr < ring_high;
+          if (in_error_range(burst.addr, burst.beats)) burst.resp = RespSlverr;
+          if (burst.descriptor) begin
+            descriptor_writes++;
+            if (descriptor_writes == error_descriptor) begin
+              burst.resp = RespSlverr;
+              tb_info($sformatf("host memory: error response on descriptor write %0d",
+                                descriptor_writes));
+            end
+          end else begin
+            data_writes++;
+            if (data_writes == error_data_write) begin
+              burst.resp = RespSlverr;
+              tb_info($sformatf("host memory: error response on data write burst %0d", data_writes));
+            end
+          end
+          aw_queue.push_back(burst);
+          write_bursts++;
+        end
 
-      // Pair data with addresses and write memory
-      while (aw_queue.size() != 0 && w_queue.size() != 0) begin
-        beat_t beat;
-        logic [39:0] addr;
-        logic [127:0] line;
-        beat = w_queue.pop_front();
-        addr = aw_queue[0].addr + BeatBytes * aw_queue[0].done;
-        if (aw_queue[0].resp == RespOkay) begin
-          line = mem.exists(addr[39:4]) ? mem[addr[39:4]] : '0;
-          for (int b = 0; b < 16; b++) if (beat.strb[b]) line[8*b+:8] = beat.data[8*b+:8];
-          mem[addr[39:4]] = line;
-          if (watch_enable && !watch_hit) begin
-            foreach (watch_addr[i]) begin
-              if (watch_addr[i] == addr) begin
-                watch_hit = 1;
-                watch_cycle = cycle;
+        // Accept write data
+        if (axi_req_i[port].w_valid && axi_rsp_o[port].w_ready) begin
+          beat_t beat;
+          beat.data = axi_req_i[port].w.data;
+          beat.strb = axi_req_i[port].w.strb;
+          beat.last = axi_req_i[port].w.last;
+          w_queue.push_back(beat);
+        end
+
+        // Pair data with addresses and write memory
+        while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+          beat_t beat;
+          logic [39:0] addr;
+          logic [127:0] line;
+          beat = w_queue.pop_front();
+          addr = aw_queue[0].addr + BeatBytes * aw_queue[0].done;
+          if (aw_queue[0].resp == RespOkay) begin
+            line = mem.exists(addr[39:4]) ? mem[addr[39:4]] : '0;
+            for (int b = 0; b < 16; b++) if (beat.strb[b]) line[8*b+:8] = beat.data[8*b+:8];
+            mem[addr[39:4]] = line;
+            if (watch_enable && !watch_hit) begin
+              foreach (watch_addr[i]) begin
+                if (watch_addr[i] == addr) begin
+                  watch_hit = 1;
+                  watch_cycle = cycle;
+                end
               end
             end
           end
-        end
-        aw_queue[0].done++;
-        if (aw_queue[0].done == aw_queue[0].beats) begin
-          bresp_t response;
-          response.id = aw_queue[0].id;
-          response.resp = aw_queue[0].resp;
-          response.due = cycle + rng.range(b_latency_min, b_latency_max);
-          if (response.resp != RespOkay) error_responses++;
-          b_queue.push_back(response);
-          void'(aw_queue.pop_front());
-        end
-      end
-
-      // Retire write responses
-      if (axi_rsp_o.b_valid && axi_req_i.b_ready) begin
-        void'(b_queue.pop_front());
-        rsp.b_valid = 1'b0;
-      end
-      if (!rsp.b_valid && b_queue.size() != 0 && b_queue[0].due <= cycle &&
-          rng.chance(b_valid_pct)) begin
-        rsp.b_valid = 1'b1;
-        rsp.b.id = b_queue[0].id;
-        rsp.b.resp = b_queue[0].resp;
-      end
-
-      // Accept read addresses
-      if (axi_req_i.ar_valid && axi_rsp_o.ar_ready) begin
-        read_t read;
-        read.burst.addr = axi_req_i.ar.addr;
-        read.burst.beats = int'(axi_req_i.ar.len) + 1;
-        read.burst.done = 0;
-        read.burst.id = axi_req_i.ar.id;
-        read.burst.resp = in_error_range(read.burst.addr, read.burst.beats) ||
-                          in_fetch_error_range(read.burst.addr, read.burst.beats) ? RespSlverr : RespOkay;
-        read.burst.descriptor = read.burst.addr >= ring_low && read.burst.addr < ring_high;
-        if (read.burst.descriptor) begin
-          descriptor_reads++;
-          if (descriptor_reads == error_descriptor_fetch) begin
-            read.burst.resp = RespSlverr;
-            tb_info($sformatf("host memory: error response on descriptor fetch %0d", descriptor_reads));
+          aw_queue[0].done++;
+          if (aw_queue[0].done == aw_queue[0].beats) begin
+            bresp_t response;
+            response.id = aw_queue[0].id;
+            response.resp = aw_queue[0].resp;
+            response.due = cycle + rng.range(b_latency_min, b_latency_max);
+            if (response.resp != RespOkay) error_responses++;
+            b_queue.push_back(response);
+            void'(aw_queue.pop_front());
           end
         end
-        if (read.burst.resp != RespOkay) error_responses++;
-        read.due = cycle + rng.range(r_latency_min, r_latency_max);
-        ar_queue.push_back(read);
-        read_bursts++;
-      end
 
-      // Return read data in order
-      if (axi_rsp_o.r_valid && axi_req_i.r_ready) begin
-        rsp.r_valid = 1'b0;
-        ar_queue[0].burst.done++;
-        if (ar_queue[0].burst.done == ar_queue[0].burst.beats) void'(ar_queue.pop_front());
-      end
-      if (!rsp.r_valid && ar_queue.size() != 0 && ar_queue[0].due <= cycle &&
-          rng.chance(r_valid_pct)) begin
-        logic [39:0] addr;
-        addr = ar_queue[0].burst.addr + BeatBytes * ar_queue[0].burst.done;
-        rsp.r_valid = 1'b1;
-        rsp.r.id = ar_queue[0].burst.id;
-        rsp.r.resp = ar_queue[0].burst.resp;
-        rsp.r.data = (ar_queue[0].burst.resp == RespOkay && mem.exists(addr[39:4])) ?
-            mem[addr[39:4]] : '0;
-        rsp.r.last = (ar_queue[0].burst.done + 1 == ar_queue[0].burst.beats);
-      end
+        // Retire write responses
+        if (axi_rsp_o[port].b_valid && axi_req_i[port].b_ready) begin
+          void'(b_queue.pop_front());
+          rsp.b_valid = 1'b0;
+        end
+        if (!rsp.b_valid && b_queue.size() != 0 && b_queue[0].due <= cycle &&
+            rng.chance(b_valid_pct)) begin
+          rsp.b_valid = 1'b1;
+          rsp.b.id = b_queue[0].id;
+          rsp.b.resp = b_queue[0].resp;
+        end
 
-      // Draw the ready signals of the next cycle
-      rsp.aw_ready = !stalled() && rng.chance(aw_ready_pct);
-      rsp.w_ready = !stalled() && rng.chance(w_ready_pct);
-      rsp.ar_ready = rng.chance(ar_ready_pct);
-      axi_rsp_o <= rsp;
+        // Accept read addresses
+        if (axi_req_i[port].ar_valid && axi_rsp_o[port].ar_ready) begin
+          read_t read;
+          read.burst.addr = axi_req_i[port].ar.addr;
+          read.burst.beats = int'(axi_req_i[port].ar.len) + 1;
+          read.burst.done = 0;
+          read.burst.id = axi_req_i[port].ar.id;
+          read.burst.resp = in_error_range(read.burst.addr, read.burst.beats) ||
+                            in_fetch_error_range(read.burst.addr, read.burst.beats) ? RespSlverr : RespOkay;
+          read.burst.descriptor = read.burst.addr >= ring_low && read.burst.addr < ring_high;
+          if (read.burst.descriptor) begin
+            descriptor_reads++;
+            if (descriptor_reads == error_descriptor_fetch) begin
+              read.burst.resp = RespSlverr;
+              tb_info($sformatf("host memory: error response on descriptor fetch %0d", descriptor_reads));
+            end
+          end
+          if (read.burst.resp != RespOkay) error_responses++;
+          read.due = cycle + rng.range(r_latency_min, r_latency_max);
+          ar_queue.push_back(read);
+          read_bursts++;
+        end
+
+        // Return read data in order
+        if (axi_rsp_o[port].r_valid && axi_req_i[port].r_ready) begin
+          rsp.r_valid = 1'b0;
+          ar_queue[0].burst.done++;
+          if (ar_queue[0].burst.done == ar_queue[0].burst.beats) void'(ar_queue.pop_front());
+        end
+        if (!rsp.r_valid && ar_queue.size() != 0 && ar_queue[0].due <= cycle &&
+            rng.chance(r_valid_pct)) begin
+          logic [39:0] addr;
+          addr = ar_queue[0].burst.addr + BeatBytes * ar_queue[0].burst.done;
+          rsp.r_valid = 1'b1;
+          rsp.r.id = ar_queue[0].burst.id;
+          rsp.r.resp = ar_queue[0].burst.resp;
+          rsp.r.data = (ar_queue[0].burst.resp == RespOkay && mem.exists(addr[39:4])) ?
+              mem[addr[39:4]] : '0;
+          rsp.r.last = (ar_queue[0].burst.done + 1 == ar_queue[0].burst.beats);
+        end
+
+        // Draw the ready signals of the next cycle
+        rsp.aw_ready = !stalled() && rng.chance(aw_ready_pct);
+        rsp.w_ready = !stalled() && rng.chance(w_ready_pct);
+        rsp.ar_ready = rng.chance(ar_ready_pct);
+        axi_rsp_o[port] <= rsp;
+        write_items[port] = aw_queue.size() + w_queue.size() + b_queue.size();
+        read_items[port] = ar_queue.size();
+      end
     end
   end
 

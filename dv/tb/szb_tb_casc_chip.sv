@@ -6,8 +6,12 @@ module szb_tb_casc_chip
     parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull,
     parameter type casc_req_t = szb_pkg::szb_casc_req_t,
     parameter type casc_rsp_t = szb_pkg::szb_casc_rsp_t,
+    parameter type axi_req_t = szb_pkg::szb_axi_req_t,
+    parameter type axi_rsp_t = szb_pkg::szb_axi_rsp_t,
     // root or leaf, the prefix of the chip's own plusargs and run folder
-    parameter string Name = "root"
+    parameter string Name = "root",
+    // Offset of the chip's tables, ring and buffers in the shared host memory
+    parameter logic [39:0] HostBase = 40'h0
 ) (
     input  logic            clk_i,
     input  logic            rst_ni,
@@ -17,6 +21,8 @@ module szb_tb_casc_chip
     output casc_rsp_t       casc_in_rsp_o,
     output casc_req_t       casc_out_req_o,
     input  casc_rsp_t       casc_out_rsp_i,
+    output axi_req_t        axi_req_o,
+    input  axi_rsp_t        axi_rsp_i,
     output logic            irq_o,
     output logic            transmit_o,
     output longint unsigned transmit_cycle_o
@@ -37,8 +43,6 @@ module szb_tb_casc_chip
   logic [7:0] probe_id;
   szb_pkg::szb_apb_req_t apb_req;
   szb_pkg::szb_apb_rsp_t apb_rsp;
-  szb_pkg::szb_axi_req_t axi_req;
-  szb_pkg::szb_axi_rsp_t axi_rsp;
   int pulser_level[Cfg.NumChannels];
 
   szb_top #(
@@ -54,8 +58,8 @@ module szb_tb_casc_chip
       .probe_id_i    (probe_id),
       .apb_req_i     (apb_req),
       .apb_rsp_o     (apb_rsp),
-      .axi_req_o     (axi_req),
-      .axi_rsp_i     (axi_rsp),
+      .axi_req_o     (axi_req_o),
+      .axi_rsp_i     (axi_rsp_i),
       .casc_in_req_i (casc_in_req_i),
       .casc_in_rsp_o (casc_in_rsp_o),
       .casc_out_req_o(casc_out_req_o),
@@ -97,18 +101,24 @@ module szb_tb_casc_chip
       .apb_rsp_i(apb_rsp)
   );
 
-  szb_axi_mem u_mem (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .axi_req_i(axi_req),
-      .axi_rsp_o(axi_rsp)
-  );
-
   szb_axi_checker u_axi_check (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .axi_req_i(axi_req),
-      .axi_rsp_i(axi_rsp)
+      .axi_req_i(axi_req_o),
+      .axi_rsp_i(axi_rsp_i)
+  );
+
+  szb_tb_pulser_trace #(
+      .NumChannels(Cfg.NumChannels)
+  ) u_trace (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .cycle_i   (cycle_i),
+      .probe_id_i(probe_id),
+      .pulser_i  (pulser),
+      .hv_sel_i  (hv_sel),
+      .apb_req_i (apb_req),
+      .apb_rsp_i (apb_rsp)
   );
 
   // Settings of this chip, or the shared ones
@@ -168,8 +178,8 @@ module szb_tb_casc_chip
     ring_size = 1 << ring_log2;
     buf_bytes = own_int("buf_bytes", 4096);
     buf_stride = (buf_bytes + 15) / 16 * 16 + 48;
-    ring_base = 40'h80_0000_1000;
-    buf_base = 40'h80_1000_0000;
+    ring_base = 40'h80_0000_1000 + HostBase;
+    buf_base = 40'h80_1000_0000 + HostBase;
     num_images = 0;
     for (int i = 0; i < MaxImages; i++) begin
       image_path[i] = arg_str({Name, $sformatf("_image%0d", i)}, "");
@@ -192,6 +202,7 @@ module szb_tb_casc_chip
     end
     lines_fd = $fopen({run_dir, "/lines.txt"}, "w");
     commits_fd = $fopen({run_dir, "/commits.txt"}, "w");
+    if (!u_trace.open({run_dir, "/pulser.txt"})) lines_fd = 0;
     if (lines_fd == 0 || commits_fd == 0) tb_error($sformatf("%s: cannot write the logs in %s", Name, run_dir));
     if (num_images == 0) tb_error($sformatf("%s: no +%s_image0 given", Name, Name));
   end
@@ -203,19 +214,6 @@ module szb_tb_casc_chip
   function automatic void fail(string message);
     tb_error({Name, ": ", message});
   endfunction
-
-  task automatic read_hex(string path, int unsigned word_bits, output logic [63:0] words[$]);
-    int fd;
-    logic [63:0] value;
-    words.delete();
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s", path));
-      return;
-    end
-    while ($fscanf(fd, "%h", value) == 1) words.push_back(value);
-    $fclose(fd);
-  endtask
 
   // Logs
   // Start of a time base: the release of reset, or one cycle before frame 0 of a sync restart
@@ -234,6 +232,7 @@ module szb_tb_casc_chip
       $fclose(commits_fd);
       commits_fd = 0;
     end
+    u_trace.close();
   endfunction
 
   // Register access
@@ -337,8 +336,8 @@ module szb_tb_casc_chip
     logic [39:0] list_addr;
     int unsigned words;
     int unsigned entries;
-    image_addr = 40'h40_0000_0000 + 40'h00_0010_0000 * 40'(index);
-    list_addr = 40'h40_0800_0000 + 40'h00_0010_0000 * 40'(index);
+    image_addr = 40'h40_0000_0000 + HostBase + 40'h00_0010_0000 * 40'(index);
+    list_addr = 40'h40_0800_0000 + HostBase + 40'h00_0010_0000 * 40'(index);
     words = u_mem.load_hex(image_path[index], image_addr, 32);
     entries = u_mem.load_hex(list_path[index], list_addr, 64);
     u_apb.write(RegCommitImageAddrLo, image_addr[31:0]);

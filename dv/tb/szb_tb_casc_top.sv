@@ -15,6 +15,8 @@ module szb_tb_casc_top;
   localparam int unsigned SyncPeriodCycles = 64 * FrameCycles;
   localparam int unsigned ReadyTimeout = 400_000;
   localparam int unsigned StopTimeout = 200_000;
+  localparam logic [39:0] RootHostBase = 40'h00_0000_0000;
+  localparam logic [39:0] LeafHostBase = 40'h00_4000_0000;
 
   logic clk;
   logic rst_root_n;
@@ -34,6 +36,8 @@ module szb_tb_casc_top;
   szb_pkg::szb_casc_rsp_t down_send_rsp;
   szb_pkg::szb_casc_req_t down_recv_req;
   szb_pkg::szb_casc_rsp_t down_recv_rsp;
+  szb_pkg::szb_axi_req_t [1:0] axi_req;
+  szb_pkg::szb_axi_rsp_t [1:0] axi_rsp;
   longint unsigned cycle;
 
   initial clk = 1'b0;
@@ -41,8 +45,9 @@ module szb_tb_casc_top;
 
   // Root, with the leaf's partial sums arriving on casc_in
   szb_tb_casc_chip #(
-      .Cfg (Cfg),
-      .Name("root")
+      .Cfg     (Cfg),
+      .Name    ("root"),
+      .HostBase(RootHostBase)
   ) u_root (
       .clk_i           (clk),
       .rst_ni          (rst_root_n),
@@ -52,14 +57,17 @@ module szb_tb_casc_top;
       .casc_in_rsp_o   (up_recv_rsp),
       .casc_out_req_o  (down_send_req),
       .casc_out_rsp_i  (down_send_rsp),
+      .axi_req_o       (axi_req[0]),
+      .axi_rsp_i       (axi_rsp[0]),
       .irq_o           (irq_root),
       .transmit_o      (transmit_root),
       .transmit_cycle_o(transmit_root_cycle)
   );
 
   szb_tb_casc_chip #(
-      .Cfg (Cfg),
-      .Name("leaf")
+      .Cfg     (Cfg),
+      .Name    ("leaf"),
+      .HostBase(LeafHostBase)
   ) u_leaf (
       .clk_i           (clk),
       .rst_ni          (rst_leaf_n),
@@ -69,9 +77,21 @@ module szb_tb_casc_top;
       .casc_in_rsp_o   (down_recv_rsp),
       .casc_out_req_o  (up_send_req),
       .casc_out_rsp_i  (up_send_rsp),
+      .axi_req_o       (axi_req[1]),
+      .axi_rsp_i       (axi_rsp[1]),
       .irq_o           (irq_leaf),
       .transmit_o      (transmit_leaf),
       .transmit_cycle_o(transmit_leaf_cycle)
+  );
+
+  // Host memory of both chips, the root on port 0
+  szb_axi_mem #(
+      .NumPorts(2)
+  ) u_mem (
+      .clk_i    (clk),
+      .rst_ni   ({rst_leaf_n, rst_root_n}),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
   );
 
   // Link, wired crosswise

@@ -192,4 +192,21 @@ package szb_tb_pkg;
     return fallback;
   endfunction
 
+  // Words of a hex file, one a line, with 32-bit words checked for their width
+  function automatic void read_hex(string path, int unsigned word_bits, output logic [63:0] words[$]);
+    int fd;
+    logic [63:0] value;
+    words.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error($sformatf("cannot open %s", path));
+      return;
+    end
+    while ($fscanf(fd, "%h", value) == 1) words.push_back(value);
+    $fclose(fd);
+    if (word_bits == 32) begin
+      foreach (words[i]) if (words[i][63:32] != 0) tb_error($sformatf("%s: word %0d too wide", path, i));
+    end
+  endfunction
+
 endpackage

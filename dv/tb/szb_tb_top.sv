@@ -134,42 +134,38 @@ module szb_tb_top;
   always @(negedge clk) irq_sampled <= irq;
 
   // Pulser trace
-  // The outputs are sampled at the falling edge, so a value registered at
-  // rising edge P is logged as cycle P, the same number that register writes
-  // completing at that edge get.
-  int pulser_fd;
-  logic [Cfg.NumChannels-1:0][1:0] pulser_logged;
-  logic [1:0] hv_logged;
-  logic rst_logged;
-  logic [7:0] probe_logged;
+  szb_tb_pulser_trace #(
+      .NumChannels(Cfg.NumChannels)
+  ) u_trace (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .cycle_i   (cycle),
+      .probe_id_i(probe_id),
+      .pulser_i  (pulser),
+      .hv_sel_i  (hv_sel),
+      .apb_req_i (apb_req),
+      .apb_rsp_i (apb_rsp)
+  );
+
+  // HV rises and bursts, which the scenario waits for
+  logic [1:0] hv_last;
   bit pulser_any;
   longint unsigned hv_rise_cycle;
   logic [1:0] hv_rise_level;
   logic [1:0] hv_rise_before;
 
   initial begin
-    pulser_fd = 0;
     hv_rise_cycle = 0;
     pulser_any = 0;
   end
 
   always @(negedge clk) begin
-    if (pulser_fd != 0) begin
-      if (rst_n !== rst_logged) $fdisplay(pulser_fd, "RESET %0d %b", cycle, rst_n);
-      if (probe_id !== probe_logged) $fdisplay(pulser_fd, "PROBE %0d %0d", cycle, probe_id);
-      if (pulser !== pulser_logged || hv_sel !== hv_logged) begin
-        $fdisplay(pulser_fd, "P %0d %h %h", cycle, hv_sel, pulser);
-      end
-    end
-    if (hv_sel != hv_logged && hv_sel != 0) begin
+    if (hv_sel != hv_last && hv_sel != 0) begin
       hv_rise_cycle <= cycle;
       hv_rise_level <= hv_sel;
       hv_rise_before <= hv_rise_level;
     end
-    rst_logged <= rst_n;
-    probe_logged <= probe_id;
-    pulser_logged <= pulser;
-    hv_logged <= hv_sel;
+    hv_last <= hv_sel;
     pulser_any <= pulser != '0;
   end
 
@@ -247,15 +243,6 @@ module szb_tb_top;
         end
         if (irq && force_irq == 0) force_irq = cycle;
       end
-    end
-  end
-
-  // Log every register write below the bank windows with its response
-  always @(posedge clk) begin
-    if (pulser_fd != 0 && apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite &&
-        apb_req.paddr < ImageWindowBase) begin
-      $fdisplay(pulser_fd, "W %0d %h %h %0d", cycle + 1, apb_req.paddr, apb_req.pwdata,
-                apb_rsp.pslverr);
     end
   end
 
@@ -371,7 +358,7 @@ module szb_tb_top;
   // Close the run with a verdict
   function automatic void finish_run();
     if (lines_fd != 0) $fflush(lines_fd);
-    if (pulser_fd != 0) $fflush(pulser_fd);
+    u_trace.flush();
     if (commits_fd != 0) $fflush(commits_fd);
     if (error_count == 0) begin
       $display("[%0t] cycles %0d, lines published %0d", $time, cycle, published);
@@ -402,23 +389,6 @@ module szb_tb_top;
   function automatic logic [39:0] slot_addr(logic [15:0] number);
     return ring_base + 40'(32 * (int'(number) % ring_size));
   endfunction
-
-  // Read a hex file into a word queue
-  task automatic read_hex(string path, int unsigned word_bits, output logic [63:0] words[$]);
-    int fd;
-    logic [63:0] value;
-    words.delete();
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      tb_error($sformatf("cannot open %s", path));
-      return;
-    end
-    while ($fscanf(fd, "%h", value) == 1) words.push_back(value);
-    $fclose(fd);
-    if (word_bits == 32) begin
-      foreach (words[i]) if (words[i][63:32] != 0) tb_error($sformatf("%s: word %0d too wide", path, i));
-    end
-  endtask
 
   // Wait, collecting lines meanwhile
   task automatic wait_cycles(int unsigned count);
@@ -1307,7 +1277,7 @@ module szb_tb_top;
     if (with_hv) release u_dut.tx_hv;
 `endif
     force_active = 0;
-    $fdisplay(pulser_fd, "RELEASE %0d", cycle + 1);
+    u_trace.note($sformatf("RELEASE %0d", cycle + 1));
   endtask
 
   // Check that the fault outlives the released violation
@@ -1366,7 +1336,7 @@ module szb_tb_top;
       // Drive every channel at +HV for one burst
       @(negedge clk);
       force_codes();
-      $fdisplay(pulser_fd, "FORCE %0d - %h", cycle + 1, forced_codes);
+      u_trace.note($sformatf("FORCE %0d - %h", cycle + 1, forced_codes));
       bursts++;
       repeat (force_length) @(posedge clk);
       if (irq) break;
@@ -1468,7 +1438,7 @@ module szb_tb_top;
         return;
       end
     end while (!value[StatusSwapPending] && result[31:24] == commit_count_before);
-    $fdisplay(pulser_fd, "PENDING %0d %0d", cycle, value[StatusSwapPending]);
+    u_trace.note($sformatf("PENDING %0d %0d", cycle, value[StatusSwapPending]));
     if (value[StatusSwapPending]) begin
       tb_info($sformatf("swap pending at cycle %0d, %0d cycles after the commit", cycle, cycle - start));
     end else begin
@@ -1578,7 +1548,7 @@ module szb_tb_top;
     if (cause == 2) begin
       forced_hv = safe_limits.hv_max;
       force_hv();
-      $fdisplay(pulser_fd, "FORCE %0d %h -", cycle + 1, forced_hv);
+      u_trace.note($sformatf("FORCE %0d %h -", cycle + 1, forced_hv));
       repeat (4) @(negedge clk);
     end
 
@@ -1592,8 +1562,8 @@ module szb_tb_top;
     force_irq = 0;
     force_pulses = 0;
     force_active = 1;
-    $fdisplay(pulser_fd, "FORCE %0d %s %h", cycle + 1, cause == 2 ? $sformatf("%h", forced_hv) : "-",
-              forced_codes);
+    u_trace.note($sformatf("FORCE %0d %s %h", cycle + 1, cause == 2 ? $sformatf("%h", forced_hv) : "-",
+                           forced_codes));
     tb_info($sformatf("forcing every transmit code to 01 from cycle %0d", force_start));
     if (cause == 0) begin
       force_violation = force_start + safe_limits.burst_max;
@@ -1601,10 +1571,10 @@ module szb_tb_top;
       repeat (force_lead) @(negedge clk);
       if (cause == 2) begin
         forced_hv = safe_limits.hv_max + 2'd1;
-        $fdisplay(pulser_fd, "FORCE %0d %h %h", cycle + 1, forced_hv, forced_codes);
+        u_trace.note($sformatf("FORCE %0d %h %h", cycle + 1, forced_hv, forced_codes));
       end else begin
         forced_codes[0] = 2'b11;
-        $fdisplay(pulser_fd, "FORCE %0d - %h", cycle + 1, forced_codes);
+        u_trace.note($sformatf("FORCE %0d - %h", cycle + 1, forced_codes));
       end
       force_violation = cycle + 1;
     end
@@ -1937,8 +1907,10 @@ module szb_tb_top;
 
     // Open the logs
     lines_fd  = open_log("lines.txt");
-    pulser_fd = open_log("pulser.txt");
-    $fdisplay(pulser_fd, "P %0d %h %h", cycle, hv_sel, pulser);
+    if (!u_trace.open({run_dir, "/pulser.txt"})) begin
+      tb_error($sformatf("cannot write %s/pulser.txt", run_dir));
+      finish_run();
+    end
     commits_fd = open_log("commits.txt");
     if (num_images == 0) tb_error("no +image0 given");
     tb_info($sformatf("testbench: %0d channels, %0d lanes, load %s, %0d lines, seed %0d",
@@ -1964,9 +1936,7 @@ module szb_tb_top;
     $fdisplay(lines_fd, "END");
     $fclose(lines_fd);
     lines_fd = 0;
-    $fdisplay(pulser_fd, "END %0d", cycle);
-    $fclose(pulser_fd);
-    pulser_fd = 0;
+    u_trace.close();
     $fdisplay(commits_fd, "END %0d", cycle);
     $fclose(commits_fd);
     commits_fd = 0;

@@ -34,7 +34,8 @@ def check_sim_log(run_dir, chips):
         return False
     paths = [os.path.join(run_dir, "casc.txt")]
     for chip in chips:
-        paths += [os.path.join(run_dir, chip, name) for name in ("lines.txt", "afe.txt", "commits.txt")]
+        paths += [os.path.join(run_dir, chip, name)
+                  for name in ("lines.txt", "afe.txt", "commits.txt", "pulser.txt")]
     return all([log_ends(path) for path in paths])
 
 
@@ -78,7 +79,7 @@ def main(argv=None):
     if not any(arg.startswith("+seed=") for arg in plusargs):
         plusargs.append(f"+seed={int(tb.get('seed', 1))}")
     for chip in ("root", "leaf"):
-        for stale in ("lines.txt", "afe.txt", "commits.txt"):
+        for stale in ("lines.txt", "afe.txt", "commits.txt", "pulser.txt"):
             path = os.path.join(run_dir, chip, stale)
             if os.path.exists(path):
                 os.remove(path)
@@ -98,6 +99,10 @@ def main(argv=None):
                   ("check_commit", [sys.executable, "-m", "dv.model.check_commit", root_case, root_dir])]
     else:
         checks = [("check_casc", [sys.executable, "-m", "dv.model.check_casc", case_path, run_dir])]
+
+    # Each chip's pulser outputs against the model, with the firings of the root's lines
+    checks.append(("check_casc_pulser", [sys.executable, "-m", "dv.model.check_casc_pulser", run_dir,
+                                         "--chips", "root" if single else "root,leaf"]))
     for label, command in checks:
         if not step(label, command):
             say("FAIL")
