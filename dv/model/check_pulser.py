@@ -171,6 +171,10 @@ class PulserChecker(RunVerdict):
             firings.append(Firing(number, record["start"], image, image.tx_profiles[entry.tx]))
         return firings, records
 
+    def holdoff_changes(self, probes, writes, offset, delay):
+        """STATUS.HOLDOFF from each probe change on, in block cycles."""
+        return [(cycle - offset + delay, 1) for cycle, _ in probes]
+
     def expected(self, firings, writes, holdoff, end, probes=(), forces=()):
         requests = apply_forces(build_requests(firings, self.channels), forces, self.channels)
         model = SafetyModel(self.channels, self.limits)
@@ -474,7 +478,7 @@ class PulserChecker(RunVerdict):
                     for write in writes]
 
         def holdoff_for(offset, delay):
-            return [(cycle - offset + delay, 1) for cycle, _ in probes]
+            return self.holdoff_changes(probes, shifted(offset), offset, delay)
 
         delays = list(range(1, self.settings.get("probe_delay_max", 6) + 1)) if probes else [0]
         def forced(offset):

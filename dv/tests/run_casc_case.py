@@ -102,7 +102,8 @@ def main(argv=None):
 
     # Each chip's pulser outputs against the model, with the firings of the root's lines
     checks.append(("check_casc_pulser", [sys.executable, "-m", "dv.model.check_casc_pulser", run_dir,
-                                         "--chips", "root" if single else "root,leaf"]))
+                                         "--chips", "root" if single else "root,leaf",
+                                         "--skips", str(int(tb.get("lockstep_skips", 0)))]))
     for label, command in checks:
         if not step(label, command):
             say("FAIL")
