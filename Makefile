@@ -4,7 +4,7 @@ PYTHON ?= python3
 JOBS ?= 4
 BUILD_JOBS ?= 3
 
-.PHONY: all lint test test-long elab formal mutants synth pnr gls clean tb-reduced tb-full
+.PHONY: all lint test test-long test-casc-full elab formal mutants synth pnr gls clean tb-reduced tb-full
 
 all: lint test elab
 
@@ -33,6 +33,10 @@ endif
 test-long:
 	$(MAKE) tb-full
 	$(PYTHON) dv/run_tests.py --list dv/tests/long.list --timeout 7200 --jobs 1
+
+# Two full-build chips on a 256-element array, outside CI for its run time
+test-casc-full:
+	$(PYTHON) dv/tests/run_casc_case.py dv/tests/cases/casc_full256.json --build-root build/test --timeout 7200
 
 elab:
 	bash scripts/elab.sh

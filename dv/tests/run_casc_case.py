@@ -100,6 +100,10 @@ def main(argv=None):
     else:
         checks = [("check_casc", [sys.executable, "-m", "dv.model.check_casc", case_path, run_dir])]
 
+    # Delay error of each chip's own delay generator, where the case requires the delay target
+    if not single and "delay" in case.get("model", {}).get("required", []):
+        checks.append(("casc_delay", [sys.executable, "-m", "dv.model.casc_delay", case_path, run_dir]))
+
     # Each chip's pulser outputs against the model, with the firings of the root's lines
     checks.append(("check_casc_pulser", [sys.executable, "-m", "dv.model.check_casc_pulser", run_dir,
                                          "--chips", "root" if single else "root,leaf",
