@@ -634,9 +634,11 @@ The testbench itself checks only what needs no model.
    * - ``szb_apb_driver.sv``
      - APB4 read and write tasks, with and without expected PSLVERR
    * - ``szb_axi_mem.sv``
-     - sparse host memory, back-pressure, latency, write stall and error responses
+     - sparse host memory behind one or more AXI4 ports, back-pressure, latency, write stall and error responses
    * - ``szb_axi_checker.sv``
      - AXI4 manager protocol assertions
+   * - ``szb_tb_pulser_trace.sv``
+     - the pulser trace ``pulser.txt`` of one block
    * - ``szb_tb_pkg.sv``
      - register offsets and fields, seeded generator, error count
 
@@ -850,8 +852,9 @@ The host-memory model pairs W beats with AW bursts in order and writes memory
 only for bursts that get an OKAY response. It answers with SLVERR on an address
 range, on the Nth descriptor write-back, descriptor fetch or data write burst,
 and on every read of one image's table, which the host software sets when it
-places that image. A reset of the block also resets
-the model, which drops every burst in flight. A table fetch reads the image as
+places that image. Each port has its own reset, queues and random draws
+over the one store, and a reset of a block resets its port, which drops every
+burst of that port in flight. A table fetch reads the image as
 consecutive little-endian words and each list entry as word 0 followed by
 word 1.
 
@@ -1057,9 +1060,12 @@ would wire them (see :doc:`cascade`). The leaf's ``casc_out`` reaches the
 root's ``casc_in`` through one link model and the root's ``casc_out`` reaches
 the leaf through another, and both chips see the same ``sync_i``. Each chip
 has its own AFE model, which sends the echoes of its own elements at their
-places in the whole array, its own pulser model, APB driver and host-memory
-model. The root's memory holds its descriptor ring. Both chips load their
-banks through the APB windows, so neither fetches a table.
+places in the whole array, its own pulser model, pulser trace and APB driver.
+Both chips share one host-memory model, the root on port 0 and the leaf on
+port 1, and each chip places its tables, ring and buffers in its own range
+(the leaf's 0x4000_0000 above the root's). The root's range holds the
+descriptor ring. Both chips load their first bank through the APB windows,
+and every later commit fetches its tables from the chip's own range.
 
 .. list-table::
    :header-rows: 1
@@ -1081,7 +1087,7 @@ To build it and run a two-chip case, run::
 ``make test`` builds it when the list holds a two-chip case, and the runner
 writes ``casc.txt`` and one folder per chip (``root`` and ``leaf``, each with
 the inputs, ``lines.txt``, ``afe.txt`` and ``commits.txt`` of that chip) to
-``build/tb_runs/<case>``.
+``build/tb_runs/<case>``, with ``pulser.txt`` in each chip's folder.
 
 A two-chip case describes the whole array of twice the build's channels in
 its ``model`` section, as a single-chip case describes its probe, and gives
@@ -1160,6 +1166,19 @@ later of both chips' passes, with the leaf's plus 84 cycles for its status
 word to reach the root. A SINGLE-role case is checked as a block without the
 cascade, with ``check_lines`` and ``check_commit`` on the root.
 
+``dv/model/check_casc_pulser.py`` compares each chip's ``pulser.txt`` with the
+transmit model of ``check_pulser``, in every two-chip case (the root alone in a
+SINGLE-role case). The firings of both chips come from the root's lines,
+because the leaf publishes none. Each time base, from a RELEASE record of the
+chip's ``commits.txt`` to the next, is checked as its own run. The leaf takes
+the root's accepted RUN writes as its own, and a firing that the root played
+alone (up to ``lockstep_skips``) is not expected on the leaf. A probe change
+holds HOLDOFF until the next RUN that the root accepts, because the commits
+that release it complete before that RUN and no firing starts in between.
+Where the case requires the delay target, ``dv/model/casc_delay.py`` gives
+each chip's worst delay error of its own delay generator model against float64
+geometry, and the fewest elements active at the last depth.
+
 ``python3 -m pytest dv/model/test_casc_model.py dv/model/test_casc_checks.py``
 (``casc_model_selftest``) compares two 16-element halves with one 32-element
 model of the same geometry, checks a missed sample, the one saturation after
@@ -1201,9 +1220,13 @@ missed samples, each of which must fail or be counted, and the lockstep check.
    * - ``casc_single_noise``
      - both chips SINGLE with random words on both links and random sync edges, the root's lines bit-exact as without the cascade
 
-The two-chip testbench does not yet compare the pulser outputs with the
-transmit model cycle by cycle (``check_pulser``), and no case yet covers a
-leaf fault cleared before RUN.
+No case yet covers a leaf fault cleared before RUN.
+
+``make test-casc-full`` runs ``casc_full256`` outside CI, because it needs the
+full two-chip testbench build. Two full blocks play a 256-element linear array
+at a pitch of 150 um with four beams per firing and two firings, eight point
+targets at f_s/4, half of them deeper than the depth from which every element
+of both chips is active.
 
 Line log
 ~~~~~~~~
