@@ -171,6 +171,10 @@ class PulserChecker(RunVerdict):
             firings.append(Firing(number, record["start"], image, image.tx_profiles[entry.tx]))
         return firings, records
 
+    def holdoff_changes(self, probes, writes, offset, delay):
+        """STATUS.HOLDOFF from each probe change on, in block cycles."""
+        return [(cycle - offset + delay, 1) for cycle, _ in probes]
+
     def expected(self, firings, writes, holdoff, end, probes=(), forces=()):
         requests = apply_forces(build_requests(firings, self.channels), forces, self.channels)
         model = SafetyModel(self.channels, self.limits)
@@ -455,7 +459,11 @@ class PulserChecker(RunVerdict):
         if not releases:
             self.fail("pulser.txt shows no release of reset")
             return self.finish()
-        release = releases[-1]
+        self.check_session(session, trace, releases[-1])
+        return self.finish()
+
+    def check_session(self, session, trace, release):
+        """Compare the trace with the model from the start of the block's time base at release."""
         firings, records = self.firings(session)
         say(f"{len(firings)} firings from the lines, {len(trace['changes'])} output changes, "
             f"{len(trace['writes'])} register writes, reset released at cycle {release}")
@@ -470,7 +478,7 @@ class PulserChecker(RunVerdict):
                     for write in writes]
 
         def holdoff_for(offset, delay):
-            return [(cycle - offset + delay, 1) for cycle, _ in probes]
+            return self.holdoff_changes(probes, shifted(offset), offset, delay)
 
         delays = list(range(1, self.settings.get("probe_delay_max", 6) + 1)) if probes else [0]
         def forced(offset):
@@ -486,7 +494,7 @@ class PulserChecker(RunVerdict):
         if expected_first is None or observed_first is None:
             if expected_first != observed_first:
                 self.fail(f"the model drives first at {expected_first}, the trace at {observed_first}")
-                return self.finish()
+                return
             say("no output is driven, in the model or in the trace")
         else:
             offset = observed_first - expected_first
@@ -570,7 +578,6 @@ class PulserChecker(RunVerdict):
         minimum = self.settings.get("min_pulse_changes", 0)
         if driven < minimum:
             self.fail(f"{driven} output changes with a pulse, the case needs at least {minimum}")
-        return self.finish()
 
 
 def main(argv=None):
