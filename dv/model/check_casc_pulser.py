@@ -59,6 +59,8 @@ class CascPulserChecker(PulserChecker):
         self.skips = skips
         self.alone = []
         self.release = 0
+        self.flag_calls = []
+        self.own_faults = []
 
     def session_lines(self, index, root_resets):
         """The firing reconstruction of the two-chip line check, which follows sync restarts."""
@@ -86,6 +88,24 @@ class CascPulserChecker(PulserChecker):
             if runs:
                 changes.append((min(runs), 0))
         return changes
+
+    def check_flags(self, session, firings, records, fault_cycles, holdoff_cycle, runs=()):
+        """Keep the call until every chip's faults are known.
+
+        A root line carries TX_FAULT for a fault of either chip, because the root
+        flags the lines in flight when the leaf reports one, so the flags are
+        checked against the faults of both chips' traces.
+        """
+        self.flag_calls.append((session, firings, records, holdoff_cycle, runs))
+        self.own_faults.extend(fault_cycles)
+
+    def check_all_flags(self, peer_faults):
+        for session, firings, records, holdoff_cycle, runs in self.flag_calls:
+            faults = sorted(set(self.own_faults) | set(peer_faults))
+            say(f"{self.chip}: transmit flags of the root's lines against the faults of both chips "
+                f"at cycles {faults[:8]}")
+            super().check_flags(session, firings, records, faults, holdoff_cycle, runs)
+        return self.finish()
 
     def firings(self, session):
         """The root's firings, less those that the root played alone on this chip's refusal."""
@@ -177,14 +197,28 @@ def main(argv=None):
     args = parser.parse_args(argv)
     root_dir = os.path.join(args.run_dir, "root")
     failed = 0
+    checkers = {}
     for chip in args.chips.split(","):
         chip_dir = os.path.join(args.run_dir, chip)
         try:
-            failed |= CascPulserChecker(os.path.join(chip_dir, "case.json"), chip_dir, root_dir, chip,
-                                        args.skips).run()
+            checker = CascPulserChecker(os.path.join(chip_dir, "case.json"), chip_dir, root_dir, chip,
+                                        args.skips)
+            failed |= checker.run()
+            checkers[chip] = checker
         except Exception as error:
             traceback.print_exc()
             print(f"check_pulser: ERROR checker crashed on the {chip}: {type(error).__name__}: {error}",
+                  flush=True)
+            failed = 1
+
+    # Check the line flags once both chips' faults are known
+    for chip, checker in checkers.items():
+        peer_faults = [cycle for other, peer in checkers.items() if other != chip for cycle in peer.own_faults]
+        try:
+            failed |= checker.check_all_flags(peer_faults)
+        except Exception as error:
+            traceback.print_exc()
+            print(f"check_pulser: ERROR flag check crashed on the {chip}: {type(error).__name__}: {error}",
                   flush=True)
             failed = 1
     say("FAIL" if failed else "PASS")
