@@ -60,6 +60,7 @@ module szb_cfg_commit
     output logic                                       valid_group_swap_o,
     input  logic                                       valid_done_i,
     input  szb_val_code_e                              valid_code_i,
+    input  logic                                       valid_swap_ok_i = 1'b1,
     // Result
     output logic                  [               7:0] result_tag_o,
     output logic                  [               4:0] result_code_o,
@@ -90,6 +91,9 @@ module szb_cfg_commit
   localparam int unsigned BoundaryWidth = 5;
   localparam logic [BoundaryWidth-1:0] LatestSwap = BoundaryWidth'(2);
   localparam logic [BoundaryWidth-1:0] LatestGroupSwap = BoundaryWidth'(17);
+  // The validator's live duty across a swap lags the safety unit by one cycle less than its
+  // result, so taken this many cycles after a boundary it holds the state of the cycle after it
+  localparam int unsigned EvalDelay = DutySampleAge;
 
   typedef struct packed {
     logic                fetch_image;
@@ -168,6 +172,12 @@ module szb_cfg_commit
   logic peer_match_q;
   logic [CommitTagWidth-1:0] active_tag_q;
   logic active_valid_q;
+  logic group_swap;
+  logic eval_point;
+  logic [1:0] pass_cover;
+  logic [1:0] eval_cover;
+  logic [1:0] cover_q;
+  logic leaf_covered;
 
   logic [7:0] result_tag_q;
   logic [4:0] result_code_q;
@@ -439,7 +449,7 @@ module szb_cfg_commit
 
   assign valid_start_o = (state_q == StValidate);
   assign validating_o = (state_q == StValidate) || (state_q == StValidWait);
-  assign valid_group_swap_o = exec_q.group;
+  assign valid_group_swap_o = group_swap;
 
   // Watch the probe
   assign probe_change = probe_seen_q && (probe_id_i != probe_q);
@@ -467,7 +477,8 @@ module szb_cfg_commit
   // Count the sequencer boundaries from the cycle of the duty estimate that the validator
   // checked. The check covers the old-bank firings up to its latest swap, so that boundary
   // passing without the swap sends the command back to the validator.
-  assign latest_swap = exec_q.group ? LatestGroupSwap : LatestSwap;
+  assign group_swap  = exec_q.group && !leaf;
+  assign latest_swap = group_swap ? LatestGroupSwap : LatestSwap;
 
   always_comb begin
     sample_boundaries = BoundaryWidth'(boundary_i);
@@ -518,9 +529,44 @@ module szb_cfg_commit
     end
   end
 
+  // Cover a leaf's boundaries with duty checks: bit 0 for its next boundary, bit 1 for the one
+  // after. A check covers the first two boundaries after the estimate it takes, which counts the
+  // old firings of both. The pass covers those after its own estimate, and at every boundary the
+  // check of the estimate one cycle after it replaces the older ones.
+  assign eval_point = boundary_history_q[EvalDelay-1];
+  assign eval_cover = boundary_i ? {1'b0, valid_swap_ok_i} : {2{valid_swap_ok_i}};
+
+  always_comb begin
+    unique case (sample_boundaries)
+      BoundaryWidth'(0): pass_cover = 2'b11;
+      BoundaryWidth'(1): pass_cover = 2'b01;
+      default: pass_cover = 2'b00;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cover_q <= '0;
+    end else if (state_q == StValidWait && valid_done_i) begin
+      cover_q <= pass_cover;
+    end else if (state_q inside {StLength, StLengthWait, StSwap}) begin
+      if (eval_point) begin
+        cover_q <= eval_cover;
+      end else if (boundary_i) begin
+        cover_q <= {1'b0, cover_q[1]};
+      end
+    end else begin
+      cover_q <= '0;
+    end
+  end
+
+  // A leaf shows its pending tag, and takes an announcement of it, only while its next boundary
+  // is covered
+  assign leaf_covered = !leaf || cover_q[0];
+
   assign swap_pending = (state_q == StSwap);
   assign swap_ready = swap_pending && (leaf || !(exec_q.group && group_open_q));
-  assign swap_req_o = swap_ready && (!root || peer_match_q);
+  assign swap_req_o = swap_ready && (!root || peer_match_q) && leaf_covered;
   assign swap_pending_o = swap_pending;
   assign idle_swap = swap_ready && seq_idle_i && !run_pending_q && !run_req_i && !loader_busy_i;
   // A root's acknowledge answers the request of the cycle before, taken with the leaf's status
@@ -572,7 +618,7 @@ module szb_cfg_commit
   assign active_tag_o = active_tag_q;
   assign active_valid_o = active_valid_q;
   assign pending_tag_o = exec_q.tag;
-  assign pending_valid_o = swap_pending;
+  assign pending_valid_o = swap_pending && leaf_covered;
   assign pending_length_o = pending_length_q;
 
   // The health fields of the leaf's status belong to the RUN rule
@@ -704,10 +750,24 @@ module szb_cfg_commit
 
   // A swap never follows a check that counted too few old-bank firings
   property p_swap_by_latest_boundary;
-    @(posedge clk_i) disable iff (!rst_ni) swap |-> boundaries_q != latest_swap;
+    @(posedge clk_i) disable iff (!rst_ni) swap && !leaf |-> boundaries_q != latest_swap;
   endproperty
   a_swap_by_latest_boundary :
   assert property (p_swap_by_latest_boundary);
+
+  // A leaf swaps at a boundary only when a check covers it
+  property p_leaf_swap_covered;
+    @(posedge clk_i) disable iff (!rst_ni) leaf && swap && swap_ack_i |-> cover_q[0];
+  endproperty
+  a_leaf_swap_covered :
+  assert property (p_leaf_swap_covered);
+
+  // A leaf's boundaries are a PRI apart, never two within one check delay
+  property p_leaf_boundary_spacing;
+    @(posedge clk_i) disable iff (!rst_ni) leaf && boundary_i |-> !(|boundary_history_q);
+  endproperty
+  a_leaf_boundary_spacing :
+  assert property (p_leaf_boundary_spacing);
 
   // A GROUP command never swaps in the middle of a group
   property p_group_swap_closed;

@@ -18,7 +18,8 @@ module szb_valid #(
     input  logic                      [                      63:0] list_rdata_i,
     output logic                                                   busy_o,
     output logic                                                   done_o,
-    output szb_pkg::szb_val_code_e                                 code_o
+    output szb_pkg::szb_val_code_e                                 code_o,
+    output logic                                                   swap_ok_o
 );
 
   import szb_pkg::*;
@@ -702,6 +703,21 @@ module szb_valid #(
 
   assign busy_o = state_q != StIdle;
 
+  // Keep the duty across a swap of a pass live, so that a leaf can take it at every boundary.
+  // The swap term stays in the duty walk until the next start, and the sum follows the estimate.
+  logic pass_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_held_q <= 1'b0;
+    end else if (start_i && state_q == StIdle) begin
+      pass_held_q <= 1'b0;
+    end else if (state_q == StFinish && work_done) begin
+      pass_held_q <= code == ValPass;
+    end
+  end
+
+  assign swap_ok_o = pass_held_q && !swap_bad;
 
   // The watchdog limit belongs to the safety unit alone
   logic unused_watchdog;
@@ -725,6 +741,10 @@ module szb_valid #(
   else $error("szb_valid: beam and plane wave start the direction unit together");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pass_list_req && duty_list_req))
   else $error("szb_valid: list pass and duty walk read together");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) swap_ok_o |-> !busy_o)
+  else $error("szb_valid: swap margin shown during a validation");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o && code_o == ValPass |-> pass_held_q)
+  else $error("szb_valid: pass not held");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -16,9 +16,9 @@ SOURCES = -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f $(VALID_FILES) dv
 VFLAGS = $(UNIT_OUTPUT) -Idv/unit -Idv/unit/cfg --binary --timing --assert -CFLAGS -O0 -Wno-fatal -Wno-DECLFILENAME \
 	-Wno-WIDTH -Wno-UNUSED -O2 --x-assign unique --x-initial unique -j 2
 
-.PHONY: test test-full test-reduced test-commit test-seq test-seq-commit test-casc lint clean
+.PHONY: test test-full test-reduced test-commit test-seq test-seq-commit test-casc test-leaf-duty lint clean
 
-test: test-full test-reduced test-commit test-seq test-seq-commit test-casc
+test: test-full test-reduced test-commit test-seq test-seq-commit test-casc test-leaf-duty
 
 test-full:
 	cd $(ROOT) && verilator $(VFLAGS) $(SOURCES) --top-module tb_cfg \
@@ -56,6 +56,13 @@ test-casc:
 		-f rtl/seq/seq.f dv/unit/cfg/szb_valid_test_double.sv dv/unit/cfg/tb_casc.sv \
 		--top-module tb_casc --Mdir $(BUILD)/casc -o tb_casc
 	$(BUILD)/casc/tb_casc +verilator+seed+1 +verilator+rand+reset+2
+
+# Duty check of a running leaf at every boundary, the commit logic alone
+test-leaf-duty:
+	mkdir -p $(BUILD)/leaf_duty
+	cd $(ROOT) && verilator $(VFLAGS) -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/cfg/cfg.f \
+		dv/unit/cfg/tb_leaf_duty.sv --top-module tb_leaf_duty --Mdir $(BUILD)/leaf_duty -o tb_leaf_duty
+	$(BUILD)/leaf_duty/tb_leaf_duty
 
 # Lint the unit in both builds; the reduced build is linted through a renamed copy
 lint:

@@ -27,7 +27,8 @@ module szb_valid
     input  logic             [                      63:0] list_rdata_i,
     output logic                                          busy_o,
     output logic                                          done_o,
-    output szb_val_code_e                                 code_o
+    output szb_val_code_e                                 code_o,
+    output logic                                          swap_ok_o
 );
 
   localparam int unsigned UsedWords = image_used_words(Cfg);
@@ -53,6 +54,7 @@ module szb_valid
   logic [31:0] want_list_crc_q;
   logic done_q;
   szb_val_code_e code_q;
+  logic result_q;
 
   function automatic logic [31:0] crc_word(logic [31:0] crc, logic [31:0] word);
     logic [31:0] c;
@@ -91,11 +93,13 @@ module szb_valid
       want_list_crc_q  <= '0;
       done_q           <= 1'b0;
       code_q           <= ValPass;
+      result_q         <= 1'b0;
     end else begin
       done_q <= 1'b0;
       unique case (state_q)
         StIdle: begin
           if (start_i) begin
+            result_q    <= 1'b0;
             index_q     <= '0;
             image_crc_q <= '1;
             list_crc_q  <= '1;
@@ -135,7 +139,8 @@ module szb_valid
           state_q    <= StList;
         end
         StDone: begin
-          done_q <= 1'b1;
+          done_q   <= 1'b1;
+          result_q <= 1'b1;
           code_q <= pick_code(
               magic_q,
               image_crc_q,
@@ -162,5 +167,7 @@ module szb_valid
   assign busy_o = (state_q != StIdle);
   assign done_o = done_q;
   assign code_o = code_q;
+  // With no duty model, a pass holds its swap margin until the next start
+  assign swap_ok_o = result_q && code_q == ValPass;
 
 endmodule

@@ -19,7 +19,8 @@ module szb_valid_lint #(
     input  logic                      [                      63:0] list_rdata_i,
     output logic                                                   busy_o,
     output logic                                                   done_o,
-    output szb_pkg::szb_val_code_e                                 code_o
+    output szb_pkg::szb_val_code_e                                 code_o,
+    output logic                                                   swap_ok_o
 );
 
   szb_valid #(
@@ -40,7 +41,8 @@ module szb_valid_lint #(
       .list_rdata_i (list_rdata_i),
       .busy_o       (busy_o),
       .done_o       (done_o),
-      .code_o       (code_o)
+      .code_o       (code_o),
+      .swap_ok_o    (swap_ok_o)
   );
 
 endmodule

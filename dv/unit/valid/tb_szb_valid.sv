@@ -32,6 +32,7 @@ module tb_szb_valid;
   logic                             busy;
   logic                             done;
   szb_val_code_e                    code;
+  logic                             swap_ok;
 
   logic             [         31:0] image_mem   [Cfg.ImageWords];
   logic             [         63:0] list_mem    [   ListEntries];
@@ -64,8 +65,32 @@ module tb_szb_valid;
       .list_rdata_i (list_rdata),
       .busy_o       (busy),
       .done_o       (done),
-      .code_o       (code)
+      .code_o       (code),
+      .swap_ok_o    (swap_ok)
   );
+
+  // Show no swap margin during a validation
+  always @(posedge clk) begin
+    if (rst_n && busy && swap_ok) check_fail("swap margin shown while busy");
+  end
+
+  // Move the estimate of a case at its swap limit one cycle up and back. The margin must
+  // follow two cycles late, as the result does.
+  task automatic check_swap_margin(string name);
+    logic [23:0] used;
+    used = duty_used;
+    duty_used = used + 1'b1;
+    @(negedge clk);
+    check(swap_ok, $sformatf("%-28s margin lost one cycle after the estimate rose", name));
+    @(negedge clk);
+    check(!swap_ok, $sformatf("%-28s margin kept two cycles after the estimate rose", name));
+    duty_used = used;
+    @(negedge clk);
+    check(!swap_ok, $sformatf("%-28s margin back one cycle after the estimate fell", name));
+    @(negedge clk);
+    check(swap_ok, $sformatf("%-28s margin not back two cycles after the estimate fell", name));
+    $display("ok   %-28s swap margin follows the estimate", name);
+  endtask
 
   initial begin
     clk = 1'b0;
@@ -243,6 +268,11 @@ module tb_szb_valid;
                    ));
       end else begin
         $display("ok   %-28s code %0d, %0d cycles", name, code, cycles);
+      end
+      if (done) begin
+        check(swap_ok == (code == ValPass), $sformatf(
+              "%-28s swap margin %0d with code %0d", name, swap_ok, code));
+        if (name == "pass_duty_swap_limit") check_swap_margin(name);
       end
       if (name.substr(
               0, 3
