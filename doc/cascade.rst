@@ -308,11 +308,14 @@ to the root's. Otherwise RUN gets PSLVERR and is counted in
 release.
 
 Because a running leaf cannot know at which boundary the root will swap, its
-duty check before a swap holds at every boundary: for every split of the duty
-window, the old list's largest on-time in the part before the boundary plus
-the new list's opening on-time in the rest must be within the limit (see
-:doc:`validation`). A leaf is START_READY when ACTIVE_VALID is set and a whole
-duty window ``W`` has passed, while idle, since the boundary that would have
+duty check before a swap is taken again at each of its boundaries while the
+command waits. Each check adds the safety unit's live estimate to the swap
+term of the pass and covers the next two boundaries. The leaf shows
+PENDING_VALID, and takes an announcement of its pending tag, only while its
+latest check holds and covers its next boundary, and an announcement of the
+pending tag at any other time fails with ANNOUNCE_TAG (Duty across a swap on a
+leaf in :doc:`validation`). A leaf is START_READY when ACTIVE_VALID is set and
+a whole duty window ``W`` has passed, while idle, since the boundary that would have
 followed its last played firing (that firing's ``T_k + PRI - 128``). Its duty
 history then holds nothing, so the opening windows of its list are those that
 its validator checked, and the state stays valid until its next firing because

@@ -135,11 +135,12 @@ For a command with the GROUP bit the request is also held low in the cycle
 after one with ``group_open_i`` high, so the sequencer acknowledges it only at
 a boundary with no group open. The open group changes only at boundaries and
 announcements, so the registered copy is exact at every boundary. ``STATUS.SWAP_PENDING`` shows the pending swap either way.
-The commit logic counts the boundaries from the duty estimate that the
-validator checked, and runs the validation again when the latest swap of the
-check passes without the swap. That is the second boundary for a default
-command and the 17th for a GROUP command. The GROUP bit of the executing
-command goes to the validator as ``group_swap``.
+On a single chip or a root, the commit logic counts the boundaries from the
+duty estimate that the validator checked, and runs the validation again when
+the latest swap of the check passes without the swap. That is the second
+boundary for a default command and the 17th for a GROUP command. The GROUP bit
+of the executing command goes to the validator as ``group_swap``, except on a
+leaf, which gives it clear.
 
 The holdoff is set by reset and by any change of ``probe_id_i``. The swap
 releases it only if the probe has not changed since the command's validation
@@ -163,9 +164,15 @@ both. The acknowledge answers the request of the cycle before it, as for a
 single chip. A leaf ignores the GROUP bit and swaps only when the sequencer
 acknowledges an announced boundary of its pending tag, or while it is idle and
 the root's status shows RUNNING clear. It never runs the validation again
-because a boundary passed, since its duty check holds at every boundary. The
-leaf's loader reads its own active bank, while the line tag carries the bank
-of the announcement.
+because a boundary passed. It keeps two cover bits instead, one for its next
+boundary and one for the boundary after it. The pass sets both when no
+boundary has come since its estimate and only the first when one has, every
+boundary moves the second into the first, and four cycles after a boundary
+both take the validator's ``swap_ok``. A leaf shows PENDING_VALID and raises
+``swap_req_o`` only while the bit of its next boundary is set, which is the
+rule of Duty across a swap on a leaf in :doc:`validation`. The leaf's loader
+reads its own active bank, while the line tag carries the bank of the
+announcement.
 
 A leaf checks an announcement of its pending tag against the pending list.
 The sequencer then marks its list read, and the configuration unit serves it
@@ -346,7 +353,18 @@ boundary in list order, entry 0 after each swap, and a cut exactly where a
 swap meets an open group. It ends with a GROUP command that swaps at once
 after a STOP.
 
-The five testbenches take their clock, watchdog and ``step`` task from
+``tb_leaf_duty`` drives the commit logic of a running leaf alone, with a
+validator model whose swap margin follows a duty estimate that the test
+drives, and plays the leaf's boundaries with the announcement check of the
+sequencer. In every cycle of a wait it compares PENDING_VALID and the swap
+request with its own reference of the rule. It checks a margin lost at a
+boundary and regained at a later one with one validation, an announcement of
+the pending tag refused without a covering check, the swap at a covered
+boundary, the cycle of the estimate that a boundary's check takes, a boundary
+four cycles before the pass, and a leaf that passes late in firing ``j`` while
+the root swaps at ``j + 2``, with and without a margin at ``j + 1``.
+
+The six testbenches take their clock, watchdog and ``step`` task from
 ``tb_unit_common.svh`` and their checks from ``dv/unit/szb_unit_check.svh``.
 Each counts the checks it makes and passes only when it made at least one and
 counted no error. A fault that leaves nothing to check stops the run at once

@@ -59,6 +59,9 @@ Ports and handshake
    * - ``code_o``
      - out
      - ``szb_val_code_e``, held until the next result
+   * - ``swap_ok_o``
+     - out
+     - after a pass, high while the bound across a swap holds for the ``duty_used_i`` of two cycles before, low from ``start_i`` until the next pass (see Duty across a swap on a leaf)
 
 The bank must not change while ``busy_o`` is high. The validator reads only
 the used image (words 0 to 12,543 in the full build, 0 to 3,327 in the reduced
@@ -452,8 +455,8 @@ the ``G`` firings as ``2 * burst_max``, a burst that may fall into two blocks.
 This is conservative by up to ``2 * G * burst_max`` minus the old firings'
 real bursts.
 
-The check names the second boundary after its sample as the latest swap, or
-the 17th in group mode. The
+On a single chip or a root, the check names the second boundary after its
+sample as the latest swap, or the 17th in group mode. The
 commit logic takes the boundaries from the sequencer's ``boundary`` pulse and
 counts them from the cycle of the safety unit state that the sampled estimate
 reflects, four cycles before ``done_o`` (the safety unit's output register and
@@ -469,6 +472,64 @@ pulse on lies after it, and the estimate holds only the new run. A window of
 the new run that starts in the silence before entry 0 holds no more than the
 window of the walk that starts in the PRI of the last entry, so the walk
 bounds it and no check is repeated at RUN.
+
+Duty across a swap on a leaf
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A leaf in a running cascade does not choose its swap boundary. The root swaps
+both chips at the first of its boundaries at which it holds its own pass and
+sees the leaf's tag pending, so the leaf's check must hold at whichever
+boundary that turns out to be. The validator therefore keeps the swap term of
+a pass, ``K = 2 G burst_max + O + n Lb + N peak``, until its next start, and
+adds the live estimate to it in every cycle. ``swap_ok_o`` is high while::
+
+    duty_used + K <= duty_max
+
+holds for the ``duty_used_i`` of two cycles before, and only after a pass. The
+commit logic gives a leaf's command ``group_swap_i`` clear, so a leaf always
+takes ``G = 2``, because it ignores the GROUP bit.
+
+While a leaf's passed command waits for its swap, the commit logic takes a
+*check* at each of the leaf's own boundaries. It reads ``swap_ok_o`` four
+cycles after the boundary pulse, when the value reflects the safety unit's
+state of the cycle after the boundary. The firing before the boundary has
+ended by then (Transmit checks), so its pulses are in the estimate. The pass is a check as
+well, taken at its own estimate. The rule is:
+
+* every check covers the first two boundaries after the cycle of the estimate
+  that it takes, counted as for a single chip, because ``G = 2`` counts the
+  firing in progress and the next one;
+* the leaf shows PENDING_VALID with its pending tag, and its sequencer takes an
+  announcement of that tag, only while its latest check holds and covers its
+  next boundary;
+* an announcement of the pending tag at any other time fails the tag check
+  (ANNOUNCE_TAG), and the leaf does not play that firing.
+
+A check at boundary ``j`` therefore covers a swap at ``j + 1`` or ``j + 2``, and
+the check at ``j + 1`` replaces it before the leaf could reach ``j + 3``. A
+failing check drops PENDING_VALID until the check of a later boundary holds
+again. No new validation is needed, because ``K`` does not change while the
+command waits and the estimate carries what the old list has transmitted.
+
+The root decides its swap on a leaf status that is at most ``CascLossCycles``
+plus one frame and the link delay old, because the leaf sends a status word in
+every frame and the root stops on LINK_LOSS when they stop. The leaf's boundary
+follows the root's by at most the announcement deadline of 15 frames, and a
+PRI is at least 163 frames (BAD_PRI). The status that the root sees at its
+boundary ``k`` therefore shows the check of the leaf's boundary ``k - 1``, and
+the root swaps only on the leaf's latest check. An announcement of the pending
+tag without a holding check can come only from a root that broke these bounds.
+The leaf then refuses it as a cascade error rather than swap at a boundary
+that no check covers.
+
+The leaf does not evaluate a static bound over every split of the duty window
+(the old list's largest on-time before the boundary plus the new list's
+opening after it). Such a bound would take a second walk of the old list for
+each split and would hold against firings that never transmit. The check at
+each boundary costs one comparison of a sum that the validator already forms,
+and it holds the real history of the old list in the estimate, so it rejects
+less while it keeps the same guarantee: no old-bank firing transmits after a
+check without being counted in it.
 
 Order and time
 --------------

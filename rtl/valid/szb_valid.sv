@@ -743,7 +743,8 @@ module szb_valid #(
   else $error("szb_valid: list pass and duty walk read together");
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap_ok_o |-> !busy_o)
   else $error("szb_valid: swap margin shown during a validation");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o && code_o == ValPass |-> pass_held_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_o && code_o == ValPass |-> pass_held_q)
   else $error("szb_valid: pass not held");
   /* verilator lint_on SYNCASYNCNET */
 `endif

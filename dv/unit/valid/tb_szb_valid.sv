@@ -71,7 +71,7 @@ module tb_szb_valid;
 
   // Show no swap margin during a validation
   always @(posedge clk) begin
-    if (rst_n && busy && swap_ok) check_fail("swap margin shown while busy");
+    if (busy && swap_ok) check_fail("swap margin shown while busy");
   end
 
   // Move the estimate of a case at its swap limit one cycle up and back. The margin must
