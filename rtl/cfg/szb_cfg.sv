@@ -146,6 +146,7 @@ module szb_cfg
   logic valid_list_req;
   logic [11:0] valid_list_index;
   logic valid_busy;
+  logic valid_swap_ok;
   logic valid_done;
   szb_val_code_e valid_code;
 
@@ -362,6 +363,7 @@ module szb_cfg
       .valid_group_swap_o(valid_group_swap),
       .valid_done_i      (valid_done),
       .valid_code_i      (valid_code),
+      .valid_swap_ok_i   (valid_swap_ok),
       .result_tag_o      (result_tag),
       .result_code_o     (result_code),
       .result_valid_o    (result_valid),
@@ -397,7 +399,8 @@ module szb_cfg
       .list_rdata_i (list_rdata),
       .busy_o       (valid_busy),
       .done_o       (valid_done),
-      .code_o       (valid_code)
+      .code_o       (valid_code),
+      .swap_ok_o    (valid_swap_ok)
   );
 
   // Give the inactive bank to the validator, the command or the windows

@@ -94,6 +94,8 @@ szb_cfg_commit #(
     .valid_group_swap_o(valid_group_swap),
     .valid_done_i      (valid_done),
     .valid_code_i      (valid_code),
+    // Only a leaf reads the swap bound
+    .valid_swap_ok_i   (1'b1),
     .result_tag_o      (result_tag),
     .result_code_o     (result_code),
     .result_valid_o    (result_valid),
