@@ -181,6 +181,9 @@ that follow the slot schedule (``szb_dgen``, ``szb_cdly``, ``szb_fdly``,
 ``szb_sum`` and ``szb_txbf``) are held in reset in cycle ``e + 3`` and leave it
 in cycle ``e + 4`` as they leave the block reset, with the time base at slot 0
 of frame 0. None of them therefore ever sees a frame of other than ten cycles.
+Their reset is the second output of the block's reset synchronizer, a register
+that leaves the block reset together with the block's own reset and that
+``szb_seq`` clears for one cycle with a registered request in cycle ``e + 2``.
 They lose nothing that a later firing needs, because every firing loads its
 profiles again. The element sample that ``szb_rxin`` presents in cycle
 ``e + 4`` belongs to the old time base and is dropped. The other units keep

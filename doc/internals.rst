@@ -288,7 +288,13 @@ In the ROOT and LEAF roles the two units also exchange the cascade state.
 
 ``szb_seq`` drives ``restart_o`` for one cycle in slot 0 of frame 0 after a
 restart, for ``szb_rxin`` to relock, and ``casc_flag_o`` for the summation's
-CASCADE_ERROR flag with the same timing as ``tx_flags``.
+CASCADE_ERROR flag with the same timing as ``tx_flags``. It drives
+``restart_req_o`` from a register two cycles before ``restart_o``. The reset
+synchronizer ``szb_rst_sync`` then clears its second output ``restart_rst_no``
+for the next cycle, which is the reset of ``szb_dgen``, ``szb_cdly``,
+``szb_fdly``, ``szb_sum`` and ``szb_txbf``. That output is released by the
+same first stage as the block reset, so that no asynchronous reset of the block
+is made from logic.
 
 Configuration and DMA
 ---------------------

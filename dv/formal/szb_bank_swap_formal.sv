@@ -224,7 +224,7 @@ module szb_bank_swap_formal
       .sync_i           (sync_i),
       .synced_o         (synced),
       .restart_o        (restart),
-      .slot_rst_no      (),
+      .restart_req_o    (),
       .cause_o          (seq_cause),
       .announce_o       (announce),
       .announce_i       (announce_i),

@@ -34,7 +34,7 @@ module szb_seq
     input  logic                      sync_i,
     output logic                      synced_o,
     output logic                      restart_o,
-    output logic                      slot_rst_no,
+    output logic                      restart_req_o,
     output szb_casc_cause_t           cause_o,
     output szb_casc_announce_t        announce_o,
     input  szb_casc_announce_t        announce_i,
@@ -193,10 +193,10 @@ module szb_seq
   assign restart = restart_pipe_q[SyncLatency-2];
   assign restart_busy = |restart_pipe_q;
 
-  // Hold the units that follow the slot schedule in reset in the cycle that loads the time base.
-  // They leave it as after reset, with the time base at slot 0 of frame 0, because the jump would
-  // otherwise cut their frame short. The reset comes from a register, so it cannot glitch.
-  assign slot_rst_no = rst_ni && !restart;
+  // Ask the reset synchronizer to hold the units that follow the slot schedule in reset in the
+  // cycle that loads the time base. They leave it as after reset, with the time base at slot 0
+  // of frame 0, because the jump would otherwise cut their frame short.
+  assign restart_req_o = restart_pipe_q[SyncLatency-3];
 
   assign sync_error = check_pipe_q[SyncLatency-1] && !(frame_start && frame_q[$clog2(
       SyncPeriodFrames
@@ -695,12 +695,18 @@ module szb_seq
   assert property (p_restart_frame);
 
   // The slot-scheduled units are reset only in the cycle that loads the time base
-  property p_slot_reset_restart;
+  property p_restart_request;
     @(posedge clk_i) disable iff (!rst_ni)
-      !slot_rst_no |-> restart ##1 slot_q == '0 && frame_q == '0;
+      restart_req_o |=> restart ##1 slot_q == '0 && frame_q == '0;
   endproperty
-  a_slot_reset_restart :
-  assert property (p_slot_reset_restart);
+  a_restart_request :
+  assert property (p_restart_request);
+
+  property p_restart_requested;
+    @(posedge clk_i) disable iff (!rst_ni) restart |-> $past(restart_req_o);
+  endproperty
+  a_restart_requested :
+  assert property (p_restart_requested);
 
   property p_restart_idle;
     @(posedge clk_i) disable iff (!rst_ni) restart |-> $past(

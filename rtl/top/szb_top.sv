@@ -130,6 +130,7 @@ module szb_top
   logic role_write;
   logic synced;
   logic restart;
+  logic restart_req;
   logic slot_rst_n;
   logic cdly_elem_valid;
   logic quiet;
@@ -168,9 +169,11 @@ module szb_top
 
   // Synchronize reset release and the probe identifier
   szb_rst_sync u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .restart_i     (restart_req),
+      .rst_no        (rst_n),
+      .restart_rst_no(slot_rst_n)
   );
 
   szb_sync #(
@@ -224,7 +227,7 @@ module szb_top
       .sync_i           (sync_i),
       .synced_o         (synced),
       .restart_o        (restart),
-      .slot_rst_no      (slot_rst_n),
+      .restart_req_o    (restart_req),
       .cause_o          (seq_cause),
       .announce_o       (announce_out),
       .announce_i       (announce_in),
@@ -581,6 +584,15 @@ module szb_top
   endproperty
   a_casc_match_keyed :
   assert property (p_casc_match_keyed);
+
+  // Out of the block reset, the slot-scheduled units are reset only in the cycle before a
+  // restarted time base starts at slot 0 of frame 0
+  property p_slot_reset_restart;
+    @(posedge clk_i) disable iff (!rst_n)
+      !slot_rst_n |=> restart && time_base.slot == '0 && time_base.frame == '0;
+  endproperty
+  a_slot_reset_restart :
+  assert property (p_slot_reset_restart);
 
   // Nothing leaves or enters the link in SINGLE role
   property p_single_link_idle;

@@ -215,7 +215,7 @@ module tb_casc;
       .sync_i           (sync),
       .synced_o         (synced),
       .restart_o        (restart),
-      .slot_rst_no      (),
+      .restart_req_o    (),
       .cause_o          (seq_cause),
       .announce_o       (announce_out),
       .announce_i       (announce_in),

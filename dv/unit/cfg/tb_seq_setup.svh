@@ -43,7 +43,7 @@ szb_seq #(
     .sync_i           (1'b0),
     .synced_o         (),
     .restart_o        (),
-    .slot_rst_no      (),
+    .restart_req_o    (),
     .cause_o          (),
     .announce_o       (),
     .announce_i       ('0),
