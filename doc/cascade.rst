@@ -519,8 +519,18 @@ A change of the role empties the sender's words, the receiver's partial frame
 and the link FIFO, and clears the latest status of the other chip, so the link
 restarts at a frame boundary in the new role.
 
+The receiver follows the ``tlast`` of the arriving words in every role, also
+while it decodes nothing. When a change of the role comes in the middle of a
+frame of the other chip, the receiver discards the rest of that frame up to
+and including its ``tlast`` without counting it as malformed, so a role write
+on a root never sets its own LEAF_DROP. The sender, in contrast, drops its
+words at once, so a role change that cuts a frame being sent shows on the other
+chip as a malformed frame. You therefore change the role of a leaf only while
+the root's LEAF_DROP does not matter, that is before you clear the causes for
+a new RUN.
+
 A receiver that finds a word out of place discards it and every following word
 up to and including the next word with ``tlast``, and then expects a status
 word. A frame that lacks its ``tlast`` therefore takes the next frame with it,
-and a receiver that leaves reset in the middle of a frame counts the rest of
-that frame as one malformed frame.
+and a receiver that leaves reset in the middle of a frame and takes its role
+before that frame ends counts the rest of the frame as one malformed frame.

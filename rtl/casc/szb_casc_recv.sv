@@ -119,8 +119,14 @@ module szb_casc_recv #(
       status_q <= '0;
       words_q <= '0;
     end else if (flush_i || !(is_leaf || is_root)) begin
+      // Follow the frames on the link while the parser rests, so that a role change skips the
+      // rest of a frame in progress as a restart, not as a malformed frame
       index_q <= '0;
-      skip_q <= 1'b0;
+      if (casc_in_req_i.tvalid && ready_q) begin
+        skip_q <= !casc_in_req_i.tlast;
+      end else begin
+        skip_q <= skip_q || (index_q != '0);
+      end
     end else if (beat) begin
       if (skip_q) begin
         skip_q <= !casc_in_req_i.tlast;
@@ -253,6 +259,11 @@ module szb_casc_recv #(
 
   // The parser never runs past the last word of a frame
   assert property (@(posedge clk_i) disable iff (!rst_ni) index_q <= last_word);
+
+  // A role change in the middle of a frame skips its rest without a cause
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i && ((casc_in_req_i.tvalid && ready_q) ? !casc_in_req_i.tlast : index_q != '0)
+          |=> skip_q);
 
   // A single chip decodes nothing
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -188,6 +188,7 @@ module tb_szb_casc;
   int count_status = 0;
   int count_burst = 0;
   int count_reset_words = 0;
+  int count_received = 0;
 
   function automatic int next_random(int range);
     seed = seed * 1103515245 + 12345;
@@ -527,8 +528,14 @@ module tb_szb_casc;
       active = (role[c] != RoleSingle) && !flush[c];
       if (!active) begin
         sent[c].delete();
+        // The resting receiver follows the frames, and a role change skips the rest of one
+        if (exp_ready[c] && in_req[c].tvalid) begin
+          parse_skip[c] = !in_req[c].tlast;
+          void'(flight[1-c].pop_front());
+        end else begin
+          parse_skip[c] = parse_skip[c] || (parse_index[c] != 0);
+        end
         parse_index[c] = 0;
-        parse_skip[c] = 0;
         silence[c] = CascLossCycles;
         if (c == Leaf) begin
           pend_sum = '0;
@@ -546,6 +553,7 @@ module tb_szb_casc;
       if (exp_ready[c] && in_req[c].tvalid) begin
         receive(c, '{last: in_req[c].tlast, data: in_req[c].tdata});
         void'(flight[1-c].pop_front());
+        count_received++;
       end
       if (running[c] && !heard[c] && silence[c] == CascLossCycles - 1) begin
         exp_cause[c].link_loss = 1'b1;
@@ -890,6 +898,18 @@ module tb_szb_casc;
     check(count_loss == losses + 2, $sformatf("%0d link losses, expected 2", count_loss - losses));
     $display("link loss: %0d errors so far", errors);
 
+    // The root's role changes in the middle of a leaf frame, whose rest is skipped without a cause
+    role[Root] = RoleSingle;
+    running[Leaf] = 1'b0;
+    tick(100);
+    while (!(in_req[Root].tvalid && !in_req[Root].tlast && in_req[Root].tdata[31:28] == 4'hA)) tick();
+    role[Root] = RoleRoot;
+    tick(1);
+    check(parse_skip[Root], "the role change did not come in the middle of a leaf frame");
+    tick(200);
+    running[Leaf] = 1'b1;
+    run_firings("after a role change", 4, CascLeadMin, CascLeadMax, 0, 0);
+
     // Reset in mid-traffic, with words on the link and a frame in the first cycle after it
     set_link(CascLinkCycles, 2, 0, 0);
     plan_firing(int'(time_base.frame) + 2, 12, 40, 0, 1, 0);
@@ -901,11 +921,12 @@ module tb_szb_casc;
     tick(4);
     while (time_base.slot != 4'd0) tick();
     rst_n = 1'b1;
+    // The words that were on the link at the reset are the first to arrive after it
     begin
-      int words;
-      words = flight[Leaf].size() + flight[Root].size();
+      int received;
+      received = count_received;
       tick(100);
-      count_reset_words = words - flight[Leaf].size() - flight[Root].size();
+      count_reset_words = count_received - received;
     end
     check(count_reset_words > 0, "no word crossed the link after the reset");
     run_firings("after reset", 10, CascLeadMin, CascLeadMax, 0, 1);
