@@ -223,11 +223,19 @@ same sample or a miss:
 
 * an entry whose firing bits, bank and depth index equal the root's own
   sample, with the beam's VALID bit set, is a *match*, and its sum is used;
-* entries older than the root's sample (an earlier depth of the same firing,
-  or another firing) are discarded first, so that a late burst of frames
-  cannot hold the FIFO behind;
+* entries older than the root's sample are discarded first, so that a late
+  burst of frames cannot hold the FIFO behind. An entry is older when its
+  firing bits equal the root's and it has an earlier depth index or the other
+  bank, or when its firing bits are 1 to 7 firings behind the root's, counted
+  modulo 16;
 * otherwise (empty FIFO, a newer entry at the head, or VALID clear) the beam
-  misses.
+  misses. An entry whose firing bits are 1 to 8 firings ahead of the root's is
+  newer, and it waits for the root's samples of its own firing.
+
+Because of the modulo comparison, the leaf's samples of the next firing are
+kept when they arrive before the root's samples of the end of the current
+firing, which happens when the PRI is shorter than the cascade lead and the
+leaf's last samples of the current firing were lost.
 
 The summation adds a matched sum to its own before the one saturation to 20
 bits and the gain, so the root's line equals the line of a single 256-channel

@@ -30,9 +30,11 @@ module szb_casc_align #(
   localparam int unsigned Depth = CascFifoFrames;
   localparam int unsigned IndexWidth = $clog2(Depth);
   localparam int unsigned CountWidth = IndexWidth + 1;
+  localparam int unsigned FiringBits = 4;
+  localparam int unsigned StaleFirings = 7;
 
   typedef struct packed {
-    logic [3:0]                                   firing;
+    logic [FiringBits-1:0]                        firing;
     logic                                         bank;
     logic [NumBeams-1:0]                          valid;
     logic [DepthWidth-1:0]                        depth;
@@ -76,16 +78,23 @@ module szb_casc_align #(
     end
   end
 
-  // Compare every held entry with the key at once
+  // Compare every held entry with the key at once. The firing bits wrap, so an entry 1 to 7
+  // firings behind the key is stale, and one of a later firing waits for its own keys.
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       logic [IndexWidth-1:0] age;
       logic held;
+      logic [FiringBits-1:0] behind;
       logic same_firing;
       age = IndexWidth'(i) - head_q;
       held = (CountWidth'(age) < count_q);
-      same_firing = (entry_q[i].firing == key_i.firing[3:0]) && (entry_q[i].bank == key_i.bank);
-      stale[i] = held && (!same_firing || entry_q[i].depth < key_i.depth);
+      behind = key_i.firing[FiringBits-1:0] - entry_q[i].firing;
+      same_firing = (behind == '0) && (entry_q[i].bank == key_i.bank);
+      if (behind == '0) begin
+        stale[i] = held && (!same_firing || entry_q[i].depth < key_i.depth);
+      end else begin
+        stale[i] = held && (behind <= FiringBits'(StaleFirings));
+      end
       hit[i] = held && same_firing && entry_q[i].depth == key_i.depth;
     end
   end

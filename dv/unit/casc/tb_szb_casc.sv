@@ -189,6 +189,7 @@ module tb_szb_casc;
   int count_burst = 0;
   int count_reset_words = 0;
   int count_received = 0;
+  int misses_of[logic [31:0]];
 
   function automatic int next_random(int range);
     seed = seed * 1103515245 + 12345;
@@ -459,19 +460,22 @@ module tb_szb_casc;
     skip = 0;
     while (skip < fifo.size()) begin
       entry_t entry;
+      logic [3:0] behind;
       entry = fifo[skip];
-      if (entry.firing == key.firing[3:0] && entry.bank == key.bank
-          && entry.depth >= key.depth) begin
-        break;
-      end
+      behind = key.firing[3:0] - entry.firing;
+      // An entry of the key's firing at or past its depth, or of a later firing, stops the skip
+      if (behind == 0 && entry.bank == key.bank && entry.depth >= key.depth) break;
+      if (behind > 4'd7) break;
       skip++;
     end
-    hit = (skip < fifo.size()) && fifo[skip].depth == key.depth;
+    hit = (skip < fifo.size()) && fifo[skip].firing == key.firing[3:0]
+        && fifo[skip].bank == key.bank && fifo[skip].depth == key.depth;
     if (skip > 1) count_burst++;
     count_stale += skip;
     result = '0;
     result.cycle = cycle + CascMatchLatency;
     for (int b = 0; b < NumBeams; b++) begin
+      if (key.beam_valid[b] && !(hit && fifo[skip].valid[b])) misses_of[key.firing]++;
       if (key.beam_valid[b]) begin
         if (hit && fifo[skip].valid[b]) begin
           result.leaf.match[b] = 1'b1;
@@ -846,6 +850,28 @@ module tb_szb_casc;
       match_base = count_matches;
       run_firings("other firing", 3, CascLeadMin, CascLeadMax, 0, 0, 3);
       check(count_matches == match_base, "a sample of another firing matched");
+    end
+
+    // The last samples of a firing are lost, and the next firing's samples reach the FIFO
+    // before the root's keys of the lost ones, which must not discard them
+    begin
+      logic [31:0] first;
+      int start;
+      int match_base;
+      match_base = count_matches;
+      first = next_firing;
+      start = int'(time_base.frame) + 2;
+      plan_firing(start, 12, 10, 0, 1, 0);
+      repeat (3) void'(leaf_plan.pop_back());
+      plan_firing(start + 10, 12, 10, 0, 1, 0);
+      while (leaf_plan.size() > 0 || key_plan.size() > 0) tick();
+      tick(40);
+      check(misses_of.exists(first) && misses_of[first] > 0,
+            "the keys of the lost samples did not miss");
+      check(!misses_of.exists(first + 1), $sformatf("%0d beams of the next firing missed",
+                                                    misses_of.exists(first + 1) ? misses_of[first + 1] : 0));
+      check(count_matches > match_base, "nothing matched across the lost samples");
+      $display("lost tail: %0d errors so far", errors);
     end
 
     // Leaf samples that the root never asks for, beyond the FIFO
