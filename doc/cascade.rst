@@ -187,9 +187,19 @@ that leaves the block reset together with the block's own reset and that
 They lose nothing that a later firing needs, because every firing loads its
 profiles again. The element sample that ``szb_rxin`` presents in cycle
 ``e + 4`` belongs to the old time base and is dropped. The other units keep
-their state. A line that is still being received when the restart comes is
-cut, so you send a restarting edge only after the last line of a run has been
-published.
+their state.
+
+A restart never cuts a line. A chip is idle only from the boundary that
+follows its last firing, and the PRI rule of the validator (see
+:doc:`validation`) places that boundary at least 32 frames after the frame of
+the line's last depth sample, so the slot-scheduled units and the demodulator
+have finished the line before it. ``szb_iqd``, ``szb_cmp`` and the DMA are not
+reset by the restart and publish whatever they still hold. A write of
+``CASC_CTRL`` is accepted under the same idle condition of the sequencer and
+changes no unit of the receive path except the role of the summation, so it
+never cuts a line either. An assertion in ``szb_top`` checks that the
+slot-scheduled units carry no record in the whole frame before a restart
+request or a role write.
 
 An edge while the chip is running does not restart anything. It is checked: in
 cycle ``e + 4`` the time base must be at slot 0 of a frame that is a multiple

@@ -594,6 +594,36 @@ module szb_top
   a_slot_reset_restart :
   assert property (p_slot_reset_restart);
 
+  // A restart or a role write never cuts a line of the slot-scheduled units: a whole frame
+  // without a record of theirs comes before either
+  localparam int unsigned QuietCycles = SlotsPerFrame;
+  localparam int unsigned QuietWidth = $clog2(QuietCycles + 1);
+  logic rx_active;
+  logic [QuietWidth-1:0] rx_quiet_q;
+
+  always_comb begin
+    rx_active = (dly_kind != RecIdle) || win_valid || part_valid || casc_sum.valid ||
+        casc_key.valid;
+    for (int b = 0; b < NumBeams; b++) rx_active = rx_active || rf_beam[b].valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_quiet_q <= QuietWidth'(QuietCycles);
+    end else if (rx_active) begin
+      rx_quiet_q <= '0;
+    end else if (rx_quiet_q != QuietWidth'(QuietCycles)) begin
+      rx_quiet_q <= rx_quiet_q + 1'b1;
+    end
+  end
+
+  property p_restart_drained;
+    @(posedge clk_i) disable iff (!rst_n)
+      restart_req || role_write |-> rx_quiet_q == QuietWidth'(QuietCycles);
+  endproperty
+  a_restart_drained :
+  assert property (p_restart_drained);
+
   // Nothing leaves or enters the link in SINGLE role
   property p_single_link_idle;
     @(posedge clk_i) disable iff (!rst_n)
