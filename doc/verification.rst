@@ -1185,7 +1185,7 @@ missed samples, each of which must fail or be counted, and the lockstep check.
    * - ``casc_probe_change``
      - a probe change 100 cycles into a burst on both chips, TX_ABORTED, the new probe's image committed on both, RUN with no other commit
    * - ``casc_reset_root``
-     - the root held in reset alone mid-run until the leaf has finished its last firing, LINK_LOSS on the leaf, both roles written again with no LEAF_DROP, both recommitted after a sync edge, a second session
+     - the root reset alone mid-run with a PRI after which the leaf finishes its last firing before the role writes, LINK_LOSS on the leaf, both roles written again with no LEAF_DROP on the root, both recommitted after a sync edge, a second session
    * - ``casc_reset_leaf``
      - the leaf reset alone mid-run, LINK_LOSS on the root, RUN refused until the sync edge, a second session
    * - ``casc_announce_tag``
