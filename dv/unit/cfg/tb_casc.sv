@@ -15,22 +15,6 @@ module tb_casc;
   // Duty window of the limits below: one block of 2**4 cycles
   localparam int DutyWindow = 16;
 
-  // Register addresses
-  localparam logic [17:0] AddrCtrl = 18'h008;
-  localparam logic [17:0] AddrStatus = 18'h00C;
-  localparam logic [17:0] AddrIrqStatus = 18'h014;
-  localparam logic [17:0] AddrCommit = 18'h020;
-  localparam logic [17:0] AddrResult = 18'h03C;
-  localparam logic [17:0] AddrRefused = 18'h040;
-  localparam logic [17:0] AddrFiringCount = 18'h050;
-  localparam logic [17:0] AddrCascCtrl = 18'h080;
-  localparam logic [17:0] AddrCascStatus = 18'h084;
-  localparam logic [17:0] AddrCascCause = 18'h088;
-  localparam logic [17:0] AddrCascMiss = 18'h08C;
-  localparam logic [17:0] AddrCascDrop = 18'h090;
-  localparam logic [17:0] ImageWindow = 18'h10000;
-  localparam logic [17:0] ListWindow = 18'h20000;
-
   // Field positions
   localparam int StRunning = 0;
   localparam int StActiveBank = 1;
@@ -42,6 +26,7 @@ module tb_casc;
   localparam int CauseEntry = 5;
   localparam int CauseTag = 6;
 
+  localparam int unsigned RngSeed = 32'h2468_ACE1;
   localparam string UnitName = "casc";
   localparam int UnitErrorsShown = 100;
   `include "szb_unit_check.svh"
@@ -66,7 +51,7 @@ module tb_casc;
   logic [12:0] list_length;
   szb_list_req_t list_rd_req;
   szb_list_rsp_t list_rd_rsp;
-  logic swap_req, swap_ack, boundary, seq_idle, running, group_open, group_cut;
+  logic swap_req, swap_ack, seq_boundary, seq_idle, running, group_open, group_cut;
   logic [31:0] firing_count;
   szb_firing_t firing;
   logic [1:0] tx_flags;
@@ -103,86 +88,28 @@ module tb_casc;
   szb_casc_leaf_status_t leaf_status;
   szb_casc_root_status_t root_status;
 
-  szb_cfg #(
-      .Cfg(Cfg)
-  ) u_cfg (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .apb_req_i         (apb_req),
-      .apb_rsp_o         (apb_rsp),
-      .probe_id_i        (probe_id),
-      .safe_limits_i     (safe_limits),
-      .time_i            (time_base),
-      .run_req_o         (run_req),
-      .stop_req_o        (stop_req),
-      .holdoff_o         (holdoff),
-      .bank_valid_o      (bank_valid),
-      .active_bank_o     (active_bank),
-      .list_length_o     (list_length),
-      .list_rd_req_i     (list_rd_req),
-      .list_rd_rsp_o     (list_rd_rsp),
-      .swap_req_o        (swap_req),
-      .swap_ack_i        (swap_ack),
-      .boundary_i        (boundary),
-      .seq_idle_i        (seq_idle),
-      .running_i         (running),
-      .group_open_i      (group_open),
-      .firing_count_i    (firing_count),
-      .firing_i          (firing),
-      .load_o            (load),
-      .load_done_o       (load_done),
-      .fetch_req_o       (fetch_req),
-      .fetch_ack_i       (1'b0),
-      .fetch_beat_valid_i(1'b0),
-      .fetch_beat_data_i ('0),
-      .fetch_beat_ready_o(fetch_beat_ready),
-      .fetch_done_i      (1'b0),
-      .fetch_error_i     (1'b0),
-      .dma_reg_req_o     (dma_reg_req),
-      .dma_reg_rsp_i     ('0),
-      .rx_reg_req_o      (rx_reg_req),
-      .rx_reg_rsp_i      ('0),
-      .rx_locked_i       (1'b1),
-      .rx_lane_error_i   (1'b0),
-      .delay_range_i     (1'b0),
-      .sum_sat_i         (1'b0),
-      .cmp_sat_i         ('0),
-      .dma_idle_i        (1'b1),
-      .dma_halted_i      (1'b0),
-      .dma_line_done_i   (1'b0),
-      .dma_line_drop_i   (1'b0),
-      .dma_halt_i        (1'b0),
-      .tx_fault_i        (tx_fault),
-      .irq_o             (irq),
-      .tx_cause_i        ('0),
-      .tx_violation_i    (1'b0),
-      .duty_used_i       ('0),
-      .tx_enable_o       (tx_enable),
-      .tx_kick_o         (tx_kick),
-      .tx_clear_o        (tx_clear),
-      .role_o            (role),
-      .role_write_o      (role_write),
-      .synced_i          (synced),
-      .quiet_i           (quiet),
-      .seq_cause_i       (seq_cause),
-      .list_rd_pending_i (list_rd_pending),
-      .active_tag_o      (active_tag),
-      .active_valid_o    (active_valid),
-      .pending_tag_o     (pending_tag),
-      .pending_valid_o   (pending_valid),
-      .pending_length_o  (pending_length),
-      .casc_stop_o       (casc_stop),
-      .casc_abort_o      (casc_abort),
-      .casc_fault_o      (casc_fault),
-      .link_up_i         (link_up),
-      .peer_leaf_i       (peer_leaf),
-      .peer_root_i       (peer_root),
-      .casc_cause_i      (casc_cause),
-      .casc_miss_i       (casc_miss),
-      .casc_drop_i       (casc_drop),
-      .leaf_status_o     (leaf_status),
-      .root_status_o     (root_status)
-  );
+  // Inputs of the other units, idle
+  logic fetch_ack = 1'b0;
+  logic fetch_beat_valid = 1'b0;
+  logic [127:0] fetch_beat_data = '0;
+  logic fetch_done = 1'b0;
+  logic fetch_error = 1'b0;
+  szb_reg_rsp_t dma_reg_rsp = '0, rx_reg_rsp = '0;
+  logic rx_locked = 1'b1;
+  logic rx_lane_error = 1'b0;
+  logic delay_range = 1'b0;
+  logic sum_sat = 1'b0;
+  logic [Cfg.NumBeams-1:0] cmp_sat = '0;
+  logic dma_idle = 1'b1;
+  logic dma_halted = 1'b0;
+  logic dma_line_done = 1'b0;
+  logic dma_line_drop = 1'b0;
+  logic dma_halt = 1'b0;
+  szb_safe_cause_t tx_cause = '0;
+  logic tx_violation = 1'b0;
+  logic [23:0] duty_used = '0;
+
+  `include "tb_cfg_dut.svh"
 
   szb_seq #(
       .Cfg(Cfg)
@@ -203,7 +130,7 @@ module tb_casc;
       .swap_req_i       (swap_req),
       .swap_ack_o       (swap_ack),
       .firing_o         (firing),
-      .boundary_o       (boundary),
+      .boundary_o       (seq_boundary),
       .seq_idle_o       (seq_idle),
       .running_o        (running),
       .firing_count_o   (firing_count),
@@ -234,25 +161,7 @@ module tb_casc;
       .quiet_o          (quiet)
   );
 
-  // Seeded generator
-  int unsigned rng_state = 32'h2468_ACE1;
-  function automatic int unsigned rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  // Reference CRC-32, byte at a time over little-endian words
-  function automatic logic [31:0] crc_word(logic [31:0] crc, logic [31:0] word);
-    logic [31:0] c;
-    c = crc;
-    for (int b = 0; b < 4; b++) begin
-      c = c ^ {24'b0, word[8*b+:8]};
-      for (int i = 0; i < 8; i++) c = c[0] ? ((c >> 1) ^ 32'hEDB88320) : (c >> 1);
-    end
-    return c;
-  endfunction
+  `include "tb_cfg_access.svh"
 
   // Scratch image and list, and the lists of both banks as the test loaded them
   logic [31:0] image_a[ImageWords];
@@ -285,60 +194,12 @@ module tb_casc;
     image_a[5] = ~crc;
   endfunction
 
-  // APB manager
-  task automatic apb(input bit write, input logic [17:0] addr, input logic [31:0] wdata,
-                     output logic [31:0] rdata, output bit err);
-    int waits;
-    apb_req.psel = 1'b1;
-    apb_req.penable = 1'b0;
-    apb_req.pwrite = write;
-    apb_req.paddr = addr;
-    apb_req.pwdata = wdata;
-    apb_req.pstrb = write ? 4'hF : 4'h0;
-    step();
-    apb_req.penable = 1'b1;
-    waits = 0;
-    do begin
-      step();
-      waits++;
-      if (waits > 200) check_abort($sformatf("APB access to %h never ready", addr));
-    end while (!apb_rsp.pready);
-    rdata = apb_rsp.prdata;
-    err = apb_rsp.pslverr;
-    step();
-    apb_req.psel = 1'b0;
-    apb_req.penable = 1'b0;
-  endtask
-
-  task automatic wr(input logic [17:0] addr, input logic [31:0] data, input bit expect_err,
-                    input string what);
-    logic [31:0] rdata;
-    bit err;
-    apb(1'b1, addr, data, rdata, err);
-    check(err == expect_err, $sformatf("%s: write %h PSLVERR %0d, expected %0d", what, addr, err,
-                                       expect_err));
-  endtask
-
-  task automatic rd(input logic [17:0] addr, output logic [31:0] data);
-    bit err;
-    apb(1'b0, addr, '0, data, err);
-    check(!err, $sformatf("read %h refused", addr));
-  endtask
-
-  task automatic rd_check(input logic [17:0] addr, input logic [31:0] expected,
-                          input logic [31:0] mask, input string what);
-    logic [31:0] data;
-    rd(addr, data);
-    check((data & mask) == (expected & mask), $sformatf("%s: read %h = %h, expected %h (mask %h)",
-                                                        what, addr, data, expected, mask));
-  endtask
-
   // Load the scratch image and list into the inactive bank through the windows
   task automatic window_load();
-    for (int w = 0; w < UsedWords; w++) wr(ImageWindow + 18'(4 * w), image_a[w], 1'b0, "image");
+    for (int w = 0; w < UsedWords; w++) wr(ImageWindow + 18'(4 * w), image_a[w], 1'b0, 4'hF, "image");
     for (int j = 0; j < ListLength; j++) begin
-      wr(ListWindow + 18'(8 * j), list_a[j][31:0], 1'b0, "list");
-      wr(ListWindow + 18'(8 * j + 4), list_a[j][63:32], 1'b0, "list");
+      wr(ListWindow + 18'(8 * j), list_a[j][31:0], 1'b0, 4'hF, "list");
+      wr(ListWindow + 18'(8 * j + 4), list_a[j][63:32], 1'b0, 4'hF, "list");
     end
   endtask
 
@@ -346,7 +207,7 @@ module tb_casc;
   task automatic commit(input logic [7:0] tag, input bit expect_pass, input string what);
     logic [31:0] result;
     int polls;
-    wr(AddrCommit, {16'b0, tag, 8'b0}, 1'b0, what);
+    wr(AddrCommit, {16'b0, tag, 8'b0}, 1'b0, 4'hF, what);
     results++;
     polls = 0;
     do begin
@@ -363,7 +224,7 @@ module tb_casc;
   task automatic load_commit(input int variant, input logic [7:0] tag, input string what);
     make_image(variant);
     window_load();
-    wr(AddrCommit, {16'b0, tag, 8'b0}, 1'b0, what);
+    wr(AddrCommit, {16'b0, tag, 8'b0}, 1'b0, 4'hF, what);
     results++;
     for (int j = 0; j < ListLength; j++) list_model[1-model_active][j] = list_a[j];
   endtask
@@ -451,7 +312,7 @@ module tb_casc;
         firing_frames.push_back(frame_model);
       end
       if (announce_out.valid) announced.push_back(announce_out);
-      if (boundary) boundary_frames.push_back(frame_model);
+      if (seq_boundary) boundary_frames.push_back(frame_model);
       if (swap_ack) swaps_at_boundary++;
     end
   end
@@ -502,7 +363,7 @@ module tb_casc;
     logic [31:0] refused_before;
     rd(AddrRefused, refused_before);
     step(4);
-    wr(AddrCtrl, 32'h1, 1'b1, what);
+    wr(AddrCtrl, 32'h1, 1'b1, 4'hF, what);
     step(4);
     check(!running, $sformatf("%s: sequencer stays idle", what));
     rd_check(AddrRefused, refused_before + 1, '1, $sformatf("%s: counted in REFUSED_COUNT", what));
@@ -542,12 +403,12 @@ module tb_casc;
     rd_check(AddrCascCtrl, 32'd0, '1, "role after reset is SINGLE");
     rd_check(AddrCascStatus, 32'd0, '1, "status after reset");
     rd_check(AddrCascCause, 32'd0, '1, "causes after reset");
-    wr(AddrCascCtrl, 32'd3, 1'b1, "role 3 refused");
+    wr(AddrCascCtrl, 32'd3, 1'b1, 4'hF, "role 3 refused");
     rd_check(AddrCascCtrl, 32'd0, '1, "refused role write leaves SINGLE");
-    wr(AddrCascCtrl, 32'd2, 1'b0, "role LEAF");
+    wr(AddrCascCtrl, 32'd2, 1'b0, 4'hF, "role LEAF");
     rd_check(AddrCascCtrl, 32'd2, '1, "role LEAF reads back");
-    wr(AddrCtrl, 32'h1, 1'b1, "RUN on a leaf");
-    wr(AddrCascCtrl, 32'd0, 1'b0, "role SINGLE");
+    wr(AddrCtrl, 32'h1, 1'b1, 4'hF, "RUN on a leaf");
+    wr(AddrCascCtrl, 32'd0, 1'b0, 4'hF, "role SINGLE");
 
     // ------------------------------------------------------------------
     $display("casc: sync ignored in SINGLE role");
@@ -559,7 +420,7 @@ module tb_casc;
 
     // ------------------------------------------------------------------
     $display("casc: sync restart of an idle leaf");
-    wr(AddrCascCtrl, 32'd2, 1'b0, "role LEAF");
+    wr(AddrCascCtrl, 32'd2, 1'b0, 4'hF, "role LEAF");
     to_frame(frame_model + 3, 7);
     sync_edge(1'b1);
     check(restart && time_base.frame == '0 && time_base.slot == '0,
@@ -570,7 +431,7 @@ module tb_casc;
     check(time_base.frame == 32'(frame_model) && time_base.slot == 4'(slot_model),
           "time base follows the model after the restart");
     rd_check(AddrCascStatus, 32'h1, 32'h1, "CASC_STATUS.SYNCED");
-    wr(AddrCascCtrl, 32'd2, 1'b0, "role write");
+    wr(AddrCascCtrl, 32'd2, 1'b0, 4'hF, "role write");
     step(2);
     check(!synced, "role write clears SYNCED");
     to_frame(frame_model + 2, 3);
@@ -612,7 +473,7 @@ module tb_casc;
     announce(77, 1, list_model[model_active][1], leaf_bank, 8'h11, start);
     step(30);
     check(running, "leaf RUNNING while it plays");
-    wr(AddrCascCtrl, 32'd2, 1'b1, "role write while a leaf plays");
+    wr(AddrCascCtrl, 32'd2, 1'b1, 4'hF, "role write while a leaf plays");
     to_frame(start + 1);
     expect_leaf_firing(77, list_model[model_active][1], leaf_bank, start, "active tag");
     check(swaps_at_boundary == 0 && active_tag == 8'h11, "no swap on the active tag");
@@ -658,7 +519,7 @@ module tb_casc;
     rd_check(AddrCascCause, 32'(1 << CauseLate), '1, "ANNOUNCE_LATE");
     rd_check(AddrIrqStatus, 32'(1 << IrqCascade), 32'(1 << IrqCascade), "CASCADE interrupt");
     check(leaf_status.casc_error, "leaf status shows CASC_ERROR");
-    wr(AddrCascCause, 32'hFF, 1'b0, "clear causes");
+    wr(AddrCascCause, 32'hFF, 1'b0, 4'hF, "clear causes");
     rd_check(AddrCascCause, 32'd0, '1, "causes cleared");
 
     // ------------------------------------------------------------------
@@ -672,28 +533,28 @@ module tb_casc;
     to_frame(start + 1);
     check(firings.size() == 0, "differing entry is not played");
     rd_check(AddrCascCause, 32'(1 << CauseEntry), '1, "ANNOUNCE_ENTRY for a differing entry");
-    wr(AddrCascCause, 32'hFF, 1'b0, "clear causes");
+    wr(AddrCascCause, 32'hFF, 1'b0, 4'hF, "clear causes");
     start = start + Pri;
     to_frame(start - SetupFrames + 2);
     announce(82, ListLength, list_model[model_active][0], leaf_bank, 8'h22, start);
     to_frame(start + 1);
     check(firings.size() == 0, "index beyond the list is not played");
     rd_check(AddrCascCause, 32'(1 << CauseEntry), '1, "ANNOUNCE_ENTRY for an index past the list");
-    wr(AddrCascCause, 32'hFF, 1'b0, "clear causes");
+    wr(AddrCascCause, 32'hFF, 1'b0, 4'hF, "clear causes");
     start = start + Pri;
     to_frame(start - SetupFrames + 2);
     announce(83, 0, list_model[model_active][0], leaf_bank, 8'h33, start);
     to_frame(start + 1);
     check(firings.size() == 0, "unknown tag is not played");
     rd_check(AddrCascCause, 32'(1 << CauseTag), '1, "ANNOUNCE_TAG");
-    wr(AddrCascCause, 32'hFF, 1'b0, "clear causes");
+    wr(AddrCascCause, 32'hFF, 1'b0, 4'hF, "clear causes");
 
     // ------------------------------------------------------------------
     $display("casc: role write clears the pending state, a failed commit never sets it");
     load_commit(3, 8'h44, "leaf third commit");
     wait_pending(8'h44, "leaf third commit");
     to_frame(frame_model + 2);
-    wr(AddrCascCtrl, 32'd2, 1'b0, "role write with a pending command");
+    wr(AddrCascCtrl, 32'd2, 1'b0, 4'hF, "role write with a pending command");
     step(2);
     check(!pending_valid, "role write clears PENDING_VALID");
     check(!synced, "role write clears SYNCED");
@@ -701,7 +562,7 @@ module tb_casc;
     // Probe change makes the revalidation fail
     probe_id = 8'h5B;
     step(4);
-    wr(AddrCascCtrl, 32'd2, 1'b0, "role write after a probe change");
+    wr(AddrCascCtrl, 32'd2, 1'b0, 4'hF, "role write after a probe change");
     step(2);
     check(!pending_valid, "role write clears PENDING_VALID again");
     begin
@@ -727,7 +588,7 @@ module tb_casc;
 
     // ------------------------------------------------------------------
     $display("casc: root RUN refusals");
-    wr(AddrCascCtrl, 32'd1, 1'b0, "role ROOT");
+    wr(AddrCascCtrl, 32'd1, 1'b0, 4'hF, "role ROOT");
     to_frame(frame_model + 2, 4);
     sync_edge(1'b1);
     load_commit(5, 8'h55, "root commit");
@@ -764,8 +625,8 @@ module tb_casc;
     step();
     casc_cause = '0;
     expect_run_refused("a cause set");
-    wr(AddrCascCause, 32'hFF, 1'b0, "clear causes");
-    wr(AddrCascCtrl, 32'd1, 1'b0, "role write clears SYNCED");
+    wr(AddrCascCause, 32'hFF, 1'b0, 4'hF, "clear causes");
+    wr(AddrCascCtrl, 32'd1, 1'b0, 4'hF, "role write clears SYNCED");
     expect_run_refused("root not SYNCED");
     to_frame(frame_model + 2, 4);
     sync_edge(1'b1);
@@ -773,10 +634,10 @@ module tb_casc;
     // ------------------------------------------------------------------
     $display("casc: root runs and announces every firing");
     clear_records();
-    wr(AddrCtrl, 32'h1, 1'b0, "RUN on a ready root");
+    wr(AddrCtrl, 32'h1, 1'b0, 4'hF, "RUN on a ready root");
     step(2);
     check(running, "root RUNNING");
-    wr(AddrCascCtrl, 32'd1, 1'b1, "role write while running");
+    wr(AddrCascCtrl, 32'd1, 1'b1, 4'hF, "role write while running");
     to_frame(frame_model + 2 * Pri + SetupFrames);
     check(announced.size() >= 2 && announced.size() == firings.size(),
           $sformatf("%0d announcements for %0d firings", announced.size(), firings.size()));
@@ -864,13 +725,13 @@ module tb_casc;
     check(!running && boundary_frames.size() == 1, "root stops at the next boundary");
     check(announced.size() == 0, "no announcement at the stopping boundary");
     expect_run_refused("root after SYNC_ERROR");
-    wr(AddrCascCause, 32'hFF, 1'b0, "clear causes");
+    wr(AddrCascCause, 32'hFF, 1'b0, 4'hF, "clear causes");
 
     // ------------------------------------------------------------------
     $display("casc: leaf fault stops a running root with TX_FAULT");
     to_frame(frame_model + 2, 4);
     sync_edge(1'b1);
-    wr(AddrCtrl, 32'h1, 1'b0, "RUN again");
+    wr(AddrCtrl, 32'h1, 1'b0, 4'hF, "RUN again");
     clear_records();
     while (firings.size() == 0) step();
     step(50);
@@ -892,11 +753,11 @@ module tb_casc;
 
     // ------------------------------------------------------------------
     $display("casc: link loss stops a running root");
-    wr(AddrCascCause, 32'hFF, 1'b0, "clear causes");
+    wr(AddrCascCause, 32'hFF, 1'b0, 4'hF, "clear causes");
     to_frame(frame_model + 2, 4);
     sync_edge(1'b1);
     step(4);
-    wr(AddrCtrl, 32'h1, 1'b0, "RUN after the fault cleared");
+    wr(AddrCtrl, 32'h1, 1'b0, 4'hF, "RUN after the fault cleared");
     clear_records();
     while (firings.size() == 0) step();
     casc_cause.link_loss = 1'b1;
@@ -920,17 +781,17 @@ module tb_casc;
     step(2);
     rd_check(AddrCascMiss, 32'd4, '1, "miss count adds every missed beam");
     rd_check(AddrCascDrop, 32'd1, '1, "drop count");
-    wr(AddrCascMiss, 32'd0, 1'b0, "clear miss count");
-    wr(AddrCascDrop, 32'd0, 1'b0, "clear drop count");
+    wr(AddrCascMiss, 32'd0, 1'b0, 4'hF, "clear miss count");
+    wr(AddrCascDrop, 32'd0, 1'b0, 4'hF, "clear drop count");
     rd_check(AddrCascMiss, 32'd0, '1, "miss count cleared");
     rd_check(AddrCascDrop, 32'd0, '1, "drop count cleared");
 
     // ------------------------------------------------------------------
     $display("casc: reset in mid-run with an access in the first cycle after it");
-    wr(AddrCascCause, 32'hFF, 1'b0, "clear causes");
+    wr(AddrCascCause, 32'hFF, 1'b0, 4'hF, "clear causes");
     to_frame(frame_model + 2, 4);
     sync_edge(1'b1);
-    wr(AddrCtrl, 32'h1, 1'b0, "RUN before the reset");
+    wr(AddrCtrl, 32'h1, 1'b0, 4'hF, "RUN before the reset");
     while (firings.size() < 2) step();
     step(7);
     rst_n = 1'b0;

@@ -18,39 +18,8 @@ module tb_cfg;
   localparam int RxBase = rx_base(Cfg);
   localparam longint unsigned Watchdog = 4_000_000;
 
-  // Register addresses
-  localparam logic [17:0] AddrId = 18'h000;
-  localparam logic [17:0] AddrBuild = 18'h004;
-  localparam logic [17:0] AddrCtrl = 18'h008;
-  localparam logic [17:0] AddrStatus = 18'h00C;
-  localparam logic [17:0] AddrSticky = 18'h010;
-  localparam logic [17:0] AddrIrqStatus = 18'h014;
-  localparam logic [17:0] AddrIrqEnable = 18'h018;
-  localparam logic [17:0] AddrCommit = 18'h020;
-  localparam logic [17:0] AddrImageLo = 18'h024;
-  localparam logic [17:0] AddrImageHi = 18'h028;
-  localparam logic [17:0] AddrImageWords = 18'h02C;
-  localparam logic [17:0] AddrListLo = 18'h030;
-  localparam logic [17:0] AddrListHi = 18'h034;
-  localparam logic [17:0] AddrListEntries = 18'h038;
-  localparam logic [17:0] AddrResult = 18'h03C;
-  localparam logic [17:0] AddrRefused = 18'h040;
-  localparam logic [17:0] AddrFullCount = 18'h044;
-  localparam logic [17:0] AddrFiringCount = 18'h050;
-  localparam logic [17:0] AddrSumSat = 18'h054;
-  localparam logic [17:0] AddrCmpSat = 18'h058;
-  localparam logic [17:0] AddrTxCtrl = 18'h060;
-  localparam logic [17:0] AddrTxKick = 18'h064;
-  localparam logic [17:0] AddrTxClear = 18'h068;
-  localparam logic [17:0] AddrTxStatus = 18'h06C;
-  localparam logic [17:0] AddrTxDutyUsed = 18'h070;
-  localparam logic [17:0] AddrTxLimits = 18'h074;
-  localparam logic [17:0] AddrTxDutyMax = 18'h078;
-  localparam logic [17:0] AddrTxWatchdog = 18'h07C;
   localparam logic [31:0] KickKey = 32'h4B49434B;
   localparam logic [31:0] ClearKey = 32'h434C5246;
-  localparam logic [17:0] ImageWindow = 18'h10000;
-  localparam logic [17:0] ListWindow = 18'h20000;
 
   // Status bits
   localparam int StActiveBank = 1;
@@ -61,6 +30,7 @@ module tb_cfg;
   localparam int StSwapPending = 9;
   localparam int StGroupOpen = 12;
 
+  localparam int unsigned RngSeed = 32'h1234_5678;
   localparam string UnitName = "cfg";
   localparam int UnitErrorsShown = 100;
   `include "szb_unit_check.svh"
@@ -125,86 +95,27 @@ module tb_cfg;
   int kicks = 0;
   int clears = 0;
 
-  szb_cfg #(
-      .Cfg(Cfg)
-  ) dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .apb_req_i         (apb_req),
-      .apb_rsp_o         (apb_rsp),
-      .probe_id_i        (probe_id),
-      .safe_limits_i     (safe_limits),
-      .time_i            (time_base),
-      .run_req_o         (run_req),
-      .stop_req_o        (stop_req),
-      .holdoff_o         (holdoff),
-      .bank_valid_o      (bank_valid),
-      .active_bank_o     (active_bank),
-      .list_length_o     (list_length),
-      .list_rd_req_i     (list_rd_req),
-      .list_rd_rsp_o     (list_rd_rsp),
-      .swap_req_o        (swap_req),
-      .swap_ack_i        (swap_ack),
-      .boundary_i        (seq_boundary),
-      .seq_idle_i        (seq_idle),
-      .running_i         (running),
-      .group_open_i      (group_open),
-      .firing_count_i    (firing_count),
-      .firing_i          (firing),
-      .load_o            (load),
-      .load_done_o       (load_done),
-      .fetch_req_o       (fetch_req),
-      .fetch_ack_i       (fetch_ack),
-      .fetch_beat_valid_i(fetch_beat_valid),
-      .fetch_beat_data_i (fetch_beat_data),
-      .fetch_beat_ready_o(fetch_beat_ready),
-      .fetch_done_i      (fetch_done),
-      .fetch_error_i     (fetch_error),
-      .dma_reg_req_o     (dma_reg_req),
-      .dma_reg_rsp_i     (dma_reg_rsp),
-      .rx_reg_req_o      (rx_reg_req),
-      .rx_reg_rsp_i      (rx_reg_rsp),
-      .rx_locked_i       (rx_locked),
-      .rx_lane_error_i   (rx_lane_error),
-      .delay_range_i     (delay_range),
-      .sum_sat_i         (sum_sat),
-      .cmp_sat_i         (cmp_sat),
-      .dma_idle_i        (dma_idle),
-      .dma_halted_i      (dma_halted),
-      .dma_line_done_i   (dma_line_done),
-      .dma_line_drop_i   (dma_line_drop),
-      .dma_halt_i        (dma_halt),
-      .tx_fault_i        (tx_fault),
-      .irq_o             (irq),
-      .tx_cause_i        (tx_cause),
-      .tx_violation_i    (tx_violation),
-      .duty_used_i       (duty_used),
-      .tx_enable_o       (tx_enable),
-      .tx_kick_o         (tx_kick),
-      .tx_clear_o        (tx_clear),
-      .role_o            (),
-      .role_write_o      (),
-      .synced_i          (1'b0),
-      .quiet_i           (1'b0),
-      .seq_cause_i       ('0),
-      .list_rd_pending_i (1'b0),
-      .active_tag_o      (),
-      .active_valid_o    (),
-      .pending_tag_o     (),
-      .pending_valid_o   (),
-      .pending_length_o  (),
-      .casc_stop_o       (),
-      .casc_abort_o      (),
-      .casc_fault_o      (),
-      .link_up_i         (1'b0),
-      .peer_leaf_i       ('0),
-      .peer_root_i       ('0),
-      .casc_cause_i      ('0),
-      .casc_miss_i       ('0),
-      .casc_drop_i       (1'b0),
-      .leaf_status_o     (),
-      .root_status_o     ()
-  );
+  // Cascade ports, idle in SINGLE role
+  szb_role_e role;
+  logic role_write;
+  logic synced = 1'b0;
+  logic quiet = 1'b0;
+  szb_casc_cause_t seq_cause = '0;
+  logic list_rd_pending = 1'b0;
+  logic [7:0] active_tag, pending_tag;
+  logic active_valid, pending_valid;
+  logic [12:0] pending_length;
+  logic casc_stop, casc_abort, casc_fault;
+  logic link_up = 1'b0;
+  szb_casc_leaf_status_t peer_leaf = '0;
+  szb_casc_root_status_t peer_root = '0;
+  szb_casc_cause_t casc_cause = '0;
+  logic [MaxBeams-1:0] casc_miss = '0;
+  logic casc_drop = 1'b0;
+  szb_casc_leaf_status_t leaf_status;
+  szb_casc_root_status_t root_status;
+
+  `include "tb_cfg_dut.svh"
 
   // Count the kick and clear pulses to the safety unit
   always @(posedge clk) begin
@@ -212,29 +123,7 @@ module tb_cfg;
     if (tx_clear) clears <= clears + 1;
   end
 
-  // Seeded generator
-  int unsigned rng_state = 32'h1234_5678;
-  function automatic int unsigned rnd();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  // Reference CRC-32, byte at a time over little-endian words
-  function automatic logic [31:0] crc_byte(logic [31:0] crc, logic [7:0] data);
-    logic [31:0] c;
-    c = crc ^ {24'b0, data};
-    for (int i = 0; i < 8; i++) c = c[0] ? ((c >> 1) ^ 32'hEDB88320) : (c >> 1);
-    return c;
-  endfunction
-
-  function automatic logic [31:0] crc_word(logic [31:0] crc, logic [31:0] word);
-    logic [31:0] c;
-    c = crc;
-    for (int b = 0; b < 4; b++) c = crc_byte(c, word[8*b+:8]);
-    return c;
-  endfunction
+  `include "tb_cfg_access.svh"
 
   // Bank models
   logic [31:0] image_model[2][ImageWords];
@@ -309,58 +198,6 @@ module tb_cfg;
       host[list_base/16+b] = {list_a[2*b+1], list_a[2*b]};
     end
   endfunction
-
-  // APB manager, counting the wait states of the last access
-  int last_waits;
-  task automatic apb(input bit write, input logic [17:0] addr, input logic [31:0] wdata,
-                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
-    int waits;
-    apb_req.psel = 1'b1;
-    apb_req.penable = 1'b0;
-    apb_req.pwrite = write;
-    apb_req.paddr = addr;
-    apb_req.pwdata = wdata;
-    apb_req.pstrb = write ? strb : 4'b0;
-    apb_req.pprot = 3'b000;
-    step();
-    apb_req.penable = 1'b1;
-    waits = 0;
-    do begin
-      step();
-      waits++;
-      if (waits > 200) check_abort($sformatf("APB access to %h never ready", addr));
-    end while (!apb_rsp.pready);
-    rdata = apb_rsp.prdata;
-    err = apb_rsp.pslverr;
-    last_waits = waits;
-    step();
-    apb_req.psel = 1'b0;
-    apb_req.penable = 1'b0;
-  endtask
-
-  task automatic wr(input logic [17:0] addr, input logic [31:0] data, input bit expect_err = 0,
-                    input logic [3:0] strb = 4'hF);
-    logic [31:0] rdata;
-    bit err;
-    apb(1'b1, addr, data, strb, rdata, err);
-    check(err == expect_err, $sformatf("write %h: PSLVERR %0d, expected %0d", addr, err, expect_err
-          ));
-  endtask
-
-  task automatic rd(input logic [17:0] addr, output logic [31:0] data, input bit expect_err = 0);
-    bit err;
-    apb(1'b0, addr, '0, 4'h0, data, err);
-    check(err == expect_err, $sformatf("read %h: PSLVERR %0d, expected %0d", addr, err, expect_err
-          ));
-  endtask
-
-  task automatic rd_check(input logic [17:0] addr, input logic [31:0] expected,
-                          input logic [31:0] mask = '1);
-    logic [31:0] data;
-    rd(addr, data);
-    check((data & mask) == (expected & mask), $sformatf(
-          "read %h = %h, expected %h (mask %h)", addr, data, expected, mask));
-  endtask
 
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
     logic [31:0] result;
@@ -906,8 +743,8 @@ module tb_cfg;
       end
     join
     model_fetch(0, 0);
-    check(dut.u_commit.validating_o, "validation still running after the boundary");
-    while (!dut.u_valid.done_o) step();
+    check(u_cfg.u_commit.validating_o, "validation still running after the boundary");
+    while (!u_cfg.u_valid.done_o) step();
     boundary(0, "boundary in the cycle of the pass");
     step(20);
     boundary(1, "boundary after the pass");
@@ -918,7 +755,7 @@ module tb_cfg;
     $display("case: a boundary in the cycle in which the swap request rises");
     commit(8'h33, 0, 0);
     model_fetch(0, 0);
-    while (!dut.u_valid.done_o) step();
+    while (!u_cfg.u_valid.done_o) step();
     step(3);
     check(swap_req && !swap_req_before, "swap request rises three cycles after the pass");
     boundary(0, "boundary in the cycle in which the request rises");
@@ -1007,7 +844,7 @@ module tb_cfg;
     wr(AddrRefused, 32'h0);
     commit(8'h61, 0, 0);
     step(50);
-    check(dut.u_valid.busy_o, "validator running");
+    check(u_cfg.u_valid.busy_o, "validator running");
     wr(ListWindow + 18'h0, 32'hFFFF_FFFF, 1);
     check(last_waits == 2, $sformatf("locked window with %0d wait states", last_waits));
     wr(ListWindow + 18'h4, 32'h0000_0001, 1);
@@ -1143,7 +980,7 @@ module tb_cfg;
     fetch_gap = 4;
     commit(8'h91, 1, 1);
     step(200);
-    check(dut.u_commit.busy_o && !dut.u_commit.validating_o, "fetch in progress at the reset");
+    check(u_cfg.u_commit.busy_o && !u_cfg.u_commit.validating_o, "fetch in progress at the reset");
     reset_count++;
     rst_n = 1'b0;
     step(3);
@@ -1280,7 +1117,7 @@ module tb_cfg;
         fork
           wr(AddrTxClear, ClearKey, offset <= 0);
           begin
-            while (!dut.u_regs.access_i) step();
+            while (!u_cfg.u_regs.access_i) step();
             tx_violation = (offset == 0);
             if (tx_clear && tx_violation) clear_in_violation = 1'b1;
             step();
