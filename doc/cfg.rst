@@ -348,6 +348,9 @@ after a STOP.
 
 The five testbenches take their clock, watchdog and ``step`` task from
 ``tb_unit_common.svh`` and their checks from ``dv/unit/szb_unit_check.svh``.
+``tb_cfg`` and ``tb_casc`` also share the register map, the generator, the CRC
+and the APB manager of ``tb_cfg_access.svh`` and the instance of ``szb_cfg`` in
+``tb_cfg_dut.svh``.
 Each counts the checks it makes and passes only when it made at least one and
 counted no error. A fault that leaves nothing to check stops the run at once
 as a failure. Such faults are the watchdog and, in ``tb_cfg``, an APB access
