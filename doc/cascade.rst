@@ -181,12 +181,25 @@ that follow the slot schedule (``szb_dgen``, ``szb_cdly``, ``szb_fdly``,
 ``szb_sum`` and ``szb_txbf``) are held in reset in cycle ``e + 3`` and leave it
 in cycle ``e + 4`` as they leave the block reset, with the time base at slot 0
 of frame 0. None of them therefore ever sees a frame of other than ten cycles.
+Their reset is the second output of the block's reset synchronizer, a register
+that leaves the block reset together with the block's own reset and that
+``szb_seq`` clears for one cycle with a registered request in cycle ``e + 2``.
 They lose nothing that a later firing needs, because every firing loads its
 profiles again. The element sample that ``szb_rxin`` presents in cycle
 ``e + 4`` belongs to the old time base and is dropped. The other units keep
-their state. A line that is still being received when the restart comes is
-cut, so you send a restarting edge only after the last line of a run has been
-published.
+their state.
+
+A restart never cuts a line. A chip is idle only from the boundary that
+follows its last firing, and the PRI rule of the validator (see
+:doc:`validation`) places that boundary at least 32 frames after the frame of
+the line's last depth sample, so the slot-scheduled units and the demodulator
+have finished the line before it. ``szb_iqd``, ``szb_cmp`` and the DMA are not
+reset by the restart and publish whatever they still hold. A write of
+``CASC_CTRL`` is accepted under the same idle condition of the sequencer and
+changes no unit of the receive path except the role of the summation, so it
+never cuts a line either. An assertion in ``szb_top`` checks that the
+slot-scheduled units carry no record in the whole frame before a restart
+request or a role write.
 
 An edge while the chip is running does not restart anything. It is checked: in
 cycle ``e + 4`` the time base must be at slot 0 of a frame that is a multiple
@@ -220,11 +233,19 @@ same sample or a miss:
 
 * an entry whose firing bits, bank and depth index equal the root's own
   sample, with the beam's VALID bit set, is a *match*, and its sum is used;
-* entries older than the root's sample (an earlier depth of the same firing,
-  or another firing) are discarded first, so that a late burst of frames
-  cannot hold the FIFO behind;
+* entries older than the root's sample are discarded first, so that a late
+  burst of frames cannot hold the FIFO behind. An entry is older when its
+  firing bits equal the root's and it has an earlier depth index or the other
+  bank, or when its firing bits are 1 to 7 firings behind the root's, counted
+  modulo 16;
 * otherwise (empty FIFO, a newer entry at the head, or VALID clear) the beam
-  misses.
+  misses. An entry whose firing bits are 1 to 8 firings ahead of the root's is
+  newer, and it waits for the root's samples of its own firing.
+
+Because of the modulo comparison, the leaf's samples of the next firing are
+kept when they arrive before the root's samples of the end of the current
+firing, which happens when the PRI is shorter than the cascade lead and the
+leaf's last samples of the current firing were lost.
 
 The summation adds a matched sum to its own before the one saturation to 20
 bits and the gain, so the root's line equals the line of a single 256-channel
@@ -519,8 +540,18 @@ A change of the role empties the sender's words, the receiver's partial frame
 and the link FIFO, and clears the latest status of the other chip, so the link
 restarts at a frame boundary in the new role.
 
+The receiver follows the ``tlast`` of the arriving words in every role, also
+while it decodes nothing. When a change of the role comes in the middle of a
+frame of the other chip, the receiver discards the rest of that frame up to
+and including its ``tlast`` without counting it as malformed, so a role write
+on a root never sets its own LEAF_DROP. The sender, in contrast, drops its
+words at once, so a role change that cuts a frame being sent shows on the other
+chip as a malformed frame. You therefore change the role of a leaf only while
+the root's LEAF_DROP does not matter, that is before you clear the causes for
+a new RUN.
+
 A receiver that finds a word out of place discards it and every following word
 up to and including the next word with ``tlast``, and then expects a status
 word. A frame that lacks its ``tlast`` therefore takes the next frame with it,
-and a receiver that leaves reset in the middle of a frame counts the rest of
-that frame as one malformed frame.
+and a receiver that leaves reset in the middle of a frame and takes its role
+before that frame ends counts the rest of the frame as one malformed frame.
