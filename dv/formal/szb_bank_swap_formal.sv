@@ -436,7 +436,7 @@ module szb_bank_swap_formal
         if (announce_age_q != '1) announce_age_q <= announce_age_q + 1'b1;
         if (boundary && announce_age_q >= 4'(CheckCycles)) announced_q <= 1'b0;
       end
-      leaf_swap_q <= boundary && swap_ack && pending_valid &&
+      leaf_swap_q <= boundary && swap_ack && swap_pending &&
           (pending_tag != watch_tag_i || announced_q);
       peer_running_q <= peer_running_i;
       peer_running_past_q <= peer_running_q;
@@ -495,7 +495,7 @@ module szb_bank_swap_formal
   a_leaf_pending_kept :
   assert property (@(posedge clk_i) !rst_ni ||
       !(u_seq.state_q inside {SeqRead, SeqFetch, SeqSwap}) || !u_seq.tag_pending_q ||
-      (pending_valid && pending_tag == u_seq.play_q.tag));
+      (swap_pending && pending_tag == u_seq.play_q.tag));
 
   a_valid_open :
   assert property (@(posedge clk_i) !rst_ni || !valid_open_q || validating);

@@ -569,9 +569,10 @@ module szb_cfg_commit
   assign swap_req_o = swap_ready && (!root || peer_match_q) && leaf_covered;
   assign swap_pending_o = swap_pending;
   assign idle_swap = swap_ready && seq_idle_i && !run_pending_q && !run_req_i && !loader_busy_i;
-  // A root's acknowledge answers the request of the cycle before, taken with the leaf's status
-  // of that cycle
-  assign swap = (swap_ack_i && (root ? swap_pending : swap_req_o)) || idle_swap;
+  // The acknowledge of a root or a leaf answers the request of the cycle before, taken with the
+  // leaf's status or the leaf's cover of that cycle. A leaf's check can end in the cycle before
+  // its boundary, and the cover it replaces still covers that boundary.
+  assign swap = (swap_ack_i && (root || leaf ? swap_pending : swap_req_o)) || idle_swap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -757,7 +758,7 @@ module szb_cfg_commit
 
   // A leaf swaps at a boundary only when a check covers it
   property p_leaf_swap_covered;
-    @(posedge clk_i) disable iff (!rst_ni) leaf && swap && swap_ack_i |-> cover_q[0];
+    @(posedge clk_i) disable iff (!rst_ni) leaf && swap && swap_ack_i |-> $past(cover_q[0]);
   endproperty
   a_leaf_swap_covered :
   assert property (p_leaf_swap_covered);

@@ -135,6 +135,7 @@ module szb_seq
   logic entry_ok;
   logic check_done;
   logic check_pass;
+  logic pending_held;
 
   assign leaf = (role_i == RoleLeaf);
   assign root = (role_i == RoleRoot);
@@ -307,7 +308,10 @@ module szb_seq
   // Check the held announcement: its frame, its tag and the entry it names
   assign entry_ok   = index_ok_q && (list_rd_rsp_i.entry == play_q.entry);
   assign check_done = leaf && (state_q == StFetch) && list_rd_rsp_i.valid;
-  assign check_pass = !late_q && (tag_active_q || tag_pending_q) && entry_ok;
+  // Take the pending tag only while the commit logic still shows it, because a leaf's duty check
+  // at a boundary can withdraw it between the tag compare and the end of the check
+  assign pending_held = tag_pending_q && pending_valid_i;
+  assign check_pass = !late_q && (tag_active_q || pending_held) && entry_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -342,8 +346,8 @@ module szb_seq
       cause_q                <= '0;
       cause_q.sync_error     <= sync_error;
       cause_q.announce_late  <= check_done && late_q;
-      cause_q.announce_tag   <= check_done && !(tag_active_q || tag_pending_q);
-      cause_q.announce_entry <= check_done && (tag_active_q || tag_pending_q) && !entry_ok;
+      cause_q.announce_tag   <= check_done && !(tag_active_q || pending_held);
+      cause_q.announce_entry <= check_done && (tag_active_q || pending_held) && !entry_ok;
     end
   end
 
@@ -625,7 +629,7 @@ module szb_seq
   property p_leaf_swap_announced;
     @(posedge clk_i) disable iff (!rst_ni) swap_ack_o && leaf |-> tag_pending_q && $past(
         check_done && check_pass
-    ) && pending_valid_i;
+    ) && $past(pending_valid_i);
   endproperty
   a_leaf_swap_announced :
   assert property (p_leaf_swap_announced);
