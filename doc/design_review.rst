@@ -328,18 +328,26 @@ the plan. DR-21 to DR-24 concern the cascade and DR-25 the validation budget.
        and can trip its limiter. A leaf never sees RUN, so the duty wait of a
        RUN has the same gap.
      - medium
-     - A running leaf's duty check before a swap holds at every boundary: for
-       every split of the duty window, the old list's largest on-time before
-       the boundary plus the new list's opening on-time after it. A leaf is
+     - A running leaf takes its duty check across a swap again at each of its
+       boundaries while the command waits: the safety unit's live estimate
+       plus the swap term of the pass, each check covering the next two
+       boundaries. The leaf shows its pending tag, and takes an announcement
+       of it, only while the latest check covers its next boundary. This is
+       the single chip's bound, not the split bound of the review, because the
+       split bound needs a walk of the old list per split. A leaf is
        START_READY once a whole duty window has passed, while it is idle,
        since the boundary after its last played firing, and the root accepts
        RUN only while the leaf shows START_READY. The root swaps at the first
        boundary after it holds both passes.
-     - ``top_casc_duty_restart`` (the leaf's commit one PRI before the
-       root's, near the duty limit, no fault, then STOP and a RUN refused
-       until the leaf is start-ready); ``cfg_unit`` (``tb_casc``,
-       START_READY of a leaf that played nothing and of one whose last
-       firing lies a duty window behind)
+     - ``cfg_unit`` (``tb_leaf_duty``: a pass while running, the estimate
+       pushed past the margin and back, an announcement refused while no
+       check covers its boundary, the review's timing with the root's swap at
+       ``j + 2``; ``tb_casc``, START_READY); ``valid_unit`` (the swap bound
+       against the estimate); ``top_casc_duty_limit_restart`` (RUN after a
+       long transmit on the leaf near its limit); ``top_casc_duty_restart``;
+       ``top_casc_duty_limit`` (the leaf's list near its limit with the
+       root's pass one PRI later, a known failure, because the leaf's bound
+       refuses a list that the split bound admits)
    * - DR-22
      - The root alone is reset, so its bank bit returns to 0 while the leaf's
        stays 1. After both chips are committed again the bank numbers match,
@@ -371,6 +379,8 @@ the plan. DR-21 to DR-24 concern the cascade and DR-25 the validation budget.
        root's.
      - ``top_casc_probe_change`` (a probe change in a burst on both chips,
        the new probe's image committed on both, RUN with no other commit);
+       ``top_casc_leaf_fault`` (a leaf fault mid-firing, the root stopped,
+       RUN refused, the fault and causes cleared, RUN);
        ``cfg_unit`` (``tb_casc``, idle swaps of a leaf and a root, RUN
        refused for each unmet condition)
    * - DR-24
