@@ -2419,36 +2419,36 @@ repeats them.
      - new text
      - task
      - result
-   * - ``rtl/cfg/szb_cfg_commit.sv`` 310
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 320
      - ``if (valid_code_i == ValPass) begin``
      - ``if (valid_code_i != ValFetchError) begin``
      - ``bank_swap/prove``
      - fails, ``a_swap_after_pass`` in step 11
-   * - ``rtl/seq/szb_seq.sv`` 476
+   * - ``rtl/seq/szb_seq.sv`` 480
      - ``assign swap_ack_o = (state_q == StSwap) && swap_req_q ...``
      - ``assign swap_ack_o = (state_q == StRead) && swap_req_q ...``
      - ``bank_swap/prove``
      - fails, ``a_swap_at_boundary`` in step 25
-   * - ``rtl/cfg/szb_cfg_commit.sv`` 522
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 568
      - ``assign swap_ready = swap_pending && (leaf || !(exec_q.group && group_open_q));``
      - ``assign swap_ready = swap_pending;``
      - ``bank_swap/prove``
      - fails, ``a_group_swap_closed`` in step 24
-   * - ``rtl/seq/szb_seq.sv`` 476
+   * - ``rtl/seq/szb_seq.sv`` 480
      - ``assign swap_ack_o = ... && !stopping && (!leaf || tag_pending_q);``
      - ``assign swap_ack_o = ... && !stopping;``
      - ``bank_swap/prove_leaf``
-     - fails, ``a_leaf_swap_announced`` in step 16
-   * - ``rtl/cfg/szb_cfg_commit.sv`` 523
-     - ``assign swap_req_o = swap_ready && (!root || peer_match_q);``
-     - ``assign swap_req_o = swap_ready;``
+     - fails with a trace from reset (``make mutants``, row 101)
+   * - ``rtl/cfg/szb_cfg_commit.sv`` 569
+     - ``assign swap_req_o = swap_ready && (!root || peer_match_q) && leaf_covered;``
+     - ``assign swap_req_o = swap_ready && leaf_covered;``
      - ``bank_swap/prove_root``
-     - fails, ``a_root_swap_equal_tags`` in step 24
-   * - ``rtl/casc/szb_casc_align.sv`` 87
-     - ``same_firing = (entry_q[i].firing == key_i.firing[3:0]) && (entry_q[i].bank == key_i.bank);``
-     - ``same_firing = (entry_q[i].firing == key_i.firing[3:0]);``
+     - fails with a trace from reset (``make mutants``, row 103)
+   * - ``rtl/casc/szb_casc_align.sv`` 92
+     - ``same_firing = (behind == '0) && (entry_q[i].bank == key_i.bank);``
+     - ``same_firing = (behind == '0);``
      - ``casc_align/prove``
-     - fails, ``a_hits`` in step 9
+     - fails with a trace from reset (``make mutants``, row 102)
    * - ``rtl/sum/szb_sum.sv`` 144
      - ``bank_q <= firing_i.bank;``
      - ``bank_q <= !firing_i.bank;``

@@ -144,7 +144,7 @@ pytest), shares one compiler cache between all Verilator builds of the run and
 runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list holds
-`top_casc_reset_root` (see Known issues).
+`top_casc_duty_limit` (see Known issues).
 On a clean clone of 144c957 with an empty HOME, `.ci/run` with coverage passed
 in 52 min 2 s on two cores pinned with `taskset`, on an eight-core machine
 shared with other builds. The later commits change only documents. It ran 116
@@ -196,13 +196,15 @@ other rows of a test only after its first row has built it.
 | cascade commit to swap | first boundary after the root holds both passes, no mixed-bank line, no skipped firing | `casc_commit_running`: the leaf passes 2,000 cycles before the root, the swap comes at the first boundary, 528 cycles after the root holds both passes, in a PRI of 7,680 (`STATUS` polled, 36-cycle resolution); 0 mixed-bank lines, 0 skipped firings | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_commit_running.json --build-root build/test` |
 | link faults | a missing leaf sum adds zero, flags the line and is counted, the sender drops whole frames | `casc_link_faults` (one lost leaf frame, a stall of 60 cycles and one broken frame, one per firing): 6 lines with CASCADE_ERROR holding 8 samples without the leaf's sum, `CASC_MISS_COUNT` 10, 3 frames dropped whole by the leaf's sender (`CASC_DROP_COUNT`), LEAF_DROP on the root, the last firing whole | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_link_faults.json --build-root build/test` |
 | cascade at full rate | no dropped sample | `casc_beams_iq_compound` (2 beams of 384 samples in RF, in IQ at decimation 1 and in a compound group of two firings, link latency 20 cycles plus up to 40 of jitter): all 8 lines published, 0 missed leaf sums, every drop counter and `CASC_DROP_COUNT` 0 on both chips | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_beams_iq_compound.json --build-root build/test` |
+| 256-channel cascade, full build | 48 dB below signal, bit-exact, delay within 1/16 sample on both chips | `casc_full256` (two full blocks, a 256-element linear array at 150 um pitch with every element active from depth sample 2,176, 4 beams, 2 firings, 8 point targets at f_s/4): 53.0 dB against a float64 256-element delay-and-sum (lowest single line 52.0 dB), 8 of 8 lines bit-exact, worst delay error 0.0063 samples on the root and on the leaf, 7 of 7 pulser output changes equal to the model on each chip; 158,948 cycles in 453 s of simulation | `make test-casc-full`, outside CI |
+| cascade commit with the root's pass first, and the leaf near its duty limit | first boundary after the root holds both passes; no fault | `casc_commit_root_first`: the leaf passes one PRI after the root, swap at the first boundary, 2,448 cycles after the root holds both passes, 8 of 8 lines bit-exact, 0 mixed-bank lines; `casc_duty_limit_restart`: the leaf's list at 37,000 of its duty_max of 40,000, STOP, RUN refused, the leaf START_READY 39 cycles after its duty window ends, RUN, no fault | `make test` (`top_casc_commit_root_first`, `top_casc_duty_limit_restart`) |
 | full bank and list validation | 262,144 cycles | 193,387 cycles worst case (full build, `pass_compound_worst_case`: 64 transmit and 64 receive profiles, 4 beams, 128 elements, 4,096 entries naming 4,096 pairs, diverging waves, groups of 16); 25,411 in the reduced build; the same after a reset in the middle of a ring check with a start in the first cycle after it | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
-| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 71 drawn rows: 61 killed, 8 proved equivalent (proofs repeated in every run), 2 waived; 11 proof rows killed by a trace from reset; row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 80 to 88, drawn over the lines changed in this version (delay generator, coarse delay, transmit beamformer, validator), all killed by their unit tests (`scripts/mutants.py run --id 80 ... --id 88`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
+| mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 98 rows: 83 drawn (71 killed, 10 proved equivalent with the proofs repeated in every run, 2 waived), 14 proof rows killed by a trace from reset, and row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 89 to 100 were drawn over the cascade (link receiver, summation, sequencer, configuration, receive input) and rows 101 to 103 written for the leaf, root and alignment proofs (`scripts/mutants.py run --id 89 ... --id 103`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top of 72f5157 (3,529,716 cells, 371,511 flops, 620 macros), from the coarse delay's control registers into its ring macros; every unit timed alone +34.0 ps or more (`szb_rxin`, from the time base), with the port budgets of `syn/constraint.sdc` (table in `doc/implementation.rst`) | `make synth SYNTH_REUSE=1`; `make synth SYNTH_UNITS_ONLY=1`, `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (b469ba5: 3,560,519 cells, 376,622 flops, 620 macros), from the coarse delay's control registers into its ring macros; units timed alone with the port budgets of `syn/constraint.sdc`: `szb_casc` 23,123 cells +567.2 ps, `szb_sum` 33,488 cells +523.7 ps, `szb_cfg` 113,558 cells +331.1 ps, `szb_rxin` 275,013 cells +12.3 ps (from the time base), `szb_seq` 4,714 cells -186.1 ps (see known issues; +1,451.3 ps or more on the same paths in the assembled design) | `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 97bc266 (574,134 cells, 66,533 flops, 92 macros), both parts in one call: in Verilator the whole `linear16` case, 53,457 cycles, 8 of 8 lines bit-exact, 0 lane errors, 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time); in Icarus from X every control output known after reset and 200 cycles equal to the RTL run | `make gls` |
-| reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 483,254 cells, 58,126 flops and 96 macros from 72f5157 (574,134 from 97bc266); the distinct parts add up to 323,464 cells; the largest are `szb_dma` 32,110 (over), `szb_dgen_exact_logic` 28,451 (was 42,085), `szb_valid_pair_logic` 27,895 (was 51,742) and `szb_rxin` 26,651 (table in `doc/implementation.rst`) | `make pnr PNR_UNITS=` (synthesis only) |
+| reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 506,650 cells, 61,864 flops and 96 macros from b469ba5 with the cascade (483,254 from 72f5157 without it); the distinct parts add up to 346,023 cells; the largest are `szb_dma` 32,247 (over), `szb_dgen_exact_logic` 28,823, `szb_valid_pair_logic` 28,209 and `szb_rxin` 26,594; `szb_casc` is 16,390 | `make pnr PNR_UNITS=` (synthesis only) |
 | reduced layout, setup and hold at WC and BC, DRC | 0 or more, no violation | from the one reduced netlist of 97bc266: 13 of the 36 parts routed and met at both corners with 0 DRC; the others stopped at the global route or earlier, and 7 were not laid out (layout table below) | `make pnr PNR_UNITS=<part>` |
 
 The six properties are proved by `make formal` at small sizes, each also
@@ -213,16 +215,16 @@ tasks, proofs and covers. The cover tasks took 14.6 s (`bank_swap`), 110.0 s,
 9.7 s and 20.3 s (`line_bank`), 16.4 s and 103.3 s (`line_whole`), 13.4 s
 (`pulser_clamp`) and 22.4 s (`ring_read`). The cascade tasks were timed
 alone with `python3 scripts/formal.py <task>` on the same shared machine,
-outside `make formal`. Their cover tasks took 8.3 s (`bank_swap/cover_leaf`)
-and 7.2 s (`casc_align/cover`).
+outside `make formal`. Their cover tasks took 10.8 s (`bank_swap/cover_leaf`)
+and 10.1 s (`casc_align/cover`).
 
 | property | task | harness | method and depth | time |
 |---|---|---|---|---|
 | a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 6.6 s |
-| on a leaf, the bank swaps only at an announced boundary of its pending tag after its own pass, or while the pair is idle | `bank_swap/prove_leaf` | the same in the LEAF role, with the role write, sync, announcements, the root's RUNNING and the leaf status free | unbounded (abc pdr) | 683.9 s (see the known issues) |
+| on a leaf, the bank swaps only at an announced boundary of its pending tag after its own pass, or while the pair is idle | `bank_swap/prove_leaf` | the same in the LEAF role, with the role write, sync, announcements, the root's RUNNING, the leaf status and the validator's swap bound free | unbounded (k-induction with yices, depth 20, eight auxiliary invariants) | 5.4 s |
 | a running root swaps only while the leaf shows the same tag pending | `bank_swap/prove_root` | the same in the ROOT role, with the leaf's status free | unbounded (abc pdr) | 10.7 s |
 | no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | unbounded for `szb_sum` with `szb_iqd` (k-induction, depth 14, three auxiliary invariants; an RF line and the first and last sample of a two-sample IQ line reached in cycles 190 to 199), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 58.3 s, 14.5 s and 23.9 s |
-| a root adds a leaf sum only to its own sample of the same firing, bank, beam and depth | `casc_align` | `szb_casc` in the ROOT role with the root's `szb_sum`, two beams, two slices, link input free (malformed frames included) | unbounded (k-induction, depth 16, five auxiliary invariants) | 27.9 s |
+| a root adds a leaf sum only to its own sample of the same firing, bank, beam and depth | `casc_align` | `szb_casc` in the ROOT role with the root's `szb_sum`, two beams, two slices, link input free (malformed frames included) | unbounded (k-induction, depth 16, five auxiliary invariants) | 31.8 s |
 | no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 15.4 s |
 | burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 3.3 s |
 | a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 35.2 s |
@@ -315,9 +317,10 @@ the analysis where there is one.
   coarse delay changed, so the table below describes the netlist of 97bc266
   and its validator parts no longer exist under those names.
 - In the reduced netlist of this version `szb_dma`, which is laid out whole,
-  has 32,110 cells, over the 30,000 that a part may have, and the distinct
-  parts add up to 323,464 cells, above the 250,000 that the architecture aims
-  at (the validator is the largest share, see above). The validator's wave
+  has 32,247 cells, over the 30,000 that a part may have, and the distinct
+  parts add up to 346,023 cells, above the 250,000 that the architecture aims
+  at (the validator is the largest share, see above, and the cascade adds
+  `szb_casc` with 16,390). The validator's wave
   wrapper (3 cells) is cut from `szb_valid_logic` and belongs to no part.
 - `szb_cdly_elem` timed alone with the half-period input budget of
   `syn/constraint.sdc` misses by 9.0 ps at the slow corner on its new back
@@ -415,28 +418,36 @@ the analysis where there is one.
 - The host software of the top-level testbench is compiled at -O0, because
   Verilator inlines it into one coroutine of over 100,000 lines whose
   optimization took most of each build.
-- `top_casc_reset_root` fails and is listed in `dv/tests/known_failures.txt`.
-  After the reset of the root alone, the testbench writes `CASC_CTRL` on the
-  leaf 2,000 cycles after the release, while the leaf still plays its last
-  announced firing, so the write is refused and SYNCED stays set. The root's
-  own role write lands inside a leaf frame, whose rest the root discards with
-  LEAF_DROP, and the root then refuses RUN with that cause set.
-- A leaf's validator checks the duty across a swap as a single chip does,
-  counting the old firings up to the second boundary after its pass, and the
-  leaf does not validate again while it waits. The cascade specification
-  requires a check that holds at every boundary, so a root that swaps later
-  than that can let the leaf's old list trip the leaf's DUTY limiter (review
-  finding DR-21).
+- `top_casc_duty_limit` fails and is listed in
+  `dv/tests/known_failures.txt`. A running leaf takes the single chip's duty
+  bound across a swap (its live estimate plus the whole opening of the new
+  list) again at each of its boundaries, which closes review finding DR-21
+  but refuses a list that uses more than about half of `duty_max` in a
+  window. The case commits such a list (37,000 of 40,000), which the split
+  bound of the review admits (38,000): the leaf gets DUTY and the root's pass
+  waits for a pending tag that never comes. The split bound needs a walk of
+  the old list for each split of the window.
+- `szb_seq` timed alone misses by 186.1 ps, on four paths from the role input
+  through two or three gates to an output (for example `casc_running_o`),
+  because the unit budget gives half the period to each side of such a
+  path. In the assembled design the role comes from a register of
+  `szb_cfg_regs` and the same paths have +1,451.3 ps or more (timed with
+  OpenSTA on the stitched top level logic, `szb_cfg`, `szb_seq`, `szb_casc`
+  and `szb_cmp`). A role register inside `szb_seq` would give the unit
+  margin of its own.
 - On a leaf, `CASC_CTRL` is refused only while the leaf checks or plays a
   firing, so a write between two announced firings is accepted and stops a
-  running root with PEER_UNHEALTHY.
-- The two-chip testbench checks that both pulser models start every transmit
-  in the same cycle, but does not compare the pulser outputs with the
-  transmit model cycle by cycle. No two-chip case clears a leaf fault and then
-  runs again, and ANNOUNCE_LATE, ANNOUNCE_ENTRY and FRAME_WINDOW are reached
-  only by `cfg_unit` and `casc_unit`.
-- `bank_swap/prove_leaf` took 683.9 s when it was timed alone, close to the
-  900 s that `make formal` allows a task. At a machine load of about 18 it
-  did not finish within 1,500 s (`python3 scripts/formal.py
-  bank_swap/prove_leaf --timeout 1500`, abc pdr at frame 18 after 614 s of
-  its own time), where `make formal` fails.
+  running root with PEER_UNHEALTHY. On a role change the sender drops the
+  words of the frame it is sending, so a leaf's role write can set the root's
+  LEAF_DROP. The specification tells you to change the role only while the
+  pair is idle.
+- After a reset of the root alone that lasted 8,000 cycles, 89 and 97 of
+  384 samples of the relocked root's first lines were zero with RX_ERROR, and
+  the root locked about 325 cycles after the leaf. The cause is not found
+  (the AFE model's restart or `szb_rxin`). `casc_reset_root` holds the reset
+  for the default length and passes.
+- ANNOUNCE_LATE, ANNOUNCE_ENTRY and FRAME_WINDOW are reached only by
+  `cfg_unit` and `casc_unit`, not by a two-chip case.
+- The full-build two-chip case `casc_full256` runs only in
+  `make test-casc-full`, because its build and run take about 20 CPU
+  minutes. In CI the cascade is tested on two reduced blocks.
