@@ -590,7 +590,7 @@ module tb_casc;
 
     // ------------------------------------------------------------------
     $display("casc: pending tag's index checked against the pending list, not the active one");
-    wr(AddrCascCtrl, 32'd2, 1'b0, "role LEAF");
+    wr(AddrCascCtrl, 32'd2, 1'b0, 4'hF, "role LEAF");
     to_frame(frame_model + 3, 7);
     sync_edge(1'b1);
     load_commit(6, 8'h66, "leaf commit of a short list", 2);
