@@ -40,14 +40,13 @@ sequencer, the APB4 registers with the C header `sw/szb_regs.h`, the AXI4 DMA,
 the specification in `doc/`, the Python reference model and the testbenches,
 six SymbiYosys proofs and the mutant table. Since then the block has gained
 coherent plane-wave and diverging-wave compounding across firings
-(`doc/compounding.rst`) and a two-chip cascade that forms a 256-channel
-beamformer from two blocks (`doc/cascade.rst`). In this version the
-validator is one sequential engine with a validation budget of 262,144 cycles, the delay generator has as
-many square-root lanes as its build needs, the HV level leaves a register, and
-a coarse-delay window follows a delay that falls with depth. The known issues
-below are part of the block. Not
-yet built: coded excitation with pulse compression, per-region sound-speed
-correction, and dead-element detection with aperture re-weighting.
+(`doc/compounding.rst`), a validator that is one sequential engine with a
+budget of 262,144 cycles, a delay generator with as many square-root lanes as
+its build needs, and in this version a two-chip cascade that forms a
+256-channel beamformer from two blocks (`doc/cascade.rst`). The known issues
+below are part of the block. Not yet built: coded excitation with pulse
+compression, per-region sound-speed correction, and dead-element detection
+with aperture re-weighting.
 
 ## Features
 
