@@ -68,7 +68,15 @@ flow. Each unit is then timed alone from the same netlists by
 ``syn/time_unit.sh``, with the constraints on its own ports.
 
 Every row comes from the current ``syn/constraint.sdc``. The rows marked
-cc0105e and 72f5157 come from the RTL of those commits. 72f5157 is the RTL of
+a20e102 and b469ba5 come from the RTL with the two-chip cascade. At a20e102
+the link unit, the sequencer and the configuration unit were synthesized
+alone by ``make synth SYNTH_TOP=<unit>``, the summation, the receive input and
+the DMA at b469ba5, whose files of these units equal those of a20e102, and
+``make synth SYNTH_REUSE=1`` stitched them with the other units of 72f5157
+below, whose RTL was elaborated again at b469ba5 and found equal. The later
+commits change a few lines of the sequencer and the commit logic and were not
+synthesized. The rows marked cc0105e and 72f5157 come from the RTL of those
+commits. 72f5157 is the RTL of
 this version (a later change only adds a lint waiver to the RAM wrapper). It
 has the validator as one sequential engine with its small tables in
 register-file macros, the delay generator's square-root lanes sized from the
@@ -110,65 +118,73 @@ runs and two timing runs of this flow at a time.
      - run time
      - measured by
    * - ``szb_top`` (stitched)
-     - 72f5157
-     - 3,529,716
-     - 371,511
+     - a20e102
+     - 3,559,974
+     - 376,626
      - 620
      - +512.5 ps
      - a control register of the coarse delay (``control_q[127]``) through the
        back read address into the ring macros of element 0
-     - 286 s (stitching and timing)
+     - not recorded
      - ``make synth SYNTH_REUSE=1``
    * - ``szb_seq``
-     - 853b097
-     - 1,728
-     - 253
+     - a20e102
+     - 4,736
+     - 846
      - 0
-     - +513.0 ps
-     - ``list_rd_rsp_i[64]`` (list entry read) into the firing record register
-       ``firing_o[101]``
-     - 30 s and 10 s
-     - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_seq``
+     - -171.0 ps alone (+1,451.3 ps or more in the assembled design)
+     - ``role_i`` through the role decode to ``casc_running_o``, a path through
+       the unit with half the period on each port
+     - not recorded
+     - ``make synth SYNTH_TOP=szb_seq``
+   * - ``szb_casc``
+     - a20e102
+     - 23,190
+     - 4,026
+     - 0
+     - +651.4 ps
+     - ``role_i`` into the frame words of the receiver (``entry_beams_o``)
+     - not recorded
+     - ``make synth SYNTH_TOP=szb_casc``
    * - ``szb_sum``
-     - 373f624
-     - 31,782
-     - 3,076
+     - b469ba5
+     - 33,488
+     - 3,451
      - 0
-     - +493.8 ps
+     - +523.7 ps
      - ``part_line_i[45]`` (line record of the partial sums) into the gain
        registers of the depth gain curve (``gain_high_q``)
-     - 9 min 26 s and 17 s
-     - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_sum``
+     - not recorded
+     - ``make synth SYNTH_TOP=szb_sum``
    * - ``szb_rxin``
-     - 373f624
-     - 272,569
+     - b469ba5
+     - 275,013
      - 38,466
      - 0
-     - +34.0 ps
-     - ``time_i[33]`` (time base) through an inverter with 114 loads into the
-       lane FIFO of lane 0 (``mem_q[3][100]``)
-     - 26 min 11 s and 2 min 37 s
-     - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_rxin``
+     - +12.3 ps
+     - ``time_i[33]`` (time base) through the pop-slot decode into the lane FIFO
+       of lane 9 (``mem_q[4][100]``)
+     - not recorded
+     - ``make synth SYNTH_TOP=szb_rxin``
    * - ``szb_dma``
-     - 853b097
-     - 53,342
+     - b469ba5
+     - 53,348
      - 8,926
      - 16
-     - +623.5 ps
-     - ``fetch_beat_ready_i`` into the handed table count of the fetch
-       (``table_handed_q[15]``)
-     - 5 min 24 s and 15 s
-     - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_dma``
+     - +545.5 ps
+     - not recorded
+     - not recorded
+     - ``make synth SYNTH_REUSE=1``, ``syn/time_unit.sh szb_dma``
    * - ``szb_cfg`` with ``szb_valid``
-     - 72f5157
-     - 113,022
-     - 13,771
+     - a20e102
+     - 112,921
+     - 13,891
      - 28
-     - +256.8 ps
-     - ``duty_used_i[2]`` into the duty total of a swap in the validator
+     - +331.1 ps
+     - ``duty_used_i[1]`` into the duty total of a swap in the validator
        (``swap_total_q[35]``)
-     - 7 min 46 s and about 1 min
-     - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_cfg``
+     - not recorded
+     - ``make synth SYNTH_TOP=szb_cfg``
    * - ``szb_txbf``
      - cc0105e
      - 110,379
