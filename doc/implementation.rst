@@ -341,47 +341,49 @@ gates (``szb_txbf`` came out with 16,749 cells here and 16,839 from 373f624),
 so a layout of an earlier netlist is not counted for this one.
 
 The netlist of the RTL of this version was synthesized by ``make pnr`` from
-72f5157 (``PNR_UNITS`` empty, so no part was laid out): 483,254 cells, 58,126
-flops and 96 macros, in 34 min (2,027 s) on the shared machine. Its distinct
-parts, as ``syn/pnr.sh`` cuts them, add up to 323,464 cells, and every one but
-``szb_dma`` is under 30,000. The validator's wave wrapper (``szb_valid_wave``,
-3 cells around the pair and transmit-wave parts) is cut from
-``szb_valid_logic`` and is not a part of its own, so no layout holds it. The cells below are those of each module without
-the modules below it, read from the synthesis statistics of that netlist.
+b469ba5, with the two-chip cascade (``PNR_UNITS`` empty, so no part was laid
+out): 506,650 cells, 61,864 flops and 96 macros, in 37 min (2,195 s) on the
+shared machine. The same run from 72f5157, before the cascade, gave 483,254
+cells. Its distinct parts, as ``syn/pnr.sh`` cuts them, add up to 346,023
+cells, and every one but ``szb_dma`` is under 30,000. The validator's wave
+wrapper (``szb_valid_wave``, 3 cells around the pair and transmit-wave parts)
+is cut from ``szb_valid_logic`` and is not a part of its own, so no layout
+holds it. The cells below are those of each module without the modules below
+it, read from the synthesis statistics of that netlist.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - parts (cells in the reduced netlist of 72f5157)
-   * - ``szb_seq``, ``szb_safe``, ``szb_sum``, ``szb_txbf``, ``szb_rxin``,
-       ``szb_cmp``, ``szb_dma``
-     - 1,706, 8,926, 15,141, 16,644, 26,651, 6,382 (8 macros), 32,110 (8
-       macros), each whole
-   * - ``szb_cfg`` with ``szb_valid`` (90,041 and 16 macros)
-     - ``szb_cfg`` with its validator cut off (7,494 and 12 macros),
-       ``szb_valid_logic`` (4,332), ``szb_valid_head`` (999),
-       ``szb_valid_list`` (3,686 and 1 macro), ``szb_valid_rx`` (4,505),
-       ``szb_valid_tx`` (4,330), ``szb_valid_duty`` (9,258),
-       ``szb_valid_geom`` (19,098), ``szb_valid_pair_logic`` (27,895), its
-       square root ``szb_valid_pair_root`` (3,974), ``szb_valid_txwave``
-       (4,467 and 3 macros)
-   * - ``szb_dgen`` (90,807)
-     - ``szb_dgen_logic`` (11,653), ``szb_dgen_exact_logic`` (28,451),
-       ``szb_dgen_sqrt`` (the one lane, 5,405), ``szb_dgen_interp`` (slice 0
-       of 2, 11,122), ``szb_dgen_wave`` (one of 2, 5,849), ``szb_dgen_focus``
+     - parts (cells in the reduced netlist of b469ba5)
+   * - ``szb_seq``, ``szb_safe``, ``szb_sum``, ``szb_casc``, ``szb_txbf``,
+       ``szb_rxin``, ``szb_cmp``, ``szb_dma``
+     - 4,691, 8,852, 17,044, 16,390, 16,556, 26,594, 6,390 (8 macros), 32,247
+       (8 macros), each whole
+   * - ``szb_cfg`` with ``szb_valid`` (91,337 and 16 macros)
+     - ``szb_cfg`` with its validator cut off (8,222 and 12 macros),
+       ``szb_valid_logic`` (4,192), ``szb_valid_head`` (1,048),
+       ``szb_valid_list`` (3,667 and 1 macro), ``szb_valid_rx`` (4,574),
+       ``szb_valid_tx`` (4,241), ``szb_valid_duty`` (9,214),
+       ``szb_valid_geom`` (19,460), ``szb_valid_pair_logic`` (28,209), its
+       square root ``szb_valid_pair_root`` (4,101), ``szb_valid_txwave``
+       (4,417 and 3 macros)
+   * - ``szb_dgen`` (90,683)
+     - ``szb_dgen_logic`` (11,617), ``szb_dgen_exact_logic`` (28,823),
+       ``szb_dgen_sqrt`` (the one lane, 5,608), ``szb_dgen_interp`` (slice 0
+       of 2, 10,814), ``szb_dgen_wave`` (one of 2, 5,849), ``szb_dgen_focus``
        (one of 2, 2,976), ``szb_dgen_cordic`` (one of 2, 2,673)
-   * - ``szb_cdly`` (71,808 and 64 macros)
-     - ``szb_cdly_logic`` (2,910), ``szb_cdly_elem`` (element 1, 4,304 and 4
+   * - ``szb_cdly`` (73,114 and 64 macros)
+     - ``szb_cdly_logic`` (2,858), ``szb_cdly_elem`` (element 1, 4,418 and 4
        macros)
-   * - ``szb_fdly`` (73,379)
-     - ``szb_fdly_logic`` (939), ``szb_fdly_slice_logic`` (4,542),
-       ``szb_fdly_interp`` (15,839)
-   * - ``szb_iqd`` (49,453)
-     - ``szb_iqd_logic`` (5,078), ``szb_iqd_nco`` (3,465), ``szb_iqd_fir``
-       (one of 2, 20,455)
+   * - ``szb_fdly`` (73,313)
+     - ``szb_fdly_logic`` (939), ``szb_fdly_slice_logic`` (4,538),
+       ``szb_fdly_interp`` (15,787)
+   * - ``szb_iqd`` (49,184)
+     - ``szb_iqd_logic`` (5,054), ``szb_iqd_nco`` (3,371), ``szb_iqd_fir``
+       (one of 2, 20,381)
    * - top level
-     - ``szb_top_logic`` (205)
+     - ``szb_top_logic`` (195)
 
 The reduced build keeps 16 channels, 2 lanes and 2 beams. What scales with
 ``szb_cfg_t`` is the number of repeated modules (coarse-delay elements,
