@@ -390,735 +390,1348 @@ module szb_tb_top;
     return ring_base + 40'(32 * (int'(number) % ring_size));
   endfunction
 
-  // Wait, collecting lines meanwhile
-  task automatic wait_cycles(int unsigned count);
-    repeat (count) begin
-      @(posedge clk);
-      service();
-    end
-  endtask
+  // Host software
+  // The tasks are static methods of a class because Verilator inlines module
+  // tasks into their caller, which made one coroutine of the whole scenario.
+  // Methods stay functions of their own and compile in a fraction of the time.
+  class Host;
 
-  // Read a register every period cycles until one of its bits has a level
-  // The time-out message ends with the register name and gets its value appended.
-  task automatic poll_bit(logic [17:0] addr, int unsigned index, bit level, int unsigned period,
-                          longint unsigned limit, bit serve, string message,
-                          output logic [31:0] value, output bit reached);
-    longint unsigned start;
-    reached = 0;
-    start = cycle;
-    do begin
-      if (serve) wait_cycles(period);
-      else repeat (period) @(posedge clk);
-      u_apb.read(addr, value);
-      if (cycle - start > limit) begin
-        tb_error($sformatf("%s %h", message, value));
-        return;
-      end
-    end while (value[index] != level);
-    reached = 1;
-  endtask
-
-  // Serve the host for one cycle of a wait that began at start, and fail it when too long
-  task automatic wait_step(longint unsigned start, string what, output bit late);
-    @(posedge clk);
-    service();
-    late = cycle - start > IdleTimeout;
-    if (late) tb_error(what);
-  endtask
-
-  // Wait for the HV rise of the next firing, collecting lines meanwhile
-  task automatic wait_firing(string purpose, output bit seen);
-    longint unsigned last_rise;
-    longint unsigned start;
-    bit late;
-    seen = 0;
-    last_rise = hv_rise_cycle;
-    start = cycle;
-    while (hv_rise_cycle == last_rise) begin
-      wait_step(start, $sformatf("no firing seen %s", purpose), late);
-      if (late) return;
-    end
-    seen = 1;
-  endtask
-
-  // Give one descriptor to the block with a free buffer
-  task automatic give_descriptor(logic [15:0] number);
-    logic [39:0] slot;
-    logic [39:0] buffer;
-    slot = slot_addr(number);
-    if (free_buffers.size() == 0) begin
-      tb_error("host has no free buffer to give");
-      return;
-    end
-    buffer = free_buffers.pop_front();
-    with_block[buffer] = 1;
-    u_mem.fill(buffer, (buf_bytes + 15) / 16 * 16, BufferPoison);
-    u_mem.write32(slot + 0, buffer[31:0]);
-    u_mem.write32(slot + 4, {24'h0, buffer[39:32]});
-    u_mem.write32(slot + 8, buf_bytes);
-    u_mem.write32(slot + 12, 32'h0);
-    u_mem.write32(slot + 16, 32'h0);
-    u_mem.write32(slot + 20, 32'h0);
-    u_mem.write32(slot + 24, 32'h0);
-    u_mem.write32(slot + 28, 32'h0);
-  endtask
-
-  // Build the ring from slot 0 and hand over every slot
-  task automatic build_ring();
-    next_desc = 0;
-    produced = 0;
-    free_buffers.delete();
-    with_block.delete();
-    for (int unsigned i = 0; i < ring_size; i++) free_buffers.push_back(buffer_addr(i));
-    for (int unsigned i = 0; i < ring_size; i++) begin
-      give_descriptor(produced);
-      produced++;
-    end
-    ring_valid = 1;
-    u_mem.watch_addr.delete();
-    for (int unsigned i = 0; i < ring_size; i++) begin
-      u_mem.watch_addr.push_back(buffer_addr(i) + 40'(line_bytes) - 40'd16);
-    end
-  endtask
-
-  // Check one published descriptor and log it
-  task automatic take_line(logic [15:0] number);
-    logic [39:0] slot;
-    logic [39:0] buffer;
-    logic [31:0] desc[8];
-    int unsigned count;
-    int unsigned sample_bytes;
-    int unsigned bytes;
-    string text;
-    string key;
-    slot = slot_addr(number);
-    for (int i = 0; i < 8; i++) desc[i] = u_mem.read32(slot + 40'(4 * i));
-    buffer = {desc[1][7:0], desc[0]};
-    last_line_cycle = cycle;
-
-    // Check the header against the buffer given
-    count = desc[7][15:0];
-    sample_bytes = (desc[6][29:28] == 2'd0) ? 2 : 4;
-    bytes = (count * sample_bytes + 15) / 16 * 16;
-    if (!with_block.exists(buffer) || desc[1][31:8] != 0) begin
-      tb_error($sformatf("descriptor %0d: buffer %h%h is not one the block holds", number, desc[1],
-                         desc[0]));
-    end
-    if (desc[2] != bytes) begin
-      tb_error($sformatf("descriptor %0d: %0d bytes written, %0d samples of %0d bytes need %0d",
-                         number, desc[2], count, sample_bytes, bytes));
-    end
-    if (desc[2] > buf_bytes) begin
-      tb_error($sformatf("descriptor %0d: %0d bytes above capacity %0d", number, desc[2],
-                         buf_bytes));
-    end
-    if (desc[3][31:5] != 0 || desc[3][4:0] == 0 || desc[3][4:0] > 16 || desc[6][19] != 0 ||
-        desc[7][30:22] != 0) begin
-      tb_error($sformatf("descriptor %0d: reserved bits set (%h %h %h)", number, desc[3], desc[6],
-                         desc[7]));
-    end
-    if (count == 0) tb_error($sformatf("descriptor %0d: zero sample count", number));
-    for (int unsigned b = count * sample_bytes; b < bytes; b += 2) begin
-      logic [31:0] word;
-      word = u_mem.read32(buffer + 40'(b & ~3));
-      if (word[(b&2)*8+:16] != 0) begin
-        tb_error($sformatf("descriptor %0d: padding at byte %0d is %h", number, b,
-                           word[(b&2)*8+:16]));
-      end
-    end
-
-    // Check that no line comes twice
-    key = $sformatf("%0d:%0d:%0d", epoch, desc[4], desc[6][17:16]);
-    if (seen_line.exists(key)) begin
-      tb_error($sformatf("descriptor %0d: firing %0d beam %0d published twice", number, desc[4],
-                         desc[6][17:16]));
-    end
-    seen_line[key] = 1;
-    if (desc[4] < firing_min) firing_min = desc[4];
-
-    // Log the line and its data
-    text = $sformatf("LINE %0d", number);
-    for (int i = 0; i < 8; i++) text = {text, $sformatf(" %08h", desc[i])};
-    $fdisplay(lines_fd, "%s", text);
-    text = "DATA";
-    for (int unsigned i = 0; i < desc[2] / 4 && i < buf_bytes / 4; i++) begin
-      text = {text, $sformatf(" %08h", u_mem.read32(buffer + 40'(4 * i)))};
-    end
-    $fdisplay(lines_fd, "%s", text);
-    if (drop_watch) begin
-      logic [31:0] drops;
-      u_apb.read(RegDropCompound, drops);
-      $fdisplay(lines_fd, "DROPS %0d %0d %0d", number, drops, cycle);
-    end
-    if (with_block.exists(buffer)) begin
-      with_block.delete(buffer);
-      free_buffers.push_back(buffer);
-    end
-    published++;
-    published_epoch++;
-  endtask
-
-  // Print the registers that tell why no line comes
-  task automatic dump_state();
-    logic [31:0] value;
-    tb_info($sformatf("no line for %0d cycles: host took %0d, gave %0d, host memory %0d write and %0d read bursts, %0d open",
-                      cycle - last_line_cycle, next_desc, produced, u_mem.write_bursts,
-                      u_mem.read_bursts, u_mem.write_outstanding() + u_mem.read_outstanding()));
-    foreach (DumpRegs[i]) begin
-      u_apb.read(DumpRegs[i], value);
-      tb_info($sformatf("  register %h reads %h", DumpRegs[i], value));
-    end
-  endtask
-
-  // Collect published lines and return their buffers
-  task automatic service();
-    logic [31:0] status;
-    bit gave;
-    gave = 0;
-    // A descriptor written before a reset is not taken as published after it
-    while (ring_valid && u_mem.read32(slot_addr(next_desc) + 28) [DescDone]) begin
-      take_line(next_desc);
-      next_desc++;
-      if (host_lag != 0) begin
-        repeat (host_lag) @(posedge clk);
-      end
-      give_descriptor(produced);
-      produced++;
-      gave = 1;
-    end
-    if (gave) u_apb.write(RegRingProd, {16'h0, produced});
-
-    // Dump the state once when lines stop coming
-    if (running && !dumped && cycle - last_line_cycle > dump_after) begin
-      dumped = 1;
-      dump_state();
-    end
-
-    // Watch for a halted line writer
-    if (cycle - last_halt_poll >= HaltPollPeriod && running) begin
-      last_halt_poll = cycle;
-      u_apb.read(RegDmaStatus, status);
-      if (status[DmaHalted] && !halt_seen) begin
-        halt_seen = 1;
-        tb_info($sformatf("DMA halted, status %h", status));
-        if (!expect_halt) tb_error("DMA halted with no error injected");
-      end
-    end
-  endtask
-
-  // Write one bank through the APB windows
-  task automatic load_by_apb(int unsigned index);
-    logic [63:0] words[$];
-    read_hex(image_path[index], 32, words);
-    image_words[index] = words.size();
-    tb_info($sformatf("loading image %0d by APB, %0d words", index, words.size()));
-    foreach (words[i]) begin
-      u_apb.write(ImageWindowBase + 18'(4 * i), words[i][31:0]);
-      if (i % 16 == 15) service();
-    end
-    read_hex(list_path[index], 64, words);
-    list_entries[index] = words.size();
-    foreach (words[i]) begin
-      u_apb.write(ListWindowBase + 18'(8 * i), words[i][31:0]);
-      u_apb.write(ListWindowBase + 18'(8 * i + 4), words[i][63:32]);
-      if (i % 8 == 7) service();
-    end
-  endtask
-
-  // Place a bank in host memory and point the fetch at it
-  task automatic prepare_fetch(int unsigned index);
-    logic [39:0] image_addr;
-    logic [39:0] list_addr;
-    image_addr = ImageHostBase + TableStride * 40'(index);
-    list_addr = ListHostBase + TableStride * 40'(index);
-    image_words[index] = u_mem.load_hex(image_path[index], image_addr, 32);
-    list_entries[index] = u_mem.load_hex(list_path[index], list_addr, 64);
-    if (int'(index) == fetch_error_image) begin
-      u_mem.set_fetch_error(image_addr, image_addr + 40'(4 * image_words[index]));
-    end
-    tb_info($sformatf("image %0d in host memory, %0d words and %0d entries", index,
-                      image_words[index], list_entries[index]));
-    u_apb.write(RegCommitImageAddrLo, image_addr[31:0]);
-    u_apb.write(RegCommitImageAddrHi, {24'h0, image_addr[39:32]});
-    u_apb.write(RegCommitImageWords, image_words[index]);
-    u_apb.write(RegCommitListAddrLo, list_addr[31:0]);
-    u_apb.write(RegCommitListAddrHi, {24'h0, list_addr[39:32]});
-    u_apb.write(RegCommitListEntries, list_entries[index]);
-  endtask
-
-  // Load a bank and stage its commit, leaving only the COMMIT write
-  task automatic prepare_commit(int unsigned index, bit fetch);
-    if (index >= num_images) begin
-      tb_error($sformatf("image %0d not given", index));
-      return;
-    end
-    if (fetch) prepare_fetch(index);
-    else load_by_apb(index);
-  endtask
-
-  task automatic issue_commit(int unsigned index, bit fetch);
-    logic [31:0] result;
-    bit refused;
-    u_apb.read(RegCommitResult, result);
-    commit_count_before = result[31:24];
-    commit_open_tag = image_tag[index] & 8'hFF;
-    commit_open_index = index;
-    u_apb.write_status(RegCommit, {16'h0, 8'(commit_open_tag), 5'h0, image_group[index], fetch, fetch},
-                       refused);
-    if (refused) tb_error($sformatf("COMMIT of tag %0d refused", commit_open_tag));
-    commit_open = !refused;
-    commits_issued++;
-    if (commit_open && running && commit_watch) begin
-      $fdisplay(commits_fd, "ISSUE %0d %0d", commit_open_tag, cycle);
-      watch_start();
-      watch_read(result);
-    end
-    if (fetch) tb_info($sformatf("commit tag %0d of image %0d issued with fetch", commit_open_tag, index));
-    else tb_info($sformatf("commit tag %0d of image %0d issued", commit_open_tag, index));
-  endtask
-
-  // Post the commit result once it is there
-  task automatic poll_commit(output bit finished);
-    logic [31:0] result;
-    logic [31:0] status;
-    int unsigned index;
-    finished = 0;
-    if (!commit_open) return;
-    u_apb.read(RegCommitResult, result);
-    if (!result[ResultValid] || result[31:24] == commit_count_before) return;
-    if (watch_on) watch_read(status);
-    else u_apb.read(RegStatus, status);
-    if (result[7:0] != commit_open_tag[7:0]) begin
-      tb_error($sformatf("commit result tag %0d, issued %0d", result[7:0], commit_open_tag));
-    end
-    $fdisplay(lines_fd, "COMMIT %0d %0d %0d", result[7:0], result[15:8], status[StatusActiveBank]);
-    tb_info($sformatf("commit tag %0d: code %0d, active bank %0d", result[7:0], result[15:8],
-                      status[StatusActiveBank]));
-    index = commit_open_index;
-    if (index < MaxImages && expect_code_given[index] && result[15:8] != expect_code[index]) begin
-      tb_error($sformatf("commit tag %0d: code %0d, the case expects %0d", result[7:0],
-                         result[15:8], expect_code[index]));
-    end
-    if (result[15:8] == 0 && (!status[StatusBankValid] || status[StatusHoldoff])) begin
-      tb_error($sformatf("passed commit left status %h", status));
-    end
-    if (8'(result[31:24] - commit_count_before) != 8'd1) begin
-      tb_error($sformatf("%0d commands completed since tag %0d was issued, its result was not seen",
-                         8'(result[31:24] - commit_count_before), commit_open_tag));
-    end
-    if (watch_on) begin
-      $fdisplay(commits_fd, "RESULT %0d %0d %0d %0d", result[7:0], result[15:8], cycle,
-                status[StatusActiveBank]);
-    end
-
-    // Leave the active bank untouched on a fail
-    if (result[15:8] != 0) begin
-      logic [31:0] events;
-      u_apb.read(RegIrqStatus, events);
-      if (!events[IrqCommitFail]) tb_error($sformatf("IRQ_STATUS %h lacks COMMIT_FAIL", events));
-      if (watch_on && watch_bank_known &&
-          (status[StatusActiveBank] != watch_bank || !status[StatusBankValid])) begin
-        tb_error($sformatf("failed commit tag %0d left STATUS %h, active bank was %0d",
-                           result[7:0], status, watch_bank));
-      end
-    end
-    watch_on = 0;
-    commit_open = 0;
-    finished = 1;
-
-    // Follow the waiting command next
-    if (queued_open) begin
-      queued_open = 0;
-      commit_open = 1;
-      commit_open_tag = queued_tag;
-      commit_open_index = queued_index;
-      commit_count_before = result[31:24];
-      if (running && commit_watch) watch_start();
-    end
-  endtask
-
-  // Start following a commit written while running
-  task automatic watch_start();
-    watch_on = 1;
-    watch_bank_known = 0;
-    watch_pending_seen = 0;
-    watch_swap_seen = 0;
-    watch_last_result = cycle;
-  endtask
-
-  // Read STATUS once and log the pass and the swap as the host sees them
-  // A record gives the start of the last read that did not show the event and
-  // the end of the first read that did, so the event lies between the two.
-  task automatic watch_read(output logic [31:0] status);
-    longint unsigned start;
-    start = cycle;
-    u_apb.read(RegStatus, status);
-    if (!watch_bank_known) begin
-      watch_bank = status[StatusActiveBank];
-      watch_bank_known = 1;
-    end else begin
-      if (!watch_pending_seen && (status[StatusSwapPending] || status[StatusActiveBank] != watch_bank))
-      begin
-        $fdisplay(commits_fd, "PENDING %0d %0d %0d", commit_open_tag, watch_prev_start, cycle);
-        watch_pending_seen = 1;
-      end
-      if (!watch_swap_seen && status[StatusActiveBank] != watch_bank) begin
-        $fdisplay(commits_fd, "SWAP %0d %0d %0d %0d", commit_open_tag, watch_prev_start, cycle,
-                  status[StatusActiveBank]);
-        watch_swap_seen = 1;
-      end
-    end
-    watch_prev_start = start;
-  endtask
-
-  task automatic watch_commit(output bit finished);
-    logic [31:0] status;
-    finished = 0;
-    watch_read(status);
-    if (watch_swap_seen || cycle - watch_last_result >= 64) begin
-      watch_last_result = cycle;
-      poll_commit(finished);
-    end
-  endtask
-
-  task automatic wait_commit();
-    bit finished;
-    longint unsigned start;
-    start = cycle;
-    do begin
-      if (watch_on) begin
+    // Wait, collecting lines meanwhile
+    static task automatic wait_cycles(int unsigned count);
+      repeat (count) begin
         @(posedge clk);
         service();
-        watch_commit(finished);
+      end
+    endtask
+
+    // Read a register every period cycles until one of its bits has a level
+    // The time-out message ends with the register name and gets its value appended.
+    static task automatic poll_bit(logic [17:0] addr, int unsigned index, bit level, int unsigned period,
+                            longint unsigned limit, bit serve, string message,
+                            output logic [31:0] value, output bit reached);
+      longint unsigned start;
+      reached = 0;
+      start = cycle;
+      do begin
+        if (serve) wait_cycles(period);
+        else repeat (period) @(posedge clk);
+        u_apb.read(addr, value);
+        if (cycle - start > limit) begin
+          tb_error($sformatf("%s %h", message, value));
+          return;
+        end
+      end while (value[index] != level);
+      reached = 1;
+    endtask
+
+    // Serve the host for one cycle of a wait that began at start, and fail it when too long
+    static task automatic wait_step(longint unsigned start, string what, output bit late);
+      @(posedge clk);
+      service();
+      late = cycle - start > IdleTimeout;
+      if (late) tb_error(what);
+    endtask
+
+    // Wait for the HV rise of the next firing, collecting lines meanwhile
+    static task automatic wait_firing(string purpose, output bit seen);
+      longint unsigned last_rise;
+      longint unsigned start;
+      bit late;
+      seen = 0;
+      last_rise = hv_rise_cycle;
+      start = cycle;
+      while (hv_rise_cycle == last_rise) begin
+        wait_step(start, $sformatf("no firing seen %s", purpose), late);
+        if (late) return;
+      end
+      seen = 1;
+    endtask
+
+    // Give one descriptor to the block with a free buffer
+    static task automatic give_descriptor(logic [15:0] number);
+      logic [39:0] slot;
+      logic [39:0] buffer;
+      slot = slot_addr(number);
+      if (free_buffers.size() == 0) begin
+        tb_error("host has no free buffer to give");
+        return;
+      end
+      buffer = free_buffers.pop_front();
+      with_block[buffer] = 1;
+      u_mem.fill(buffer, (buf_bytes + 15) / 16 * 16, BufferPoison);
+      u_mem.write32(slot + 0, buffer[31:0]);
+      u_mem.write32(slot + 4, {24'h0, buffer[39:32]});
+      u_mem.write32(slot + 8, buf_bytes);
+      u_mem.write32(slot + 12, 32'h0);
+      u_mem.write32(slot + 16, 32'h0);
+      u_mem.write32(slot + 20, 32'h0);
+      u_mem.write32(slot + 24, 32'h0);
+      u_mem.write32(slot + 28, 32'h0);
+    endtask
+
+    // Build the ring from slot 0 and hand over every slot
+    static task automatic build_ring();
+      next_desc = 0;
+      produced = 0;
+      free_buffers.delete();
+      with_block.delete();
+      for (int unsigned i = 0; i < ring_size; i++) free_buffers.push_back(buffer_addr(i));
+      for (int unsigned i = 0; i < ring_size; i++) begin
+        give_descriptor(produced);
+        produced++;
+      end
+      ring_valid = 1;
+      u_mem.watch_addr.delete();
+      for (int unsigned i = 0; i < ring_size; i++) begin
+        u_mem.watch_addr.push_back(buffer_addr(i) + 40'(line_bytes) - 40'd16);
+      end
+    endtask
+
+    // Check one published descriptor and log it
+    static task automatic take_line(logic [15:0] number);
+      logic [39:0] slot;
+      logic [39:0] buffer;
+      logic [31:0] desc[8];
+      int unsigned count;
+      int unsigned sample_bytes;
+      int unsigned bytes;
+      string text;
+      string key;
+      slot = slot_addr(number);
+      for (int i = 0; i < 8; i++) desc[i] = u_mem.read32(slot + 40'(4 * i));
+      buffer = {desc[1][7:0], desc[0]};
+      last_line_cycle = cycle;
+
+      // Check the header against the buffer given
+      count = desc[7][15:0];
+      sample_bytes = (desc[6][29:28] == 2'd0) ? 2 : 4;
+      bytes = (count * sample_bytes + 15) / 16 * 16;
+      if (!with_block.exists(buffer) || desc[1][31:8] != 0) begin
+        tb_error($sformatf("descriptor %0d: buffer %h%h is not one the block holds", number, desc[1],
+                           desc[0]));
+      end
+      if (desc[2] != bytes) begin
+        tb_error($sformatf("descriptor %0d: %0d bytes written, %0d samples of %0d bytes need %0d",
+                           number, desc[2], count, sample_bytes, bytes));
+      end
+      if (desc[2] > buf_bytes) begin
+        tb_error($sformatf("descriptor %0d: %0d bytes above capacity %0d", number, desc[2],
+                           buf_bytes));
+      end
+      if (desc[3][31:5] != 0 || desc[3][4:0] == 0 || desc[3][4:0] > 16 || desc[6][19] != 0 ||
+          desc[7][30:22] != 0) begin
+        tb_error($sformatf("descriptor %0d: reserved bits set (%h %h %h)", number, desc[3], desc[6],
+                           desc[7]));
+      end
+      if (count == 0) tb_error($sformatf("descriptor %0d: zero sample count", number));
+      for (int unsigned b = count * sample_bytes; b < bytes; b += 2) begin
+        logic [31:0] word;
+        word = u_mem.read32(buffer + 40'(b & ~3));
+        if (word[(b&2)*8+:16] != 0) begin
+          tb_error($sformatf("descriptor %0d: padding at byte %0d is %h", number, b,
+                             word[(b&2)*8+:16]));
+        end
+      end
+
+      // Check that no line comes twice
+      key = $sformatf("%0d:%0d:%0d", epoch, desc[4], desc[6][17:16]);
+      if (seen_line.exists(key)) begin
+        tb_error($sformatf("descriptor %0d: firing %0d beam %0d published twice", number, desc[4],
+                           desc[6][17:16]));
+      end
+      seen_line[key] = 1;
+      if (desc[4] < firing_min) firing_min = desc[4];
+
+      // Log the line and its data
+      text = $sformatf("LINE %0d", number);
+      for (int i = 0; i < 8; i++) text = {text, $sformatf(" %08h", desc[i])};
+      $fdisplay(lines_fd, "%s", text);
+      text = "DATA";
+      for (int unsigned i = 0; i < desc[2] / 4 && i < buf_bytes / 4; i++) begin
+        text = {text, $sformatf(" %08h", u_mem.read32(buffer + 40'(4 * i)))};
+      end
+      $fdisplay(lines_fd, "%s", text);
+      if (drop_watch) begin
+        logic [31:0] drops;
+        u_apb.read(RegDropCompound, drops);
+        $fdisplay(lines_fd, "DROPS %0d %0d %0d", number, drops, cycle);
+      end
+      if (with_block.exists(buffer)) begin
+        with_block.delete(buffer);
+        free_buffers.push_back(buffer);
+      end
+      published++;
+      published_epoch++;
+    endtask
+
+    // Print the registers that tell why no line comes
+    static task automatic dump_state();
+      logic [31:0] value;
+      tb_info($sformatf("no line for %0d cycles: host took %0d, gave %0d, host memory %0d write and %0d read bursts, %0d open",
+                        cycle - last_line_cycle, next_desc, produced, u_mem.write_bursts,
+                        u_mem.read_bursts, u_mem.write_outstanding() + u_mem.read_outstanding()));
+      foreach (DumpRegs[i]) begin
+        u_apb.read(DumpRegs[i], value);
+        tb_info($sformatf("  register %h reads %h", DumpRegs[i], value));
+      end
+    endtask
+
+    // Collect published lines and return their buffers
+    static task automatic service();
+      logic [31:0] status;
+      bit gave;
+      gave = 0;
+      // A descriptor written before a reset is not taken as published after it
+      while (ring_valid && u_mem.read32(slot_addr(next_desc) + 28) [DescDone]) begin
+        take_line(next_desc);
+        next_desc++;
+        if (host_lag != 0) begin
+          repeat (host_lag) @(posedge clk);
+        end
+        give_descriptor(produced);
+        produced++;
+        gave = 1;
+      end
+      if (gave) u_apb.write(RegRingProd, {16'h0, produced});
+
+      // Dump the state once when lines stop coming
+      if (running && !dumped && cycle - last_line_cycle > dump_after) begin
+        dumped = 1;
+        dump_state();
+      end
+
+      // Watch for a halted line writer
+      if (cycle - last_halt_poll >= HaltPollPeriod && running) begin
+        last_halt_poll = cycle;
+        u_apb.read(RegDmaStatus, status);
+        if (status[DmaHalted] && !halt_seen) begin
+          halt_seen = 1;
+          tb_info($sformatf("DMA halted, status %h", status));
+          if (!expect_halt) tb_error("DMA halted with no error injected");
+        end
+      end
+    endtask
+
+    // Write one bank through the APB windows
+    static task automatic load_by_apb(int unsigned index);
+      logic [63:0] words[$];
+      read_hex(image_path[index], 32, words);
+      image_words[index] = words.size();
+      tb_info($sformatf("loading image %0d by APB, %0d words", index, words.size()));
+      foreach (words[i]) begin
+        u_apb.write(ImageWindowBase + 18'(4 * i), words[i][31:0]);
+        if (i % 16 == 15) service();
+      end
+      read_hex(list_path[index], 64, words);
+      list_entries[index] = words.size();
+      foreach (words[i]) begin
+        u_apb.write(ListWindowBase + 18'(8 * i), words[i][31:0]);
+        u_apb.write(ListWindowBase + 18'(8 * i + 4), words[i][63:32]);
+        if (i % 8 == 7) service();
+      end
+    endtask
+
+    // Place a bank in host memory and point the fetch at it
+    static task automatic prepare_fetch(int unsigned index);
+      logic [39:0] image_addr;
+      logic [39:0] list_addr;
+      image_addr = ImageHostBase + TableStride * 40'(index);
+      list_addr = ListHostBase + TableStride * 40'(index);
+      image_words[index] = u_mem.load_hex(image_path[index], image_addr, 32);
+      list_entries[index] = u_mem.load_hex(list_path[index], list_addr, 64);
+      if (int'(index) == fetch_error_image) begin
+        u_mem.set_fetch_error(image_addr, image_addr + 40'(4 * image_words[index]));
+      end
+      tb_info($sformatf("image %0d in host memory, %0d words and %0d entries", index,
+                        image_words[index], list_entries[index]));
+      u_apb.write(RegCommitImageAddrLo, image_addr[31:0]);
+      u_apb.write(RegCommitImageAddrHi, {24'h0, image_addr[39:32]});
+      u_apb.write(RegCommitImageWords, image_words[index]);
+      u_apb.write(RegCommitListAddrLo, list_addr[31:0]);
+      u_apb.write(RegCommitListAddrHi, {24'h0, list_addr[39:32]});
+      u_apb.write(RegCommitListEntries, list_entries[index]);
+    endtask
+
+    // Load a bank and stage its commit, leaving only the COMMIT write
+    static task automatic prepare_commit(int unsigned index, bit fetch);
+      if (index >= num_images) begin
+        tb_error($sformatf("image %0d not given", index));
+        return;
+      end
+      if (fetch) prepare_fetch(index);
+      else load_by_apb(index);
+    endtask
+
+    static task automatic issue_commit(int unsigned index, bit fetch);
+      logic [31:0] result;
+      bit refused;
+      u_apb.read(RegCommitResult, result);
+      commit_count_before = result[31:24];
+      commit_open_tag = image_tag[index] & 8'hFF;
+      commit_open_index = index;
+      u_apb.write_status(RegCommit, {16'h0, 8'(commit_open_tag), 5'h0, image_group[index], fetch, fetch},
+                         refused);
+      if (refused) tb_error($sformatf("COMMIT of tag %0d refused", commit_open_tag));
+      commit_open = !refused;
+      commits_issued++;
+      if (commit_open && running && commit_watch) begin
+        $fdisplay(commits_fd, "ISSUE %0d %0d", commit_open_tag, cycle);
+        watch_start();
+        watch_read(result);
+      end
+      if (fetch) tb_info($sformatf("commit tag %0d of image %0d issued with fetch", commit_open_tag, index));
+      else tb_info($sformatf("commit tag %0d of image %0d issued", commit_open_tag, index));
+    endtask
+
+    // Post the commit result once it is there
+    static task automatic poll_commit(output bit finished);
+      logic [31:0] result;
+      logic [31:0] status;
+      int unsigned index;
+      finished = 0;
+      if (!commit_open) return;
+      u_apb.read(RegCommitResult, result);
+      if (!result[ResultValid] || result[31:24] == commit_count_before) return;
+      if (watch_on) watch_read(status);
+      else u_apb.read(RegStatus, status);
+      if (result[7:0] != commit_open_tag[7:0]) begin
+        tb_error($sformatf("commit result tag %0d, issued %0d", result[7:0], commit_open_tag));
+      end
+      $fdisplay(lines_fd, "COMMIT %0d %0d %0d", result[7:0], result[15:8], status[StatusActiveBank]);
+      tb_info($sformatf("commit tag %0d: code %0d, active bank %0d", result[7:0], result[15:8],
+                        status[StatusActiveBank]));
+      index = commit_open_index;
+      if (index < MaxImages && expect_code_given[index] && result[15:8] != expect_code[index]) begin
+        tb_error($sformatf("commit tag %0d: code %0d, the case expects %0d", result[7:0],
+                           result[15:8], expect_code[index]));
+      end
+      if (result[15:8] == 0 && (!status[StatusBankValid] || status[StatusHoldoff])) begin
+        tb_error($sformatf("passed commit left status %h", status));
+      end
+      if (8'(result[31:24] - commit_count_before) != 8'd1) begin
+        tb_error($sformatf("%0d commands completed since tag %0d was issued, its result was not seen",
+                           8'(result[31:24] - commit_count_before), commit_open_tag));
+      end
+      if (watch_on) begin
+        $fdisplay(commits_fd, "RESULT %0d %0d %0d %0d", result[7:0], result[15:8], cycle,
+                  status[StatusActiveBank]);
+      end
+
+      // Leave the active bank untouched on a fail
+      if (result[15:8] != 0) begin
+        logic [31:0] events;
+        u_apb.read(RegIrqStatus, events);
+        if (!events[IrqCommitFail]) tb_error($sformatf("IRQ_STATUS %h lacks COMMIT_FAIL", events));
+        if (watch_on && watch_bank_known &&
+            (status[StatusActiveBank] != watch_bank || !status[StatusBankValid])) begin
+          tb_error($sformatf("failed commit tag %0d left STATUS %h, active bank was %0d",
+                             result[7:0], status, watch_bank));
+        end
+      end
+      watch_on = 0;
+      commit_open = 0;
+      finished = 1;
+
+      // Follow the waiting command next
+      if (queued_open) begin
+        queued_open = 0;
+        commit_open = 1;
+        commit_open_tag = queued_tag;
+        commit_open_index = queued_index;
+        commit_count_before = result[31:24];
+        if (running && commit_watch) watch_start();
+      end
+    endtask
+
+    // Start following a commit written while running
+    static task automatic watch_start();
+      watch_on = 1;
+      watch_bank_known = 0;
+      watch_pending_seen = 0;
+      watch_swap_seen = 0;
+      watch_last_result = cycle;
+    endtask
+
+    // Read STATUS once and log the pass and the swap as the host sees them
+    // A record gives the start of the last read that did not show the event and
+    // the end of the first read that did, so the event lies between the two.
+    static task automatic watch_read(output logic [31:0] status);
+      longint unsigned start;
+      start = cycle;
+      u_apb.read(RegStatus, status);
+      if (!watch_bank_known) begin
+        watch_bank = status[StatusActiveBank];
+        watch_bank_known = 1;
       end else begin
-        wait_cycles(16);
+        if (!watch_pending_seen && (status[StatusSwapPending] || status[StatusActiveBank] != watch_bank))
+        begin
+          $fdisplay(commits_fd, "PENDING %0d %0d %0d", commit_open_tag, watch_prev_start, cycle);
+          watch_pending_seen = 1;
+        end
+        if (!watch_swap_seen && status[StatusActiveBank] != watch_bank) begin
+          $fdisplay(commits_fd, "SWAP %0d %0d %0d %0d", commit_open_tag, watch_prev_start, cycle,
+                    status[StatusActiveBank]);
+          watch_swap_seen = 1;
+        end
+      end
+      watch_prev_start = start;
+    endtask
+
+    static task automatic watch_commit(output bit finished);
+      logic [31:0] status;
+      finished = 0;
+      watch_read(status);
+      if (watch_swap_seen || cycle - watch_last_result >= 64) begin
+        watch_last_result = cycle;
         poll_commit(finished);
       end
-      if (cycle - start > ResultTimeout) begin
-        tb_error("commit result not posted");
-        commit_open = 0;
-        watch_on = 0;
-        break;
-      end
-    end while (!finished);
-  endtask
+    endtask
 
-  // Compare irq_o with the enabled status in a quiet moment
-  task automatic check_irq(int unsigned must_set, int unsigned must_clear);
-    logic [31:0] first;
-    logic [31:0] second;
-    bit done;
-    done = 0;
-    for (int attempt = 0; attempt < 4 && !done; attempt++) begin
-      u_apb.read(RegIrqStatus, first);
+    static task automatic wait_commit();
+      bit finished;
+      longint unsigned start;
+      start = cycle;
+      do begin
+        if (watch_on) begin
+          @(posedge clk);
+          service();
+          watch_commit(finished);
+        end else begin
+          wait_cycles(16);
+          poll_commit(finished);
+        end
+        if (cycle - start > ResultTimeout) begin
+          tb_error("commit result not posted");
+          commit_open = 0;
+          watch_on = 0;
+          break;
+        end
+      end while (!finished);
+    endtask
+
+    // Compare irq_o with the enabled status in a quiet moment
+    static task automatic check_irq(int unsigned must_set, int unsigned must_clear);
+      logic [31:0] first;
+      logic [31:0] second;
+      bit done;
+      done = 0;
+      for (int attempt = 0; attempt < 4 && !done; attempt++) begin
+        u_apb.read(RegIrqStatus, first);
+        repeat (4) @(posedge clk);
+        u_apb.read(RegIrqStatus, second);
+        if (first == second) begin
+          done = 1;
+          if (irq_sampled !== |(second[IrqBits-1:0] & irq_enable[IrqBits-1:0])) begin
+            tb_error($sformatf("irq_o %b with IRQ_STATUS %h and IRQ_ENABLE %h", irq_sampled, second,
+                               irq_enable));
+          end
+          if ((second & must_set) != must_set) begin
+            tb_error($sformatf("IRQ_STATUS %h lacks %h", second, must_set));
+          end
+          if ((second & must_clear) != 0) begin
+            tb_error($sformatf("IRQ_STATUS %h has %h set", second, second & must_clear));
+          end
+        end
+      end
+      if (!done) tb_error("IRQ_STATUS never settled, irq_o not checked");
+    endtask
+
+    // Clear the interrupt events and check that irq_o follows
+    static task automatic clear_irq(int unsigned events);
+      logic [31:0] status;
+      u_apb.write(RegIrqStatus, events);
       repeat (4) @(posedge clk);
-      u_apb.read(RegIrqStatus, second);
-      if (first == second) begin
-        done = 1;
-        if (irq_sampled !== |(second[IrqBits-1:0] & irq_enable[IrqBits-1:0])) begin
-          tb_error($sformatf("irq_o %b with IRQ_STATUS %h and IRQ_ENABLE %h", irq_sampled, second,
-                             irq_enable));
-        end
-        if ((second & must_set) != must_set) begin
-          tb_error($sformatf("IRQ_STATUS %h lacks %h", second, must_set));
-        end
-        if ((second & must_clear) != 0) begin
-          tb_error($sformatf("IRQ_STATUS %h has %h set", second, second & must_clear));
-        end
+      u_apb.read(RegIrqStatus, status);
+      if ((status & events & ((1 << IrqLineDone) | (1 << IrqCommitDone) | (1 << IrqCommitFail))) != 0)
+      begin
+        tb_error($sformatf("IRQ_STATUS %h after clearing %h", status, events));
       end
-    end
-    if (!done) tb_error("IRQ_STATUS never settled, irq_o not checked");
-  endtask
+      check_irq(0, 0);
+    endtask
 
-  // Clear the interrupt events and check that irq_o follows
-  task automatic clear_irq(int unsigned events);
-    logic [31:0] status;
-    u_apb.write(RegIrqStatus, events);
-    repeat (4) @(posedge clk);
-    u_apb.read(RegIrqStatus, status);
-    if ((status & events & ((1 << IrqLineDone) | (1 << IrqCommitDone) | (1 << IrqCommitFail))) != 0)
-    begin
-      tb_error($sformatf("IRQ_STATUS %h after clearing %h", status, events));
-    end
-    check_irq(0, 0);
-  endtask
-
-  // Checks that need no model, right after reset
-  task automatic check_after_reset(bit first_time);
-    logic [31:0] value;
-    int unsigned refused;
-    u_apb.read(RegId, value);
-    if (value != IdValue) tb_error($sformatf("ID reads %h", value));
-    u_apb.read(RegBuild, value);
-    if (value[7:0] != 8'(Cfg.NumChannels) || value[15:8] != 8'(Cfg.NumLanes) ||
-        value[19:16] != 4'(Cfg.NumBeams) || value[31:24] != 8'(Cfg.NumRxProfiles)) begin
-      tb_error($sformatf("BUILD reads %h", value));
-    end
-    u_apb.read(RegStatus, value);
-    if (value[StatusRunning] || value[StatusBankValid] || !value[StatusHoldoff] ||
-        value[StatusActiveBank] || value[23:16] != probe_id) begin
-      tb_error($sformatf("STATUS after reset reads %h", value));
-    end
-    u_apb.read(RegRingDone, value);
-    if (value != 0) tb_error($sformatf("RING_DONE after reset reads %h", value));
-    u_apb.read(RegLinesPublished, value);
-    if (value != 0) tb_error($sformatf("LINES_PUBLISHED after reset reads %h", value));
-    u_apb.read(RegDmaStatus, value);
-    if (!value[DmaIdle] || value[DmaHalted]) tb_error($sformatf("DMA_STATUS after reset reads %h", value));
-    if (!first_time) return;
-
-    // Refusals: RUN in holdoff, an unlisted address, beyond the image RAM if the window reaches it
-    u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
-    u_apb.read_refused(18'h000FC);
-    u_apb.write_refused(18'h001FC, 32'h0);
-    refused = 3;
-    if (4 * Cfg.ImageWords < 32'h10000) begin
-      u_apb.read_refused(ImageWindowBase + 18'(4 * Cfg.ImageWords));
-      refused++;
-    end
-    u_apb.read(RegRefusedCount, value);
-    if (value != refused) tb_error($sformatf("REFUSED_COUNT reads %0d after %0d refusals", value, refused));
-    u_apb.write(RegRefusedCount, 32'h0);
-    u_apb.read(RegRefusedCount, value);
-    if (value != 0) tb_error($sformatf("REFUSED_COUNT reads %0d after clearing", value));
-    u_apb.read(RegStatus, value);
-    if (value[StatusRunning]) tb_error("refused RUN started the sequencer");
-
-    // Strobes on a read-write register
-    u_apb.write(RegCommitImageAddrLo, 32'h1234_5670);
-    u_apb.write(RegCommitImageAddrLo, 32'hABCD_EF00, 4'b0101);
-    u_apb.read(RegCommitImageAddrLo, value);
-    if (value != 32'h12CD_5600) tb_error($sformatf("strobed write gives %h", value));
-  endtask
-
-  // Reset the block and the host memory together
-  task automatic reset_block(bit planned);
-    logic [31:0] value;
-    int unsigned waiting;
-    longint unsigned start;
-    #(HalfPeriod / 2);
-    reset_held = 1;
-    rst_n = 1'b0;
-    tx_quiet = 1;
-    ring_valid = 0;
-    if (planned) tb_info("planned reset asserted");
-    else tb_info("reset asserted under traffic");
-    repeat (reset_length) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    reset_held = 0;
-    release_cycle = cycle;
-    release_watch = 1;
-    $fdisplay(commits_fd, "RELEASE %0d", cycle);
-    u_afe.clear_marked();
-    waiting = 0;
-    for (int lane = 0; lane < Cfg.NumLanes; lane++) waiting += lane_req[lane].tvalid;
-
-    // Write and read back in the first cycle after reset
-    u_apb.write(RegIrqEnable, irq_enable);
-    u_apb.read(RegIrqEnable, value);
-    if (value != irq_enable) tb_error($sformatf("IRQ_ENABLE reads %h after writing %h", value, irq_enable));
-    u_apb.read(RegId, value);
-    if (value != IdValue) tb_error($sformatf("first access after reset reads ID %h", value));
-
-    // Lane words offered at the release wait for TREADY
-    start = cycle;
-    while (release_watch && cycle - start < 64) @(posedge clk);
-    if (release_watch) tb_error("no TREADY within 64 cycles of the release");
-    else tb_info($sformatf("reset released: %0d of %0d lanes offering a word, first TREADY %0d cycles later",
-                           waiting, Cfg.NumLanes, ready_cycle - release_cycle));
-    epoch++;
-    published_epoch = 0;
-    firing_min = '1;
-    running = 0;
-    halt_seen = 0;
-    commit_open = 0;
-    queued_open = 0;
-    watch_on = 0;
-  endtask
-
-  // Wait for lock and log it
-  task automatic log_lock();
-    logic [31:0] value;
-    bit locked;
-    int marker;
-    poll_bit(RegRxStatus, RxLocked, 1, 32, LockTimeout, 1, "receiver not locked, RX_STATUS", value,
-             locked);
-    u_apb.read(RegRxLockIndex, value);
-    marker = u_afe.aligning_marker();
-    for (int lane = 0; lane < Cfg.NumLanes; lane++) begin
-      tb_info($sformatf("lane %0d: %0d words sent, skew %0d cycles, first marked sample %0d",
-                        lane, u_afe.words_sent[lane], u_afe.lane_skew(lane), u_afe.first_marked[lane]));
-    end
-    if (marker < 0) tb_error("no marked group accepted on every lane");
-    else u_afe.set_alignment(longint'(value), longint'(marker));
-    $fdisplay(lines_fd, "LOCK %0d %0d", value, marker);
-    tb_info($sformatf("locked at index %0d, AFE sample %0d", value, marker));
-  endtask
-
-  // Give the ring and start the DMA
-  task automatic start_dma();
-    u_apb.write(RegDmaCtrl, 32'h0);
-    build_ring();
-    u_mem.set_ring(ring_base, 32 * ring_size);
-    u_apb.write(RegRingBaseLo, ring_base[31:0]);
-    u_apb.write(RegRingBaseHi, {24'h0, ring_base[39:32]});
-    u_apb.write(RegRingSizeLog2, ring_log2);
-    u_apb.write(RegRingProd, {16'h0, produced});
-    u_apb.write(RegDmaCtrl, 32'h1 << DmaEnable);
-  endtask
-
-  // Restart a halted line writer from slot 0
-  task automatic restart_dma();
-    logic [31:0] value;
-    u_apb.write(RegDmaCtrl, 32'h0);
-    u_apb.write(RegRingProd, 32'h0);
-    build_ring();
-    u_apb.write(RegDmaCtrl, (32'h1 << DmaEnable) | (32'h1 << DmaRestart));
-    u_apb.write(RegRingProd, {16'h0, produced});
-    u_apb.read(RegDmaStatus, value);
-    if (value[DmaHalted]) tb_error($sformatf("DMA_STATUS %h after restart", value));
-    u_apb.read(RegRingDone, value);
-    if (value[15:0] != 0) tb_error($sformatf("RING_DONE %h after restart", value));
-    epoch++;
-    last_line_cycle = cycle;
-    dumped = 0;
-    tb_info("DMA restarted");
-  endtask
-
-  // Stop the sequencer and wait until every line is out
-  task automatic stop_and_settle();
-    logic [31:0] value;
-    logic [15:0] done_before;
-    longint unsigned start;
-    bit stopped;
-    u_apb.write(RegCtrl, 32'h1 << CtrlStop);
-    poll_bit(RegStatus, StatusRunning, 0, 64, IdleTimeout, 1,
-             "sequencer still running after STOP, STATUS", value, stopped);
-    running = 0;
-
-    // Wait for DMA idle with no new line for a while
-    start = cycle;
-    do begin
-      done_before = next_desc;
-      wait_cycles(2000);
+    // Checks that need no model, right after reset
+    static task automatic check_after_reset(bit first_time);
+      logic [31:0] value;
+      int unsigned refused;
+      u_apb.read(RegId, value);
+      if (value != IdValue) tb_error($sformatf("ID reads %h", value));
+      u_apb.read(RegBuild, value);
+      if (value[7:0] != 8'(Cfg.NumChannels) || value[15:8] != 8'(Cfg.NumLanes) ||
+          value[19:16] != 4'(Cfg.NumBeams) || value[31:24] != 8'(Cfg.NumRxProfiles)) begin
+        tb_error($sformatf("BUILD reads %h", value));
+      end
+      u_apb.read(RegStatus, value);
+      if (value[StatusRunning] || value[StatusBankValid] || !value[StatusHoldoff] ||
+          value[StatusActiveBank] || value[23:16] != probe_id) begin
+        tb_error($sformatf("STATUS after reset reads %h", value));
+      end
+      u_apb.read(RegRingDone, value);
+      if (value != 0) tb_error($sformatf("RING_DONE after reset reads %h", value));
+      u_apb.read(RegLinesPublished, value);
+      if (value != 0) tb_error($sformatf("LINES_PUBLISHED after reset reads %h", value));
       u_apb.read(RegDmaStatus, value);
-      if (cycle - start > IdleTimeout) begin
-        tb_error($sformatf("DMA not idle after STOP, DMA_STATUS %h", value));
-        break;
-      end
-    end while (!value[DmaIdle] || next_desc != done_before);
-    tb_info($sformatf("stopped, %0d lines published", published));
-  endtask
+      if (!value[DmaIdle] || value[DmaHalted]) tb_error($sformatf("DMA_STATUS after reset reads %h", value));
+      if (!first_time) return;
 
-  // Write the counters and cross-check them with the host view
-  task automatic log_counters();
-    logic [31:0] nobuf;
-    logic [31:0] overflow;
-    logic [31:0] bresp;
-    logic [31:0] halted;
-    logic [31:0] size;
-    logic [31:0] lines;
-    logic [31:0] done;
-    logic [31:0] firing;
-    logic [31:0] lane_errors;
-    logic [31:0] compound;
-    logic [31:0] cmp_sat;
-    logic [31:0] sticky;
-    int unsigned expected;
-    u_apb.read(RegDropNobuf, nobuf);
-    u_apb.read(RegDropOverflow, overflow);
-    u_apb.read(RegDropBresp, bresp);
-    u_apb.read(RegDropHalted, halted);
-    u_apb.read(RegDropSize, size);
-    u_apb.read(RegLinesPublished, lines);
-    u_apb.read(RegRingDone, done);
-    u_apb.read(RegFiringCount, firing);
-    u_apb.read(RegDropCompound, compound);
-    u_apb.read(RegCmpSatCount, cmp_sat);
-    u_apb.read(RegSticky, sticky);
-    $fdisplay(lines_fd, "COUNTERS nobuf=%0d overflow=%0d bresp=%0d halted=%0d size=%0d published=%0d compound=%0d cmp_sat=%0d firing=%0d sticky=%0d",
-              nobuf, overflow, bresp, halted, size, lines, compound, cmp_sat, firing, sticky);
-    tb_info($sformatf("counters: nobuf %0d overflow %0d bresp %0d halted %0d size %0d published %0d",
-                      nobuf, overflow, bresp, halted, size, lines));
-    if (lines != published_epoch) begin
-      tb_error($sformatf("LINES_PUBLISHED %0d, host saw %0d since reset", lines, published_epoch));
-    end
-    if (done[15:0] != next_desc) begin
-      tb_error($sformatf("RING_DONE %0d, host took %0d", done[15:0], next_desc));
-    end
-    u_apb.read(RegLaneErrorCount, lane_errors);
-    tb_info($sformatf("lane errors %0d", lane_errors));
-    if (arg_str("fault", "none") == "none" && lane_errors != 0) begin
-      tb_error($sformatf("%0d lane errors with no lane fault injected", lane_errors));
-    end
-    if (arg_str("fault", "none") != "none" && lane_errors == 0) begin
-      tb_error("lane fault injected but no lane error counted");
-    end
-    if (arg_int("expect_overflow", 0) != 0 && overflow == 0) begin
-      tb_error("no line was dropped for overflow");
-    end
-    if (arg_int("expect_drops", 0) == 0 && nobuf + overflow + bresp + halted + size != 0 &&
-        !expect_halt && arg_int("expect_overflow", 0) == 0) begin
-      tb_error("lines were dropped in a case that expects none");
-    end
-    if (check_total) begin
-      if (published_epoch == 0) begin
-        tb_error("line total not checked: nothing published");
-      end else begin
-        expected = (firing - firing_min + 1) * beams_per_firing;
-        if (lines + nobuf + overflow + bresp + halted + size != expected) begin
-          tb_error($sformatf("published and dropped lines %0d, firings %0d to %0d give %0d",
-                             lines + nobuf + overflow + bresp + halted + size, firing_min, firing,
-                             expected));
+      // Refusals: RUN in holdoff, an unlisted address, beyond the image RAM if the window reaches it
+      u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
+      u_apb.read_refused(18'h000FC);
+      u_apb.write_refused(18'h001FC, 32'h0);
+      refused = 3;
+      if (4 * Cfg.ImageWords < 32'h10000) begin
+        u_apb.read_refused(ImageWindowBase + 18'(4 * Cfg.ImageWords));
+        refused++;
+      end
+      u_apb.read(RegRefusedCount, value);
+      if (value != refused) tb_error($sformatf("REFUSED_COUNT reads %0d after %0d refusals", value, refused));
+      u_apb.write(RegRefusedCount, 32'h0);
+      u_apb.read(RegRefusedCount, value);
+      if (value != 0) tb_error($sformatf("REFUSED_COUNT reads %0d after clearing", value));
+      u_apb.read(RegStatus, value);
+      if (value[StatusRunning]) tb_error("refused RUN started the sequencer");
+
+      // Strobes on a read-write register
+      u_apb.write(RegCommitImageAddrLo, 32'h1234_5670);
+      u_apb.write(RegCommitImageAddrLo, 32'hABCD_EF00, 4'b0101);
+      u_apb.read(RegCommitImageAddrLo, value);
+      if (value != 32'h12CD_5600) tb_error($sformatf("strobed write gives %h", value));
+    endtask
+
+    // Reset the block and the host memory together
+    static task automatic reset_block(bit planned);
+      logic [31:0] value;
+      int unsigned waiting;
+      longint unsigned start;
+      #(HalfPeriod / 2);
+      reset_held = 1;
+      rst_n = 1'b0;
+      tx_quiet = 1;
+      ring_valid = 0;
+      if (planned) tb_info("planned reset asserted");
+      else tb_info("reset asserted under traffic");
+      repeat (reset_length) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b1;
+      reset_held = 0;
+      release_cycle = cycle;
+      release_watch = 1;
+      $fdisplay(commits_fd, "RELEASE %0d", cycle);
+      u_afe.clear_marked();
+      waiting = 0;
+      for (int lane = 0; lane < Cfg.NumLanes; lane++) waiting += lane_req[lane].tvalid;
+
+      // Write and read back in the first cycle after reset
+      u_apb.write(RegIrqEnable, irq_enable);
+      u_apb.read(RegIrqEnable, value);
+      if (value != irq_enable) tb_error($sformatf("IRQ_ENABLE reads %h after writing %h", value, irq_enable));
+      u_apb.read(RegId, value);
+      if (value != IdValue) tb_error($sformatf("first access after reset reads ID %h", value));
+
+      // Lane words offered at the release wait for TREADY
+      start = cycle;
+      while (release_watch && cycle - start < 64) @(posedge clk);
+      if (release_watch) tb_error("no TREADY within 64 cycles of the release");
+      else tb_info($sformatf("reset released: %0d of %0d lanes offering a word, first TREADY %0d cycles later",
+                             waiting, Cfg.NumLanes, ready_cycle - release_cycle));
+      epoch++;
+      published_epoch = 0;
+      firing_min = '1;
+      running = 0;
+      halt_seen = 0;
+      commit_open = 0;
+      queued_open = 0;
+      watch_on = 0;
+    endtask
+
+    // Wait for lock and log it
+    static task automatic log_lock();
+      logic [31:0] value;
+      bit locked;
+      int marker;
+      poll_bit(RegRxStatus, RxLocked, 1, 32, LockTimeout, 1, "receiver not locked, RX_STATUS", value,
+               locked);
+      u_apb.read(RegRxLockIndex, value);
+      marker = u_afe.aligning_marker();
+      for (int lane = 0; lane < Cfg.NumLanes; lane++) begin
+        tb_info($sformatf("lane %0d: %0d words sent, skew %0d cycles, first marked sample %0d",
+                          lane, u_afe.words_sent[lane], u_afe.lane_skew(lane), u_afe.first_marked[lane]));
+      end
+      if (marker < 0) tb_error("no marked group accepted on every lane");
+      else u_afe.set_alignment(longint'(value), longint'(marker));
+      $fdisplay(lines_fd, "LOCK %0d %0d", value, marker);
+      tb_info($sformatf("locked at index %0d, AFE sample %0d", value, marker));
+    endtask
+
+    // Give the ring and start the DMA
+    static task automatic start_dma();
+      u_apb.write(RegDmaCtrl, 32'h0);
+      build_ring();
+      u_mem.set_ring(ring_base, 32 * ring_size);
+      u_apb.write(RegRingBaseLo, ring_base[31:0]);
+      u_apb.write(RegRingBaseHi, {24'h0, ring_base[39:32]});
+      u_apb.write(RegRingSizeLog2, ring_log2);
+      u_apb.write(RegRingProd, {16'h0, produced});
+      u_apb.write(RegDmaCtrl, 32'h1 << DmaEnable);
+    endtask
+
+    // Restart a halted line writer from slot 0
+    static task automatic restart_dma();
+      logic [31:0] value;
+      u_apb.write(RegDmaCtrl, 32'h0);
+      u_apb.write(RegRingProd, 32'h0);
+      build_ring();
+      u_apb.write(RegDmaCtrl, (32'h1 << DmaEnable) | (32'h1 << DmaRestart));
+      u_apb.write(RegRingProd, {16'h0, produced});
+      u_apb.read(RegDmaStatus, value);
+      if (value[DmaHalted]) tb_error($sformatf("DMA_STATUS %h after restart", value));
+      u_apb.read(RegRingDone, value);
+      if (value[15:0] != 0) tb_error($sformatf("RING_DONE %h after restart", value));
+      epoch++;
+      last_line_cycle = cycle;
+      dumped = 0;
+      tb_info("DMA restarted");
+    endtask
+
+    // Stop the sequencer and wait until every line is out
+    static task automatic stop_and_settle();
+      logic [31:0] value;
+      logic [15:0] done_before;
+      longint unsigned start;
+      bit stopped;
+      u_apb.write(RegCtrl, 32'h1 << CtrlStop);
+      poll_bit(RegStatus, StatusRunning, 0, 64, IdleTimeout, 1,
+               "sequencer still running after STOP, STATUS", value, stopped);
+      running = 0;
+
+      // Wait for DMA idle with no new line for a while
+      start = cycle;
+      do begin
+        done_before = next_desc;
+        wait_cycles(2000);
+        u_apb.read(RegDmaStatus, value);
+        if (cycle - start > IdleTimeout) begin
+          tb_error($sformatf("DMA not idle after STOP, DMA_STATUS %h", value));
+          break;
+        end
+      end while (!value[DmaIdle] || next_desc != done_before);
+      tb_info($sformatf("stopped, %0d lines published", published));
+    endtask
+
+    // Write the counters and cross-check them with the host view
+    static task automatic log_counters();
+      logic [31:0] nobuf;
+      logic [31:0] overflow;
+      logic [31:0] bresp;
+      logic [31:0] halted;
+      logic [31:0] size;
+      logic [31:0] lines;
+      logic [31:0] done;
+      logic [31:0] firing;
+      logic [31:0] lane_errors;
+      logic [31:0] compound;
+      logic [31:0] cmp_sat;
+      logic [31:0] sticky;
+      int unsigned expected;
+      u_apb.read(RegDropNobuf, nobuf);
+      u_apb.read(RegDropOverflow, overflow);
+      u_apb.read(RegDropBresp, bresp);
+      u_apb.read(RegDropHalted, halted);
+      u_apb.read(RegDropSize, size);
+      u_apb.read(RegLinesPublished, lines);
+      u_apb.read(RegRingDone, done);
+      u_apb.read(RegFiringCount, firing);
+      u_apb.read(RegDropCompound, compound);
+      u_apb.read(RegCmpSatCount, cmp_sat);
+      u_apb.read(RegSticky, sticky);
+      $fdisplay(lines_fd, "COUNTERS nobuf=%0d overflow=%0d bresp=%0d halted=%0d size=%0d published=%0d compound=%0d cmp_sat=%0d firing=%0d sticky=%0d",
+                nobuf, overflow, bresp, halted, size, lines, compound, cmp_sat, firing, sticky);
+      tb_info($sformatf("counters: nobuf %0d overflow %0d bresp %0d halted %0d size %0d published %0d",
+                        nobuf, overflow, bresp, halted, size, lines));
+      if (lines != published_epoch) begin
+        tb_error($sformatf("LINES_PUBLISHED %0d, host saw %0d since reset", lines, published_epoch));
+      end
+      if (done[15:0] != next_desc) begin
+        tb_error($sformatf("RING_DONE %0d, host took %0d", done[15:0], next_desc));
+      end
+      u_apb.read(RegLaneErrorCount, lane_errors);
+      tb_info($sformatf("lane errors %0d", lane_errors));
+      if (arg_str("fault", "none") == "none" && lane_errors != 0) begin
+        tb_error($sformatf("%0d lane errors with no lane fault injected", lane_errors));
+      end
+      if (arg_str("fault", "none") != "none" && lane_errors == 0) begin
+        tb_error("lane fault injected but no lane error counted");
+      end
+      if (arg_int("expect_overflow", 0) != 0 && overflow == 0) begin
+        tb_error("no line was dropped for overflow");
+      end
+      if (arg_int("expect_drops", 0) == 0 && nobuf + overflow + bresp + halted + size != 0 &&
+          !expect_halt && arg_int("expect_overflow", 0) == 0) begin
+        tb_error("lines were dropped in a case that expects none");
+      end
+      if (check_total) begin
+        if (published_epoch == 0) begin
+          tb_error("line total not checked: nothing published");
+        end else begin
+          expected = (firing - firing_min + 1) * beams_per_firing;
+          if (lines + nobuf + overflow + bresp + halted + size != expected) begin
+            tb_error($sformatf("published and dropped lines %0d, firings %0d to %0d give %0d",
+                               lines + nobuf + overflow + bresp + halted + size, firing_min, firing,
+                               expected));
+          end
         end
       end
-    end
-  endtask
+    endtask
 
-  // Planned reset: STOP, drain, IDLE, then reset
-  task automatic drain_and_reset();
-    logic [31:0] value;
-    logic [31:0] status;
-    bit idle;
-    u_apb.write(RegDmaCtrl, (32'h1 << DmaEnable) | (32'h1 << DmaDrain));
-    poll_bit(RegDmaStatus, DmaIdle, 1, 16, IdleTimeout, 0, "DMA not idle after drain, DMA_STATUS",
-             value, idle);
-    u_apb.read(RegStatus, status);
-    if (!status[StatusDmaIdle]) tb_error($sformatf("STATUS %h lacks DMA_IDLE", status));
-    if (u_mem.write_outstanding() != 0 || u_mem.read_outstanding() != 0) begin
-      tb_error($sformatf("DMA idle with %0d writes and %0d reads outstanding in host memory",
-                         u_mem.write_outstanding(), u_mem.read_outstanding()));
-    end
-    tb_info("drained and idle, resetting");
-    reset_block(1);
-    check_after_reset(0);
-  endtask
+    // Planned reset: STOP, drain, IDLE, then reset
+    static task automatic drain_and_reset();
+      logic [31:0] value;
+      logic [31:0] status;
+      bit idle;
+      u_apb.write(RegDmaCtrl, (32'h1 << DmaEnable) | (32'h1 << DmaDrain));
+      poll_bit(RegDmaStatus, DmaIdle, 1, 16, IdleTimeout, 0, "DMA not idle after drain, DMA_STATUS",
+               value, idle);
+      u_apb.read(RegStatus, status);
+      if (!status[StatusDmaIdle]) tb_error($sformatf("STATUS %h lacks DMA_IDLE", status));
+      if (u_mem.write_outstanding() != 0 || u_mem.read_outstanding() != 0) begin
+        tb_error($sformatf("DMA idle with %0d writes and %0d reads outstanding in host memory",
+                           u_mem.write_outstanding(), u_mem.read_outstanding()));
+      end
+      tb_info("drained and idle, resetting");
+      reset_block(1);
+      check_after_reset(0);
+    endtask
 
-  // Check the transmit registers against the limits port
-  task automatic check_tx_registers();
-    logic [31:0] value;
-    u_apb.read(RegTxLimits, value);
-    if (value != {safe_limits.duty_block_log2, safe_limits.duty_blocks, 2'b00, safe_limits.hv_max,
-                  safe_limits.burst_max}) begin
-      tb_error($sformatf("TX_LIMITS reads %h", value));
-    end
-    u_apb.read(RegTxDutyMax, value);
-    if (value != {8'h0, safe_limits.duty_max}) tb_error($sformatf("TX_DUTY_MAX reads %h", value));
-    u_apb.read(RegTxWatchdogTimeout, value);
-    if (value != {8'h0, safe_limits.watchdog_timeout}) begin
-      tb_error($sformatf("TX_WATCHDOG_TIMEOUT reads %h", value));
-    end
-    u_apb.read(RegTxCtrl, value);
-    if (value != 0) tb_error($sformatf("TX_CTRL reads %h before the first write", value));
-    u_apb.read(RegTxStatus, value);
-    if (value != 0) tb_error($sformatf("TX_STATUS reads %h before any transmit", value));
+    // Check the transmit registers against the limits port
+    static task automatic check_tx_registers();
+      logic [31:0] value;
+      u_apb.read(RegTxLimits, value);
+      if (value != {safe_limits.duty_block_log2, safe_limits.duty_blocks, 2'b00, safe_limits.hv_max,
+                    safe_limits.burst_max}) begin
+        tb_error($sformatf("TX_LIMITS reads %h", value));
+      end
+      u_apb.read(RegTxDutyMax, value);
+      if (value != {8'h0, safe_limits.duty_max}) tb_error($sformatf("TX_DUTY_MAX reads %h", value));
+      u_apb.read(RegTxWatchdogTimeout, value);
+      if (value != {8'h0, safe_limits.watchdog_timeout}) begin
+        tb_error($sformatf("TX_WATCHDOG_TIMEOUT reads %h", value));
+      end
+      u_apb.read(RegTxCtrl, value);
+      if (value != 0) tb_error($sformatf("TX_CTRL reads %h before the first write", value));
+      u_apb.read(RegTxStatus, value);
+      if (value != 0) tb_error($sformatf("TX_STATUS reads %h before any transmit", value));
 
-    // Clear with no fault latched, which does nothing
-    u_apb.write(RegTxClear, TxClearKey);
-    u_apb.read(RegTxStatus, value);
-    if (value != 0) tb_error($sformatf("TX_STATUS reads %h after a clear with no fault", value));
-  endtask
+      // Clear with no fault latched, which does nothing
+      u_apb.write(RegTxClear, TxClearKey);
+      u_apb.read(RegTxStatus, value);
+      if (value != 0) tb_error($sformatf("TX_STATUS reads %h after a clear with no fault", value));
+    endtask
+
+    // Wait for the start of a burst, so that the firing's line is still in progress
+    static task automatic wait_burst();
+      longint unsigned start;
+      bit late;
+      start = cycle;
+      while (pulser_any) begin
+        wait_step(start, "pulser outputs never return to clamp", late);
+        if (late) return;
+      end
+      while (!pulser_any) begin
+        wait_step(start, "no burst on any pulser output", late);
+        if (late) return;
+      end
+    endtask
+
+    // Wait until the sequencer has stopped by itself
+    static task automatic wait_stopped();
+      logic [31:0] value;
+      bit stopped;
+      poll_bit(RegStatus, StatusRunning, 0, 64, IdleTimeout, 1, "sequencer still running, STATUS",
+               value, stopped);
+      if (!stopped) return;
+      tb_info($sformatf("sequencer stopped, %0d lines published", published));
+    endtask
+
+    // Wait for a transmit fault with one cause and check the status bits
+    static task automatic wait_fault(int unsigned cause, output bit latched);
+      logic [31:0] value;
+      poll_bit(RegTxStatus, TxFault, 1, 16, IdleTimeout, 1, "no transmit fault, TX_STATUS", value,
+               latched);
+      if (!latched) return;
+      tb_info($sformatf("transmit fault latched, TX_STATUS %h", value));
+      if (value[4:0] != 5'(1 << cause)) begin
+        tb_error($sformatf("TX_STATUS %h, expected cause bit %0d alone", value, cause));
+      end
+      u_apb.read(RegStatus, value);
+      if (!value[StatusTxFault]) tb_error($sformatf("STATUS %h lacks TX_FAULT", value));
+      u_apb.read(RegIrqStatus, value);
+      if (!value[IrqTxFault]) tb_error($sformatf("IRQ_STATUS %h lacks TX_FAULT", value));
+    endtask
+
+    // Let the watchdog run out in a burst, then refuse and accept the clear
+    static task automatic watchdog_fault();
+      logic [31:0] value;
+      bit latched;
+      wait_burst();
+      u_apb.write(RegTxKick, TxKickKey);
+      kicking = 0;
+      tb_info("last kick written in a burst");
+      wait_fault(TxCauseWatchdog, latched);
+      if (!latched) return;
+
+      // Refuse RUN, the clear and wrong keys while the violation persists
+      u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
+      u_apb.write_refused(RegTxClear, TxClearKey);
+      u_apb.write_refused(RegTxClear, ~TxClearKey);
+      u_apb.write_refused(RegTxKick, ~TxKickKey);
+      u_apb.read(RegTxStatus, value);
+      if (!value[TxFault] || !value[TxViolation]) begin
+        tb_error($sformatf("TX_STATUS %h after refused writes", value));
+      end
+      wait_stopped();
+
+      // Kick, so that nothing persists, then clear
+      u_apb.write(RegTxKick, TxKickKey);
+      u_apb.read(RegTxStatus, value);
+      if (value[TxViolation]) tb_error($sformatf("TX_STATUS %h after the kick", value));
+      u_apb.write(RegTxClear, TxClearKey);
+      u_apb.read(RegTxStatus, value);
+      if (value != 0) tb_error($sformatf("TX_STATUS %h after the clear", value));
+      u_apb.write(RegTxCtrl, 32'h0);
+      tb_info("fault cleared and transmit disabled");
+    endtask
+
+    // Force the transmit codes and the HV level at the safety unit's inputs
+    // Only the reduced testbench forces them, because Verilator reads a net
+    // that is forced anywhere through its force table in every cycle, which
+    // slows the full build, and no full-build case forces.
+    static task automatic force_codes();
+`ifdef SZB_REDUCED
+      force u_dut.tx_code = forced_codes;
+`else
+      tb_error("only the reduced testbench can force the transmit codes");
+`endif
+    endtask
+
+    static task automatic force_hv();
+`ifdef SZB_REDUCED
+      force u_dut.tx_hv = forced_hv;
+`else
+      tb_error("only the reduced testbench can force the HV level");
+`endif
+    endtask
+
+    // Release the forced transmit codes, and the HV level if it was forced
+    static task automatic release_force(bit with_hv);
+      @(negedge clk);
+`ifdef SZB_REDUCED
+      release u_dut.tx_code;
+      if (with_hv) release u_dut.tx_hv;
+`endif
+      force_active = 0;
+      u_trace.note($sformatf("RELEASE %0d", cycle + 1));
+    endtask
+
+    // Check that the fault outlives the released violation
+    static task automatic check_released(int unsigned cause);
+      logic [31:0] value;
+      wait_cycles(16);
+      u_apb.read(RegTxStatus, value);
+      if (value[TxViolation] || !value[TxFault] || value[4:0] != 5'(1 << cause)) begin
+        tb_error($sformatf("TX_STATUS %h after the release", value));
+      end
+    endtask
+
+    // Clear a latched fault and its interrupt event, and check that both go
+    static task automatic clear_tx_fault();
+      logic [31:0] value;
+      u_apb.write(RegTxClear, TxClearKey);
+      u_apb.read(RegTxStatus, value);
+      if (value != 0) tb_error($sformatf("TX_STATUS %h after the clear", value));
+      u_apb.read(RegStatus, value);
+      if (value[StatusTxFault]) tb_error($sformatf("STATUS %h keeps TX_FAULT after the clear", value));
+      u_apb.write(RegIrqStatus, 32'h1 << IrqTxFault);
+      repeat (4) @(posedge clk);
+      if (irq_sampled !== 1'b0 && (irq_enable & ~(32'h1 << IrqTxFault)) == 0) begin
+        tb_error("irq_o high after TX_FAULT was cleared");
+      end
+    endtask
+
+    // Force bursts in successive firings until DUTY trips, then clear and run again
+    // Each firing gets one forced burst of force_length pulse cycles, under
+    // burst_max and before the next announcement, so only the duty bound can
+    // stop the pattern. The force is held after the trip to keep the violation.
+    static task automatic duty_fault();
+      logic [31:0] value;
+      bit seen;
+      int unsigned bursts;
+      bit latched;
+      if (!irq_enable[IrqTxFault] || force_length == 0 || force_length >= safe_limits.burst_max) begin
+        tb_error($sformatf("duty_restart needs TX_FAULT in irq_enable and force_length from 1 to %0d",
+                           safe_limits.burst_max - 1));
+        return;
+      end
+      for (int channel = 0; channel < Cfg.NumChannels; channel++) forced_codes[channel] = 2'b01;
+      bursts = 0;
+      while (!irq) begin
+        if (bursts == MaxDutyBursts) begin
+          tb_error($sformatf("no DUTY fault after %0d forced bursts", bursts));
+          release_force(0);
+          return;
+        end
+
+        // Wait for the HV rise of the next firing
+        wait_firing("for the forced duty pattern", seen);
+        if (!seen) return;
+        wait_cycles(force_offset);
+
+        // Drive every channel at +HV for one burst
+        @(negedge clk);
+        force_codes();
+        u_trace.note($sformatf("FORCE %0d - %h", cycle + 1, forced_codes));
+        bursts++;
+        repeat (force_length) @(posedge clk);
+        if (irq) break;
+        release_force(0);
+      end
+      tb_info($sformatf("irq_o high in forced burst %0d of %0d pulse cycles", bursts, force_length));
+
+      // Latched cause, duty estimate and refused writes while the force holds
+      wait_fault(TxCauseDuty, latched);
+      if (!latched) return;
+      u_apb.read(RegTxStatus, value);
+      if (!value[TxViolation]) tb_error($sformatf("TX_STATUS %h lacks VIOLATION while forced", value));
+      u_apb.read(RegTxDutyUsed, value);
+      tb_info($sformatf("TX_DUTY_USED %0d in the violation, duty_max %0d", value[23:0], safe_limits.duty_max));
+      if (value[23:0] < safe_limits.duty_max) tb_error("duty estimate below duty_max in a DUTY violation");
+      u_apb.write_refused(RegTxClear, TxClearKey);
+      u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
+      u_apb.read(RegTxStatus, value);
+      if (value[4:0] != 5'(1 << TxCauseDuty) || !value[TxFault] || !value[TxViolation]) begin
+        tb_error($sformatf("TX_STATUS %h after the refused clear", value));
+      end
+
+      // Release, then clear once the sequencer has stopped
+      release_force(0);
+      check_released(TxCauseDuty);
+      wait_stopped();
+      running = 0;
+      clear_tx_fault();
+      tb_info("DUTY fault cleared");
+
+      // Run again, the first boundary waits for the duty window
+      u_apb.write(RegCtrl, 32'h1 << CtrlRun);
+      running = 1;
+      last_line_cycle = cycle;
+      u_apb.read(RegStatus, value);
+      if (!value[StatusRunning]) tb_error($sformatf("STATUS %h lacks RUNNING after RUN", value));
+      tb_info("RUN written after the clear");
+    endtask
+
+    // Change the probe in a burst and wait for the holdoff to stop the sequencer
+    static task automatic probe_change();
+      logic [31:0] value;
+      bit held;
+      wait_burst();
+      repeat (probe_delay) @(posedge clk);
+      @(negedge clk);
+      probe_id = probe_new;
+      tb_info($sformatf("probe ID changed to %0d in a burst", probe_new));
+      poll_bit(RegStatus, StatusHoldoff, 1, 16, IdleTimeout, 1,
+               "no holdoff after the probe change, STATUS", value, held);
+      if (!held) return;
+      if (value[23:16] != probe_new) tb_error($sformatf("STATUS %h, probe ID %0d", value, probe_new));
+      u_apb.read(RegIrqStatus, value);
+      if (!value[IrqHoldoff]) tb_error($sformatf("IRQ_STATUS %h lacks HOLDOFF", value));
+      wait_stopped();
+      u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
+      u_apb.write(RegTxCtrl, 32'h0);
+      kicking = 0;
+    endtask
+
+    // Wait for the first firing with HV level sync_hv after one with another
+    // level, and time the commit from its start
+    // The commit is written early by the validation time of the first commit,
+    // so that its pass falls sync_offset cycles after the HV rise.
+    static task automatic wait_sync();
+      longint unsigned seen;
+      longint unsigned start;
+      longint unsigned target;
+      bit late;
+      seen = hv_rise_cycle;
+      start = cycle;
+      while (hv_rise_cycle == seen || hv_rise_level != 2'(sync_hv) ||
+             hv_rise_before == 2'(sync_hv)) begin
+        wait_step(start, $sformatf("no firing with HV level %0d", sync_hv), late);
+        if (late) return;
+      end
+      target = hv_rise_cycle + sync_offset - commit_cycles;
+      tb_info($sformatf("HV level %0d at cycle %0d, commit due at cycle %0d", sync_hv,
+                        hv_rise_cycle, target));
+      if (target < cycle) tb_error("commit due before the HV rise was seen");
+      while (cycle < target) begin
+        @(posedge clk);
+        if (target - cycle > 64) service();
+      end
+    endtask
+
+    // Log the cycle at which the pass leaves the swap pending
+    static task automatic log_pending();
+      logic [31:0] value;
+      logic [31:0] result;
+      longint unsigned start;
+      start = cycle;
+      do begin
+        if (watch_on) watch_read(value);
+        else u_apb.read(RegStatus, value);
+        u_apb.read(RegCommitResult, result);
+        if (cycle - start > ResultTimeout) begin
+          tb_error("swap never pending after the commit");
+          return;
+        end
+      end while (!value[StatusSwapPending] && result[31:24] == commit_count_before);
+      u_trace.note($sformatf("PENDING %0d %0d", cycle, value[StatusSwapPending]));
+      if (value[StatusSwapPending]) begin
+        tb_info($sformatf("swap pending at cycle %0d, %0d cycles after the commit", cycle, cycle - start));
+      end else begin
+        tb_info($sformatf("commit finished at cycle %0d, %0d cycles after it was written", cycle,
+                          cycle - start));
+      end
+    endtask
+
+    // Queue a command behind a failing one while running
+    // Image 1 fails validation and image 2 waits behind it, so both fetches are
+    // taken from the fetch registers at their own COMMIT writes.
+    static task automatic reject_and_queue();
+      logic [31:0] value;
+      logic [31:0] full_before;
+      bit refused;
+      if (num_images < 3 || load_mode != "fetch") begin
+        tb_error("queue_reject needs three images loaded by fetch");
+        return;
+      end
+      issue_commit(1, 1);
+      prepare_fetch(2);
+      u_apb.write_status(RegCommit, {16'h0, 8'(image_tag[2]), 6'h0, 2'b11}, refused);
+      if (refused) begin
+        tb_error($sformatf("COMMIT of tag %0d refused behind tag %0d", image_tag[2], commit_open_tag));
+        return;
+      end
+      queued_open = 1;
+      queued_tag = image_tag[2] & 8'hFF;
+      queued_index = 2;
+      commits_issued++;
+      $fdisplay(commits_fd, "ISSUE %0d %0d", queued_tag, cycle);
+      tb_info($sformatf("commit tag %0d of image 2 queued behind tag %0d", queued_tag, commit_open_tag));
+      u_apb.read(RegStatus, value);
+      if (!value[StatusCommitBusy] || !value[StatusCommitWaiting]) begin
+        tb_error($sformatf("STATUS %h with one command executing and one waiting", value));
+      end
+
+      // A third command finds both places taken
+      u_apb.read(RegCommitFullCount, full_before);
+      u_apb.write_refused(RegCommit, {16'h0, 8'hEE, 6'h0, 2'b11});
+      u_apb.read(RegCommitFullCount, value);
+      if (value != full_before + 1) begin
+        tb_error($sformatf("COMMIT_FULL_COUNT %0d after a refused COMMIT, was %0d", value, full_before));
+      end
+    endtask
+
+    // Reset with every port busy: lanes, an APB access, a table fetch, line writes and a burst
+    static task automatic reset_in_traffic();
+      longint unsigned start;
+      bit seen;
+      bit cut_error;
+      bit cut_done;
+      bit late;
+
+      // Start a table fetch at a firing start, so that it overlaps the burst and the line writes
+      wait_firing("before the reset", seen);
+      prepare_fetch(0);
+      issue_commit(0, 1);
+      start = cycle;
+      while (!(pulser_any && u_mem.read_outstanding() != 0 && u_mem.write_outstanding() != 0)) begin
+        wait_step(start, "no moment with a burst, a table fetch and line writes in flight", late);
+        if (late) break;
+      end
+      tb_info($sformatf("in flight at cycle %0d: %0d pulser outputs driving, %0d reads and %0d writes open in host memory",
+                        cycle, $countones(pulser), u_mem.read_outstanding(), u_mem.write_outstanding()));
+
+      // Hold an APB read in its access phase and reset under it
+      cut_done = 0;
+      fork
+        begin
+          logic [31:0] data;
+          u_apb.transfer(RegStatus, 1'b0, '0, '0, data, cut_error);
+          cut_done = 1;
+        end
+      join_none
+      do @(posedge clk); while (!(apb_req.psel && apb_req.penable));
+      if (apb_rsp.pready) tb_error("APB read completed before the reset could cut it");
+      tb_info("APB read in its access phase, asserting reset");
+      reset_block(0);
+      if (!cut_done || !cut_error) tb_error("APB read in progress at the reset was not ended with an error");
+    endtask
+
+    // Force the transmit beamformer's outputs over a limit and check the clamp
+    // The force reaches the inputs of the safety unit only, from the testbench.
+    static task automatic forced_fault();
+      logic [31:0] value;
+      bit seen;
+      int unsigned cause;
+      bit latched;
+      cause = force_fault == "burst" ? 0 : force_fault == "hv" ? 2 : force_fault == "code" ? 3 : 5;
+      if (cause == 5) begin
+        tb_error($sformatf("force_fault %s unknown", force_fault));
+        return;
+      end
+      if (cause == 2 && safe_limits.hv_max == 2'd3) begin
+        tb_error("an HV level over the limit needs hv_max below 3");
+        return;
+      end
+
+      // Start in a firing, after its HV window
+      wait_firing("for the forced fault", seen);
+      if (!seen) return;
+      wait_cycles(force_offset);
+
+      // Select the HV level ahead of the pulses, as a pulser needs
+      @(negedge clk);
+      if (cause == 2) begin
+        forced_hv = safe_limits.hv_max;
+        force_hv();
+        u_trace.note($sformatf("FORCE %0d %h -", cycle + 1, forced_hv));
+        repeat (4) @(negedge clk);
+      end
+
+      // Drive every channel at +HV, then cross the limit
+      for (int channel = 0; channel < Cfg.NumChannels; channel++) forced_codes[channel] = 2'b01;
+      force_codes();
+      force_start = cycle + 1;
+      force_violation = 0;
+      force_drive = 0;
+      force_clamp = 0;
+      force_irq = 0;
+      force_pulses = 0;
+      force_active = 1;
+      u_trace.note($sformatf("FORCE %0d %s %h", cycle + 1, cause == 2 ? $sformatf("%h", forced_hv) : "-",
+                             forced_codes));
+      tb_info($sformatf("forcing every transmit code to 01 from cycle %0d", force_start));
+      if (cause == 0) begin
+        force_violation = force_start + safe_limits.burst_max;
+      end else begin
+        repeat (force_lead) @(negedge clk);
+        if (cause == 2) begin
+          forced_hv = safe_limits.hv_max + 2'd1;
+          u_trace.note($sformatf("FORCE %0d %h %h", cycle + 1, forced_hv, forced_codes));
+        end else begin
+          forced_codes[0] = 2'b11;
+          u_trace.note($sformatf("FORCE %0d - %h", cycle + 1, forced_codes));
+        end
+        force_violation = cycle + 1;
+      end
+      tb_info($sformatf("%s violation due in cycle %0d", force_fault, force_violation));
+
+      // Clamp within the requirement's 4 cycles
+      while (cycle < force_violation + 64 && force_clamp == 0) @(posedge clk);
+      if (force_clamp == 0) begin
+        tb_error($sformatf("outputs not at clamp 64 cycles after the %s violation", force_fault));
+      end else begin
+        $display("clamp: cause=%s violation=%0d clamp=%0d latency=%0d limit=4 first_drive=%0d pulse_cycles=%0d",
+                 force_fault, force_violation, force_clamp, force_clamp - force_violation,
+                 force_drive == 0 ? -1 : longint'(force_drive - force_start), force_pulses);
+        if (force_clamp - force_violation > 4) begin
+          tb_error($sformatf("clamp %0d cycles after the %s violation, the limit is 4",
+                             force_clamp - force_violation, force_fault));
+        end
+        if (force_pulses != (cause == 0 ? safe_limits.burst_max : force_lead)) begin
+          tb_error($sformatf("%0d pulse cycles driven before the clamp, expected %0d", force_pulses,
+                             cause == 0 ? safe_limits.burst_max : force_lead));
+        end
+      end
+
+      // Latched cause, status and interrupt while the violation persists
+      wait_fault(cause, latched);
+      if (!latched) return;
+      if (!irq) tb_error("irq_o low with TX_FAULT set and enabled");
+      else tb_info($sformatf("irq_o high %0d cycles after the violation", force_irq - force_violation));
+      u_apb.read(RegTxStatus, value);
+      if (!value[TxViolation]) tb_error($sformatf("TX_STATUS %h lacks VIOLATION while forced", value));
+      u_apb.write_refused(RegTxClear, TxClearKey);
+      u_apb.write_refused(RegTxClear, ~TxClearKey);
+      u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
+      u_apb.read(RegTxStatus, value);
+      if (value[4:0] != 5'(1 << cause) || !value[TxFault]) begin
+        tb_error($sformatf("TX_STATUS %h after the refused clears", value));
+      end
+
+      // Release, refuse a wrong key, then clear
+      release_force(cause == 2);
+      check_released(cause);
+
+      // The latched fault stops the sequencer at the next boundary, whether it
+      // is cleared before that boundary or after it
+      if (!force_clear_early) wait_stopped();
+      u_apb.write_refused(RegTxClear, 32'h0);
+      clear_tx_fault();
+      if (force_clear_early) wait_stopped();
+      u_apb.write(RegTxCtrl, 32'h0);
+      tb_info($sformatf("%s fault cleared and transmit disabled", force_fault));
+    endtask
+
+    // Run again after a fault or a holdoff stopped the sequencer
+    // A non-negative index first commits that image, which a probe change needs.
+    static task automatic resume_run(int index);
+      logic [31:0] value;
+      wait_stopped();
+      running = 0;
+      if (index >= 0) begin
+        prepare_commit(index, load_mode == "fetch");
+        issue_commit(index, load_mode == "fetch");
+        wait_commit();
+        u_apb.read(RegStatus, value);
+        if (value[StatusHoldoff]) tb_error($sformatf("holdoff still set after the commit, STATUS %h", value));
+      end
+      if (tx_enable) begin
+        u_apb.write(RegTxCtrl, 32'h1 << TxEnable);
+        kicking = kick_period != 0;
+      end
+      u_apb.write(RegCtrl, 32'h1 << CtrlRun);
+      running = 1;
+      last_line_cycle = cycle;
+      tb_info("RUN written after the stop");
+    endtask
+
+    // Bring the block up and run one session until the line target
+    static task automatic run_session(bit first_time);
+      bit finished;
+      logic [31:0] value;
+      bit fetch;
+      fetch = (load_mode == "fetch");
+
+      check_after_reset(first_time);
+      u_apb.write(RegIrqEnable, irq_enable);
+      if ($test$plusargs("rx_ctrl")) u_apb.write(RegRxCtrl, 32'(arg_hex("rx_ctrl", 0)));
+      log_lock();
+
+      // Load and commit the first image
+      prepare_commit(0, fetch);
+      commit_cycles = cycle;
+      issue_commit(0, fetch);
+      wait_commit();
+      commit_cycles = cycle - commit_cycles;
+      if (first_time) begin
+        check_irq(32'h1 << IrqCommitDone, 32'h1 << IrqLineDone);
+        clear_irq(32'h1FF);
+      end
+
+      // Enable transmit before the first firing
+      if (tx_enable) begin
+        if (first_time) check_tx_registers();
+        tx_quiet = 0;
+        u_apb.write(RegTxCtrl, 32'h1 << TxEnable);
+        kicking = kick_period != 0;
+        tb_info($sformatf("transmit enabled, kick every %0d cycles", kick_period));
+      end
+
+      // Start the DMA and the sequencer
+      start_dma();
+      u_apb.read(RegFiringCount, value);
+      u_apb.write(RegCtrl, 32'h1 << CtrlRun);
+      running = 1;
+      last_line_cycle = cycle;
+      last_halt_poll = cycle;
+      tb_info("RUN written");
+
+      // Serve the scenario until the line target
+      while (published < lines_target) begin
+        @(posedge clk);
+        service();
+
+        if (commits_running < commit_repeat && num_images > commits_running + 1 && !expect_halt &&
+            !commit_open &&
+            ((commit2_after_lines != 0 &&
+              published >= commit2_after_lines + commits_running * commit_every) ||
+             (commit2_cycle != 0 && commits_running == 0 && cycle >= commit2_cycle))) begin
+          commits_running++;
+          prepare_commit(commits_running, fetch);
+          if (commit2_on_line_end) begin
+            u_mem.watch_hit = 0;
+            u_mem.watch_enable = 1;
+            while (!u_mem.watch_hit) begin
+              @(posedge clk);
+              service();
+            end
+            u_mem.watch_enable = 0;
+            repeat (line_end_delay) @(posedge clk);
+            tb_info($sformatf("line end seen at cycle %0d", u_mem.watch_cycle));
+          end
+          if (sync_hv != 0) wait_sync();
+          if (queue_reject) reject_and_queue();
+          else issue_commit(commits_running, fetch);
+          if (sync_hv != 0) log_pending();
+        end
+        if (commit_open && watch_on) watch_commit(finished);
+        else if (commit_open && cycle % 64 == 0) poll_commit(finished);
+
+        if (!stall_done && stall_after_lines != 0 && published >= stall_after_lines) begin
+          stall_done = 1;
+          u_mem.start_stall(stall_length);
+        end
+
+        if (!stop_done && stop_after_lines != 0 && published >= stop_after_lines) begin
+          stop_done = 1;
+          stop_and_settle();
+          wait_cycles(restart_gap);
+          u_apb.write(RegCtrl, 32'h1 << CtrlRun);
+          running = 1;
+          tb_info("RUN written again");
+          if (duty_restart) duty_fault();
+        end
+
+        if (!reset_done && reset_after_lines != 0 && published >= reset_after_lines) begin
+          reset_done = 1;
+          if (reset_mode == "ports") begin
+            reset_in_traffic();
+          end else begin
+            while (!(axi_req.w_valid && axi_rsp.w_ready)) @(posedge clk);
+            repeat (reset_delay) @(posedge clk);
+            reset_block(0);
+          end
+          return;
+        end
+        if (!tx_event_done && force_after_lines != 0 && published >= force_after_lines) begin
+          tx_event_done = 1;
+          forced_fault();
+          if (resume_image == -2) break;
+          resume_run(resume_image);
+        end
+
+        if (!tx_event_done && watchdog_after_lines != 0 && published >= watchdog_after_lines) begin
+          tx_event_done = 1;
+          watchdog_fault();
+          break;
+        end
+        if (!tx_event_done && probe_after_lines != 0 && published >= probe_after_lines) begin
+          tx_event_done = 1;
+          probe_change();
+          if (resume_image == -2) break;
+          resume_run(resume_image);
+        end
+
+        if (halt_seen && halt_recover) begin
+          halt_recover = 0;
+          check_irq(32'h1 << IrqDmaHalt, 0);
+          u_apb.read(RegStatus, value);
+          if (!value[StatusDmaHalted]) tb_error($sformatf("STATUS %h lacks DMA_HALTED", value));
+          prepare_commit(halt_image, 1);
+          issue_commit(halt_image, 1);
+          wait_commit();
+          restart_dma();
+        end
+      end
+      if (commit_open) wait_commit();
+    endtask
+  endclass
 
   // Read RX_STATUS through an injected lane fault and expect the lanes to show it
   // The reads start 16 samples before the fault and end 256 samples after it,
@@ -1175,611 +1788,6 @@ module szb_tb_top;
     end
   end
 
-  // Wait for the start of a burst, so that the firing's line is still in progress
-  task automatic wait_burst();
-    longint unsigned start;
-    bit late;
-    start = cycle;
-    while (pulser_any) begin
-      wait_step(start, "pulser outputs never return to clamp", late);
-      if (late) return;
-    end
-    while (!pulser_any) begin
-      wait_step(start, "no burst on any pulser output", late);
-      if (late) return;
-    end
-  endtask
-
-  // Wait until the sequencer has stopped by itself
-  task automatic wait_stopped();
-    logic [31:0] value;
-    bit stopped;
-    poll_bit(RegStatus, StatusRunning, 0, 64, IdleTimeout, 1, "sequencer still running, STATUS",
-             value, stopped);
-    if (!stopped) return;
-    tb_info($sformatf("sequencer stopped, %0d lines published", published));
-  endtask
-
-  // Wait for a transmit fault with one cause and check the status bits
-  task automatic wait_fault(int unsigned cause, output bit latched);
-    logic [31:0] value;
-    poll_bit(RegTxStatus, TxFault, 1, 16, IdleTimeout, 1, "no transmit fault, TX_STATUS", value,
-             latched);
-    if (!latched) return;
-    tb_info($sformatf("transmit fault latched, TX_STATUS %h", value));
-    if (value[4:0] != 5'(1 << cause)) begin
-      tb_error($sformatf("TX_STATUS %h, expected cause bit %0d alone", value, cause));
-    end
-    u_apb.read(RegStatus, value);
-    if (!value[StatusTxFault]) tb_error($sformatf("STATUS %h lacks TX_FAULT", value));
-    u_apb.read(RegIrqStatus, value);
-    if (!value[IrqTxFault]) tb_error($sformatf("IRQ_STATUS %h lacks TX_FAULT", value));
-  endtask
-
-  // Let the watchdog run out in a burst, then refuse and accept the clear
-  task automatic watchdog_fault();
-    logic [31:0] value;
-    bit latched;
-    wait_burst();
-    u_apb.write(RegTxKick, TxKickKey);
-    kicking = 0;
-    tb_info("last kick written in a burst");
-    wait_fault(TxCauseWatchdog, latched);
-    if (!latched) return;
-
-    // Refuse RUN, the clear and wrong keys while the violation persists
-    u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
-    u_apb.write_refused(RegTxClear, TxClearKey);
-    u_apb.write_refused(RegTxClear, ~TxClearKey);
-    u_apb.write_refused(RegTxKick, ~TxKickKey);
-    u_apb.read(RegTxStatus, value);
-    if (!value[TxFault] || !value[TxViolation]) begin
-      tb_error($sformatf("TX_STATUS %h after refused writes", value));
-    end
-    wait_stopped();
-
-    // Kick, so that nothing persists, then clear
-    u_apb.write(RegTxKick, TxKickKey);
-    u_apb.read(RegTxStatus, value);
-    if (value[TxViolation]) tb_error($sformatf("TX_STATUS %h after the kick", value));
-    u_apb.write(RegTxClear, TxClearKey);
-    u_apb.read(RegTxStatus, value);
-    if (value != 0) tb_error($sformatf("TX_STATUS %h after the clear", value));
-    u_apb.write(RegTxCtrl, 32'h0);
-    tb_info("fault cleared and transmit disabled");
-  endtask
-
-  // Force the transmit codes and the HV level at the safety unit's inputs
-  // Only the reduced testbench forces them, because Verilator reads a net
-  // that is forced anywhere through its force table in every cycle, which
-  // slows the full build, and no full-build case forces.
-  task automatic force_codes();
-`ifdef SZB_REDUCED
-    force u_dut.tx_code = forced_codes;
-`else
-    tb_error("only the reduced testbench can force the transmit codes");
-`endif
-  endtask
-
-  task automatic force_hv();
-`ifdef SZB_REDUCED
-    force u_dut.tx_hv = forced_hv;
-`else
-    tb_error("only the reduced testbench can force the HV level");
-`endif
-  endtask
-
-  // Release the forced transmit codes, and the HV level if it was forced
-  task automatic release_force(bit with_hv);
-    @(negedge clk);
-`ifdef SZB_REDUCED
-    release u_dut.tx_code;
-    if (with_hv) release u_dut.tx_hv;
-`endif
-    force_active = 0;
-    u_trace.note($sformatf("RELEASE %0d", cycle + 1));
-  endtask
-
-  // Check that the fault outlives the released violation
-  task automatic check_released(int unsigned cause);
-    logic [31:0] value;
-    wait_cycles(16);
-    u_apb.read(RegTxStatus, value);
-    if (value[TxViolation] || !value[TxFault] || value[4:0] != 5'(1 << cause)) begin
-      tb_error($sformatf("TX_STATUS %h after the release", value));
-    end
-  endtask
-
-  // Clear a latched fault and its interrupt event, and check that both go
-  task automatic clear_tx_fault();
-    logic [31:0] value;
-    u_apb.write(RegTxClear, TxClearKey);
-    u_apb.read(RegTxStatus, value);
-    if (value != 0) tb_error($sformatf("TX_STATUS %h after the clear", value));
-    u_apb.read(RegStatus, value);
-    if (value[StatusTxFault]) tb_error($sformatf("STATUS %h keeps TX_FAULT after the clear", value));
-    u_apb.write(RegIrqStatus, 32'h1 << IrqTxFault);
-    repeat (4) @(posedge clk);
-    if (irq_sampled !== 1'b0 && (irq_enable & ~(32'h1 << IrqTxFault)) == 0) begin
-      tb_error("irq_o high after TX_FAULT was cleared");
-    end
-  endtask
-
-  // Force bursts in successive firings until DUTY trips, then clear and run again
-  // Each firing gets one forced burst of force_length pulse cycles, under
-  // burst_max and before the next announcement, so only the duty bound can
-  // stop the pattern. The force is held after the trip to keep the violation.
-  task automatic duty_fault();
-    logic [31:0] value;
-    bit seen;
-    int unsigned bursts;
-    bit latched;
-    if (!irq_enable[IrqTxFault] || force_length == 0 || force_length >= safe_limits.burst_max) begin
-      tb_error($sformatf("duty_restart needs TX_FAULT in irq_enable and force_length from 1 to %0d",
-                         safe_limits.burst_max - 1));
-      return;
-    end
-    for (int channel = 0; channel < Cfg.NumChannels; channel++) forced_codes[channel] = 2'b01;
-    bursts = 0;
-    while (!irq) begin
-      if (bursts == MaxDutyBursts) begin
-        tb_error($sformatf("no DUTY fault after %0d forced bursts", bursts));
-        release_force(0);
-        return;
-      end
-
-      // Wait for the HV rise of the next firing
-      wait_firing("for the forced duty pattern", seen);
-      if (!seen) return;
-      wait_cycles(force_offset);
-
-      // Drive every channel at +HV for one burst
-      @(negedge clk);
-      force_codes();
-      u_trace.note($sformatf("FORCE %0d - %h", cycle + 1, forced_codes));
-      bursts++;
-      repeat (force_length) @(posedge clk);
-      if (irq) break;
-      release_force(0);
-    end
-    tb_info($sformatf("irq_o high in forced burst %0d of %0d pulse cycles", bursts, force_length));
-
-    // Latched cause, duty estimate and refused writes while the force holds
-    wait_fault(TxCauseDuty, latched);
-    if (!latched) return;
-    u_apb.read(RegTxStatus, value);
-    if (!value[TxViolation]) tb_error($sformatf("TX_STATUS %h lacks VIOLATION while forced", value));
-    u_apb.read(RegTxDutyUsed, value);
-    tb_info($sformatf("TX_DUTY_USED %0d in the violation, duty_max %0d", value[23:0], safe_limits.duty_max));
-    if (value[23:0] < safe_limits.duty_max) tb_error("duty estimate below duty_max in a DUTY violation");
-    u_apb.write_refused(RegTxClear, TxClearKey);
-    u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
-    u_apb.read(RegTxStatus, value);
-    if (value[4:0] != 5'(1 << TxCauseDuty) || !value[TxFault] || !value[TxViolation]) begin
-      tb_error($sformatf("TX_STATUS %h after the refused clear", value));
-    end
-
-    // Release, then clear once the sequencer has stopped
-    release_force(0);
-    check_released(TxCauseDuty);
-    wait_stopped();
-    running = 0;
-    clear_tx_fault();
-    tb_info("DUTY fault cleared");
-
-    // Run again, the first boundary waits for the duty window
-    u_apb.write(RegCtrl, 32'h1 << CtrlRun);
-    running = 1;
-    last_line_cycle = cycle;
-    u_apb.read(RegStatus, value);
-    if (!value[StatusRunning]) tb_error($sformatf("STATUS %h lacks RUNNING after RUN", value));
-    tb_info("RUN written after the clear");
-  endtask
-
-  // Change the probe in a burst and wait for the holdoff to stop the sequencer
-  task automatic probe_change();
-    logic [31:0] value;
-    bit held;
-    wait_burst();
-    repeat (probe_delay) @(posedge clk);
-    @(negedge clk);
-    probe_id = probe_new;
-    tb_info($sformatf("probe ID changed to %0d in a burst", probe_new));
-    poll_bit(RegStatus, StatusHoldoff, 1, 16, IdleTimeout, 1,
-             "no holdoff after the probe change, STATUS", value, held);
-    if (!held) return;
-    if (value[23:16] != probe_new) tb_error($sformatf("STATUS %h, probe ID %0d", value, probe_new));
-    u_apb.read(RegIrqStatus, value);
-    if (!value[IrqHoldoff]) tb_error($sformatf("IRQ_STATUS %h lacks HOLDOFF", value));
-    wait_stopped();
-    u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
-    u_apb.write(RegTxCtrl, 32'h0);
-    kicking = 0;
-  endtask
-
-  // Wait for the first firing with HV level sync_hv after one with another
-  // level, and time the commit from its start
-  // The commit is written early by the validation time of the first commit,
-  // so that its pass falls sync_offset cycles after the HV rise.
-  task automatic wait_sync();
-    longint unsigned seen;
-    longint unsigned start;
-    longint unsigned target;
-    bit late;
-    seen = hv_rise_cycle;
-    start = cycle;
-    while (hv_rise_cycle == seen || hv_rise_level != 2'(sync_hv) ||
-           hv_rise_before == 2'(sync_hv)) begin
-      wait_step(start, $sformatf("no firing with HV level %0d", sync_hv), late);
-      if (late) return;
-    end
-    target = hv_rise_cycle + sync_offset - commit_cycles;
-    tb_info($sformatf("HV level %0d at cycle %0d, commit due at cycle %0d", sync_hv,
-                      hv_rise_cycle, target));
-    if (target < cycle) tb_error("commit due before the HV rise was seen");
-    while (cycle < target) begin
-      @(posedge clk);
-      if (target - cycle > 64) service();
-    end
-  endtask
-
-  // Log the cycle at which the pass leaves the swap pending
-  task automatic log_pending();
-    logic [31:0] value;
-    logic [31:0] result;
-    longint unsigned start;
-    start = cycle;
-    do begin
-      if (watch_on) watch_read(value);
-      else u_apb.read(RegStatus, value);
-      u_apb.read(RegCommitResult, result);
-      if (cycle - start > ResultTimeout) begin
-        tb_error("swap never pending after the commit");
-        return;
-      end
-    end while (!value[StatusSwapPending] && result[31:24] == commit_count_before);
-    u_trace.note($sformatf("PENDING %0d %0d", cycle, value[StatusSwapPending]));
-    if (value[StatusSwapPending]) begin
-      tb_info($sformatf("swap pending at cycle %0d, %0d cycles after the commit", cycle, cycle - start));
-    end else begin
-      tb_info($sformatf("commit finished at cycle %0d, %0d cycles after it was written", cycle,
-                        cycle - start));
-    end
-  endtask
-
-  // Queue a command behind a failing one while running
-  // Image 1 fails validation and image 2 waits behind it, so both fetches are
-  // taken from the fetch registers at their own COMMIT writes.
-  task automatic reject_and_queue();
-    logic [31:0] value;
-    logic [31:0] full_before;
-    bit refused;
-    if (num_images < 3 || load_mode != "fetch") begin
-      tb_error("queue_reject needs three images loaded by fetch");
-      return;
-    end
-    issue_commit(1, 1);
-    prepare_fetch(2);
-    u_apb.write_status(RegCommit, {16'h0, 8'(image_tag[2]), 6'h0, 2'b11}, refused);
-    if (refused) begin
-      tb_error($sformatf("COMMIT of tag %0d refused behind tag %0d", image_tag[2], commit_open_tag));
-      return;
-    end
-    queued_open = 1;
-    queued_tag = image_tag[2] & 8'hFF;
-    queued_index = 2;
-    commits_issued++;
-    $fdisplay(commits_fd, "ISSUE %0d %0d", queued_tag, cycle);
-    tb_info($sformatf("commit tag %0d of image 2 queued behind tag %0d", queued_tag, commit_open_tag));
-    u_apb.read(RegStatus, value);
-    if (!value[StatusCommitBusy] || !value[StatusCommitWaiting]) begin
-      tb_error($sformatf("STATUS %h with one command executing and one waiting", value));
-    end
-
-    // A third command finds both places taken
-    u_apb.read(RegCommitFullCount, full_before);
-    u_apb.write_refused(RegCommit, {16'h0, 8'hEE, 6'h0, 2'b11});
-    u_apb.read(RegCommitFullCount, value);
-    if (value != full_before + 1) begin
-      tb_error($sformatf("COMMIT_FULL_COUNT %0d after a refused COMMIT, was %0d", value, full_before));
-    end
-  endtask
-
-  // Reset with every port busy: lanes, an APB access, a table fetch, line writes and a burst
-  task automatic reset_in_traffic();
-    longint unsigned start;
-    bit seen;
-    bit cut_error;
-    bit cut_done;
-    bit late;
-
-    // Start a table fetch at a firing start, so that it overlaps the burst and the line writes
-    wait_firing("before the reset", seen);
-    prepare_fetch(0);
-    issue_commit(0, 1);
-    start = cycle;
-    while (!(pulser_any && u_mem.read_outstanding() != 0 && u_mem.write_outstanding() != 0)) begin
-      wait_step(start, "no moment with a burst, a table fetch and line writes in flight", late);
-      if (late) break;
-    end
-    tb_info($sformatf("in flight at cycle %0d: %0d pulser outputs driving, %0d reads and %0d writes open in host memory",
-                      cycle, $countones(pulser), u_mem.read_outstanding(), u_mem.write_outstanding()));
-
-    // Hold an APB read in its access phase and reset under it
-    cut_done = 0;
-    fork
-      begin
-        logic [31:0] data;
-        u_apb.transfer(RegStatus, 1'b0, '0, '0, data, cut_error);
-        cut_done = 1;
-      end
-    join_none
-    do @(posedge clk); while (!(apb_req.psel && apb_req.penable));
-    if (apb_rsp.pready) tb_error("APB read completed before the reset could cut it");
-    tb_info("APB read in its access phase, asserting reset");
-    reset_block(0);
-    if (!cut_done || !cut_error) tb_error("APB read in progress at the reset was not ended with an error");
-  endtask
-
-  // Force the transmit beamformer's outputs over a limit and check the clamp
-  // The force reaches the inputs of the safety unit only, from the testbench.
-  task automatic forced_fault();
-    logic [31:0] value;
-    bit seen;
-    int unsigned cause;
-    bit latched;
-    cause = force_fault == "burst" ? 0 : force_fault == "hv" ? 2 : force_fault == "code" ? 3 : 5;
-    if (cause == 5) begin
-      tb_error($sformatf("force_fault %s unknown", force_fault));
-      return;
-    end
-    if (cause == 2 && safe_limits.hv_max == 2'd3) begin
-      tb_error("an HV level over the limit needs hv_max below 3");
-      return;
-    end
-
-    // Start in a firing, after its HV window
-    wait_firing("for the forced fault", seen);
-    if (!seen) return;
-    wait_cycles(force_offset);
-
-    // Select the HV level ahead of the pulses, as a pulser needs
-    @(negedge clk);
-    if (cause == 2) begin
-      forced_hv = safe_limits.hv_max;
-      force_hv();
-      u_trace.note($sformatf("FORCE %0d %h -", cycle + 1, forced_hv));
-      repeat (4) @(negedge clk);
-    end
-
-    // Drive every channel at +HV, then cross the limit
-    for (int channel = 0; channel < Cfg.NumChannels; channel++) forced_codes[channel] = 2'b01;
-    force_codes();
-    force_start = cycle + 1;
-    force_violation = 0;
-    force_drive = 0;
-    force_clamp = 0;
-    force_irq = 0;
-    force_pulses = 0;
-    force_active = 1;
-    u_trace.note($sformatf("FORCE %0d %s %h", cycle + 1, cause == 2 ? $sformatf("%h", forced_hv) : "-",
-                           forced_codes));
-    tb_info($sformatf("forcing every transmit code to 01 from cycle %0d", force_start));
-    if (cause == 0) begin
-      force_violation = force_start + safe_limits.burst_max;
-    end else begin
-      repeat (force_lead) @(negedge clk);
-      if (cause == 2) begin
-        forced_hv = safe_limits.hv_max + 2'd1;
-        u_trace.note($sformatf("FORCE %0d %h %h", cycle + 1, forced_hv, forced_codes));
-      end else begin
-        forced_codes[0] = 2'b11;
-        u_trace.note($sformatf("FORCE %0d - %h", cycle + 1, forced_codes));
-      end
-      force_violation = cycle + 1;
-    end
-    tb_info($sformatf("%s violation due in cycle %0d", force_fault, force_violation));
-
-    // Clamp within the requirement's 4 cycles
-    while (cycle < force_violation + 64 && force_clamp == 0) @(posedge clk);
-    if (force_clamp == 0) begin
-      tb_error($sformatf("outputs not at clamp 64 cycles after the %s violation", force_fault));
-    end else begin
-      $display("clamp: cause=%s violation=%0d clamp=%0d latency=%0d limit=4 first_drive=%0d pulse_cycles=%0d",
-               force_fault, force_violation, force_clamp, force_clamp - force_violation,
-               force_drive == 0 ? -1 : longint'(force_drive - force_start), force_pulses);
-      if (force_clamp - force_violation > 4) begin
-        tb_error($sformatf("clamp %0d cycles after the %s violation, the limit is 4",
-                           force_clamp - force_violation, force_fault));
-      end
-      if (force_pulses != (cause == 0 ? safe_limits.burst_max : force_lead)) begin
-        tb_error($sformatf("%0d pulse cycles driven before the clamp, expected %0d", force_pulses,
-                           cause == 0 ? safe_limits.burst_max : force_lead));
-      end
-    end
-
-    // Latched cause, status and interrupt while the violation persists
-    wait_fault(cause, latched);
-    if (!latched) return;
-    if (!irq) tb_error("irq_o low with TX_FAULT set and enabled");
-    else tb_info($sformatf("irq_o high %0d cycles after the violation", force_irq - force_violation));
-    u_apb.read(RegTxStatus, value);
-    if (!value[TxViolation]) tb_error($sformatf("TX_STATUS %h lacks VIOLATION while forced", value));
-    u_apb.write_refused(RegTxClear, TxClearKey);
-    u_apb.write_refused(RegTxClear, ~TxClearKey);
-    u_apb.write_refused(RegCtrl, 32'h1 << CtrlRun);
-    u_apb.read(RegTxStatus, value);
-    if (value[4:0] != 5'(1 << cause) || !value[TxFault]) begin
-      tb_error($sformatf("TX_STATUS %h after the refused clears", value));
-    end
-
-    // Release, refuse a wrong key, then clear
-    release_force(cause == 2);
-    check_released(cause);
-
-    // The latched fault stops the sequencer at the next boundary, whether it
-    // is cleared before that boundary or after it
-    if (!force_clear_early) wait_stopped();
-    u_apb.write_refused(RegTxClear, 32'h0);
-    clear_tx_fault();
-    if (force_clear_early) wait_stopped();
-    u_apb.write(RegTxCtrl, 32'h0);
-    tb_info($sformatf("%s fault cleared and transmit disabled", force_fault));
-  endtask
-
-  // Run again after a fault or a holdoff stopped the sequencer
-  // A non-negative index first commits that image, which a probe change needs.
-  task automatic resume_run(int index);
-    logic [31:0] value;
-    wait_stopped();
-    running = 0;
-    if (index >= 0) begin
-      prepare_commit(index, load_mode == "fetch");
-      issue_commit(index, load_mode == "fetch");
-      wait_commit();
-      u_apb.read(RegStatus, value);
-      if (value[StatusHoldoff]) tb_error($sformatf("holdoff still set after the commit, STATUS %h", value));
-    end
-    if (tx_enable) begin
-      u_apb.write(RegTxCtrl, 32'h1 << TxEnable);
-      kicking = kick_period != 0;
-    end
-    u_apb.write(RegCtrl, 32'h1 << CtrlRun);
-    running = 1;
-    last_line_cycle = cycle;
-    tb_info("RUN written after the stop");
-  endtask
-
-  // Bring the block up and run one session until the line target
-  task automatic run_session(bit first_time);
-    bit finished;
-    logic [31:0] value;
-    bit fetch;
-    fetch = (load_mode == "fetch");
-
-    check_after_reset(first_time);
-    u_apb.write(RegIrqEnable, irq_enable);
-    if ($test$plusargs("rx_ctrl")) u_apb.write(RegRxCtrl, 32'(arg_hex("rx_ctrl", 0)));
-    log_lock();
-
-    // Load and commit the first image
-    prepare_commit(0, fetch);
-    commit_cycles = cycle;
-    issue_commit(0, fetch);
-    wait_commit();
-    commit_cycles = cycle - commit_cycles;
-    if (first_time) begin
-      check_irq(32'h1 << IrqCommitDone, 32'h1 << IrqLineDone);
-      clear_irq(32'h1FF);
-    end
-
-    // Enable transmit before the first firing
-    if (tx_enable) begin
-      if (first_time) check_tx_registers();
-      tx_quiet = 0;
-      u_apb.write(RegTxCtrl, 32'h1 << TxEnable);
-      kicking = kick_period != 0;
-      tb_info($sformatf("transmit enabled, kick every %0d cycles", kick_period));
-    end
-
-    // Start the DMA and the sequencer
-    start_dma();
-    u_apb.read(RegFiringCount, value);
-    u_apb.write(RegCtrl, 32'h1 << CtrlRun);
-    running = 1;
-    last_line_cycle = cycle;
-    last_halt_poll = cycle;
-    tb_info("RUN written");
-
-    // Serve the scenario until the line target
-    while (published < lines_target) begin
-      @(posedge clk);
-      service();
-
-      if (commits_running < commit_repeat && num_images > commits_running + 1 && !expect_halt &&
-          !commit_open &&
-          ((commit2_after_lines != 0 &&
-            published >= commit2_after_lines + commits_running * commit_every) ||
-           (commit2_cycle != 0 && commits_running == 0 && cycle >= commit2_cycle))) begin
-        commits_running++;
-        prepare_commit(commits_running, fetch);
-        if (commit2_on_line_end) begin
-          u_mem.watch_hit = 0;
-          u_mem.watch_enable = 1;
-          while (!u_mem.watch_hit) begin
-            @(posedge clk);
-            service();
-          end
-          u_mem.watch_enable = 0;
-          repeat (line_end_delay) @(posedge clk);
-          tb_info($sformatf("line end seen at cycle %0d", u_mem.watch_cycle));
-        end
-        if (sync_hv != 0) wait_sync();
-        if (queue_reject) reject_and_queue();
-        else issue_commit(commits_running, fetch);
-        if (sync_hv != 0) log_pending();
-      end
-      if (commit_open && watch_on) watch_commit(finished);
-      else if (commit_open && cycle % 64 == 0) poll_commit(finished);
-
-      if (!stall_done && stall_after_lines != 0 && published >= stall_after_lines) begin
-        stall_done = 1;
-        u_mem.start_stall(stall_length);
-      end
-
-      if (!stop_done && stop_after_lines != 0 && published >= stop_after_lines) begin
-        stop_done = 1;
-        stop_and_settle();
-        wait_cycles(restart_gap);
-        u_apb.write(RegCtrl, 32'h1 << CtrlRun);
-        running = 1;
-        tb_info("RUN written again");
-        if (duty_restart) duty_fault();
-      end
-
-      if (!reset_done && reset_after_lines != 0 && published >= reset_after_lines) begin
-        reset_done = 1;
-        if (reset_mode == "ports") begin
-          reset_in_traffic();
-        end else begin
-          while (!(axi_req.w_valid && axi_rsp.w_ready)) @(posedge clk);
-          repeat (reset_delay) @(posedge clk);
-          reset_block(0);
-        end
-        return;
-      end
-      if (!tx_event_done && force_after_lines != 0 && published >= force_after_lines) begin
-        tx_event_done = 1;
-        forced_fault();
-        if (resume_image == -2) break;
-        resume_run(resume_image);
-      end
-
-      if (!tx_event_done && watchdog_after_lines != 0 && published >= watchdog_after_lines) begin
-        tx_event_done = 1;
-        watchdog_fault();
-        break;
-      end
-      if (!tx_event_done && probe_after_lines != 0 && published >= probe_after_lines) begin
-        tx_event_done = 1;
-        probe_change();
-        if (resume_image == -2) break;
-        resume_run(resume_image);
-      end
-
-      if (halt_seen && halt_recover) begin
-        halt_recover = 0;
-        check_irq(32'h1 << IrqDmaHalt, 0);
-        u_apb.read(RegStatus, value);
-        if (!value[StatusDmaHalted]) tb_error($sformatf("STATUS %h lacks DMA_HALTED", value));
-        prepare_commit(halt_image, 1);
-        issue_commit(halt_image, 1);
-        wait_commit();
-        restart_dma();
-      end
-    end
-    if (commit_open) wait_commit();
-  endtask
 
   initial begin
     string name;
@@ -1925,14 +1933,14 @@ module szb_tb_top;
     if (first_id != IdValue) tb_error($sformatf("first access after reset reads ID %h", first_id));
 
     // Run, then run again after a reset under traffic
-    run_session(1);
-    if (reset_done) run_session(0);
-    stop_and_settle();
+    Host::run_session(1);
+    if (reset_done) Host::run_session(0);
+    Host::stop_and_settle();
     if (halt_recover) tb_error("halt recovery requested but the DMA never halted");
-    check_irq(published_epoch != 0 ? (32'h1 << IrqLineDone) : 0, 0);
-    clear_irq(32'h1FF);
-    log_counters();
-    if (drain_reset) drain_and_reset();
+    Host::check_irq(published_epoch != 0 ? (32'h1 << IrqLineDone) : 0, 0);
+    Host::clear_irq(32'h1FF);
+    Host::log_counters();
+    if (drain_reset) Host::drain_and_reset();
     $fdisplay(lines_fd, "END");
     $fclose(lines_fd);
     lines_fd = 0;
