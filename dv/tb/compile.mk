@@ -1,11 +1,12 @@
 # Optimization of the largest generated files
 
-# Verilator inlines every task of the host software into its initial process,
-# which comes out as one coroutine of over 100,000 lines in a file of its own.
-# Optimizing it takes most of the build, while the simulation spends its time
-# in the RTL, so files above LARGE_FILE_KB that hold such a coroutine are
-# compiled at OPT_LARGE. A large file of RTL processes holds no coroutine and
-# stays at OPT_FAST, because the simulation spends its time there.
+# Verilator inlines module tasks into the process that calls them, so the
+# host software of the testbenches sits in class methods, which stay functions
+# of their own. A file above LARGE_FILE_KB that still holds the coroutine of
+# an initial process is compiled at OPT_LARGE, because optimizing a coroutine
+# of that size takes most of a build while the simulation spends its time in
+# the RTL. A large file of RTL processes holds no coroutine and stays at
+# OPT_FAST.
 LARGE_FILE_KB ?= 4096
 OPT_LARGE ?= -O0
 

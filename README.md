@@ -163,11 +163,12 @@ run). The steps took these times.
 Lint and elaboration run in the background while `make test` keeps both
 cores busy, so their time is part of that of `make test`. The top-level
 testbenches build in the test pool beside the unit tests, without Verilator's
-gate optimization (`-fno-gate`), with their RTL compiled at -O1 and the host
-software at -O0. A unit testbench compiles as one file, and in `make mutants`
-as one file per class, so that a mutant rebuild takes every file that its
-change left alone from the compiler cache. `make mutants` also starts the
-other rows of a test only after its first row has built it.
+gate optimization (`-fno-gate`) and compiled at -O1. Their host software sits
+in class methods, which Verilator keeps as functions of their own rather than
+inlining them into one process. A unit testbench compiles as one file, and in
+`make mutants` as one file per class, so that a mutant rebuild takes every
+file that its change left alone from the compiler cache. `make mutants` also
+starts the other rows of a test only after its first row has built it.
 
 ## Measured results
 
@@ -414,9 +415,6 @@ the analysis where there is one.
 - `coef_check` in `fdly_unit` compares the regenerated coefficient table
   byte for byte, so a floating-point library that rounds one coefficient
   differently fails it.
-- The host software of the top-level testbench is compiled at -O0, because
-  Verilator inlines it into one coroutine of over 100,000 lines whose
-  optimization took most of each build.
 - `top_casc_duty_limit` fails and is listed in
   `dv/tests/known_failures.txt`. A running leaf takes the single chip's duty
   bound across a swap (its live estimate plus the whole opening of the new
