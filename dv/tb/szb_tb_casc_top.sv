@@ -269,10 +269,10 @@ module szb_tb_casc_top;
   int unsigned leaf_kick_period;
 
   // Host software
-  // The tasks are static methods of a class because Verilator inlines module
-  // tasks into their caller, which made one coroutine of the whole scenario.
-  // Methods stay functions of their own and compile in a fraction of the time.
-  class Host;
+  // The tasks are static methods of a class, because a module task is
+  // inlined into its caller, which would give one coroutine for the whole
+  // scenario. Each method stays a function of its own and compiles quickly.
+  class host;
 
     // One sync edge; when both chips are idle it restarts both time bases
     static task automatic sync_edge(bit restart, int unsigned offset_cycles);
@@ -661,15 +661,15 @@ module szb_tb_casc_top;
       u_root.after_reset();
       u_leaf.after_reset();
     join
-    if (leaf_kick_period != 0) fork Host::kick_leaf(); join_none
-    Host::start_pair(0, 1, 1);
+    if (leaf_kick_period != 0) fork host::kick_leaf(); join_none
+    host::start_pair(0, 1, 1);
 
     // Periodic sync edges on the time base, which must give no error
     if (sync_period != 0) begin
       fork
         forever begin
           wait_cycles(sync_period * FrameCycles);
-          Host::sync_edge(0, 0);
+          host::sync_edge(0, 0);
         end
       join_none
     end
@@ -678,23 +678,23 @@ module szb_tb_casc_top;
     after = commit2_after_lines + reject_after_lines + reset_after_lines + misplaced_after_lines +
         role_write_after_lines + fault_after_lines;
     if (after != 0) u_root.wait_lines(after, "lines before the event");
-    if (commit2_after_lines != 0) Host::commit_running();
+    if (commit2_after_lines != 0) host::commit_running();
     if (probe_after_lines != 0) begin
       u_root.wait_lines(probe_after_lines, "lines before the probe change");
-      Host::probe_change();
+      host::probe_change();
       lines_target = u_root.published + lines_after_restart;
     end
     if (leaf_fault_after_lines != 0) begin
       u_root.wait_lines(leaf_fault_after_lines, "lines before the leaf's fault");
-      Host::leaf_fault();
+      host::leaf_fault();
       lines_target = u_root.published + lines_after_restart;
     end
     if (stop_after_lines != 0) begin
       u_root.wait_lines(stop_after_lines, "lines before the STOP");
-      Host::stop_and_restart();
+      host::stop_and_restart();
       lines_target = u_root.published + lines_after_restart;
     end
-    if (reject_after_lines != 0) Host::reject_and_queue();
+    if (reject_after_lines != 0) host::reject_and_queue();
     if (role_write_after_lines != 0) begin
       u_root.write_refused(RegCascCtrl, 32'(RoleRoot), "CASC_CTRL write while running");
       u_leaf.write_refused(RegCascCtrl, 32'(RoleLeaf), "CASC_CTRL write on a leaf that plays a firing");
@@ -705,11 +705,11 @@ module szb_tb_casc_top;
         @(posedge clk iff transmit_root);
         wait_cycles(fault_delay);
       end
-      Host::sync_edge(0, 5 * FrameCycles);
+      host::sync_edge(0, 5 * FrameCycles);
     end
-    if (fault_after_lines != 0) Host::link_faults();
+    if (fault_after_lines != 0) host::link_faults();
     if (reset_after_lines != 0) begin
-      Host::reset_alone();
+      host::reset_alone();
       u_root.wait_lines(u_root.published + lines_after_reset, "lines after the reset");
     end else if (!expect_stop) begin
       u_root.wait_lines(lines_target, "lines");
@@ -720,10 +720,10 @@ module szb_tb_casc_top;
     sync_edges.delete();
     u_root.stop(!expect_stop);
     wait_cycles(4000);
-    Host::snapshot_causes();
+    host::snapshot_causes();
     u_root.log_counters(casc_fd);
     u_leaf.log_counters(casc_fd);
-    if (single) Host::single_registers();
+    if (single) host::single_registers();
     $fdisplay(casc_fd, "END");
     $fclose(casc_fd);
     casc_fd = 0;

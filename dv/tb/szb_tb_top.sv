@@ -391,10 +391,10 @@ module szb_tb_top;
   endfunction
 
   // Host software
-  // The tasks are static methods of a class because Verilator inlines module
-  // tasks into their caller, which made one coroutine of the whole scenario.
-  // Methods stay functions of their own and compile in a fraction of the time.
-  class Host;
+  // The tasks are static methods of a class, because a module task is
+  // inlined into its caller, which would give one coroutine for the whole
+  // scenario. Each method stays a function of its own and compiles quickly.
+  class host;
 
     // Wait, collecting lines meanwhile
     static task automatic wait_cycles(int unsigned count);
@@ -407,8 +407,8 @@ module szb_tb_top;
     // Read a register every period cycles until one of its bits has a level
     // The time-out message ends with the register name and gets its value appended.
     static task automatic poll_bit(logic [17:0] addr, int unsigned index, bit level, int unsigned period,
-                            longint unsigned limit, bit serve, string message,
-                            output logic [31:0] value, output bit reached);
+                                   longint unsigned limit, bit serve, string message,
+                                   output logic [31:0] value, output bit reached);
       longint unsigned start;
       reached = 0;
       start = cycle;
@@ -1933,14 +1933,14 @@ module szb_tb_top;
     if (first_id != IdValue) tb_error($sformatf("first access after reset reads ID %h", first_id));
 
     // Run, then run again after a reset under traffic
-    Host::run_session(1);
-    if (reset_done) Host::run_session(0);
-    Host::stop_and_settle();
+    host::run_session(1);
+    if (reset_done) host::run_session(0);
+    host::stop_and_settle();
     if (halt_recover) tb_error("halt recovery requested but the DMA never halted");
-    Host::check_irq(published_epoch != 0 ? (32'h1 << IrqLineDone) : 0, 0);
-    Host::clear_irq(32'h1FF);
-    Host::log_counters();
-    if (drain_reset) Host::drain_and_reset();
+    host::check_irq(published_epoch != 0 ? (32'h1 << IrqLineDone) : 0, 0);
+    host::clear_irq(32'h1FF);
+    host::log_counters();
+    if (drain_reset) host::drain_and_reset();
     $fdisplay(lines_fd, "END");
     $fclose(lines_fd);
     lines_fd = 0;
