@@ -310,9 +310,13 @@ def merge(files, merged, jobs):
 def report(args, out, names):
     rules = read_rules(ROOT / args.exclusions)
     files = sorted((out / "data").glob("*.dat"))
+    known = read_known(ROOT / args.known)
     missing = [name for name in names if not any(f.name.startswith(name + ".") for f in files)]
     for name in missing:
-        say(f"{name}: no coverage data file (the test failed or never ran a simulation)")
+        listed = ", listed as a known failure" if name in known else ""
+        say(f"{name}: no coverage data file (the test failed or never ran a simulation){listed}")
+    # A listed known failure may stop before it writes its data, as make test allows it to fail
+    missing = [name for name in missing if name not in known]
     if not files:
         raise SystemExit("coverage: no coverage data")
 
