@@ -1977,12 +1977,11 @@ gives the requirement of the cascade that each test covers.
    * - SINGLE role ignores the link and ``sync_i``
      - ``top_casc_single_noise``; ``casc_unit`` (single role)
 
-``top_casc_reset_root`` is listed in ``dv/tests/known_failures.txt``, so it
-does not yet cover its rows. These parts of the cascade have no test yet: a
-leaf fault cleared before RUN (the second half of DR-23), the leaf's duty
-check at a swap later than two boundaries after its pass, a ``CASC_CTRL``
-write on a leaf between two announced firings, and the pulser outputs of both
-chips against the transmit model cycle by cycle.
+``top_casc_duty_limit`` is listed in ``dv/tests/known_failures.txt``, so it
+does not cover its row. The leaf's duty check at every boundary is tested at
+the unit level (``cfg_unit``, ``tb_leaf_duty``), and the leaf fault cleared
+before RUN by ``top_casc_leaf_fault``. A ``CASC_CTRL`` write on a leaf between
+two announced firings has no test.
 
 Proofs of the bank and line properties
 --------------------------------------
@@ -2092,8 +2091,9 @@ that SymbiYosys reports for the task. The leaf and root tasks were added later a
 measured one at a time with ``python3 scripts/formal.py bank_swap/prove_leaf``
 (and ``cover_leaf`` and ``prove_root``) on the shared machine, next to other
 builds and proofs. ``prove_leaf`` took 683.9 s (574 s CPU) with abc pdr. It
-now runs by k-induction with the auxiliary invariants below and took 5.8 s in
-``python3 scripts/formal.py bank_swap``, at a load of about 18.
+now runs by k-induction with the auxiliary invariants below and took 5.4 s in
+``python3 scripts/formal.py bank_swap``, with the validator's swap bound of
+the leaf's duty check free, at a load of about 10.
 
 Bank swap
 ~~~~~~~~~
