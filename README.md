@@ -144,21 +144,32 @@ runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list holds
 `top_casc_duty_limit` (see Known issues).
-On a clean clone of 144c957 with an empty HOME, `.ci/run` with coverage passed
-in 52 min 2 s on two cores pinned with `taskset`, on an eight-core machine
-shared with other builds. The later commits change only documents. It ran 116
-tests, 17 formal tasks and 83 mutant rows (81 run, 2 waived), and took 101.9
-CPU minutes in all (user and system, as `times` reports at the end of the
-run). The steps took these times.
+On a clean clone of 14c88c6 with an empty HOME, `.ci/run` on all eight
+cores of the shared machine (four jobs) ran for 30 min 0 s and 128.2 CPU
+minutes (user and system, as `times` reports at the end of the run). It ran
+142 tests (136 passed, the known failure `top_casc_duty_limit`, and 5 model
+tests that build no RTL), 22 formal tasks and 98 mutant rows. Every step
+passed except one mutant row: row 17's equivalence proof found a trace in
+which the role changes in the middle of a line, and its set-up now holds the
+role constant out of reset (9eec050), after which `scripts/mutants.py run
+--id 17` proves it and its control change is caught. The later commits change
+only that set-up and documents. The steps took these times.
 
-| step | wall time | CPU time |
+| step | eight cores (14c88c6) | two cores pinned with `taskset` |
 |---|---|---|
-| `make test COVERAGE=1` | 1,918 s | 3,592 s, with both instrumented testbench builds from an empty compiler cache |
-| `make lint`, beside `make test` | 142 s | not counted apart |
-| `make elab`, beside `make test` | 461 s | not counted apart |
-| `make coverage COVERAGE_FROM=test` | 3 s | |
-| `make formal` | 191 s | |
-| `make mutants` | 1,007 s | 1,942 s |
+| `make test COVERAGE=1` | 1,066 s | 2,645 s (7f9a7b3, before the host software moved into classes, beside another run on two other cores) |
+| `make lint`, beside `make test` | 83 s | 130 s |
+| `make elab`, beside `make test` | 280 s | 380 s |
+| `make coverage COVERAGE_FROM=test` | 2 s | 3 s |
+| `make formal` | 131 s | 337 s (578 s CPU) |
+| `make mutants` | 598 s (2,806 s CPU) | 1,292 s (2,504 s CPU) |
+
+The whole run was not timed on two cores in this version. Its steps add up to
+about 71 minutes on two cores at 7f9a7b3, and the host software in classes
+takes about 400 CPU seconds off the testbench builds (the reduced build from
+407 to 233 CPU seconds, the full build from 706 to 476, in `make test
+COVERAGE=1`), which leaves about 68 minutes, over the 60 that CI should take
+(see known issues).
 
 Lint and elaboration run in the background while `make test` keeps both
 cores busy, so their time is part of that of `make test`. The top-level
@@ -415,6 +426,14 @@ the analysis where there is one.
 - `coef_check` in `fdly_unit` compares the regenerated coefficient table
   byte for byte, so a floating-point library that rounds one coefficient
   differently fails it.
+- `.ci/run` takes about 68 minutes on two cores, over the 60 it should
+  take, from the times of its steps above (the whole run was timed on eight
+  cores only, 30 min). The cascade added a third testbench build, 21 two-chip
+  cases and 15 mutant rows. The leaf proof went from 684 s to 5 s, the host
+  software of the testbenches moved into classes, the coarse-delay unit test
+  compiles at -Og, and only the cascade rows of the sequencer and the
+  configuration run the cascade testbench. Top-level simulation (about 2,100
+  CPU seconds) and the unit tests (about 1,300) are most of what is left.
 - `top_casc_duty_limit` fails and is listed in
   `dv/tests/known_failures.txt`. A running leaf takes the single chip's duty
   bound across a swap (its live estimate plus the whole opening of the new
