@@ -147,8 +147,8 @@ are reported, but do not fail `make test`; the list holds
 On a clean clone of 14c88c6 with an empty HOME, `.ci/run` on all eight
 cores of the shared machine (four jobs) ran for 30 min 0 s and 128.2 CPU
 minutes (user and system, as `times` reports at the end of the run). It ran
-142 tests (136 passed, the known failure `top_casc_duty_limit`, and 5 model
-tests that build no RTL), 22 formal tasks and 98 mutant rows. Every step
+137 tests (136 passed and the known failure `top_casc_duty_limit`), 22 formal
+tasks and 98 mutant rows (86 killed, 9 proved equivalent, 2 waived). Every step
 passed except one mutant row: row 17's equivalence proof found a trace in
 which the role changes in the middle of a line, and its set-up now holds the
 role constant out of reset (9eec050), after which `scripts/mutants.py run
