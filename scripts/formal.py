@@ -4,16 +4,18 @@
 import argparse
 import concurrent.futures
 import configparser
-import os
 import pathlib
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT))
+
+from dv.run_tests import wait_with_usage  # noqa: E402
+
 FORMAL = ROOT / "dv" / "formal"
 SOLVERS = ("bitwuzla", "boolector", "yices", "z3", "cvc4", "cvc5", "mathsat")
 SOLVER_BINARIES = {"yices": "yices-smt2"}
@@ -91,23 +93,6 @@ def needed_tools(engines):
             if word in SOLVERS:
                 tools.add(SOLVER_BINARIES.get(word, word))
     return tools
-
-
-def wait_with_usage(process, timeout):
-    """Exit code (None on time-out) and CPU seconds of a task and the tools it waited for."""
-    deadline = time.monotonic() + timeout
-    timed_out = False
-    while True:
-        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-        if pid:
-            break
-        if not timed_out and time.monotonic() > deadline:
-            # Stop the whole group, since a task leaves solvers running
-            os.killpg(process.pid, signal.SIGKILL)
-            timed_out = True
-        time.sleep(0.2)
-    process.returncode = os.waitstatus_to_exitcode(status)
-    return (None if timed_out else process.returncode), usage.ru_utime + usage.ru_stime
 
 
 def run_task(name, task, build_root, timeout):
