@@ -49,7 +49,7 @@ set late_outputs {
 # cut from the units (whose former unit pins are named cut_*), faces the
 # system, and any other design is a unit or a part of one.
 set design $::env(DESIGN_NAME)
-set untimed [get_ports -quiet rst_ni]
+set untimed {}
 if {[string match szb_top* $design]} {
   set untimed [get_ports -quiet {rst_ni probe_id_i*}]
   set block [get_ports -quiet *]
@@ -144,9 +144,12 @@ if {[info exists ::env(SZB_PART_BUDGET)] && $::env(SZB_PART_BUDGET) ne ""} {
   source $::env(SZB_PART_BUDGET)
 }
 
-# The reset is asserted asynchronously and released through the reset
-# synchronizer, and the probe identifier goes through a two-flop synchronizer,
-# so neither input path is timed.
+# The block's reset pin is asserted asynchronously and released through the
+# reset synchronizer, and the probe identifier goes through a two-flop
+# synchronizer, so neither path from the top's own pins is timed. Every other
+# reset is a synchronizer output released on a clock edge, so the reset input
+# of a unit or part takes the unit budget above and its recovery and removal
+# are checked.
 if {[llength $untimed] > 0} {
   set_false_path -from $untimed
 }

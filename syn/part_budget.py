@@ -12,7 +12,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from extract_unit import INSTANCE, PORT, base_name, split_modules  # noqa: E402
 
-UNTIMED = {"clk_i", "rst_ni"}
+UNTIMED = {"clk_i"}
 EDGES = ("rise", "fall")
 Pin = namedtuple("Pin", "direction arrival required from_port port_only constant")
 

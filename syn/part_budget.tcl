@@ -7,8 +7,9 @@ read_verilog $::env(SZB_BUDGET_NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SZB_BUDGET_SDC)
 
-# Time data pins only, as for the synthesized netlist
-set sta_recovery_removal_checks_enabled 0
+# Time the reset pins as well, so that a reset pin of a part gets a budget
+# like any other pin
+set sta_recovery_removal_checks_enabled 1
 set sta_preset_clear_arcs_enabled 0
 
 # Update the timing before any pin is queried. A property query that starts

@@ -23,6 +23,11 @@ close $file
 report_worst_slack -min -digits 1 >> $out
 report_tns -min -digits 1 >> $out
 
+# Report recovery and removal at the asynchronous reset pins apart, and
+# count the pins that no check reaches
+source [file join [file dirname [info script]] reset_checks.tcl]
+reset_checks $out
+
 # Report the core and the cell area
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]

@@ -16,6 +16,8 @@ report_tns -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -min -digits 1
 report_clock_latency -digits 1
+source [file join [file dirname [info script]] reset_checks.tcl]
+reset_checks
 report_checks -path_delay max -format end -group_path_count 3 -digits 1
 report_checks -path_delay min -format end -group_path_count 3 -digits 1
 report_checks -path_delay min -to [all_outputs] -format end -group_path_count 3 -digits 1

@@ -36,7 +36,16 @@ def read_corner(path):
     power = find(rf"^Total\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}\s+{NUMBER}", text, "power", path)
     area = find(rf"^Design area {NUMBER} um\^2 {NUMBER}% utilization", text, "design area",
                 path)
+    reset = re.search(r"^reset pins (\d+) untimed (\d+)$", text, re.M)
+    if not reset:
+        raise ReportError(f"reset section missing in {path}")
+    recovery = find(r"^recovery slack (\S+)$", text, "recovery slack", path)
+    removal = find(r"^removal slack (\S+)$", text, "removal slack", path)
     return {
+        "reset_pins": int(reset.group(1)),
+        "reset_untimed": int(reset.group(2)),
+        "recovery_ws": None if recovery == "none" else float(recovery),
+        "removal_ws": None if removal == "none" else float(removal),
         "setup_ws": float(find(rf"worst slack max\s+{NUMBER}", setup, "setup slack", path)),
         "setup_tns": float(find(rf"tns max\s+{NUMBER}", setup, "setup TNS", path)),
         "hold_ws": float(find(rf"worst slack min\s+{NUMBER}", hold, "hold slack", path)),
@@ -47,6 +56,10 @@ def read_corner(path):
         "power_w": float(power[3]),
         "cells": int(find(r"^cells (\d+)", text, "cell count", path)),
     }
+
+
+def text_of(slack):
+    return "-" if slack is None else f"{slack:+.1f}"
 
 
 def read_route(path):
@@ -83,6 +96,9 @@ def main():
     for name, c in corners.items():
         print(f"  {name:<7} {c['setup_ws']:>11.1f} {c['setup_tns']:>12.1f} {c['hold_ws']:>10.1f} "
               f"{c['hold_tns']:>11.1f} {c['power_w'] * 1e3:>9.2f}")
+    for name, c in corners.items():
+        print(f"  {name:<7} reset pins {c['reset_pins']}, untimed {c['reset_untimed']}, "
+              f"recovery WS {text_of(c['recovery_ws'])} ps, removal WS {text_of(c['removal_ws'])} ps")
     wc = corners["WC"]
     print(f"[pnr] core area {wc['core_um2']:.0f} um^2, cell area {wc['cell_um2']:.0f} um^2, "
           f"utilization {wc['utilization']:.0f} %")
@@ -95,11 +111,21 @@ def main():
             failures.append(f"setup misses by {-c['setup_ws']:.1f} ps at {name}")
         if c["hold_ws"] < 0:
             failures.append(f"hold misses by {-c['hold_ws']:.1f} ps at {name}")
+        if c["reset_untimed"]:
+            failures.append(f"{c['reset_untimed']} reset pins untimed at {name}")
+        if c["reset_pins"] and (c["recovery_ws"] is None or c["removal_ws"] is None):
+            failures.append(f"recovery or removal not reported at {name}")
+        for check in ("recovery", "removal"):
+            slack = c[f"{check}_ws"]
+            if slack is not None and slack < 0:
+                failures.append(f"{check} misses by {-slack:.1f} ps at {name}")
     if drc:
         failures.append(f"{drc} DRC violations")
     bc = corners["BC"]
     figures = (f"setup WC {wc['setup_ws']:+.1f} / BC {bc['setup_ws']:+.1f} ps, "
-               f"hold WC {wc['hold_ws']:+.1f} / BC {bc['hold_ws']:+.1f} ps, {drc} DRC, "
+               f"hold WC {wc['hold_ws']:+.1f} / BC {bc['hold_ws']:+.1f} ps, "
+               f"recovery WC {text_of(wc['recovery_ws'])} / BC {text_of(bc['recovery_ws'])} ps, "
+               f"removal WC {text_of(wc['removal_ws'])} / BC {text_of(bc['removal_ws'])} ps, {drc} DRC, "
                f"{wc['cells']} cells, {wc['cell_um2']:.0f} of {wc['core_um2']:.0f} um^2, "
                f"{wire_um:.0f} um wire, {wc['power_w'] * 1e3:.2f} mW at WC")
     if failures:

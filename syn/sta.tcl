@@ -16,8 +16,8 @@ if { [info exists ::env(SZB_STA_NETLIST)] } {
   load_design 1_synth.odb 1_synth.sdc
 }
 
-# Time data pins only. The reset net is unbuffered until placement, so its
-# recovery and removal checks are left to the placed design.
+# Time data pins only. The reset nets are unbuffered until placement, so
+# their recovery and removal are checked on the placed units of make pnr.
 set sta_recovery_removal_checks_enabled 0
 set sta_preset_clear_arcs_enabled 0
 
