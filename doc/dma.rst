@@ -19,6 +19,12 @@ descriptors given so far to ``RING_PROD``. The DMA fetches descriptors from its
 fetch count up to ``RING_PROD`` into a pool of free buffers. It reads each
 descriptor with one 2-beat burst.
 
+The DMA takes a fetched descriptor as a free buffer only when its DONE bit is
+clear. A fetched descriptor with DONE set is one that you have not given
+again, such as a slot still holding an earlier write-back. Its buffer is not
+used and ``RING_FETCH`` does not count it, and the DMA halts as on a fetch
+error (see Drops) with ``DMA_STATUS.DONE_FETCHED`` set.
+
 .. list-table::
    :header-rows: 1
 
@@ -107,25 +113,39 @@ the causes are checked in the order halted, overflow, no buffer and size, and
 the first that applies is counted. When its last data write completes, the
 order is overflow, error response and halted.
 
-A dropped line that had taken a buffer returns it to the pool, and its
-descriptor is not written back. Buffers are therefore not published in the
-order in which they were given: always take the buffer address from the
-written-back descriptor. Writes of a dropped line that were already
-issued may have changed the buffer.
+A line dropped for any cause but size that had taken a buffer returns it to
+the pool, and no descriptor is written back for it. Buffers are therefore not
+published in the order in which they were given: always take the buffer
+address from the written-back descriptor. Writes of a dropped line that were
+already issued may have changed the buffer.
 
-An error response on a descriptor fetch or write-back halts the line writer and
-the descriptor prefetch, sets ``DMA_STATUS.HALTED`` and raises the DMA_HALT
-interrupt. Lines are dropped (``DROP_HALTED``) until you write the restart bit.
-A restart empties the pool and sets the fetch and done counts to zero, so you
-rebuild the ring from slot 0 and write ``RING_PROD`` again. The restart write
-sets ``RING_PROD`` to 0 at once, and the restart itself waits until no
-descriptor fetch or write-back is in flight and no line from before the
-previous restart is still open. Until then lines are dropped
-(``DROP_HALTED``) and no descriptor is fetched, so you can write
-``RING_PROD`` right after the restart write. A line still in flight at the
-restart is dropped (``DROP_HALTED``) when it completes. Every ``DMA_CTRL``
-write also sets ENABLE and DRAIN from its bits 0 and 1, so write RESTART
-together with ENABLE. Table fetches are served while the writer is halted.
+A buffer whose capacity is below the line's bytes is handed back to you. The
+DMA writes back the next descriptor with that buffer's address, bytes written
+0, word 3 zero, words 4 to 6 of the dropped line and its sample count and
+flags in word 7, with DONE set. Such a descriptor publishes no line and raises
+no LINE_DONE. It counts in ``RING_DONE`` but not in ``LINES_PUBLISHED``, and you
+can give its buffer again. A descriptor written back with bytes written 0 is
+always a buffer handed back, so every buffer that you give comes back in a
+written-back descriptor, unless a restart empties the pool first.
+
+An error response on a descriptor fetch or write-back, or a fetched descriptor
+with DONE set, halts the line writer and the descriptor prefetch, sets
+``DMA_STATUS.HALTED`` and raises the DMA_HALT interrupt. Lines are dropped
+(``DROP_HALTED``) until you write the restart bit. A restart empties the pool
+and sets the fetch and done counts to zero, so you rebuild the ring from slot
+0 and write ``RING_PROD`` again.
+
+The restart write sets ``RING_PROD`` to 0 and ``DMA_STATUS.RESTARTING`` at
+once. The restart itself waits until no descriptor fetch or write-back is in
+flight and no line from before the previous restart is still open, and then
+clears RESTARTING. Until then lines are dropped (``DROP_HALTED``) and no
+descriptor is fetched. A write-back that the interconnect accepted before the
+restart can still land in the old ring while RESTARTING is set, so wait until
+RESTARTING reads 0 before you rebuild the ring and write ``RING_PROD``. A line
+still in flight at the restart is dropped (``DROP_HALTED``) when it completes.
+Every ``DMA_CTRL`` write also sets ENABLE and DRAIN from its bits 0 and 1, so
+write RESTART together with ENABLE. Table fetches are served while the writer
+is halted.
 
 The drain bit stops the writer from taking new lines (they count as
 ``DROP_HALTED``) and stops the descriptor prefetch. Lines already started are
@@ -135,8 +155,12 @@ outstanding and no line is in progress.
 Ordering on the AXI4 port
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Reads serve descriptor prefetch and table fetches. Their order against each
-other is free. A table fetch is never blocked by a halted writer. Writes are
+Reads serve descriptor prefetch and table fetches. Each read is issued only
+when the DMA has room for all its beats, so RREADY is high whenever the block
+is out of reset. When a descriptor read and a table read both wait for AR,
+they take turns, so a table fetch never holds back the descriptor prefetch for
+longer than the table reads already issued take to return. A table fetch is
+never blocked by a halted writer. Writes are
 line data and descriptor write-backs. The write-back of a line is issued after
 the B responses of all its data bursts, so a host that sees DONE sees the
 line's data.

@@ -289,7 +289,7 @@ DMA
    * - ``0x104``
      - ``DMA_STATUS``
      - RO
-     - bit 0 IDLE, 1 HALTED, 2 fetch error, 3 write-back error
+     - bit 0 IDLE, 1 HALTED, 2 fetch error, 3 write-back error, 4 RESTARTING (a restart waits for the transfers in flight), 5 DONE_FETCHED (a fetched descriptor had DONE set)
    * - ``0x108``
      - ``RING_BASE_LO``
      - RW
