@@ -30,6 +30,18 @@ AXI4 port of ``szb_dma``, the pulser outputs of ``szb_safe``) keeps 700 and 50
 ps. The block registers ``safe_limits_i`` once, so no safety check starts at a
 block port.
 
+Only the top level's own ``rst_ni`` and ``probe_id_i`` pins are untimed (a
+false path from each), because they are asynchronous and go through the reset
+synchronizer and the probe synchronizer. Every reset inside the block, the
+block reset and the restart reset of the slot-scheduled units alike, is the
+output of a synchronizer flop released on a clock edge, so the reset input of a
+unit or part is budgeted like any other input (1,175 ps maximum and 50 ps
+minimum), and the placed designs check recovery and removal at every flop's
+reset pin. ``syn/reset_checks.tcl`` reports the worst recovery and removal
+slack apart from setup and hold, with the number of reset pins that no check
+reaches, and ``syn/pnr_report.py`` fails a part on a negative slack or an
+untimed reset pin.
+
 A part laid out inside its unit, such as ``szb_fdly_logic`` or
 ``szb_fdly_interp``, has pins that are not ports of the unit. Half the period
 on each side would fail a path that runs through a few gates on both sides of
@@ -59,7 +71,8 @@ Synthesis at full size
 ----------------------
 
 Synthesis at the full configuration is timed on data pins only, because resets
-are unbuffered before placement. ``make synth`` synthesizes the units one by
+are unbuffered before placement, so recovery and removal are checked only on
+the placed parts of ``make pnr``. ``make synth`` synthesizes the units one by
 one, maps the repeated coarse delay element, fine delay interpolator and slice
 once, stitches the netlists into one netlist under ``szb_top`` and times it
 whole at the slow corner. OpenSTA reads the stitched netlist with the
