@@ -122,10 +122,10 @@ Swap and holdoff
 ----------------
 
 ``swap_req_o`` rises three cycles after the validator's pass. The sequencer
-answers at a boundary the request of the cycle before it, so a pass in the
-cycle of a boundary or in the three cycles before it swaps at the following
-boundary. The swap takes place in
-the cycle of ``swap_ack_i``, or at once while ``seq_idle_i`` is high and the
+acknowledges in the cycle after the boundary cycle and answers the request of
+the boundary cycle, so a pass from two cycles before the boundary cycle on
+swaps at the following boundary. The swap takes place in the cycle of
+``swap_ack_i``, or at once while ``seq_idle_i`` is high and the
 loader is not streaming, except in the cycle of a ``run_req_o`` pulse and the
 cycle after it, in which the sequencer may be leaving idle. The active bank
 bit, ``BANK_VALID`` and the list length change at the edge that ends that
@@ -160,7 +160,7 @@ command becomes pending again when it passes.
 A root raises ``swap_req_o`` only while the leaf's latest status, registered
 once, shows PENDING_VALID with the tag of the executing command, so the
 sequencer acknowledges the swap at the first boundary after the root holds
-both. The acknowledge answers the request of the cycle before it, as for a
+both. The acknowledge answers the request of the boundary cycle, as for a
 single chip. A leaf ignores the GROUP bit and swaps only when the sequencer
 acknowledges an announced boundary of its pending tag, or while it is idle and
 the root's status shows RUNNING clear. It never runs the validation again
@@ -263,9 +263,9 @@ only the magic, both CRCs, the header counts, the list length and the probe.
      - result, status, list length, interrupt, first firings from the new bank
    * - image and list fetch in one command
      - two fetches, swap held until a boundary, loads from the new bank
-   * - pass in the cycle of a boundary
-     - no swap at that boundary, swap at the next, a commit written in the cycle of a line end and of a boundary
-   * - boundary in the cycle in which the swap request rises
+   * - pass in the acknowledge cycle of a boundary
+     - no swap at that boundary, swap at the next, a commit written in the cycle of a line end and of an acknowledge
+   * - acknowledge cycle in which the swap request rises (pass two cycles before the boundary cycle)
      - no acknowledge at that boundary, request still pending, swap at the next
    * - failing commits
      - ``BAD_MAGIC``, ``BAD_IMAGE_CRC``, ``BAD_LIST_CRC``, active bank untouched
@@ -310,8 +310,8 @@ every announcement, ``group_open`` after each announcement and at the next
 boundary, one cut at the boundary of a STOP, a fault, the holdoff, a lost
 bank and a swap with a group open, no cut with no group open or at reset, and
 that a run after a cut starts at entry 0. A swap request and a holdoff raised
-in the boundary cycle itself take effect at the following boundary, the
-holdoff after one more firing, which is flagged.
+in the cycle after the boundary cycle take effect at the following boundary,
+the holdoff after one more firing, which is flagged.
 
 ``tb_casc`` connects ``szb_cfg`` with the validator test double to
 ``szb_seq`` in the reduced build and plays the other chip's link unit: the

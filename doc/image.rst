@@ -311,11 +311,11 @@ the old list would have used, and no firing is skipped. The first firing after
 reset has number 1, and the number increments by one at every firing.
 
 The swap of a command is ready three cycles after the validator passes it,
-and the sequencer takes it at a boundary from the cycle after that. A
-boundary in the cycle of the pass or in the three cycles after it is missed,
-and the swap takes the following boundary. The length of a validation is not
-given here, so the order of a pass and a nearby boundary is free. A model
-cannot predict which boundary takes the swap, and it checks instead that the
+and the sequencer takes it at the first boundary whose boundary cycle is that
+cycle or a later one. A boundary cycle in the cycle of the pass or in the two
+cycles after it is missed, and the swap takes the following boundary. The
+length of a validation is not given here, so the order of a pass and a nearby
+boundary is free. A model cannot predict which boundary takes the swap, and it checks instead that the
 swap falls on a boundary (or while the sequencer is idle) and that every line
 carries the bank of its firing. When the sequencer stops at a boundary (STOP, holdoff or
 transmit fault) with a swap pending, the swap is applied a few cycles later,

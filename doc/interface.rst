@@ -386,9 +386,10 @@ swap is applied at the boundary, and the units then load the parameters of the
 next firing from the active bank.
 
 The sequencer decides at a boundary on the swap request, the holdoff, the
-transmit fault and ``BANK_VALID`` as they stood in the cycle before it. A swap
-requested, a holdoff set or a fault latched in the boundary cycle itself
-therefore takes effect at the following boundary.
+transmit checks and ``BANK_VALID`` as they stand in the boundary cycle, so a
+check that fails in the boundary cycle or before it stops the sequencer there.
+A swap requested, a holdoff set or a check that fails after the boundary cycle
+takes effect at the following boundary.
 
 When the sequencer is idle and RUN is written, the first boundary is the next
 frame start ``F`` with ``10 (F - S) >= W``, and the first firing starts 128
@@ -865,18 +866,17 @@ Sequencer and line flags
 When the fault latches while the sequencer runs, the current firing (the
 latest one announced) completes and is flagged TX_FAULT in its line headers.
 The sequencer then stops at the next boundary, as after STOP, even when the
-fault has been cleared before that boundary. A fault that latches in the
-cycle of a boundary lets the firing of that boundary start, and the sequencer
-stops at the following one. A firing
-announced while the fault is latched is flagged as well. RUN while the fault
-is latched gets PSLVERR. After a clear, write RUN to start the list again at
-entry 0.
+fault has been cleared before that boundary. A check that fails after the
+boundary cycle lets the firing of that boundary start, and the sequencer stops
+at the following one. A firing announced while the fault is latched is flagged
+as well. RUN while the fault is latched gets PSLVERR. After a clear, write RUN
+to start the list again at entry 0.
 
 When the holdoff rises while the sequencer runs (a probe change), the gate
 closes at once, so the rest of the current transmit is clamped. The current
 firing completes and is flagged TX_ABORTED in its line headers, and the
 sequencer stops at the next boundary. A firing announced while the holdoff is
-set (the holdoff rose in its boundary cycle or just after) is clamped whole and
+set (the holdoff rose just after its boundary cycle) is clamped whole and
 is flagged the same way.
 
 Reset

@@ -224,8 +224,8 @@ Firing and load bus
 -------------------
 
 At the boundary ``szb_seq`` applies a pending swap (``swap_req`` from
-``szb_cfg``, answered by ``swap_ack`` in the boundary cycle when it was high
-in the cycle before), reads the next
+``szb_cfg``, answered by ``swap_ack`` in the cycle after the boundary cycle
+when it was high in the boundary cycle), reads the next
 list entry and then drives ``firing`` (``szb_firing_t``) with ``valid`` high for
 one cycle. ``szb_cfg`` then streams the load bus: image words 16 to 255, the
 transmit profile to load addresses 256 to 383 and the receive profile to 384

@@ -278,8 +278,9 @@ module szb_seq
     end
   end
 
-  // Stop at this boundary. The boundary decides on the inputs of the cycle before it, so that
-  // the acknowledge and the cut leave the unit from registers.
+  // Stop at this boundary. The decision comes in the cycle after the boundary cycle, on the
+  // inputs of the boundary cycle, so that the acknowledge and the cut leave the unit from
+  // registers.
   assign stopping = stop_pending_q || holdoff_q || tx_fault_q || !bank_valid_q || casc_stop_q;
 
   // Hold the latest announcement for the leaf's check, with the frame in which it completed
@@ -402,7 +403,7 @@ module szb_seq
           end
         end
 
-        // Apply a pending swap in the boundary cycle
+        // Apply a pending swap in the cycle after the boundary cycle
         StSwap: begin
           if (stopping) begin
             state_q <= StIdle;
