@@ -864,20 +864,21 @@ Sequencer and line flags
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 When the fault latches while the sequencer runs, the current firing (the
-latest one announced) completes and is flagged TX_FAULT in its line headers.
-The sequencer then stops at the next boundary, as after STOP, even when the
-fault has been cleared before that boundary. A check that fails after the
-boundary cycle lets the firing of that boundary start, and the sequencer stops
-at the following one. A firing announced while the fault is latched is flagged
-as well. RUN while the fault is latched gets PSLVERR. After a clear, write RUN
-to start the list again at entry 0.
+latest one announced) completes, and each of its lines whose last sample has
+not yet been summed when the fault latches is flagged TX_FAULT. The sequencer
+then stops at the next boundary, as after STOP, even when the fault has been
+cleared before that boundary. A check that fails after the boundary cycle lets
+the firing of that boundary start, and the sequencer stops at the following
+one. A firing announced while the fault is latched is flagged as well. RUN
+while the fault is latched gets PSLVERR. After a clear, write RUN to start the
+list again at entry 0.
 
 When the holdoff rises while the sequencer runs (a probe change), the gate
 closes at once, so the rest of the current transmit is clamped. The current
-firing completes and is flagged TX_ABORTED in its line headers, and the
-sequencer stops at the next boundary. A firing announced while the holdoff is
-set (the holdoff rose just after its boundary cycle) is clamped whole and
-is flagged the same way.
+firing completes, its lines are flagged TX_ABORTED by the same rule, taken at
+the rise of the holdoff, and the sequencer stops at the next boundary. A
+firing announced while the holdoff is set (the holdoff rose just after its
+boundary cycle) is clamped whole and is flagged the same way.
 
 Reset
 ~~~~~

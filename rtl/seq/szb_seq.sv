@@ -524,9 +524,10 @@ module szb_seq
   assign group_open_o = group_open_q;
   assign group_cut_o = group_cut;
 
-  // Flag the current firing when the holdoff cuts it or a transmit fault
-  // latches in it, and every firing announced while either is still set. A cascade stop
-  // flags it the same way when the leaf reported a holdoff or a fault.
+  // Flag the lines of the current firing that are still being summed when the holdoff cuts it
+  // or a transmit fault latches in it, and every firing announced while either is still set.
+  // The summation takes the flags with a line's last sample. A cascade stop flags the firing
+  // the same way when the leaf reported a holdoff or a fault.
   assign cut = {holdoff_i || casc_abort_i, tx_fault_i || casc_fault_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -404,8 +404,6 @@ the analysis where there is one.
 - BURST, HV, CODE and DUTY faults cannot be reached from the ports, because
   the validator rejects such profiles and the limits port is static, so the
   top-level cases force the transmit codes inside the block.
-- A fault or holdoff after a line's last sample cannot reach that line's
-  header, so the line carries no TX_FAULT or TX_ABORTED flag.
 - The AFE model takes each firing's start frame from its pulses, rounded to
   the nearest frame, so only the cycle-by-cycle pulser check of the transmit
   cases (`check_pulser`) sees a transmit up to four cycles off its firing.
