@@ -299,12 +299,13 @@ restarted frame count. The restart itself counts no lane error.
 A lane is resynchronized when, at the frame that needs its group, it holds no
 complete group (underrun), when its FIFO overflows, when ``tlast`` or ``tuser``
 is out of place, or when it loses a marked group or two groups in a row (see
-below). The lane error counter increments once per event. The lane's channels
-are zero from that frame on. The lane empties its FIFO, discards words up to
-its next marked group and holds that group at its head until the frame in
-which the other lanes pop a marked group (a *marker frame*, whose index is
-``RX_LOCK_INDEX`` plus a multiple of 64). From that frame on, its samples are
-used again.
+below). The lane error counter increments once per event. A stray ``tuser``
+on the first word of an unmarked group counts two events, itself and the true
+marker after it. The lane's channels are zero from that frame on. The lane
+empties its FIFO, discards words up to its next marked group and holds that
+group at its head until the frame in which the other lanes pop a marked group
+(a *marker frame*, whose index is ``RX_LOCK_INDEX`` plus a multiple of 64).
+From that frame on, its samples are used again.
 
 While the receiver is locked, a resynchronizing lane trusts a marked group
 only when the next marked group arrives exactly 64 groups after it. It discards

@@ -81,8 +81,13 @@ Lock and resynchronization
 A lane frames words from its first ``tuser`` word and counts groups from
 that marker. A word is out of place when ``tlast`` is not on the eighth word,
 or ``tuser`` is high on another word than the first of every 64th group. A
-marker word that ends a framing error starts the next group at once, so one
-fault counts as one event.
+``tuser`` on the first word of another group is out of place, but the lane
+starts its framing from that word at once, so groups lost before a marker
+count as one event. A stray ``tuser`` on the first word of an unmarked group
+therefore counts two, itself and the true marker after it, which is out of
+place in the new framing. A lane that meets a stray ``tuser`` while it hunts
+for a marker after an error takes it as its marker and counts only the true
+marker after it.
 
 .. list-table::
    :header-rows: 1
