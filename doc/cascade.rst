@@ -111,9 +111,11 @@ build (``2 + NumBeams`` words, at most 6 of the 10 cycles of a frame).
      - depth index ``m``
 
 Beam word ``b`` holds in bits 23:0 the beam's exact adder-tree sum ``S`` of the
-leaf (signed, before any saturation or gain), and in bits 31:24, on the line's
-last sample only, the leaf's line flags of the beam (the flag byte of the line
-header). A beam whose VALID bit is clear sends 0. The sample word and the beam
+leaf (signed, before any saturation or gain). Its bits 31:24 hold, on the
+line's last sample only, the leaf's RX_ERROR, DELAY_RANGE, TX_FAULT,
+TX_ABORTED and CASCADE_ERROR flags of the beam at their positions in the line
+header's flag byte. A leaf sets no SUM_SAT, CMP_SAT or CASCADED. A beam whose
+VALID bit is clear sends 0. The sample word and the beam
 words of a frame carry the sample that the leaf's summation finished in the
 frame before.
 
