@@ -104,7 +104,7 @@ Top-level ports
      - in
      - 8
      - --
-     - probe identifier, asynchronous, synchronized inside the block
+     - probe identifier, asynchronous and synchronized inside the block. A change closes the gate within five cycles
    * - ``apb_req_i``
      - in
      - ``apb_req_t``

@@ -1358,7 +1358,9 @@ requires the block's cycle 0 to lie at most 16 cycles after the release of
 ``rst_ni``. Every other change is compared exactly at that offset. In the same
 way, the synchronizer of ``probe_id_i`` has no specified length, so after a
 probe change the checker takes the holdoff 1 to 6 cycles after the change,
-whichever explains the trace, and prints the value.
+whichever explains the trace, and prints the value. It also prints the cycles
+from the change until every output is at clamp, but it does not hold them to
+the five cycles of the specification, and no other check does.
 
 For every fault of the model the checker prints the violating cycle, the
 number of outputs driving just before it and the cycles until every output is
