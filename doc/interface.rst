@@ -104,7 +104,7 @@ Top-level ports
      - in
      - 8
      - --
-     - probe identifier, asynchronous, synchronized inside the block
+     - probe identifier, asynchronous and synchronized inside the block. A change closes the gate within five cycles
    * - ``apb_req_i``
      - in
      - ``apb_req_t``
@@ -299,12 +299,13 @@ restarted frame count. The restart itself counts no lane error.
 A lane is resynchronized when, at the frame that needs its group, it holds no
 complete group (underrun), when its FIFO overflows, when ``tlast`` or ``tuser``
 is out of place, or when it loses a marked group or two groups in a row (see
-below). The lane error counter increments once per event. The lane's channels
-are zero from that frame on. The lane empties its FIFO, discards words up to
-its next marked group and holds that group at its head until the frame in
-which the other lanes pop a marked group (a *marker frame*, whose index is
-``RX_LOCK_INDEX`` plus a multiple of 64). From that frame on, its samples are
-used again.
+below). The lane error counter increments once per event. A stray ``tuser``
+on the first word of an unmarked group counts two events, itself and the true
+marker after it. The lane's channels are zero from that frame on. The lane
+empties its FIFO, discards words up to its next marked group and holds that
+group at its head until the frame in which the other lanes pop a marked group
+(a *marker frame*, whose index is ``RX_LOCK_INDEX`` plus a multiple of 64).
+From that frame on, its samples are used again.
 
 While the receiver is locked, a resynchronizing lane trusts a marked group
 only when the next marked group arrives exactly 64 groups after it. It discards
@@ -386,9 +387,10 @@ swap is applied at the boundary, and the units then load the parameters of the
 next firing from the active bank.
 
 The sequencer decides at a boundary on the swap request, the holdoff, the
-transmit fault and ``BANK_VALID`` as they stood in the cycle before it. A swap
-requested, a holdoff set or a fault latched in the boundary cycle itself
-therefore takes effect at the following boundary.
+transmit checks and ``BANK_VALID`` as they stand in the boundary cycle, so a
+check that fails in the boundary cycle or before it stops the sequencer there.
+A swap requested, a holdoff set or a check that fails after the boundary cycle
+takes effect at the following boundary.
 
 When the sequencer is idle and RUN is written, the first boundary is the next
 frame start ``F`` with ``10 (F - S) >= W``, and the first firing starts 128
@@ -863,21 +865,21 @@ Sequencer and line flags
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 When the fault latches while the sequencer runs, the current firing (the
-latest one announced) completes and is flagged TX_FAULT in its line headers.
-The sequencer then stops at the next boundary, as after STOP, even when the
-fault has been cleared before that boundary. A fault that latches in the
-cycle of a boundary lets the firing of that boundary start, and the sequencer
-stops at the following one. A firing
-announced while the fault is latched is flagged as well. RUN while the fault
-is latched gets PSLVERR. After a clear, write RUN to start the list again at
-entry 0.
+latest one announced) completes, and each of its lines whose last sample has
+not yet been summed when the fault latches is flagged TX_FAULT. The sequencer
+then stops at the next boundary, as after STOP, even when the fault has been
+cleared before that boundary. A check that fails after the boundary cycle lets
+the firing of that boundary start, and the sequencer stops at the following
+one. A firing announced while the fault is latched is flagged as well. RUN
+while the fault is latched gets PSLVERR. After a clear, write RUN to start the
+list again at entry 0.
 
 When the holdoff rises while the sequencer runs (a probe change), the gate
 closes at once, so the rest of the current transmit is clamped. The current
-firing completes and is flagged TX_ABORTED in its line headers, and the
-sequencer stops at the next boundary. A firing announced while the holdoff is
-set (the holdoff rose in its boundary cycle or just after) is clamped whole and
-is flagged the same way.
+firing completes, its lines are flagged TX_ABORTED by the same rule, taken at
+the rise of the holdoff, and the sequencer stops at the next boundary. A
+firing announced while the holdoff is set (the holdoff rose just after its
+boundary cycle) is clamped whole and is flagged the same way.
 
 Reset
 ~~~~~

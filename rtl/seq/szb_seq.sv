@@ -278,8 +278,9 @@ module szb_seq
     end
   end
 
-  // Stop at this boundary. The boundary decides on the inputs of the cycle before it, so that
-  // the acknowledge and the cut leave the unit from registers.
+  // Stop at this boundary. The decision comes in the cycle after the boundary cycle, on the
+  // inputs of the boundary cycle, so that the acknowledge and the cut leave the unit from
+  // registers.
   assign stopping = stop_pending_q || holdoff_q || tx_fault_q || !bank_valid_q || casc_stop_q;
 
   // Hold the latest announcement for the leaf's check, with the frame in which it completed
@@ -402,7 +403,7 @@ module szb_seq
           end
         end
 
-        // Apply a pending swap in the boundary cycle
+        // Apply a pending swap in the cycle after the boundary cycle
         StSwap: begin
           if (stopping) begin
             state_q <= StIdle;
@@ -523,9 +524,10 @@ module szb_seq
   assign group_open_o = group_open_q;
   assign group_cut_o = group_cut;
 
-  // Flag the current firing when the holdoff cuts it or a transmit fault
-  // latches in it, and every firing announced while either is still set. A cascade stop
-  // flags it the same way when the leaf reported a holdoff or a fault.
+  // Flag the lines of the current firing that are still being summed when the holdoff cuts it
+  // or a transmit fault latches in it, and every firing announced while either is still set.
+  // The summation takes the flags with a line's last sample. A cascade stop flags the firing
+  // the same way when the leaf reported a holdoff or a fault.
   assign cut = {holdoff_i || casc_abort_i, tx_fault_i || casc_fault_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
