@@ -1355,12 +1355,11 @@ The specification counts cycles from the release of the internal reset but
 does not give the length of the reset synchronizer. The checker therefore
 takes the offset between the two cycle counts from the first driven output and
 requires the block's cycle 0 to lie at most 16 cycles after the release of
-``rst_ni``. Every other change is compared exactly at that offset. In the same
-way, the synchronizer of ``probe_id_i`` has no specified length, so after a
-probe change the checker takes the holdoff 1 to 6 cycles after the change,
-whichever explains the trace, and prints the value. It also prints the cycles
-from the change until every output is at clamp, but it does not hold them to
-the five cycles of the specification, and no other check does.
+``rst_ni``. Every other change is compared exactly at that offset. After a
+probe change the checker takes the holdoff 1 to 4 cycles after the change,
+whichever explains the trace, and prints the value. The gate follows the
+holdoff by one cycle, so a trace that clamps later than the five cycles of the
+specification matches no holdoff and fails.
 
 For every fault of the model the checker prints the violating cycle, the
 number of outputs driving just before it and the cycles until every output is

@@ -480,7 +480,9 @@ class PulserChecker(RunVerdict):
         def holdoff_for(offset, delay):
             return self.holdoff_changes(probes, shifted(offset), offset, delay)
 
-        delays = list(range(1, self.settings.get("probe_delay_max", 6) + 1)) if probes else [0]
+        # The gate register follows the holdoff by one cycle, so a holdoff taken at most four
+        # cycles after the probe change closes the gate within the five cycles of the ports
+        delays = list(range(1, self.settings.get("probe_delay_max", 4) + 1)) if probes else [0]
         def forced(offset):
             return [(cycle - offset, hv, codes) for cycle, hv, codes in trace["forces"]]
 
