@@ -42,8 +42,15 @@ module szb_dma_fetch
     output logic                                         r_ready_o
 );
 
-  localparam int unsigned SkidDepth = 2;
   localparam int unsigned RoomWidth = PoolCountWidth + 2;
+
+  // Table beat buffer
+  localparam int unsigned TableDepth = 32;
+  localparam int unsigned TableAddrWidth = $clog2(TableDepth);
+  localparam int unsigned TablePtrWidth = TableAddrWidth + 1;
+  localparam int unsigned TableRoomWidth = TableAddrWidth + 2;
+  localparam int unsigned HandoverDepth = 2;
+  localparam int unsigned HandoverCountWidth = $clog2(HandoverDepth + 1);
 
   // Table request
   logic request_q;
@@ -77,7 +84,9 @@ module szb_dma_fetch
   logic [15:0] table_handed_q;
   logic table_error_q;
   logic table_fresh_q;
+  logic table_room;
   logic table_issue;
+  logic desc_turn_q;
   logic [4:0] table_max;
   logic [4:0] table_beats;
   logic table_finish;
@@ -88,9 +97,19 @@ module szb_dma_fetch
   logic [OutCountWidth-1:0] track_count;
   logic track_table;
   logic r_fire;
-  logic skid_full;
-  logic skid_empty;
-  logic skid_pop;
+
+  // Table beat buffer and handover
+  logic [TableRoomWidth-1:0] table_reserved_q;
+  logic [TablePtrWidth-1:0] table_write_q;
+  logic [TablePtrWidth-1:0] table_read_q;
+  logic table_write;
+  logic table_read;
+  logic table_empty;
+  logic [BeatWidth-1:0] table_rdata;
+  logic read_pending_q;
+  logic [HandoverCountWidth-1:0] handover_count;
+  logic handover_empty;
+  logic handover_pop;
 
   assign load_ok = !ar_valid_q && (track_count < OutCountWidth'(MaxOutstanding));
 
@@ -104,7 +123,24 @@ module szb_dma_fetch
     end
   end
 
-  assign table_issue = table_active_q && (table_left_q != '0) && load_ok && table_fresh_q;
+  // Issue a table read only with room for every beat in the buffer. A descriptor read
+  // that waits gets the next turn after each table read.
+  assign table_room = (table_reserved_q + TableRoomWidth'(table_beats)) <=
+      TableRoomWidth'(TableDepth);
+  assign table_issue = table_active_q && (table_left_q != '0) && table_room && load_ok &&
+      !desc_turn_q && table_fresh_q;
+
+  // Pass the turn between table and descriptor reads. An address slot that the
+  // descriptor prefetch does not use hands the turn back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_turn_q <= 1'b0;
+    end else if (table_issue) begin
+      desc_turn_q <= 1'b1;
+    end else if (load_ok) begin
+      desc_turn_q <= 1'b0;
+    end
+  end
 
   // Prefetch while the pool has room for every buffer that can come back
   assign desc_room = (RoomWidth'(pool_count_i) + RoomWidth'(inflight_q) + RoomWidth'(held_i)) <
@@ -183,7 +219,7 @@ module szb_dma_fetch
           table_addr_q <= table_addr_q + AddrWidth'({table_beats, 4'b0000});
           table_left_q <= table_left_q - 16'(table_beats);
         end
-        if (skid_pop) begin
+        if (handover_pop) begin
           table_handed_q <= table_handed_q + 1'b1;
         end
         if (r_fire && track_table && (r_i.resp != szb_pkg::AxiRespOkay)) begin
@@ -267,32 +303,73 @@ module szb_dma_fetch
       .count_o(track_count)
   );
 
+  // Take every beat, because each read was issued with room for all of it
+  assign r_ready_o = 1'b1;
+  assign r_fire = r_valid_i && !track_empty;
+
+  // Keep table beats in the buffer
+  assign table_write = r_fire && track_table;
+  assign table_empty = (table_write_q == table_read_q);
+  assign table_read = !table_empty && ((HandoverCountWidth + 1)'(handover_count) +
+      (HandoverCountWidth + 1)'(read_pending_q) < (HandoverCountWidth + 1)'(HandoverDepth));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_reserved_q <= '0;
+      table_write_q <= '0;
+      table_read_q <= '0;
+      read_pending_q <= 1'b0;
+    end else begin
+      table_reserved_q <= table_reserved_q + (table_issue ? TableRoomWidth'(table_beats) : '0) -
+          TableRoomWidth'(table_read);
+      if (table_write) begin
+        table_write_q <= table_write_q + 1'b1;
+      end
+      if (table_read) begin
+        table_read_q <= table_read_q + 1'b1;
+      end
+      read_pending_q <= table_read;
+    end
+  end
+
+  szb_ram_1r1w #(
+      .Depth(TableDepth),
+      .Width(BeatWidth),
+      .Macro(1'b1)
+  ) u_table_ram (
+      .clk_i  (clk_i),
+      .we_i   (table_write),
+      .waddr_i(table_write_q[TableAddrWidth-1:0]),
+      .wdata_i(r_i.data),
+      .re_i   (table_read),
+      .raddr_i(table_read_q[TableAddrWidth-1:0]),
+      .rdata_o(table_rdata)
+  );
+
   // Hand table beats to the configuration unit
-  assign r_ready_o = track_empty || !track_table || !skid_full;
-  assign r_fire = r_valid_i && r_ready_o && !track_empty;
-  assign skid_pop = fetch_beat_valid_o && fetch_beat_ready_i;
+  assign handover_pop = fetch_beat_valid_o && fetch_beat_ready_i;
 
   szb_fifo #(
-      .Depth(SkidDepth),
+      .Depth(HandoverDepth),
       .Width(BeatWidth)
-  ) u_skid (
+  ) u_handover (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(1'b0),
-      .push_i (r_fire && track_table),
-      .wdata_i(r_i.data),
-      .full_o (skid_full),
-      .pop_i  (skid_pop),
-      .rdata_o(fetch_beat_data_o),
-      .empty_o(skid_empty),
+      .push_i (read_pending_q),
+      .wdata_i(table_rdata),
       /* verilator lint_off PINCONNECTEMPTY */
-      // Only full and empty are needed.
-      .count_o()
+      // The read of the buffer waits for room, so full is not needed.
+      .full_o (),
       /* verilator lint_on PINCONNECTEMPTY */
+      .pop_i  (handover_pop),
+      .rdata_o(fetch_beat_data_o),
+      .empty_o(handover_empty),
+      .count_o(handover_count)
   );
 
-  assign fetch_beat_valid_o = !skid_empty;
-  assign idle_o = !ar_valid_q && track_empty && skid_empty && !table_active_q;
+  assign fetch_beat_valid_o = !handover_empty;
+  assign idle_o = !ar_valid_q && track_empty && handover_empty && !table_active_q;
 
 `ifndef SYNTHESIS
   // Read address holds until accepted
@@ -330,6 +407,39 @@ module szb_dma_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_ack_o |=> !fetch_ack_o);
   a_table_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) table_handed_q <= table_total_q);
+
+  // R is never stalled
+  a_r_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_ready_o);
+
+  // Count table beats from the address and read channels, apart from the reservation
+  logic [TableRoomWidth-1:0] table_owed_q;
+  logic [TablePtrWidth-1:0] table_stored;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_owed_q <= '0;
+    end else begin
+      table_owed_q <= table_owed_q +
+          ((ar_fire && ar_table_q) ? TableRoomWidth'(ar_o.len) + 1'b1 : '0) -
+          TableRoomWidth'(table_write);
+    end
+  end
+
+  assign table_stored = table_write_q - table_read_q;
+
+  // A table read is accepted only with room for all its beats
+  a_table_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_fire && ar_table_q |->
+      32'(table_owed_q) + 32'(table_stored) + 32'(ar_o.len) + 1 <= TableDepth);
+  a_table_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(table_owed_q) + 32'(table_stored) <= TableDepth);
+  a_table_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(table_owed_q) + 32'(table_stored) +
+      ((ar_valid_q && ar_table_q) ? 32'(ar_o.len) + 1 : 0) == 32'(table_reserved_q));
 `endif
 
 endmodule
