@@ -7,8 +7,9 @@ BUILD := build/dma
 SOURCES := -f rtl/pkg/pkg.f -f rtl/prim/prim.f -f rtl/dma/dma.f
 VERILATOR_FLAGS := $(UNIT_OUTPUT) +incdir+dv/unit --binary --timing --assert -CFLAGS -O0 -j 2 -Wno-fatal -Wno-lint -Wno-style \
 	-Wno-SYNCASYNCNET --top-module tb_szb_dma
+FETCH_FLAGS := $(subst tb_szb_dma,tb_szb_dma_fetch,$(VERILATOR_FLAGS))
 
-.PHONY: test test_full test_reduced lint clean
+.PHONY: test test_full test_reduced test_fetch lint clean
 
 test: test_full test_reduced
 
@@ -31,6 +32,16 @@ test_reduced:
 	@echo "dma: running reduced configuration"
 	cd $(ROOT) && $(BUILD)/reduced/Vtb_szb_dma | tee $(BUILD)/reduced_run.log
 	@cd $(ROOT) && grep -q "^dma: PASS" $(BUILD)/reduced_run.log
+
+test_fetch:
+	@echo "dma_fetch: building full configuration"
+	@cd $(ROOT) && mkdir -p $(BUILD)
+	cd $(ROOT) && verilator $(FETCH_FLAGS) --Mdir $(BUILD)/fetch \
+		$(SOURCES) dv/unit/dma/tb_szb_dma_fetch.sv > $(BUILD)/fetch_build.log 2>&1 \
+		|| (tail -30 $(BUILD)/fetch_build.log; exit 1)
+	@echo "dma_fetch: running full configuration"
+	cd $(ROOT) && $(BUILD)/fetch/Vtb_szb_dma_fetch | tee $(BUILD)/fetch_run.log
+	@cd $(ROOT) && grep -q "^dma_fetch: PASS" $(BUILD)/fetch_run.log
 
 lint:
 	cd $(ROOT) && verilator --lint-only -Wall -Wno-SYNCASYNCNET $(SOURCES) --top-module szb_dma
