@@ -46,6 +46,7 @@ module szb_dma_fetch
 
   // Table beat buffer
   localparam int unsigned TableDepth = 32;
+  localparam int unsigned TableBurstBeats = 8;
   localparam int unsigned TableAddrWidth = $clog2(TableDepth);
   localparam int unsigned TablePtrWidth = TableAddrWidth + 1;
   localparam int unsigned TableRoomWidth = TableAddrWidth + 2;
@@ -116,6 +117,9 @@ module szb_dma_fetch
   // Size the next table burst
   always_comb begin
     table_max = beats_to_boundary(table_addr_q[11:4]);
+    if (table_max > 5'(TableBurstBeats)) begin
+      table_max = 5'(TableBurstBeats);
+    end
     if (table_left_q < 16'(table_max)) begin
       table_beats = 5'(table_left_q);
     end else begin
@@ -414,7 +418,7 @@ module szb_dma_fetch
 
   // Count table beats from the address and read channels, apart from the reservation
   logic [TableRoomWidth-1:0] table_owed_q;
-  logic [TablePtrWidth-1:0] table_stored;
+  logic [ TablePtrWidth-1:0] table_stored;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -24,9 +24,10 @@ module tb_szb_dma_fetch;
   localparam int ImageBeats = 2112;
   localparam int ListBeats = 1024;
 
-  // Longest table burst, and the cycles the unit may take to turn a register write
-  // or an accepted address into its next read address
+  // Longest burst, reads in flight, and the cycles the unit may take to turn a
+  // register write or an accepted address into its next read address
   localparam int MaxBurstBeats = 16;
+  localparam int MaxReads = 8;
   localparam int IssueCycles = 8;
   localparam int NoticeCycles = 4;
 
@@ -176,6 +177,7 @@ module tb_szb_dma_fetch;
 
   // Traffic seen at the port
   int table_beats_owed = 0;
+  int table_reads_owed = 0;
   int desc_reads_owed = 0;
   int desc_issued = 0;
   int desc_returned = 0;
@@ -197,6 +199,7 @@ module tb_szb_dma_fetch;
   function automatic void owe_next(longint now);
     int table_ahead;
     int desc_ahead;
+    int reads_ahead;
     desc_owed = (desc_issued < host_prod);
     if (!desc_owed) return;
     owed_since  = now;
@@ -204,8 +207,12 @@ module tb_szb_dma_fetch;
     desc_ahead  = desc_reads_owed;
     if (axi_req.ar_valid && !is_ring(axi_req.ar.addr)) table_ahead += int'(axi_req.ar.len) + 1;
     if (axi_req.ar_valid && is_ring(axi_req.ar.addr)) desc_ahead++;
+    reads_ahead = table_reads_owed + desc_ahead + int'(axi_req.ar_valid);
     desc_deadline[desc_issued] = now + table_ahead + MaxBurstBeats + 2 * (desc_ahead + 1) +
         read_latency + IssueCycles;
+
+    // With every read slot taken, the read waits for the oldest to return
+    if (reads_ahead >= MaxReads) desc_deadline[desc_issued] += read_latency;
   endfunction
 
   always @(posedge clk) begin
@@ -213,6 +220,7 @@ module tb_szb_dma_fetch;
       reads.delete();
       beat_index = 0;
       table_beats_owed = 0;
+      table_reads_owed = 0;
       desc_reads_owed = 0;
       axi_rsp <= '0;
     end else begin
@@ -238,6 +246,7 @@ module tb_szb_dma_fetch;
         end else begin
           check(read.addr >= TableBase, $sformatf("read of %h outside ring and tables", read.addr));
           table_beats_owed += read.beats;
+          table_reads_owed++;
           last_ar_table = 1;
         end
         reads.push_back(read);
@@ -271,6 +280,7 @@ module tb_szb_dma_fetch;
         end
         beat_index++;
         if (beat_index == reads[0].beats) begin
+          if (!reads[0].ring) table_reads_owed--;
           reads.pop_front();
           beat_index = 0;
         end
@@ -556,13 +566,16 @@ module tb_szb_dma_fetch;
 
     // Slower host, still prompt enough for the buffer
     read_latency = 12;
+    if ($value$plusargs("latency=%d", read_latency)) begin
+      $display("[%0d] read latency %0d from the command line", cycle, read_latency);
+    end
     $display("[%0d] prompt host, read latency %0d", cycle, read_latency);
     worst_desc_margin = 1 << 30;
     check_deadlines   = 1;
-    commit_fetch("latency 12", TableBase + 40'h10_0000, 0);
+    commit_fetch("slower", TableBase + 40'h10_0000, 0);
     check_deadlines = 0;
     $display("[%0d] worst descriptor read margin %0d cycles", cycle, worst_desc_margin);
-    port_summary("latency 12");
+    port_summary("slower");
 
     // Stalling host and writer, bursts cut at 4 KB, an error response
     read_latency = 20;
