@@ -26,7 +26,7 @@ Structure
    * - ``szb_dma_writer``
      - AW, W and B channels, write-back queue, descriptor beats
    * - ``szb_dma_fetch``
-     - AR and R channels, descriptor prefetch, table fetch
+     - AR and R channels, descriptor prefetch, table fetch, table beat buffer (``szb_ram_1r1w``)
    * - ``szb_dma_pool``
      - free buffer pool
    * - ``szb_dma_pkg``
@@ -63,8 +63,11 @@ Sizes
      - 8
      - 8
    * - table fetch beat buffer
-     - 2 beats
-     - 2 beats
+     - 32 beats and a 2-beat handover
+     - 32 beats and a 2-beat handover
+   * - table read burst
+     - up to 8 beats
+     - up to 8 beats
 
 Line path
 ---------
@@ -128,11 +131,59 @@ at the earliest in the cycle after ``fetch_req_i`` rises, because the
 acknowledge is formed from the registered request valid. The address and beat
 count are taken from ``fetch_req_i`` in the cycle of the acknowledge, which the
 requester still holds then.
-Its reads share AR with the prefetch and go first. Beats pass through the
-2-beat buffer to ``fetch_beat_*``, and RREADY is held low while that buffer is
-full and the oldest read is a table read. ``fetch_done_o`` follows the last
-beat that is handed over, with ``fetch_error_o`` set if any beat of the fetch
-had an error response. The table fetch does not depend on the halt state.
+The table is read in bursts of up to 8 beats that never cross a 4 KB
+boundary. Beats are written into a 32-beat buffer in a register-file macro
+(``szb_ram_1r1w``) and read from it into a 2-beat handover FIFO that drives
+``fetch_beat_*``. ``fetch_done_o`` follows the last beat that is handed over,
+with ``fetch_error_o`` set if any beat of the fetch had an error response. The
+table fetch does not depend on the halt state.
+
+A table read is issued only when its beats fit in the buffer beside the beats
+already stored and those of the table reads in flight. A descriptor read needs
+no such check, because its two beats are taken as they arrive and the pool
+room rule above covers the buffer it brings. Every beat therefore has a place
+when it arrives, and RREADY is high out of reset. The response gate in
+``szb_dma`` holds it low in the first cycle after reset.
+
+Table and descriptor reads share AR and take turns. After a table read, a
+waiting descriptor read has the next address slot. A slot that the prefetch
+does not use passes the turn back, so a table fetch loses at most one cycle
+when no descriptor is waiting. A descriptor read therefore waits for at most
+one table read beyond the reads already issued, and these return at the rate
+at which the host answers, because R never stalls. A table fetch cannot keep
+the pool empty for longer than that.
+
+The buffer depth is set by the write rate of the configuration unit, which
+takes one beat every four cycles for an image and every two cycles for a list.
+With 8-beat bursts and 32 beats, the next burst is requested while 24 beats
+are still buffered, which the list writer needs about 50 cycles to take. This
+covers the host read latency and the descriptor beats that come back in
+between. Three 32 x 46 register-file macros hold the 32 beats, the same number
+that 16 beats would take, so only the handover FIFO (256 flops) and about 25
+control flops are in flops. In a build without the macros the buffer is 4,096
+flops.
+
+The read side test (below) measured the writer's wait for beats during an
+image and list fetch of 12,544 words with the prefetch running beside it.
+
+.. list-table:: Writer wait in ``make -C dv/unit/dma test_fetch`` (latencies above 12 with ``+latency=N``)
+   :header-rows: 1
+
+   * - host read latency
+     - image (2,112 beats)
+     - list (1,024 beats)
+   * - 4 and 12 cycles
+     - 0 cycles
+     - 0 cycles
+   * - 20, 24, 28 and 32 cycles
+     - 0 cycles
+     - 0 cycles
+   * - 40 cycles
+     - 0 cycles
+     - 120 cycles (the list takes 2,216 cycles, against 2,088 at 32 cycles)
+   * - 48 cycles
+     - 0 cycles
+     - 361 cycles
 
 Drops, halt and restart
 -----------------------
@@ -249,7 +300,7 @@ AXI4 usage
    * - BREADY
      - high out of reset
    * - RREADY
-     - high out of reset, except while a table beat cannot be handed over
+     - high out of reset
 
 Ports
 -----
@@ -393,6 +444,49 @@ does not check BREADY and RREADY during reset. The top-level case
      - 184
      - 150
      - PASS
+
+Read side unit test
+-------------------
+
+``make -C dv/unit/dma test_fetch`` (``dma_fetch_unit`` in the test list) builds
+``tb_szb_dma_fetch`` with Verilator, assertions on, for the full configuration
+and runs it. The testbench drives ``szb_dma`` through its ports only. Its host
+memory answers reads in order after a set latency, one beat per cycle, and
+models the configuration unit's writer, which holds each table beat for four
+cycles (image) or two (list). The host gives eight descriptors, waits until
+``RING_FETCH`` shows them in the pool, restarts the ring and gives eight more,
+for as long as the table fetch runs, so descriptor reads are owed during the
+whole fetch. Every table beat is compared with the memory contents.
+
+The testbench checks these rules at the port on every cycle:
+
+* RREADY is high from the second cycle after reset.
+* A table read does not follow a table read on AR while a descriptor read has
+  been owed for four cycles or more.
+* Each descriptor read returns within its bound. The bound counts from the
+  cycle in which the read became owed and is the sum of the table beats in
+  flight then, one table burst of 16 beats, two beats for each descriptor read
+  in flight and for its own, the read latency and eight cycles for the unit to
+  issue the read. When all eight read slots are taken it adds one more latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - expected result
+   * - image and list fetch of 12,544 words, read latency 4
+     - every beat handed over, the writer never waits after the first beat, the port rules hold
+   * - the same at read latency 12 (``+latency=N`` sets another)
+     - the same
+   * - AR ready in 60% of cycles, gaps in R, read latency 20, random writer stalls, bursts cut at 4 KB, one beat with an error response
+     - every beat handed over, ``fetch_error_o`` only for the fetch with the error, the port rules that do not depend on time hold
+
+On the design before reads were issued with room for all their beats, the
+first phase fails every rule. RREADY was low in 7,348 cycles, table reads
+followed table reads 187 times past a waiting descriptor, and the second
+descriptor read of the run came back 8,413 cycles after its bound, behind the
+whole image fetch. Only 16 descriptors were read during the fetch, against
+2,040 with reads issued only with room.
 
 Limitations
 -----------
