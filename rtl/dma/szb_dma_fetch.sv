@@ -336,6 +336,8 @@ module szb_dma_fetch
     end
   end
 
+  // The reservation never lets the buffer overfill, so a write never meets the read of
+  // the same slot and the macro needs no collision rule
   szb_ram_1r1w #(
       .Depth(TableDepth),
       .Width(BeatWidth),
