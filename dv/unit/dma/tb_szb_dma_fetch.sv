@@ -184,6 +184,7 @@ module tb_szb_dma_fetch;
   int desc_reads_total = 0;
   bit last_ar_table = 0;
   longint desc_deadline[int];
+  bit ar_shown = 0;
   int late_reads = 0;
   int rready_low = 0;
   int table_twice = 0;
@@ -219,12 +220,32 @@ module tb_szb_dma_fetch;
     if (!rst_n) begin
       reads.delete();
       beat_index = 0;
+      ar_shown = 0;
       table_beats_owed = 0;
       table_reads_owed = 0;
       desc_reads_owed = 0;
       axi_rsp <= '0;
     end else begin
       bit offer;
+
+      // Allow a table read after a table read only when no descriptor read waits
+      if (axi_req.ar_valid && !ar_shown) begin
+        bit twice;
+        twice = !is_ring(axi_req.ar.addr) && last_ar_table && desc_owed &&
+            (owed_since + NoticeCycles <= cycle);
+        checks_made++;
+        if (twice) begin
+          table_twice++;
+          if (table_twice == 1) begin
+            fail($sformatf(
+                 "second table read in a row while descriptor %0d waits since %0d",
+                 desc_issued,
+                 owed_since
+                 ));
+          end
+        end
+      end
+      ar_shown = axi_req.ar_valid && !axi_rsp.ar_ready;
 
       // Accept a read address
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
@@ -311,9 +332,6 @@ module tb_szb_dma_fetch;
   // ------------------------------------------------------------------
   // Port rules
   // ------------------------------------------------------------------
-  longint ar_shown_since = 0;
-  bit ar_shown = 0;
-
   always @(posedge clk) begin
     if (rst_n) begin
       // RREADY rises one cycle after reset and stays high
@@ -325,27 +343,6 @@ module tb_szb_dma_fetch;
         end
       end
       check(!axi_req.aw_valid && !axi_req.w_valid, "write without a line");
-
-      // A table read may follow a table read only when no descriptor read waits
-      if (axi_req.ar_valid && !ar_shown) begin
-        checks_made++;
-        if (!is_ring(
-                axi_req.ar.addr
-            ) && last_ar_table && desc_owed && (owed_since + NoticeCycles <= cycle)) begin
-          table_twice++;
-          if (table_twice == 1) begin
-            fail($sformatf(
-                 "second table read in a row while descriptor %0d waits since %0d",
-                 desc_issued,
-                 owed_since
-                 ));
-          end
-        end
-        ar_shown_since = cycle;
-      end
-      ar_shown = axi_req.ar_valid && !axi_rsp.ar_ready;
-    end else begin
-      ar_shown = 0;
     end
   end
 
