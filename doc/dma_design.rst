@@ -438,7 +438,7 @@ does not check BREADY and RREADY during reset. The top-level case
      - result
    * - full
      - 368
-     - 286
+     - 287
      - PASS
    * - reduced
      - 184
@@ -449,8 +449,8 @@ Read side unit test
 -------------------
 
 ``make -C dv/unit/dma test_fetch`` (``dma_fetch_unit`` in the test list) builds
-``tb_szb_dma_fetch`` with Verilator, assertions on, for the full configuration
-and runs it. The testbench drives ``szb_dma`` through its ports only. Its host
+``tb_szb_dma_fetch`` with Verilator, assertions on, for the full and the
+reduced configuration and runs it. The testbench drives ``szb_dma`` through its ports only. Its host
 memory answers reads in order after a set latency, one beat per cycle, and
 models the configuration unit's writer, which holds each table beat for four
 cycles (image) or two (list). The host gives eight descriptors, waits until

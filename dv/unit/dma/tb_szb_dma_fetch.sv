@@ -548,6 +548,7 @@ module tb_szb_dma_fetch;
     rst_n <= 1'b1;
     @(posedge clk);
     reset_release = cycle;
+    $display("%s: %0d beams, %0d descriptors per round", UnitName, NumBeams, RoundDescriptors);
     ring_setup();
 
     // Prompt host: every descriptor read within its bound, and the writer never waits
