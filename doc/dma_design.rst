@@ -166,7 +166,7 @@ flops.
 The read side test (below) measured the writer's wait for beats during an
 image and list fetch of 12,544 words with the prefetch running beside it.
 
-.. list-table:: Writer wait in ``make -C dv/unit/dma test_fetch`` (latencies above 12 with ``+latency=N``)
+.. list-table:: Writer wait in ``make -C dv/unit/dma test_fetch``, full configuration (latencies other than 4 and 12 set with ``+latency=N``)
    :header-rows: 1
 
    * - host read latency
@@ -450,10 +450,10 @@ Read side unit test
 
 ``make -C dv/unit/dma test_fetch`` (``dma_fetch_unit`` in the test list) builds
 ``tb_szb_dma_fetch`` with Verilator, assertions on, for the full and the
-reduced configuration and runs it. The testbench drives ``szb_dma`` through its ports only. Its host
-memory answers reads in order after a set latency, one beat per cycle, and
-models the configuration unit's writer, which holds each table beat for four
-cycles (image) or two (list). The host gives eight descriptors, waits until
+reduced configuration and runs it. The testbench drives ``szb_dma`` through its
+ports only. Its host memory answers reads in order after a set latency, one
+beat per cycle, and it models the configuration unit's writer, which holds each
+table beat for four cycles (image) or two (list). The host gives eight descriptors, waits until
 ``RING_FETCH`` shows them in the pool, restarts the ring and gives eight more,
 for as long as the table fetch runs, so descriptor reads are owed during the
 whole fetch. Every table beat is compared with the memory contents.
