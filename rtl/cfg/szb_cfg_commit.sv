@@ -94,6 +94,8 @@ module szb_cfg_commit
   // The validator's live duty across a swap lags the safety unit by one cycle less than its
   // result, so taken this many cycles after a boundary it holds the state of the cycle after it
   localparam int unsigned EvalDelay = DutySampleAge;
+  // Cycles after reset until a probe change can be told: the two synchronizer stages and probe_q
+  localparam int unsigned ProbeSettle = 3;
 
   typedef struct packed {
     logic                fetch_image;
@@ -151,7 +153,7 @@ module szb_cfg_commit
   logic [12:0] list_length_q;
   logic [12:0] pending_length_q;
   logic [ProbeIdWidth-1:0] probe_q;
-  logic probe_seen_q;
+  logic [ProbeSettle-1:0] probe_settle_q;
   logic probe_change;
   logic probe_stale_q;
   logic run_pending_q;
@@ -451,16 +453,17 @@ module szb_cfg_commit
   assign validating_o = (state_q == StValidate) || (state_q == StValidWait);
   assign valid_group_swap_o = group_swap;
 
-  // Watch the probe
-  assign probe_change = probe_seen_q && (probe_id_i != probe_q);
+  // Watch the probe. The synchronizer in front shows its reset value for its first two cycles,
+  // so the compare waits until both it and probe_q hold a sampled identifier.
+  assign probe_change = probe_settle_q[ProbeSettle-1] && (probe_id_i != probe_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      probe_q      <= '0;
-      probe_seen_q <= 1'b0;
+      probe_q        <= '0;
+      probe_settle_q <= '0;
     end else begin
-      probe_q      <= probe_id_i;
-      probe_seen_q <= 1'b1;
+      probe_q        <= probe_id_i;
+      probe_settle_q <= {probe_settle_q[ProbeSettle-2:0], 1'b1};
     end
   end
 
