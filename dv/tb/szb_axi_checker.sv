@@ -15,6 +15,8 @@ module szb_axi_checker
   localparam int unsigned MaxBurstBeats = 16;
   localparam int unsigned MaxWriteBursts = 8;
   localparam logic [2:0] BeatSize = 3'd4;
+  // The reset synchronizer is up to 16 cycles long, and RREADY rises one cycle after it
+  localparam int unsigned ReleaseCycles = 17;
 
   int unsigned aw_lengths[$];
   int unsigned w_lengths[$];
@@ -22,6 +24,9 @@ module szb_axi_checker
   int unsigned writes_open;
   int unsigned write_beats_total;
   int unsigned read_bursts_total;
+  int unsigned release_count;
+  bit r_ready_up;
+  bit r_ready_failed;
 
   function automatic bit crosses_4k(logic [39:0] addr, logic [7:0] len);
     return int'(addr[11:0]) + (int'(len) + 1) * 16 > 4096;
@@ -69,6 +74,26 @@ module szb_axi_checker
         tb_error($sformatf("AXI: %0d write bursts outstanding", writes_open));
       end
       if (axi_req_i.ar_valid && axi_rsp_i.ar_ready) read_bursts_total++;
+    end
+  end
+
+  // Hold RREADY from the end of the internal reset to the next reset
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_count = 0;
+      r_ready_up = 0;
+      r_ready_failed = 0;
+    end else if (!r_ready_failed) begin
+      if (axi_req_i.r_ready) begin
+        r_ready_up = 1;
+      end else if (r_ready_up) begin
+        tb_error("AXI: RREADY fell out of reset");
+        r_ready_failed = 1;
+      end else if (release_count >= ReleaseCycles) begin
+        tb_error($sformatf("AXI: RREADY still low %0d cycles after the reset", release_count));
+        r_ready_failed = 1;
+      end
+      release_count++;
     end
   end
 
