@@ -246,6 +246,19 @@ module szb_tb_top;
     end
   end
 
+  // irq_o with only HOLDOFF enabled while the probe keeps its value from reset
+  bit holdoff_irq_seen;
+
+  initial holdoff_irq_seen = 0;
+
+  always @(negedge clk) begin
+    if (holdoff_check && rst_n && irq && probe_id == probe_reset && !holdoff_irq_seen) begin
+      holdoff_irq_seen = 1;
+      tb_error($sformatf("irq_o high %0d cycles after the release with only HOLDOFF enabled, probe ID %h unchanged",
+                         cycle - release_cycle, probe_id));
+    end
+  end
+
   // Scenario settings
   string run_dir;
   int lines_fd;
@@ -304,6 +317,8 @@ module szb_tb_top;
   int unsigned force_length;
   bit force_clear_early;
   bit queue_reject;
+  bit holdoff_check;
+  logic [7:0] probe_reset;
   bit commit_watch;
   string reset_mode;
   bit image_group[MaxImages];
@@ -897,6 +912,38 @@ module szb_tb_top;
       if (value != 32'h12CD_5600) tb_error($sformatf("strobed write gives %h", value));
     endtask
 
+    // Expect no interrupt event at all in the first accesses after a release
+    static task automatic check_irq_released();
+      logic [31:0] value;
+      u_apb.read(RegIrqStatus, value);
+      if (value != 0) begin
+        tb_error($sformatf("IRQ_STATUS reads %h %0d cycles after the release, probe ID %h unchanged",
+                           value, cycle - release_cycle, probe_id));
+      end
+    endtask
+
+    // Change the probe once the block has been reset, and expect the HOLDOFF event
+    static task automatic holdoff_probe();
+      logic [31:0] value;
+      bit seen;
+      wait_cycles(64);
+      check_irq(0, 32'h1 << IrqHoldoff);
+      @(negedge clk);
+      probe_id = probe_new;
+      tb_info($sformatf("probe ID changed from %h to %h after the reset", probe_reset, probe_new));
+      poll_bit(RegIrqStatus, IrqHoldoff, 1, 4, 256, 0, "no HOLDOFF event after the probe change, IRQ_STATUS",
+               value, seen);
+      if (!seen) return;
+      repeat (2) @(posedge clk);
+      if (irq_sampled !== 1'b1) tb_error($sformatf("irq_o %b with IRQ_STATUS %h and IRQ_ENABLE %h",
+                                                   irq_sampled, value, irq_enable));
+      u_apb.read(RegStatus, value);
+      if (!value[StatusHoldoff] || value[23:16] != probe_new) begin
+        tb_error($sformatf("STATUS %h after the probe change to %h", value, probe_new));
+      end
+      check_irq(32'h1 << IrqHoldoff, 0);
+    endtask
+
     // Reset the block and the host memory together
     static task automatic reset_block(bit planned);
       logic [31:0] value;
@@ -915,6 +962,7 @@ module szb_tb_top;
       reset_held = 0;
       release_cycle = cycle;
       release_watch = 1;
+      holdoff_irq_seen = 0;
       $fdisplay(commits_fd, "RELEASE %0d", cycle);
       u_afe.clear_marked();
       waiting = 0;
@@ -926,6 +974,7 @@ module szb_tb_top;
       if (value != irq_enable) tb_error($sformatf("IRQ_ENABLE reads %h after writing %h", value, irq_enable));
       u_apb.read(RegId, value);
       if (value != IdValue) tb_error($sformatf("first access after reset reads ID %h", value));
+      if (holdoff_check) check_irq_released();
 
       // Lane words offered at the release wait for TREADY
       start = cycle;
@@ -1620,7 +1669,7 @@ module szb_tb_top;
       wait_commit();
       commit_cycles = cycle - commit_cycles;
       if (first_time) begin
-        check_irq(32'h1 << IrqCommitDone, 32'h1 << IrqLineDone);
+        check_irq(32'h1 << IrqCommitDone, (32'h1 << IrqLineDone) | (32'(holdoff_check) << IrqHoldoff));
         clear_irq(32'h1FF);
       end
 
@@ -1849,6 +1898,7 @@ module szb_tb_top;
     force_length = arg_int("force_length", 0);
     force_clear_early = arg_int("force_clear_early", 0) != 0;
     queue_reject = arg_int("queue_reject", 0) != 0;
+    holdoff_check = arg_int("holdoff_check", 0) != 0;
     commit_watch = arg_int("commit_watch", 1) != 0;
     reset_mode = arg_str("reset_mode", "write");
     commit_repeat = arg_int("commit_repeat", 1);
@@ -1913,6 +1963,11 @@ module szb_tb_top;
       end
     end
 
+    probe_reset = probe_id;
+    if (holdoff_check && (irq_enable != 1 << IrqHoldoff || !drain_reset || probe_new == probe_id)) begin
+      tb_error("holdoff_check needs irq_enable of HOLDOFF alone, drain_reset and a new probe ID");
+    end
+
     // Open the logs
     lines_fd  = open_log("lines.txt");
     if (!u_trace.open({run_dir, "/pulser.txt"})) begin
@@ -1928,9 +1983,11 @@ module szb_tb_top;
     repeat (reset_length + 4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    release_cycle = cycle;
     $fdisplay(commits_fd, "RELEASE %0d", cycle);
     u_apb.read(RegId, first_id);
     if (first_id != IdValue) tb_error($sformatf("first access after reset reads ID %h", first_id));
+    if (holdoff_check) host::check_irq_released();
 
     // Run, then run again after a reset under traffic
     host::run_session(1);
@@ -1941,6 +1998,7 @@ module szb_tb_top;
     host::clear_irq(32'h1FF);
     host::log_counters();
     if (drain_reset) host::drain_and_reset();
+    if (holdoff_check) host::holdoff_probe();
     $fdisplay(lines_fd, "END");
     $fclose(lines_fd);
     lines_fd = 0;
