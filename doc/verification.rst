@@ -863,13 +863,21 @@ Checks without a model
 
 * AXI4: valid and payload held until ready, WLAST at the burst length, at
   most 16 beats of 16 bytes, INCR, ID 0, full strobes, no 4 KB crossing, at
-  most eight write bursts outstanding, no valid in reset.
+  most eight write bursts outstanding, no valid in reset. ``RREADY`` must be
+  high at most 17 cycles after the release of ``rst_ni`` (the reset
+  synchronizer is taken as at most 16 cycles, as in the pulser check) and
+  must stay high until the next reset.
 * Ports in reset: no ``tready``, ``pready``, ``irq_o`` or pulser drive, and
   no pulser code 11 at any time. For a reset that the testbench asserts in
   mid-run, every ``tready``, ``pready``, AXI4 valid, ``BREADY``, ``RREADY``,
   ``irq_o``, pulser output and ``hv_sel_o`` is checked at both clock edges
   from the assertion on, and no pulser output or ``hv_sel_o`` may drive after
   the release until transmit is enabled again.
+* With ``holdoff_check``, no interrupt event right after a release: the
+  first accesses after every reset read ``IRQ_STATUS`` as 0, HOLDOFF stays
+  clear until the probe changes, and ``irq_o`` stays low with only HOLDOFF
+  enabled. After the last reset the probe ID changes once, and HOLDOFF must
+  then be set in ``IRQ_STATUS`` and ``irq_o`` must rise.
 * Registers after reset: ID, BUILD, STATUS, RING_DONE, LINES_PUBLISHED and
   DMA_STATUS, the refusals of RUN in holdoff, of unlisted addresses and of a
   window access beyond the image RAM, REFUSED_COUNT, and a strobed write.
@@ -999,6 +1007,9 @@ The ``tb`` section of a case holds plusargs of the testbench.
    * - ``force_clear_early``
      - off
      - with a forced BURST fault, clear it as soon as the force is released (see Forced transmit faults)
+   * - ``holdoff_check``
+     - off
+     - check ``IRQ_STATUS`` and ``irq_o`` after every reset with ``probe_id_i`` held, then change it to ``probe_new`` after the reset of ``drain_reset`` (``irq_enable`` must be HOLDOFF alone)
    * - ``irq_enable``
      - COMMIT_DONE, COMMIT_FAIL, LINE_DONE and DMA_HALT
      - value written to ``IRQ_ENABLE`` after each reset
@@ -1051,6 +1062,10 @@ Testbench cases
      - STOP, drain and DMA IDLE with nothing outstanding in host memory, then a planned reset
    * - ``tb_reset_ports``
      - reset with a transmit burst, a table fetch, line writes and an APB read in flight, every port checked in reset, an APB write and read in the first cycle after it, a second session
+   * - ``holdoff_reset``, ``holdoff_reset_full``
+     - probe ID 0x69 on ``probe_id_i`` from before the first reset, ``IRQ_STATUS`` read in the first accesses after each reset and ``irq_o`` watched with only HOLDOFF enabled, then one probe change after the last reset that must set HOLDOFF and raise ``irq_o``. The reduced case has three resets (the first, one under traffic and a planned one), and the full case has two
+   * - ``fetch_prefetch_full``
+     - full build, a ring of 64 descriptors, all given, reads answered after 4 cycles with no stall, four beams per firing at start 0 with counts of 3 to 8 samples at the validator's shortest PRIs (176 to 181 frames), and a commit with a fetch of the 12,544-word image and its list after 16 lines. All 96 lines must be published with no drop, bit-exact, and the swap is checked by the commit timing check
 
 Two-chip testbench
 ~~~~~~~~~~~~~~~~~~
