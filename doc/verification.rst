@@ -1066,6 +1066,8 @@ Testbench cases
      - probe ID 0x69 on ``probe_id_i`` from before the first reset, ``IRQ_STATUS`` read in the first accesses after each reset and ``irq_o`` watched with only HOLDOFF enabled, then one probe change after the last reset that must set HOLDOFF and raise ``irq_o``. The reduced case has three resets (the first, one under traffic and a planned one), and the full case has two
    * - ``fetch_prefetch_full``
      - full build, a ring of 64 descriptors, all given, reads answered after 4 cycles with no stall, four beams per firing at start 0 with counts of 3 to 8 samples at the validator's shortest PRIs (176 to 181 frames), and a commit with a fetch of the 12,544-word image and its list after 16 lines. All 96 lines must be published with no drop, bit-exact, and the swap is checked by the commit timing check
+   * - ``fetch_prefetch_jitter_full``
+     - the same with the commit after 21 lines, B responses after 1 to 8 cycles, lane skew and jitter, drawn from seed 3
 
 Two-chip testbench
 ~~~~~~~~~~~~~~~~~~
