@@ -83,6 +83,7 @@ module szb_dma
   logic publish;
   logic [BeamWidth-1:0] publish_beam;
   logic publish_epoch;
+  logic publish_handback;
   logic [NumBeams-1:0] release_rec;
   logic [BeamWidth-1:0] desc_beam;
   logic desc_emit;
@@ -97,6 +98,7 @@ module szb_dma
   logic [15:0] done_count;
   logic published;
   logic wb_error;
+  logic wb_fail;
   logic wb_drop;
   logic [BeamWidth-1:0] event_beam;
   logic [BeamWidth-1:0] wb_drop_beam;
@@ -114,6 +116,7 @@ module szb_dma
   // Reads
   logic [15:0] fetch_count;
   logic desc_error;
+  logic done_fetched;
   logic fetch_desc_idle;
   logic fetch_idle;
 
@@ -148,6 +151,8 @@ module szb_dma
       .done_count_i   (done_count),
       .desc_error_i   (desc_error),
       .wb_error_i     (wb_error),
+      .wb_fail_i      (wb_fail),
+      .done_fetched_i (done_fetched),
       .line_drop_i    (line_drop),
       .line_cause_i   (line_cause),
       .wb_drop_i      (wb_drop),
@@ -213,6 +218,7 @@ module szb_dma
       .publish_o      (publish),
       .publish_beam_o (publish_beam),
       .publish_epoch_o(publish_epoch),
+      .handback_o     (publish_handback),
       .release_i      (release_rec),
       .desc_beam_i    (desc_beam),
       .desc_emit_i    (desc_emit),
@@ -251,6 +257,7 @@ module szb_dma
       .publish_i      (publish),
       .publish_beam_i (publish_beam),
       .publish_epoch_i(publish_epoch),
+      .handback_i     (publish_handback),
       .release_o      (release_rec),
       .desc_beam_o    (desc_beam),
       .desc_emit_o    (desc_emit),
@@ -272,6 +279,7 @@ module szb_dma
       .done_count_o   (done_count),
       .published_o    (published),
       .wb_error_o     (wb_error),
+      .wb_fail_o      (wb_fail),
       .wb_drop_o      (wb_drop),
       .event_beam_o   (event_beam),
       .drop_beam_o    (wb_drop_beam),
@@ -312,6 +320,7 @@ module szb_dma
       .pool_buffer_o     (pool_push_buffer),
       .fetch_count_o     (fetch_count),
       .desc_error_o      (desc_error),
+      .done_fetched_o    (done_fetched),
       .desc_idle_o       (fetch_desc_idle),
       .idle_o            (fetch_idle),
       .ar_valid_o        (ar_valid),

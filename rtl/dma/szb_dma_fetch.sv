@@ -29,6 +29,7 @@ module szb_dma_fetch
     output buffer_t                                      pool_buffer_o,
     output logic                    [              15:0] fetch_count_o,
     output logic                                         desc_error_o,
+    output logic                                         done_fetched_o,
     output logic                                         desc_idle_o,
     output logic                                         idle_o,
     output logic                                         ar_valid_o,
@@ -68,6 +69,7 @@ module szb_dma_fetch
   buffer_t desc_buffer_q;
   logic desc_done;
   logic desc_fail;
+  logic desc_given;
 
   // Table fetch
   logic table_active_q;
@@ -245,7 +247,11 @@ module szb_dma_fetch
   assign desc_done = r_fire && !track_table && r_i.last;
   assign desc_fail = desc_done && (desc_error_q || (r_i.resp != szb_pkg::AxiRespOkay));
   assign desc_error_o = desc_fail;
-  assign pool_push_o = desc_done && !desc_fail && !halted_i;
+
+  // Take a descriptor only with DONE clear, because one with DONE set was never given again
+  assign desc_given = !r_i.data[BeatWidth-1];
+  assign done_fetched_o = desc_done && !desc_fail && !desc_given;
+  assign pool_push_o = desc_done && !desc_fail && desc_given && !halted_i;
   assign pool_buffer_o = desc_buffer_q;
   assign fetch_count_o = fetch_count_q;
   assign desc_idle_o = (inflight_q == '0);

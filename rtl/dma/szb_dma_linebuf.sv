@@ -39,6 +39,7 @@ module szb_dma_linebuf
     output logic                                                 publish_o,
     output logic               [   BeamWidth-1:0]                publish_beam_o,
     output logic                                                 publish_epoch_o,
+    output logic                                                 handback_o,
     input  logic               [    NumBeams-1:0]                release_i,
     input  logic               [   BeamWidth-1:0]                desc_beam_i,
     input  logic                                                 desc_emit_i,
@@ -61,6 +62,7 @@ module szb_dma_linebuf
 
   // Receive state
   logic [NumBeams-1:0] rx_active_q;
+  logic [NumBeams-1:0] rx_handback_q;
   logic [NumBeams-1:0] rx_discard_q;
   logic [NumBeams-1:0] rx_iq_q;
   logic [NumBeams-1:0][SampleWidth-1:0] rx_samples_q;
@@ -85,6 +87,7 @@ module szb_dma_linebuf
   logic rec_overflow_q[NumBeams][RecDepth];
   logic rec_error_q[NumBeams][RecDepth];
   logic rec_queued_q[NumBeams][RecDepth];
+  logic rec_handback_q[NumBeams][RecDepth];
   logic [NumBeams-1:0][RecPtrWidth-1:0] head_q;
   logic [NumBeams-1:0][RecPtrWidth-1:0] tail_q;
   logic [NumBeams-1:0][RecPtrWidth-1:0] issue_q;
@@ -98,7 +101,7 @@ module szb_dma_linebuf
   logic [NumBeams-1:0][LineBeatWidth-1:0] cand_avail_q;
   logic [NumBeams-1:0][RecWidth-1:0] cand_rec_q;
   logic [HeldWidth-1:0] held_q;
-  logic take_q;
+  logic open_q;
 
   // Line events
   logic start_any;
@@ -107,9 +110,12 @@ module szb_dma_linebuf
   logic comp_any;
   logic [BeamWidth-1:0] comp_beam;
   logic start_take;
+  logic start_handback;
   logic start_drop;
   logic [NumCauses-1:0] start_cause;
   logic comp_publish;
+  logic comp_handback;
+  logic comp_discard;
   logic comp_drop;
   logic [NumCauses-1:0] comp_cause;
   logic comp_return;
@@ -118,6 +124,7 @@ module szb_dma_linebuf
   // Sample consumption
   logic [NumBeams-1:0] consume;
   logic [NumBeams-1:0] consume_take;
+  logic [NumBeams-1:0] consume_open;
 
   // Output buffer write
   logic write_any;
@@ -135,7 +142,10 @@ module szb_dma_linebuf
   logic [NumBeams-1:0] sample_in_range;
   logic [NumBeams-1:0][2:0] sample_lane;
   logic [NumBeams-1:0] sample_beat_end;
+  logic [NumBeams-1:0] sample_keep;
+  logic [NumBeams-1:0] sample_handback;
   logic [NumBeams-1:0] sample_pack;
+  logic [NumBeams-1:0] handback_end;
   logic [NumBeams-1:0][RecWidth-1:0] rx_rec;
   logic [NumBeams-1:0][RecWidth-1:0] tail_rec;
   logic [NumBeams-1:0][RecWidth-1:0] issue_rec;
@@ -225,6 +235,7 @@ module szb_dma_linebuf
     logic rec_full;
     rec_full = (tail_q[start_beam] - head_q[start_beam]) == RecPtrWidth'(RecDepth);
     start_take = 1'b0;
+    start_handback = 1'b0;
     start_drop = 1'b0;
     start_cause = '0;
     if (start_any) begin
@@ -240,6 +251,7 @@ module szb_dma_linebuf
       end else if (pool_head_i.capacity[31:4] < 28'(stage_need_q[start_beam])) begin
         start_drop = 1'b1;
         start_cause[CauseSize] = 1'b1;
+        start_handback = 1'b1;
       end else begin
         start_take = 1'b1;
       end
@@ -250,11 +262,18 @@ module szb_dma_linebuf
   always_comb begin
     comp_rec = rec_index(head_q[comp_beam]);
     comp_publish = 1'b0;
+    comp_handback = 1'b0;
+    comp_discard = 1'b0;
     comp_drop = 1'b0;
     comp_cause = '0;
     comp_return = 1'b0;
     if (comp_any) begin
-      if (rec_overflow_q[comp_beam][comp_rec]) begin
+      // A buffer found too small was counted at the line's start. It goes back to the host
+      // unless its ring is gone.
+      if (rec_handback_q[comp_beam][comp_rec]) begin
+        comp_handback = publish_ok_i && (rec_epoch_q[comp_beam][comp_rec] == epoch_i);
+        comp_discard  = !comp_handback;
+      end else if (rec_overflow_q[comp_beam][comp_rec]) begin
         comp_drop = 1'b1;
         comp_cause[CauseOverflow] = 1'b1;
       end else if (rec_error_q[comp_beam][comp_rec]) begin
@@ -271,17 +290,18 @@ module szb_dma_linebuf
   end
 
   // Pool and event outputs
-  assign pool_pop_o = start_take || (start_drop && start_cause[CauseSize]);
-  assign pool_return_o = (start_drop && start_cause[CauseSize]) || comp_return;
-  assign pool_buffer_o = comp_return ? rec_buffer_q[comp_beam][comp_rec] : pool_head_i;
-  assign publish_o = comp_publish;
+  assign pool_pop_o = start_take || start_handback;
+  assign pool_return_o = comp_return;
+  assign pool_buffer_o = rec_buffer_q[comp_beam][comp_rec];
+  assign publish_o = comp_publish || comp_handback;
   assign publish_beam_o = comp_beam;
   assign publish_epoch_o = rec_epoch_q[comp_beam][comp_rec];
+  assign handback_o = comp_handback;
   assign drop_o = start_drop || comp_drop;
   assign drop_cause_o = start_cause | comp_cause;
   assign drop_beam_o = start_drop ? start_beam : comp_beam;
   // The held sum lags the pool by a cycle, so add the record opened in the last one
-  assign held_o = held_q + HeldWidth'(take_q);
+  assign held_o = held_q + HeldWidth'(open_q);
 
   // Consume staged samples
   always_comb begin
@@ -289,6 +309,7 @@ module szb_dma_linebuf
       consume[beam] = stage_valid_q[beam] &&
           (!stage_q[beam].first || (start_any && (start_beam == BeamWidth'(beam))));
       consume_take[beam] = consume[beam] && stage_q[beam].first && start_take;
+      consume_open[beam] = consume[beam] && stage_q[beam].first && pool_pop_o;
     end
   end
 
@@ -369,17 +390,20 @@ module szb_dma_linebuf
   // Place the staged sample in its line
   always_comb begin
     for (int beam = 0; beam < NumBeams; beam++) begin
-      sample_index[beam] = consume_take[beam] ? '0 : rx_samples_q[beam];
-      sample_limit[beam] = consume_take[beam] ? stage_q[beam].tag.count : rx_limit_q[beam];
-      sample_iq[beam] = consume_take[beam] ? (stage_q[beam].tag.format == szb_pkg::FmtIq) :
+      sample_index[beam] = consume_open[beam] ? '0 : rx_samples_q[beam];
+      sample_limit[beam] = consume_open[beam] ? stage_q[beam].tag.count : rx_limit_q[beam];
+      sample_iq[beam] = consume_open[beam] ? (stage_q[beam].tag.format == szb_pkg::FmtIq) :
           rx_iq_q[beam];
       sample_in_range[beam] = sample_index[beam] < sample_limit[beam];
       sample_lane[beam] = sample_iq[beam] ? {1'b0, sample_index[beam][1:0]} :
           sample_index[beam][2:0];
       sample_beat_end[beam] = sample_iq[beam] ? (sample_index[beam][1:0] == 2'd3) :
           (sample_index[beam][2:0] == 3'd7);
-      sample_pack[beam] = consume[beam] &&
-          (consume_take[beam] || (rx_active_q[beam] && !stage_q[beam].first));
+      sample_keep[beam] = consume[beam] && (consume_open[beam] ||
+          ((rx_active_q[beam] || rx_handback_q[beam]) && !stage_q[beam].first));
+      sample_handback[beam] = consume_open[beam] ? start_handback : rx_handback_q[beam];
+      sample_pack[beam] = sample_keep[beam] && !sample_handback[beam];
+      handback_end[beam] = sample_keep[beam] && sample_handback[beam] && stage_q[beam].last;
       rx_rec[beam] = rec_index(tail_q[beam] - 1'b1);
       tail_rec[beam] = rec_index(tail_q[beam]);
       issue_rec[beam] = rec_index(issue_q[beam]);
@@ -420,17 +444,18 @@ module szb_dma_linebuf
   // Pack samples and track each beam's line
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rx_active_q  <= '0;
-      rx_discard_q <= '0;
-      rx_iq_q      <= '0;
-      rx_samples_q <= '0;
-      rx_limit_q   <= '0;
-      pend_q       <= '0;
-      pend_write_q <= '0;
-      pend_final_q <= '0;
-      write_ptr_q  <= '0;
-      rx_start_q   <= '0;
-      issue_ptr_q  <= '0;
+      rx_active_q   <= '0;
+      rx_handback_q <= '0;
+      rx_discard_q  <= '0;
+      rx_iq_q       <= '0;
+      rx_samples_q  <= '0;
+      rx_limit_q    <= '0;
+      pend_q        <= '0;
+      pend_write_q  <= '0;
+      pend_final_q  <= '0;
+      write_ptr_q   <= '0;
+      rx_start_q    <= '0;
+      issue_ptr_q   <= '0;
     end else begin
       for (int beam = 0; beam < NumBeams; beam++) begin
         write_ptr_q[beam] <= write_ptr_next[beam];
@@ -447,21 +472,25 @@ module szb_dma_linebuf
 
         // Open or refuse a line
         if (consume[beam] && stage_q[beam].first) begin
-          rx_active_q[beam]  <= start_take && !stage_q[beam].last;
-          rx_discard_q[beam] <= !start_take && !stage_q[beam].last;
-          rx_iq_q[beam]      <= sample_iq[beam];
-          rx_limit_q[beam]   <= sample_limit[beam];
-          rx_samples_q[beam] <= '0;
+          rx_active_q[beam]   <= start_take && !stage_q[beam].last;
+          rx_handback_q[beam] <= start_handback && !stage_q[beam].last;
+          rx_discard_q[beam]  <= !pool_pop_o && !stage_q[beam].last;
+          rx_iq_q[beam]       <= sample_iq[beam];
+          rx_limit_q[beam]    <= sample_limit[beam];
+          rx_samples_q[beam]  <= '0;
         end
         if (consume_take[beam]) begin
           rx_start_q[beam] <= write_ptr_next[beam];
         end
 
-        // Pack a sample of an open line
+        // Count the samples of an open line, and pack them unless its buffer goes back
+        if (sample_keep[beam] && sample_in_range[beam]) begin
+          rx_samples_q[beam] <= sample_index[beam] + 1'b1;
+        end
+        if (handback_end[beam]) begin
+          rx_handback_q[beam] <= 1'b0;
+        end
         if (sample_pack[beam]) begin
-          if (sample_in_range[beam]) begin
-            rx_samples_q[beam] <= sample_index[beam] + 1'b1;
-          end
           if (stage_q[beam].last) begin
             rx_active_q[beam]  <= 1'b0;
             pend_q[beam]       <= 1'b1;
@@ -507,20 +536,27 @@ module szb_dma_linebuf
           rec_overflow_q[beam][rec] <= 1'b0;
           rec_error_q[beam][rec]    <= 1'b0;
           rec_queued_q[beam][rec]   <= 1'b0;
+          rec_handback_q[beam][rec] <= 1'b0;
         end
       end
     end else begin
       for (int beam = 0; beam < NumBeams; beam++) begin
         // Open a record
-        if (consume_take[beam]) begin
+        if (consume_open[beam]) begin
           rec_beats_q[beam][tail_rec[beam]]    <= '0;
           rec_out_q[beam][tail_rec[beam]]      <= '0;
           rec_epoch_q[beam][tail_rec[beam]]    <= epoch_i;
-          rec_ended_q[beam][tail_rec[beam]]    <= 1'b0;
+          rec_ended_q[beam][tail_rec[beam]]    <= handback_end[beam];
           rec_overflow_q[beam][tail_rec[beam]] <= 1'b0;
           rec_error_q[beam][tail_rec[beam]]    <= 1'b0;
           rec_queued_q[beam][tail_rec[beam]]   <= 1'b0;
+          rec_handback_q[beam][tail_rec[beam]] <= start_handback;
           tail_q[beam]                         <= tail_q[beam] + 1'b1;
+        end
+
+        // Close a record that writes no data
+        if (handback_end[beam] && !consume_open[beam]) begin
+          rec_ended_q[beam][rx_rec[beam]] <= 1'b1;
         end
 
         // Count written beats and close the record
@@ -558,10 +594,11 @@ module szb_dma_linebuf
         end
 
         // Queue or retire the head
-        if (comp_publish && (comp_beam == BeamWidth'(beam))) begin
+        if (publish_o && (comp_beam == BeamWidth'(beam))) begin
           rec_queued_q[beam][comp_rec] <= 1'b1;
         end
-        if ((comp_drop && (comp_beam == BeamWidth'(beam))) || release_i[beam]) begin
+        if (((comp_drop || comp_discard) && (comp_beam == BeamWidth'(beam))) || release_i[beam])
+        begin
           head_q[beam] <= head_q[beam] + 1'b1;
         end
       end
@@ -571,13 +608,13 @@ module szb_dma_linebuf
   // Record contents
   always_ff @(posedge clk_i) begin
     for (int beam = 0; beam < NumBeams; beam++) begin
-      if (consume_take[beam]) begin
+      if (consume_open[beam]) begin
         rec_tag_q[beam][tail_rec[beam]]    <= stage_q[beam].tag;
         rec_buffer_q[beam][tail_rec[beam]] <= pool_head_i;
       end
-      if (sample_pack[beam] && stage_q[beam].last) begin
-        rec_flags_q[beam][consume_take[beam]?tail_rec[beam] : rx_rec[beam]] <= stage_q[beam].flags;
-        rec_samples_q[beam][consume_take[beam] ? tail_rec[beam] : rx_rec[beam]] <=
+      if (sample_keep[beam] && stage_q[beam].last) begin
+        rec_flags_q[beam][consume_open[beam]?tail_rec[beam] : rx_rec[beam]] <= stage_q[beam].flags;
+        rec_samples_q[beam][consume_open[beam] ? tail_rec[beam] : rx_rec[beam]] <=
             sample_in_range[beam] ? sample_index[beam] + 1'b1 : sample_index[beam];
       end
     end
@@ -592,7 +629,7 @@ module szb_dma_linebuf
       cand_avail_q <= '0;
       cand_rec_q   <= '0;
       held_q       <= '0;
-      take_q       <= 1'b0;
+      open_q       <= 1'b0;
     end else begin
       for (int beam = 0; beam < NumBeams; beam++) begin
         // A cut line leaves a candidate sized from beats that are gone
@@ -604,7 +641,7 @@ module szb_dma_linebuf
         cand_rec_q[beam] <= issue_rec[beam];
       end
       held_q <= held_count(head_q, tail_q);
-      take_q <= start_take;
+      open_q <= pool_pop_o;
     end
   end
 
@@ -651,6 +688,11 @@ module szb_dma_linebuf
     desc_o[224+:32] = {
       1'b1, 7'b0, rec_flags_q[desc_beam_i][head], rec_samples_q[desc_beam_i][head]
     };
+
+    // Clear the group size of a buffer handed back, whose byte count is already zero
+    if (rec_handback_q[desc_beam_i][head]) begin
+      desc_o[96+:32] = '0;
+    end
   end
 
   // Find records opened before the last restart. A restart waits for them, so that the
@@ -699,7 +741,7 @@ module szb_dma_linebuf
         if (beam_i[beam].valid && beam_i[beam].first) begin
           port_bank_q[beam] <= beam_i[beam].tag.bank;
         end
-        if (consume_take[beam]) begin
+        if (consume_open[beam]) begin
           shadow_bank_q[beam][rec_index(tail_q[beam])] <= port_bank_q[beam];
         end
         if (consume[beam] && stage_q[beam].first) begin
@@ -753,7 +795,19 @@ module szb_dma_linebuf
     )] && (head_q[beam] != tail_q[beam]));
     a_one_pop :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !(release_i[beam] && comp_drop && (comp_beam == BeamWidth'(beam))));
+        !(release_i[beam] && (comp_drop || comp_discard) && (comp_beam == BeamWidth'(beam))));
+    // A record of a buffer handed back never writes data
+    a_handback_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rec_handback_q[beam][rec_index(
+        head_q[beam]
+    )] && (head_q[beam] != tail_q[beam]) |-> (rec_beats_q[beam][rec_index(
+        head_q[beam]
+    )] == '0) && (rec_out_q[beam][rec_index(
+        head_q[beam]
+    )] == '0));
+    a_handback_no_pack :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(rx_handback_q[beam] && (rx_active_q[beam] || rx_discard_q[beam])));
     // Publish a line only whole, with every beat written and answered OKAY
     a_publish_whole :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -781,7 +835,14 @@ module szb_dma_linebuf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(comp_publish && comp_drop) && !(start_take && start_drop) && $onehot0(
       drop_cause_o
+  ) && $onehot0(
+      {comp_publish, comp_handback, comp_discard, comp_drop}
   ));
+
+  // A buffer goes back to the host only from a line refused for its size
+  a_handback_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_handback |-> start_drop && start_cause[CauseSize]);
 `endif
 
 endmodule

@@ -23,6 +23,8 @@ module szb_dma_regs
     input  logic                  [            15:0] done_count_i,
     input  logic                                     desc_error_i,
     input  logic                                     wb_error_i,
+    input  logic                                     wb_fail_i,
+    input  logic                                     done_fetched_i,
     input  logic                                     line_drop_i,
     input  logic                  [   NumCauses-1:0] line_cause_i,
     input  logic                                     wb_drop_i,
@@ -55,6 +57,7 @@ module szb_dma_regs
   logic halted_q;
   logic fetch_error_q;
   logic wb_error_q;
+  logic done_fetched_q;
   logic epoch_q;
   logic [31:0] drop_count_q[NumCauses];
   logic [31:0] published_q;
@@ -90,7 +93,9 @@ module szb_dma_regs
     unique case (offset)
       AddrCtrl: rdata = {30'b0, drain_q, enable_q};
       AddrStatus: begin
-        rdata  = {28'b0, wb_error_q, fetch_error_q, halted_q, idle_i};
+        rdata = {
+          26'b0, done_fetched_q, restart_pending_q, wb_error_q, fetch_error_q, halted_q, idle_i
+        };
         refuse = refuse || write;
       end
       AddrBaseLo: begin
@@ -174,6 +179,7 @@ module szb_dma_regs
       halted_q <= 1'b0;
       fetch_error_q <= 1'b0;
       wb_error_q <= 1'b0;
+      done_fetched_q <= 1'b0;
       epoch_q <= 1'b0;
     end else begin
       if (access && write && !refuse) begin
@@ -201,22 +207,27 @@ module szb_dma_regs
         halted_q <= 1'b0;
         fetch_error_q <= 1'b0;
         wb_error_q <= 1'b0;
+        done_fetched_q <= 1'b0;
         epoch_q <= !epoch_q;
       end else begin
         if (desc_error_i) begin
           halted_q <= 1'b1;
           fetch_error_q <= 1'b1;
         end
-        if (wb_error_i) begin
+        if (wb_fail_i) begin
           halted_q   <= 1'b1;
           wb_error_q <= 1'b1;
+        end
+        if (done_fetched_i) begin
+          halted_q <= 1'b1;
+          done_fetched_q <= 1'b1;
         end
       end
     end
   end
 
   assign restart_o = restart_pending_q && restart_ready_i;
-  assign halt_o = (desc_error_i || wb_error_i) && !halted_q && !restart_o;
+  assign halt_o = (desc_error_i || wb_fail_i || done_fetched_i) && !halted_q && !restart_o;
   assign hold_o = restart_pending_q;
   assign halted_o = halted_q;
   assign epoch_o = epoch_q;
@@ -284,6 +295,16 @@ module szb_dma_regs
       !(clear_compound && access) |=> drop_compound_q == saturate(
       $past(drop_compound_q), 3'($past(cmp_drops_i))
   ));
+  // RESTARTING reads set after a restart write, unless a pending restart took effect with it
+  a_restarting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access && write && !refuse && (offset == AddrCtrl) && reg_req_i.wdata[2] |=>
+      restart_pending_q || $past(
+      restart_o
+  ));
+  // A lost write-back of a line always comes with the failure that halts
+  a_wb_error_fails :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_error_i |-> wb_fail_i);
   a_mask_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (size_log2_q >= 4'd1) && (size_log2_q <= 4'(MaxSizeLog2)));

@@ -21,6 +21,7 @@ module szb_dma_writer
     input  logic                                                   publish_i,
     input  logic                 [   BeamWidth-1:0]                publish_beam_i,
     input  logic                                                   publish_epoch_i,
+    input  logic                                                   handback_i,
     output logic                 [    NumBeams-1:0]                release_o,
     output logic                 [   BeamWidth-1:0]                desc_beam_o,
     output logic                                                   desc_emit_o,
@@ -42,6 +43,7 @@ module szb_dma_writer
     output logic                 [            15:0]                done_count_o,
     output logic                                                   published_o,
     output logic                                                   wb_error_o,
+    output logic                                                   wb_fail_o,
     output logic                                                   wb_drop_o,
     output logic                 [   BeamWidth-1:0]                event_beam_o,
     output logic                 [   BeamWidth-1:0]                drop_beam_o,
@@ -73,6 +75,7 @@ module szb_dma_writer
   logic wbq_pop;
   logic [BeamWidth-1:0] wbq_beam;
   logic wbq_epoch;
+  logic wbq_handback;
 
   // Address channel
   logic aw_valid_q;
@@ -92,6 +95,8 @@ module szb_dma_writer
   logic [15:0] issue_count_q;
   logic [15:0] done_count_q;
   logic [OutCountWidth-1:0] desc_out_q;
+  logic wb_handback_q;
+  logic wb_okay;
 
   // Response tracking
   logic track_empty;
@@ -125,16 +130,16 @@ module szb_dma_writer
   // Queue lines for write-back in completion order
   szb_fifo #(
       .Depth(QueueDepth),
-      .Width(BeamWidth + 1)
+      .Width(BeamWidth + 2)
   ) u_wbq (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(1'b0),
       .push_i (publish_i),
-      .wdata_i({publish_beam_i, publish_epoch_i}),
+      .wdata_i({publish_beam_i, publish_epoch_i, handback_i}),
       .full_o (wbq_full),
       .pop_i  (wbq_pop),
-      .rdata_o({wbq_beam, wbq_epoch}),
+      .rdata_o({wbq_beam, wbq_epoch, wbq_handback}),
       .empty_o(wbq_empty),
       /* verilator lint_off PINCONNECTEMPTY */
       // Only full and empty are needed.
@@ -217,6 +222,7 @@ module szb_dma_writer
       issue_count_q <= '0;
       done_count_q <= '0;
       desc_out_q <= '0;
+      wb_handback_q <= 1'b0;
     end else begin
       wb_addr_q  <= ring_base_i + AddrWidth'({issue_count_q[11:0] & ring_mask_i, 5'b00000});
       wb_fresh_q <= !wb_issue && !restart_i;
@@ -227,9 +233,13 @@ module szb_dma_writer
         if (wb_issue) begin
           issue_count_q <= issue_count_q + 1'b1;
         end
-        if (b_fire && track_desc && (b_i.resp == szb_pkg::AxiRespOkay)) begin
+        if (wb_okay) begin
           done_count_q <= done_count_q + 1'b1;
         end
+      end
+      // One write-back is in flight at most, so one flag tells a buffer handed back
+      if (wb_issue) begin
+        wb_handback_q <= wbq_handback;
       end
       if (wb_issue && !(b_fire && track_desc)) begin
         desc_out_q <= desc_out_q + 1'b1;
@@ -352,10 +362,13 @@ module szb_dma_writer
     end
   end
 
-  assign published_o = b_fire && track_desc && (b_i.resp == szb_pkg::AxiRespOkay);
-  assign wb_error_o = b_fire && track_desc && (b_i.resp != szb_pkg::AxiRespOkay);
+  // A buffer handed back counts in RING_DONE only, and its line was counted at its start
+  assign wb_okay = b_fire && track_desc && (b_i.resp == szb_pkg::AxiRespOkay);
+  assign published_o = wb_okay && !wb_handback_q;
+  assign wb_fail_o = b_fire && track_desc && (b_i.resp != szb_pkg::AxiRespOkay);
+  assign wb_error_o = wb_fail_o && !wb_handback_q;
   assign event_beam_o = track_beam;
-  assign wb_drop_o = wb_drop;
+  assign wb_drop_o = wb_drop && !wbq_handback;
   assign drop_beam_o = wbq_beam;
   assign done_count_o = done_count_q;
   assign desc_idle_o = (desc_out_q == '0);

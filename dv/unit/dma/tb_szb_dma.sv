@@ -165,6 +165,9 @@ module tb_szb_dma;
   logic [39:0] rerr_lo = '1;
   logic [39:0] rerr_hi = '0;
   int werr_hits = 0;
+  logic [39:0] w_hold_addr = '1;
+  bit w_hold_armed = 0;
+  bit w_hold = 0;
   int rerr_hits = 0;
   int cover_boundary_cut = 0;
 
@@ -258,6 +261,11 @@ module tb_szb_dma;
           werr_hi = '0;
         end
       end
+      if (w_hold_armed && (axi_req.aw.addr == w_hold_addr) && (axi_req.aw.len == 8'd1)) begin
+        w_hold_armed = 0;
+        w_hold = 1;
+        $display("[%0d] write-back to %h accepted, W held", cycle, w_hold_addr);
+      end
       wq.push_back('{addr: axi_req.aw.addr, len: int'(axi_req.aw.len), got: 0, err: err});
       w_out++;
       if (w_out > max_w_out) max_w_out = w_out;
@@ -330,7 +338,7 @@ module tb_szb_dma;
 
     // Draw the ready signals of the next cycle
     next.aw_ready = (cycle >= stall_until) && model_chance(aw_percent);
-    next.w_ready  = (cycle >= stall_until) && model_chance(w_percent);
+    next.w_ready  = (cycle >= stall_until) && !w_hold && model_chance(w_percent);
     next.ar_ready = model_chance(ar_percent);
     axi_rsp <= next;
   endtask
@@ -407,6 +415,7 @@ module tb_szb_dma;
     szb_tag_t   tag;
     szb_flags_t flags;
     logic       published;
+    logic       handed;
     logic       live;
     int         seq;
   } line_t;
@@ -416,6 +425,7 @@ module tb_szb_dma;
   int line_seq = 0;
   int lines_sent = 0;
   int lines_checked = 0;
+  int handbacks_checked = 0;
   int last_seq[NumBeams];
   int cover_rf = 0;
   int cover_iq = 0;
@@ -492,6 +502,7 @@ module tb_szb_dma;
         line.tag = tags[b];
         line.flags = flags[b];
         line.published = 0;
+        line.handed = 0;
         line.live = 1;
         line.seq = line_seq++;
         lines[line_key(firing_number, b)] = line;
@@ -531,6 +542,7 @@ module tb_szb_dma;
   bit host_give = 1;
   logic [31:0] host_capacity = BufferCapacity;
   logic [31:0] given[logic [39:0]];
+  logic [31:0] retired[logic [39:0]];
 
   function automatic logic [39:0] slot_addr(int slot);
     return RingBase + 40'(slot * 32);
@@ -562,16 +574,35 @@ module tb_szb_dma;
     reg_write(RegProd, 32'(host_prod & 16'hFFFF));
   endtask
 
-  task automatic check_descriptor(int number);
+  // Take the capacity given with a buffer, from the current ring or from one given up
+  // at a restart, and forget the buffer
+  function automatic bit take_given(logic [39:0] buffer, bit old_ring, output logic [31:0] capacity);
+    if (old_ring && retired.exists(buffer)) begin
+      capacity = retired[buffer];
+      retired.delete(buffer);
+      return 1;
+    end
+    if (!old_ring && given.exists(buffer)) begin
+      capacity = given[buffer];
+      given.delete(buffer);
+      return 1;
+    end
+    capacity = '0;
+    return 0;
+  endfunction
+
+  task automatic check_descriptor(int number, bit old_ring = 0);
     logic [127:0] beat0;
     logic [127:0] beat1;
     logic [31:0] word[8];
     logic [39:0] buffer;
+    logic [31:0] capacity;
     longint key;
     line_t line;
     int beam_index;
     int beats;
     bit iq;
+    bit handback;
     int slot;
     slot  = number % (1 << ring_log2);
     beat0 = mem_read(36'(slot_addr(slot) >> 4));
@@ -592,33 +623,46 @@ module tb_szb_dma;
       return;
     end
     line = lines[key];
-    if (line.published) fail($sformatf("line %0d beam %0d published twice", word[4], beam_index));
+    handback = (word[2] == 0);
+    if (line.published || line.handed) begin
+      fail($sformatf("line %0d beam %0d written back twice", word[4], beam_index));
+    end
     if (!line.live) fail($sformatf("line %0d beam %0d from before a reset", word[4], beam_index));
-    line.published = 1;
+    line.published = !handback;
+    line.handed = handback;
     lines[key] = line;
-    lines_checked++;
     iq = (line.tag.format == FmtIq);
     beats = line_beats(int'(line.tag.count), iq);
-    if (iq) cover_iq++;
-    else cover_rf++;
-    cover_bank[line.tag.bank]++;
-    if ((int'(line.tag.count) % (iq ? 4 : 8)) == 0) cover_full_beat++;
-    if (line.tag.count == 1) cover_single++;
-
-    // Check every header field
     buffer = {word[1][7:0], word[0]};
-    if (!given.exists(buffer)) begin
+    if (!take_given(buffer, old_ring, capacity)) begin
       fail($sformatf(
            "line %0d beam %0d in buffer %h that was not given", word[4], beam_index, buffer));
-    end else begin
-      if (given[buffer] < 32'(beats * 16)) fail("buffer capacity exceeded");
-      given.delete(buffer);
+    end else if (handback && (capacity >= 32'(beats * 16))) begin
+      fail($sformatf("buffer %h of %0d bytes handed back for a line of %0d bytes", buffer,
+                     capacity, beats * 16));
+    end else if (!handback && (capacity < 32'(beats * 16))) begin
+      fail("buffer capacity exceeded");
     end
+    if (handback) begin
+      handbacks_checked++;
+    end else begin
+      lines_checked++;
+      if (iq) cover_iq++;
+      else cover_rf++;
+      cover_bank[line.tag.bank]++;
+      if ((int'(line.tag.count) % (iq ? 4 : 8)) == 0) cover_full_beat++;
+      if (line.tag.count == 1) cover_single++;
+    end
+
+    // Check every header field. A buffer handed back has no bytes and no group size.
     if (word[1][31:8] != 0) fail("descriptor word 1 upper bits set");
-    if (word[2] != 32'(beats * 16)) begin
+    if (!handback && (word[2] != 32'(beats * 16))) begin
       fail($sformatf("bytes written %0d, expected %0d", word[2], beats * 16));
     end
-    if (word[3] != {27'b0, line.tag.group_size}) begin
+    if (handback && (word[3] != 0)) begin
+      fail($sformatf("word 3 %h of a buffer handed back, expected 0", word[3]));
+    end
+    if (!handback && (word[3] != {27'b0, line.tag.group_size})) begin
       fail($sformatf("word 3 %h, expected group size %0d", word[3], line.tag.group_size));
     end
     if (word[5] != line.tag.frame) fail("frame mismatch");
@@ -631,7 +675,7 @@ module tb_szb_dma;
     end
 
     // Check the buffer contents, padding included
-    for (int i = 0; i < beats; i++) begin
+    for (int i = 0; i < beats && !handback; i++) begin
       logic [127:0] got;
       logic [127:0] want;
       got  = mem_read(36'(buffer >> 4) + 36'(i));
@@ -764,6 +808,7 @@ module tb_szb_dma;
   // ------------------------------------------------------------------
   int phase_sent = 0;
   int phase_checked = 0;
+  int phase_handbacks = 0;
   int phase_done_pulses = 0;
   int phase_drop_pulses = 0;
 
@@ -793,6 +838,7 @@ module tb_szb_dma;
     end
     phase_sent = lines_sent;
     phase_checked = lines_checked;
+    phase_handbacks = handbacks_checked;
     phase_done_pulses = done_pulses;
     phase_drop_pulses = drop_pulses;
   endtask
@@ -823,6 +869,12 @@ module tb_szb_dma;
     end
     reg_read(RegDropCompound, value);
     if (value != 0) fail($sformatf("%s: DROP_COMPOUND %0d without compound drops", phase, value));
+
+    // Every buffer too small for its line comes back in a descriptor of its own
+    if (int'(count[4]) != handbacks_checked - phase_handbacks) begin
+      fail($sformatf("%s: DROP_SIZE %0d, %0d buffers handed back", phase, count[4],
+                     handbacks_checked - phase_handbacks));
+    end
     if (int'(count[5]) != checked) begin
       fail($sformatf("%s: LINES_PUBLISHED %0d, host checked %0d", phase, count[5], checked));
     end
@@ -848,22 +900,34 @@ module tb_szb_dma;
     end
     $display("[%0d] %s: sent %0d, published %0d, dropped nobuf %0d overflow %0d bresp %0d %s",
              cycle, phase, sent, count[5], count[0], count[1], count[2],
-             $sformatf("halted %0d size %0d", count[3], count[4]));
+             $sformatf("halted %0d size %0d, handed back %0d", count[3], count[4],
+                       handbacks_checked - phase_handbacks));
   endtask
 
-  // Program the ring from slot 0 and start the writer
-  task automatic ring_setup(int log2, bit expect_fill = 1);
-    reg_write(RegCtrl, 32'h0);
-    reg_write(RegCtrl, 32'h4);
-    reg_write(RegBaseLo, RingBase[31:0]);
-    reg_write(RegBaseHi, 32'(RingBase[39:32]));
-    reg_write(RegSizeLog2, 32'(log2));
+  // Wait until a restart has taken effect, which DMA_STATUS.RESTARTING shows
+  task automatic wait_restarted(string what, int limit = 200000);
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    reg_read(RegStatus, status);
+    while (status[4]) begin
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: RESTARTING still set after %0d cycles", what, limit));
+        return;
+      end
+      repeat (10) @(posedge clk);
+      reg_read(RegStatus, status);
+    end
+  endtask
+
+  // Give up the buffers of the old ring, write the ring from slot 0 and hand it over
+  task automatic ring_fill(int log2, bit expect_fill = 1);
     ring_log2 = log2;
     host_prod = 0;
     host_done = 0;
+    foreach (given[addr]) retired[addr] = given[addr];
     given.delete();
     for (int b = 0; b < NumBeams; b++) last_seq[b] = -1;
-    reg_write(RegCtrl, 32'h1);
     host_refill();
 
     // Let the prefetch fill the pool before lines arrive
@@ -876,11 +940,34 @@ module tb_szb_dma;
     end
   endtask
 
-  task automatic check_status(string what, logic [3:0] want);
+  // Program the ring from slot 0 and start the writer
+  task automatic ring_setup(int log2, bit expect_fill = 1);
+    reg_write(RegCtrl, 32'h0);
+    reg_write(RegCtrl, 32'h4);
+    wait_restarted("ring setup");
+    reg_write(RegBaseLo, RingBase[31:0]);
+    reg_write(RegBaseHi, 32'(RingBase[39:32]));
+    reg_write(RegSizeLog2, 32'(log2));
+    reg_write(RegCtrl, 32'h1);
+    ring_fill(log2, expect_fill);
+  endtask
+
+  task automatic check_status(string what, logic [5:0] want, logic [5:0] mask = '1);
     logic [31:0] status;
     reg_read(RegStatus, status);
-    if (status[3:0] != want) begin
-      fail($sformatf("%s: DMA_STATUS %b, expected %b", what, status[3:0], want));
+    if ((status[5:0] & mask) != (want & mask)) begin
+      fail($sformatf("%s: DMA_STATUS %b, expected %b", what, status[5:0], want));
+    end
+  endtask
+
+  // Read old descriptors that completed while the host was paused, up to the first without DONE
+  task automatic harvest_ring();
+    while (host_done < host_prod) begin
+      logic [127:0] beat1;
+      beat1 = mem_read(36'(slot_addr(host_done % (1 << ring_log2)) >> 4) + 1);
+      if (!beat1[127]) break;
+      check_descriptor(host_done);
+      host_done++;
     end
   endtask
 
@@ -996,6 +1083,123 @@ module tb_szb_dma;
     end
     $display("[%0d] compound drops: kept through refused accesses", cycle);
     reg_write(RegDropCompound, 32'h0);
+  endtask
+
+  // Count the lines from a sequence number on that were published
+  function automatic int published_since(int seq);
+    int count;
+    count = 0;
+    foreach (lines[key]) begin
+      if (lines[key].published && (lines[key].seq >= seq)) count++;
+    end
+    return count;
+  endfunction
+
+  // Lines grow past the buffers that the ring holds. Each small buffer must come back as
+  // a descriptor with no bytes, so the prefetch reaches the large buffers given after them.
+  task automatic handback_phase();
+    int late_seq;
+    int late_published;
+    int small_left;
+    host_pause();
+    host_capacity = 32'd64;
+    ring_setup(5, 0);
+    host_run = 1;
+    clear_counters();
+    format_mode = 0;
+    count_min = 32;
+    count_max = 32;
+    play_firings(3, 20);
+    host_capacity = 32'd4096;
+    count_min = 200;
+    count_max = 200;
+    play_firings(18, 20);
+    late_seq = line_seq;
+    play_firings(4, 20);
+    close_phase("handback", 0, 0, 0, 0, -2);
+    late_published = published_since(late_seq);
+    small_left = 0;
+    foreach (given[addr]) begin
+      if (given[addr] == 32'd64) small_left++;
+    end
+    $display("[%0d] handback: %0d of the last %0d lines published, %0d small buffers held",
+             cycle, late_published, line_seq - late_seq, small_left);
+    if (late_published != line_seq - late_seq) fail("handback: a line of the last firings lost");
+    if (small_left != 0) fail($sformatf("handback: %0d small buffers never came back", small_left));
+    host_capacity = BufferCapacity;
+  endtask
+
+  // A write-back is held in W across a restart. A host that waits for RESTARTING to clear
+  // finds the write-back landed in the old ring before it rebuilds the ring. A host that
+  // rebuilds at once finds it in the new ring, and the DMA must halt on its DONE bit rather
+  // than take the old buffer.
+  task automatic held_write_back_phase(bit host_waits);
+    string phase;
+    int halts_before;
+    logic [31:0] value;
+    phase = host_waits ? "held write-back" : "done fetched";
+    host_pause();
+    ring_setup(3);
+    host_run = 1;
+    clear_counters();
+    halts_before = halt_pulses;
+    format_mode = 0;
+    count_min = 64;
+    count_max = 64;
+    w_hold_addr = slot_addr(4);
+    w_hold_armed = 1;
+    fork
+      play_firings(6, 20);
+      begin
+        longint start;
+        start = cycle;
+        while (!w_hold && (cycle - start < 100000)) @(posedge clk);
+        if (!w_hold) fail($sformatf("%s: no write-back to slot 4", phase));
+        host_pause();
+        reg_write(RegCtrl, 32'h5);
+        fork
+          begin
+            repeat (150) @(posedge clk);
+            w_hold = 0;
+            $display("[%0d] %s: W released", cycle, phase);
+          end
+        join_none
+        reg_read(RegStatus, value);
+        if (!value[4]) fail($sformatf("%s: RESTARTING not set after the restart write", phase));
+
+        // Later lines fit the buffer of the held write-back, so a reuse would show
+        count_min = 32;
+        count_max = 32;
+        if (host_waits) begin
+          wait_restarted(phase);
+          harvest_ring();
+          ring_fill(3, 0);
+        end else begin
+          longint halt_start;
+          ring_fill(3, 0);
+          halt_start = cycle;
+          while (!dma_halted && (cycle - halt_start < 5000)) @(posedge clk);
+          if (!dma_halted) fail($sformatf("%s: no halt on a fetched descriptor with DONE", phase));
+          check_status(phase, 6'b100010, 6'b111110);
+          reg_read(RegFetch, value);
+          if (value != 32'd4) fail($sformatf("%s: RING_FETCH %0d, expected 4", phase, value));
+
+          // The old write-back landed in slot 4 of the new ring
+          check_descriptor(4, 1);
+        end
+        host_run = 1;
+      end
+    join
+    close_phase(phase, -1, 0, 0, -1, 0);
+    if (!host_waits) begin
+      if (halt_pulses != halts_before + 1) fail($sformatf("%s: halt event not seen once", phase));
+      check_status(phase, 6'b100011);
+      restart_ring(3);
+      check_status(phase, 6'b000001);
+    end else if (halt_pulses != halts_before) begin
+      fail($sformatf("%s: halted", phase));
+    end
+    run_phase({"after ", phase}, 2, 20, 0, 0, 0, 0, 0);
   endtask
 
   // ------------------------------------------------------------------
@@ -1183,6 +1387,10 @@ module tb_szb_dma;
     close_phase("size", 0, 0, 0, 0, NumBeams);
     host_capacity = BufferCapacity;
 
+    // Buffers too small after the lines grow are handed back
+    model_profile(70, 80, 70, 80, 1, 40, 1, 30);
+    handback_phase();
+
     // Descriptor fetch error halts the writer, table fetch goes on
     host_pause();
     rerr_lo = slot_addr(3);
@@ -1248,6 +1456,12 @@ module tb_szb_dma;
     count_max = 300;
     run_phase("after double restart", 2, 20, 0, 0, 0, 0, 0);
 
+    // A write-back held across a restart, with a host that waits and one that does not
+    held_write_back_phase(1);
+    held_write_back_phase(0);
+    count_min = 1;
+    count_max = 300;
+
     // Drain while lines are in flight
     clear_counters();
     format_mode = 2;
@@ -1311,8 +1525,8 @@ module tb_szb_dma;
     compound_drops();
     compound_count_kept();
 
-    $display("[%0d] lines sent %0d, published and checked %0d, halts %0d", cycle, lines_sent,
-             lines_checked, halt_pulses);
+    $display("[%0d] lines sent %0d, published and checked %0d, handed back %0d, halts %0d", cycle,
+             lines_sent, lines_checked, handbacks_checked, halt_pulses);
 
     // Check that the traffic reached the cases it is meant to reach
     $display("[%0d] coverage: RF %0d, IQ %0d, bank 0 %0d, bank 1 %0d, %s", cycle, cover_rf,
