@@ -77,6 +77,13 @@ The record holds the header captured from the first sample, the buffer and the
 line's progress. With four records per beam, the lines of later firings are
 received while earlier lines still wait for their responses.
 
+A line whose buffer is too small is counted as ``DROP_SIZE`` at its first
+sample, but the arbiter still takes the buffer from the pool and opens a
+hand-back record for it. The line's samples are counted and discarded, and the
+record ends with the line's last sample, which brings the flags that the
+descriptor needs. The record writes no data and is then decided and written
+back like any other (see Publication order).
+
 Samples are packed into a per-beam register, eight 16-bit words per beat in RF
 format and four 32-bit words in IQ format. A full beat, or the last partial
 beat padded with zero, is written into the beam's queue. Samples beyond the
@@ -97,7 +104,10 @@ Publication order
 A beam's lines are decided in the order in which they started. The oldest line
 of a beam is decided when every one of its bursts has its response. It is
 queued for write-back if every response was OKAY and the writer is running,
-and it is dropped and counted otherwise. When several beams are ready in one
+and it is dropped and counted otherwise. A hand-back record is queued for
+write-back if the writer is running and the record is from the current ring,
+and is released without a count otherwise, because its line was counted when
+it started. When several beams are ready in one
 cycle, the lowest beam goes first, and a line start takes the arbiter ahead of
 a decision. The write-back queue keeps the decided lines in that order, and
 lines are published in the order in which they are decided.
@@ -109,6 +119,15 @@ flight at a time, so a failed write-back never leaves a later slot DONE.
 OKAY response of the write-back. The record is released when its second
 descriptor beat has been read.
 
+The write-back queue carries a hand-back bit with each entry, and the writer
+keeps the bit of the write-back in flight. A hand-back descriptor has bytes
+written 0 (the record holds no beats) and word 3 cleared, and its sample count
+is the count of samples that arrived up to the header's count, as for a
+published line. Its OKAY response advances ``RING_DONE`` only. An error
+response halts the writer as any failed write-back does, but adds nothing to
+``DROP_HALTED``, and a queued hand-back dropped by a halt or restart is not
+counted either.
+
 Descriptor prefetch and table fetch
 -----------------------------------
 
@@ -118,10 +137,25 @@ has room for every buffer that could come back to it. The pool has eight
 entries more than the number of records, so at least eight free buffers can
 always be prefetched. The sum of held records is registered, so it is one cycle
 behind the pool when a line takes a buffer. The record opened in the previous
-cycle is added to it, because otherwise a descriptor read in that cycle could
-bring one buffer more than the pool holds. ``RING_FETCH`` counts the
-descriptors that reached the pool. The low four bits of a buffer address are
-ignored.
+cycle, for a line or for a hand-back, is added to it, because otherwise a
+descriptor read in that cycle could bring one buffer more than the pool holds.
+``RING_FETCH`` counts the descriptors that reached the pool. The low four bits
+of a buffer address are ignored.
+
+Only a line dropped after it took a buffer (overflow, error response) returns
+the buffer to the pool, and that buffer was large enough for a line. A buffer
+too small leaves through a hand-back descriptor, so every buffer in the pool is
+taken by the next line that finds it at the head, and the pool cannot fill up
+with buffers that no line takes. A ring of small buffers after the lines have
+grown therefore costs one ``DROP_SIZE`` per small buffer, after which the
+prefetch reaches the larger buffers that you give.
+
+The DONE bit (bit 127 of the second beat) is checked when the last beat of a
+descriptor arrives. A descriptor with an error response is a fetch error
+whatever its DONE bit. A descriptor with OKAY responses and DONE set goes
+neither to the pool nor into ``RING_FETCH``, and pulses ``done_fetched_o``,
+which halts the writer like a fetch error. Later descriptor reads that return
+while the writer is halted are discarded, as after a fetch error.
 
 A table fetch is accepted with ``fetch_ack_o`` when no other table fetch runs,
 at the earliest in the cycle after ``fetch_req_i`` rises, because the
@@ -152,7 +186,7 @@ Drops, halt and restart
    * - pool empty
      - first sample
      - ``DROP_NOBUF``
-   * - capacity below the line's bytes from the header count
+   * - capacity below the line's bytes from the header count (the buffer is handed back)
      - first sample
      - ``DROP_SIZE``
    * - beam queue full when a beat is written
@@ -177,19 +211,29 @@ to the beats already issued as bursts. Its other beats leave the queue at once
 next line. Without the cut, a host that stays slower than the samples would
 keep every queue full with beats of lines that are already lost, and no line
 would be published again. The line is counted when the responses of its issued
-bursts have arrived. A line that found a buffer too small moves that buffer to
-the tail of the pool. A dropped line returns its buffer to the pool unless the
+bursts have arrived. A dropped line returns its buffer to the pool unless the
 writer is halted, because a restart empties the pool anyway.
 
-A descriptor fetch or write-back error sets ``DMA_STATUS.HALTED`` and the
-matching error bit, and pulses ``halt_o`` once. Writing the restart bit clears
-``RING_PROD`` at once. The restart itself waits until no descriptor read or
-write-back is in flight and no line from before the previous restart is held,
-because the epoch that tells old lines from new ones is one bit wide. It then
-empties the pool and clears the fetch and done counts, the halt and the error
-bits. Lines held across a restart are dropped as ``DROP_HALTED`` when they end,
-because their buffers belong to the old ring. You can rebuild the ring and
-write ``RING_PROD`` while the restart waits.
+A descriptor fetch error, a write-back error or a fetched descriptor with DONE
+set sets ``DMA_STATUS.HALTED`` and the matching bit (2, 3 or 5), and pulses
+``halt_o`` once. A descriptor with DONE set does not set the fetch error bit,
+so you can tell it from an error response. Writing the restart bit clears
+``RING_PROD`` and sets ``DMA_STATUS.RESTARTING`` (bit 4) at once.
+RESTARTING is the pending restart itself. The restart waits until no
+descriptor read or write-back is in flight and no line from before the
+previous restart is held, because the epoch that tells old lines from new ones
+is one bit wide. When it takes effect it clears RESTARTING, empties the pool
+and clears the fetch and done counts, HALTED and the three error bits,
+DONE_FETCHED among them. Until then the error bits keep reading as they were.
+Lines held across a restart are dropped as ``DROP_HALTED`` when they end,
+because their buffers belong to the old ring.
+
+Wait until RESTARTING reads 0 before you rebuild the ring and write
+``RING_PROD``. A write-back issued before the restart write still lands in the
+old ring, because AXI4 cannot cancel it, and its response is what the restart
+waits for. A ring rebuilt earlier can be overwritten in that slot, and
+the DMA then finds DONE set there and halts with DONE_FETCHED rather than take
+the old buffer.
 
 A compound drop never reaches the line path, because ``szb_cmp`` keeps the
 lines of a group to itself. ``cmp_drop_i`` carries one pulse per beam and
@@ -304,7 +348,9 @@ stability, burst length, 4 KB boundaries, at most eight outstanding bursts per
 direction, one write-back in flight, FIFO and queue bounds, and the input rate.
 The rule that every line is written whole or counted as dropped is checked in
 two parts. ``szb_dma_linebuf`` asserts that a line is published only with every
-beat written and answered OKAY, and that publish and drop exclude each other.
+beat written and answered OKAY, that publish, hand-back and drop exclude each
+other, that a hand-back comes only from a size drop and that a hand-back
+record holds no beats and no bursts.
 ``szb_dma`` counts, per beam, lines seen at the port and lines resolved
 (published or dropped), and asserts that the resolved count never passes the
 started count and equals it whenever the unit is idle. ``szb_dma_regs`` asserts
@@ -326,8 +372,12 @@ published descriptor, and line generators that play firings at one sample per
 frame on every beam. Every header carries a random group size, which the
 checker expects in descriptor word 3. The checker computes the expected beats from the samples
 it sent and compares header fields, bytes written, count, flags, data and
-padding. It also checks the per-beam order, that no line is published twice or
-from before a reset, that the counters add up to the lines sent in each phase,
+padding. A descriptor with bytes written 0 must name a line that was
+refused, hold a buffer given with less capacity than the line needs, and carry
+word 3 zero and the line's header, count and flags. It also checks the per-beam
+order, that no line is written back twice or from before a reset, that the
+counters add up to the lines sent in each phase, that ``DROP_SIZE`` equals the
+buffers handed back in each phase,
 and on every cycle that the buffers in the pool, in descriptor reads and in
 line records never exceed the pool's depth. The generators use fixed seeds,
 and ``+seed=N`` on the simulation command line gives another traffic pattern.
@@ -358,13 +408,19 @@ and ``+seed=N`` on the simulation command line gives another traffic pattern.
    * - no buffer given
      - ``DROP_NOBUF`` equals the lines sent
    * - buffers of 64 bytes
-     - ``DROP_SIZE`` equals the long lines, short lines published
+     - ``DROP_SIZE`` equals the long lines and each of their buffers is handed back, short lines published
+   * - a ring of 32 buffers of 64 bytes, lines of 32 samples, then lines of 200 samples while the host gives buffers of 4 KB
+     - every small buffer handed back or published, ``DROP_SIZE`` equals the hand-backs, every line of the last four firings published
    * - descriptor fetch error
      - halt, ``DROP_HALTED`` equals the lines sent, table fetch served, restart
    * - write-back error
      - halt, table fetch served with and without an error, restart
    * - two restarts while lines opened before the first are held
      - ``DROP_HALTED`` equals the lines sent, then every line published
+   * - ring of 8, W held for 150 cycles after the AW of the write-back of slot 4, restart, host waits for RESTARTING before it rebuilds the ring
+     - RESTARTING set after the restart write, the held write-back found in the old ring, no halt, no line in a buffer of the old ring, then every line published
+   * - as above, host rebuilds the ring at once
+     - halt once with HALTED and DONE_FETCHED, ``RING_FETCH`` 4, the held write-back found in slot 4 of the new ring, the restart clears DONE_FETCHED, then every line published
    * - drain with lines in flight
      - started lines published, later lines ``DROP_HALTED``, IDLE with nothing outstanding
    * - reset in the middle of a burst
@@ -384,14 +440,17 @@ does not check BREADY and RREADY during reset. The top-level case
    * - build
      - lines sent
      - lines published and checked
+     - buffers handed back and checked
      - result
    * - full
-     - 368
-     - 286
+     - 532
+     - 392
+     - 36
      - PASS
    * - reduced
-     - 184
-     - 150
+     - 266
+     - 190
+     - 34
      - PASS
 
 Limitations
@@ -404,3 +463,9 @@ Limitations
   slow.
 * After a failed write-back, lines waiting for write-back are dropped as
   ``DROP_HALTED``, so one error can count several lines.
+* A buffer too small for its line is handed back only after the line's last
+  sample, because the descriptor carries the line's flags. Until then it holds
+  one of the beam's four records, so a beam whose buffers are all too small
+  still receives at most four lines at a time.
+* A hand-back lost to a halt or a restart is not counted again, and its buffer
+  does not come back. A restart empties the pool anyway.

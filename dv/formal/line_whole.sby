@@ -7,9 +7,11 @@
 # compound line of three firings, a cut group's count and two counts owed at once.
 #
 # bmc: szb_dma, with one beam, a 2-beat output buffer and two descriptors, writes every line
-# whole or counts it, and adds every compound drop to DROP_COMPOUND. Bounded proof, 21
-# cycles from reset, the smallest bound at which the cover task reaches a drop of every
-# cause (the queue overflow in step 20), a published IQ line and a published compound line.
+# whole or counts it, adds every compound drop to DROP_COMPOUND, and hands a buffer too small
+# for its line back in a descriptor with no bytes and no group size that publishes no line.
+# Bounded proof, 21 cycles from reset, the smallest bound at which the cover task reaches a
+# drop of every cause (the queue overflow in step 20), a published IQ line and a published
+# compound line. A buffer handed back is reached in step 18.
 [tasks]
 cmp
 cmp_cover

@@ -393,6 +393,33 @@ module szb_line_whole_formal
     end
   end
 
+  // Follow the buffer of the chosen line when the line is refused for its size
+  logic handback_q;
+  logic handback_wb_q;
+  logic handback_start;
+  logic handback_emit;
+  logic handback_gone;
+  logic handback_b;
+
+  assign handback_start = start_drop_tr && u_dma.line_cause[CauseSize];
+  assign handback_emit = handback_q && u_dma.u_writer.desc_emit_o &&
+      (u_dma.u_writer.desc_beam_o == beam_sel) && head_is_tr;
+  assign handback_gone = handback_q && u_dma.u_linebuf.comp_discard &&
+      (u_dma.u_linebuf.comp_beam == beam_sel) && (u_dma.u_linebuf.comp_rec == tr_rec_q);
+  assign handback_b = handback_wb_q && b_fire && u_dma.u_writer.track_desc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handback_q <= 1'b0;
+      handback_wb_q <= 1'b0;
+    end else begin
+      if (handback_start) handback_q <= 1'b1;
+      if (handback_emit || handback_gone) handback_q <= 1'b0;
+      if (handback_emit) handback_wb_q <= 1'b1;
+      if (handback_b) handback_wb_q <= 1'b0;
+    end
+  end
+
   logic [3:0] cause_count;
   assign cause_count = 4'(u_dma.line_cause[0]) + 4'(u_dma.line_cause[1]) +
       4'(u_dma.line_cause[2]) + 4'(u_dma.line_cause[3]) + 4'(u_dma.line_cause[4]);
@@ -464,6 +491,21 @@ module szb_line_whole_formal
       (u_dma.desc[64+:32] == {13'b0, tr_beats_q, 4'b0000} &&
       u_dma.desc[96+:32] == {27'b0, tr_group_q} &&
       u_dma.desc[224+:16] == tr_written && u_dma.desc[255]));
+
+  // A buffer too small goes back with no bytes and no group size, but with the line's count
+  // and DONE, and its write-back publishes no line and loses none
+  a_handback_fields :
+  assert property (@(posedge clk_i) !rst_ni || !handback_emit ||
+      (u_dma.desc[64+:32] == '0 && u_dma.desc[96+:32] == '0 &&
+      u_dma.desc[224+:16] == tr_written && u_dma.desc[255]));
+
+  a_handback_not_published :
+  assert property (@(posedge clk_i) !rst_ni || !handback_b || (!u_dma.published &&
+      !u_dma.wb_error));
+
+  c_handback :
+  cover property (@(posedge clk_i) rst_ni && handback_b && axi_rsp_i.b.resp ==
+      szb_pkg::AxiRespOkay);
 
   // Reach a published line, a drop at the first sample, a drop for an error response
   // and a failed write-back
