@@ -411,6 +411,8 @@ and ``+seed=N`` on the simulation command line gives another traffic pattern.
      - ``DROP_SIZE`` equals the long lines and each of their buffers is handed back, short lines published
    * - a ring of 32 buffers of 64 bytes, lines of 32 samples, then lines of 200 samples while the host gives buffers of 4 KB
      - every small buffer handed back or published, ``DROP_SIZE`` equals the hand-backs, every line of the last four firings published
+   * - one firing of lines too long for buffers of 64 bytes, the first hand-back answered with an error
+     - one halt with the write-back error bit, ``DROP_SIZE`` equals the lines sent and ``DROP_HALTED`` is 0, then a restart and every line published
    * - descriptor fetch error
      - halt, ``DROP_HALTED`` equals the lines sent, table fetch served, restart
    * - write-back error
@@ -443,13 +445,13 @@ does not check BREADY and RREADY during reset. The top-level case
      - buffers handed back and checked
      - result
    * - full
-     - 532
-     - 392
+     - 540
+     - 396
      - 36
      - PASS
    * - reduced
-     - 266
-     - 190
+     - 272
+     - 194
      - 34
      - PASS
 

@@ -576,7 +576,8 @@ module tb_szb_dma;
 
   // Take the capacity given with a buffer, from the current ring or from one given up
   // at a restart, and forget the buffer
-  function automatic bit take_given(logic [39:0] buffer, bit old_ring, output logic [31:0] capacity);
+  function automatic bit take_given(logic [39:0] buffer, bit old_ring,
+                                    output logic [31:0] capacity);
     if (old_ring && retired.exists(buffer)) begin
       capacity = retired[buffer];
       retired.delete(buffer);
@@ -809,6 +810,7 @@ module tb_szb_dma;
   int phase_sent = 0;
   int phase_checked = 0;
   int phase_handbacks = 0;
+  bit handbacks_lost = 0;
   int phase_done_pulses = 0;
   int phase_drop_pulses = 0;
 
@@ -871,7 +873,7 @@ module tb_szb_dma;
     if (value != 0) fail($sformatf("%s: DROP_COMPOUND %0d without compound drops", phase, value));
 
     // Every buffer too small for its line comes back in a descriptor of its own
-    if (int'(count[4]) != handbacks_checked - phase_handbacks) begin
+    if (!handbacks_lost && (int'(count[4]) != handbacks_checked - phase_handbacks)) begin
       fail($sformatf("%s: DROP_SIZE %0d, %0d buffers handed back", phase, count[4],
                      handbacks_checked - phase_handbacks));
     end
@@ -1127,6 +1129,36 @@ module tb_szb_dma;
     if (late_published != line_seq - late_seq) fail("handback: a line of the last firings lost");
     if (small_left != 0) fail($sformatf("handback: %0d small buffers never came back", small_left));
     host_capacity = BufferCapacity;
+  endtask
+
+  // The first hand-back of a firing of long lines in small buffers gets an error response.
+  // It halts the writer, the others are lost to the halt, and each line counts only as
+  // DROP_SIZE.
+  task automatic handback_error_phase();
+    int halts_before;
+    host_pause();
+    host_capacity = 32'd64;
+    ring_setup(4);
+    host_run = 1;
+    clear_counters();
+    halts_before = halt_pulses;
+    werr_lo = RingBase;
+    werr_hi = RingBase + 40'hF_FFFF;
+    werr_oneshot = 1;
+    handbacks_lost = 1;
+    format_mode = 0;
+    count_min = 100;
+    count_max = 100;
+    play_firings(1, 20);
+    close_phase("handback error", 0, 0, 0, 0, NumBeams);
+    if (werr_hits != 1) fail($sformatf("handback error: %0d write errors", werr_hits));
+    if (halt_pulses != halts_before + 1) fail("handback error: halt event not seen once");
+    check_status("handback error", 6'b001011);
+    handbacks_lost = 0;
+    werr_oneshot = 0;
+    host_capacity = BufferCapacity;
+    restart_ring(4);
+    run_phase("after handback error", 1, 20, 0, 0, 0, 0, 0);
   endtask
 
   // A write-back is held in W across a restart. A host that waits for RESTARTING to clear
@@ -1390,6 +1422,8 @@ module tb_szb_dma;
     // Buffers too small after the lines grow are handed back
     model_profile(70, 80, 70, 80, 1, 40, 1, 30);
     handback_phase();
+    werr_hits = 0;
+    handback_error_phase();
 
     // Descriptor fetch error halts the writer, table fetch goes on
     host_pause();
