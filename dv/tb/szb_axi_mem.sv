@@ -23,6 +23,7 @@ module szb_axi_mem
     logic [3:0] id;
     logic [1:0] resp;
     bit descriptor;
+    bit held;
   } burst_t;
 
   typedef struct {
@@ -35,6 +36,8 @@ module szb_axi_mem
     logic [3:0] id;
     logic [1:0] resp;
     longint unsigned due;
+    bit descriptor;
+    bit held;
   } bresp_t;
 
   typedef struct {
@@ -62,6 +65,8 @@ module szb_axi_mem
   int unsigned error_descriptor;
   int unsigned error_descriptor_fetch;
   int unsigned error_data_write;
+  int unsigned hold_descriptor;
+  longint unsigned hold_cycles;
 
   // Table fetch answered with errors, set by the host
   logic [39:0] fetch_error_low;
@@ -70,6 +75,20 @@ module szb_axi_mem
   // Ring region, set by the host
   logic [39:0] ring_low;
   logic [39:0] ring_high;
+
+  // Held descriptor write-back
+  bit hold_active;
+  bit hold_landed;
+  bit hold_retired;
+  logic [39:0] hold_addr;
+  longint unsigned hold_start;
+  longint unsigned hold_landed_cycle;
+  int unsigned hold_beats_early;
+
+  // Buffers given before a DMA restart, set by the host once the restart has taken effect
+  logic [39:0] stale_low;
+  logic [39:0] stale_high;
+  int unsigned stale_writes;
 
   // Line-end watch, set by the host
   bit watch_enable;
@@ -87,6 +106,7 @@ module szb_axi_mem
   int unsigned write_bursts;
   int unsigned read_bursts;
   int unsigned error_responses;
+  int unsigned descriptor_open[NumPorts];
 
   // Memory access for the host
   function automatic logic [31:0] read32(logic [39:0] addr);
@@ -145,6 +165,25 @@ module szb_axi_mem
     return cycle >= stall_start && cycle < stall_start + stall_length;
   endfunction
 
+  function automatic bit holding();
+    return hold_active && !hold_landed && cycle < hold_start + hold_cycles;
+  endfunction
+
+  // Flag every data write into the buffers of an earlier ring
+  function automatic void set_stale(logic [39:0] low, logic [39:0] high);
+    stale_low = low;
+    stale_high = high;
+    tb_info($sformatf("host memory: data writes from %h to %h now refused as stale", low, high));
+  endfunction
+
+  // Descriptor fetches and write-backs not yet finished with every port
+  function automatic int unsigned descriptor_outstanding();
+    int unsigned total;
+    total = 0;
+    foreach (descriptor_open[port]) total += descriptor_open[port];
+    return total;
+  endfunction
+
   // Items outstanding with every port
   function automatic int unsigned write_outstanding();
     int unsigned total;
@@ -192,6 +231,15 @@ module szb_axi_mem
     error_descriptor = arg_int("error_descriptor", 0);
     error_descriptor_fetch = arg_int("error_descriptor_fetch", 0);
     error_data_write = arg_int("error_data_write", 0);
+    hold_descriptor = arg_int("hold_descriptor", 0);
+    hold_cycles = arg_int("hold_cycles", 100);
+    hold_active = 0;
+    hold_landed = 0;
+    hold_retired = 0;
+    hold_beats_early = 0;
+    stale_low = '0;
+    stale_high = '0;
+    stale_writes = 0;
     fetch_error_low = '0;
     fetch_error_high = '0;
     ring_low = '0;
@@ -207,6 +255,7 @@ module szb_axi_mem
     error_responses = 0;
     write_items = '{default: 0};
     read_items = '{default: 0};
+    descriptor_open = '{default: 0};
   end
 
   always @(posedge clk_i) cycle <= cycle + 1;
@@ -234,6 +283,7 @@ module szb_axi_mem
         ar_queue.delete();
         write_items[port] = 0;
         read_items[port] = 0;
+        descriptor_open[port] = 0;
         axi_rsp_o[port] <= '0;
       end else begin
         axi_rsp_t rsp;
@@ -248,6 +298,7 @@ module szb_axi_mem
           burst.id = axi_req_i[port].aw.id;
           burst.resp = RespOkay;
           burst.descriptor = burst.addr >= ring_low && burst.addr < ring_high;
+          burst.held = 0;
           if (in_error_range(burst.addr, burst.beats)) burst.resp = RespSlverr;
           if (burst.descriptor) begin
             descriptor_writes++;
@@ -256,11 +307,26 @@ module szb_axi_mem
               tb_info($sformatf("host memory: error response on descriptor write %0d",
                                 descriptor_writes));
             end
+
+            // Hold the W beats of the chosen write-back, counting those already taken
+            if (descriptor_writes == hold_descriptor && !hold_active) begin
+              burst.held = 1;
+              hold_active = 1;
+              hold_addr = burst.addr;
+              hold_start = cycle;
+              tb_info($sformatf("host memory: descriptor write %0d to %h accepted, WREADY held for %0d cycles",
+                                descriptor_writes, burst.addr, hold_cycles));
+            end
           end else begin
             data_writes++;
             if (data_writes == error_data_write) begin
               burst.resp = RespSlverr;
               tb_info($sformatf("host memory: error response on data write burst %0d", data_writes));
+            end
+            if (burst.addr < stale_high && burst.addr + burst.beats * BeatBytes > stale_low) begin
+              stale_writes++;
+              tb_error($sformatf("host memory: data write to %h, a buffer given before the DMA restart",
+                                 burst.addr));
             end
           end
           aw_queue.push_back(burst);
@@ -296,11 +362,20 @@ module szb_axi_mem
               end
             end
           end
+          if (aw_queue[0].held && cycle == hold_start) hold_beats_early++;
           aw_queue[0].done++;
           if (aw_queue[0].done == aw_queue[0].beats) begin
             bresp_t response;
+            if (aw_queue[0].held) begin
+              hold_landed = 1;
+              hold_landed_cycle = cycle;
+              tb_info($sformatf("host memory: held descriptor write to %h written, %0d cycles after its AW, %0d beats taken with the AW",
+                                aw_queue[0].addr, cycle - hold_start, hold_beats_early));
+            end
             response.id = aw_queue[0].id;
             response.resp = aw_queue[0].resp;
+            response.descriptor = aw_queue[0].descriptor;
+            response.held = aw_queue[0].held;
             response.due = cycle + rng.range(b_latency_min, b_latency_max);
             if (response.resp != RespOkay) error_responses++;
             b_queue.push_back(response);
@@ -310,6 +385,7 @@ module szb_axi_mem
 
         // Retire write responses
         if (axi_rsp_o[port].b_valid && axi_req_i[port].b_ready) begin
+          if (b_queue[0].held) hold_retired = 1;
           void'(b_queue.pop_front());
           rsp.b_valid = 1'b0;
         end
@@ -363,11 +439,15 @@ module szb_axi_mem
 
         // Draw the ready signals of the next cycle
         rsp.aw_ready = !stalled() && rng.chance(aw_ready_pct);
-        rsp.w_ready = !stalled() && rng.chance(w_ready_pct);
+        rsp.w_ready = !stalled() && !holding() && rng.chance(w_ready_pct);
         rsp.ar_ready = rng.chance(ar_ready_pct);
         axi_rsp_o[port] <= rsp;
         write_items[port] = aw_queue.size() + w_queue.size() + b_queue.size();
         read_items[port] = ar_queue.size();
+        descriptor_open[port] = 0;
+        foreach (aw_queue[i]) descriptor_open[port] += aw_queue[i].descriptor;
+        foreach (b_queue[i]) descriptor_open[port] += b_queue[i].descriptor;
+        foreach (ar_queue[i]) descriptor_open[port] += ar_queue[i].burst.descriptor;
       end
     end
   end
