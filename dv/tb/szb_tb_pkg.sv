@@ -117,6 +117,8 @@ package szb_tb_pkg;
   localparam int unsigned DmaRestart = 2;
   localparam int unsigned DmaIdle = 0;
   localparam int unsigned DmaHalted = 1;
+  localparam int unsigned DmaRestarting = 4;
+  localparam int unsigned DmaDoneFetched = 5;
   localparam int unsigned RxLocked = 0;
   localparam int unsigned DescDone = 31;
   localparam int unsigned StatusTxFault = 11;

@@ -20,9 +20,9 @@ module szb_tb_top;
   localparam logic [39:0] TableStride = 40'h00_0010_0000;
   localparam logic [31:0] BufferPoison = 32'hA5A5_A5A5;
   localparam int unsigned MaxImages = 4;
-  localparam logic [17:0] DumpRegs[12] = '{
+  localparam logic [17:0] DumpRegs[13] = '{
       RegStatus, RegIrqStatus, RegFiringCount, RegCommitResult, RegDmaStatus, RegRingFetch,
-      RegRingDone, RegRingProd, RegDropNobuf, RegDropHalted, RegDropOverflow, RegRxStatus
+      RegRingDone, RegRingProd, RegDropNobuf, RegDropHalted, RegDropOverflow, RegDropSize, RegRxStatus
   };
 
   // Clock, reset and ports of the block
@@ -255,7 +255,12 @@ module szb_tb_top;
   int unsigned ring_log2;
   int unsigned ring_size;
   int unsigned buf_bytes;
+  int unsigned buf_bytes_after;
+  int unsigned small_every;
+  int unsigned small_bytes;
   longint unsigned buf_stride;
+  string hold_restart;
+  bit done_guard;
   logic [39:0] ring_base;
   logic [39:0] buf_base;
   int unsigned irq_enable;
@@ -338,6 +343,17 @@ module szb_tb_top;
   bit seen_line[string];
   logic [39:0] free_buffers[$];
   bit with_block[logic [39:0]];
+  int unsigned buffer_bytes[logic [39:0]];
+  int unsigned next_buffer;
+  int unsigned gave_count;
+  int unsigned handed_back;
+  int unsigned handed_back_epoch;
+  int unsigned published_unseen;
+  logic [15:0] ring_done_seen;
+  longint unsigned ring_done_read;
+  bit hold_done;
+  bit hold_recovered;
+  longint unsigned hold_rebuilt;
   longint unsigned last_line_cycle;
   bit dumped;
   bit kicking;
@@ -382,8 +398,26 @@ module szb_tb_top;
     return fd;
   endfunction
 
-  function automatic logic [39:0] buffer_addr(int unsigned slot);
-    return buf_base + 40'(slot) * 40'(buf_stride);
+  function automatic logic [39:0] buffer_addr(int unsigned index);
+    return buf_base + 40'(index) * 40'(buf_stride);
+  endfunction
+
+  // Capacity of the next buffer that the host gives, a small one every small_every
+  function automatic int unsigned wanted_bytes();
+    if (small_every != 0 && gave_count % small_every == small_every - 1) return small_bytes;
+    return buf_bytes;
+  endfunction
+
+  // Whether a returned buffer is given again or retired
+  function automatic bit buffer_wanted(logic [39:0] buffer);
+    return buffer_bytes[buffer] == buf_bytes || (small_every != 0 && buffer_bytes[buffer] == small_bytes);
+  endfunction
+
+  // Take a buffer back from the block, and keep it for a later descriptor if it is still wanted
+  function automatic void return_buffer(logic [39:0] buffer);
+    if (!with_block.exists(buffer)) return;
+    with_block.delete(buffer);
+    if (buffer_wanted(buffer)) free_buffers.push_back(buffer);
   endfunction
 
   function automatic logic [39:0] slot_addr(logic [15:0] number);
@@ -452,16 +486,27 @@ module szb_tb_top;
       logic [39:0] slot;
       logic [39:0] buffer;
       slot = slot_addr(number);
-      if (free_buffers.size() == 0) begin
-        tb_error("host has no free buffer to give");
-        return;
+
+      // Take a kept buffer of the wanted capacity, or a new one
+      buffer = '0;
+      foreach (free_buffers[i]) begin
+        if (buffer_bytes[free_buffers[i]] == wanted_bytes()) begin
+          buffer = free_buffers[i];
+          free_buffers.delete(i);
+          break;
+        end
       end
-      buffer = free_buffers.pop_front();
+      if (buffer == '0) begin
+        buffer = buffer_addr(next_buffer);
+        buffer_bytes[buffer] = wanted_bytes();
+        next_buffer++;
+      end
+      gave_count++;
       with_block[buffer] = 1;
-      u_mem.fill(buffer, (buf_bytes + 15) / 16 * 16, BufferPoison);
+      u_mem.fill(buffer, (buffer_bytes[buffer] + 15) / 16 * 16, BufferPoison);
       u_mem.write32(slot + 0, buffer[31:0]);
       u_mem.write32(slot + 4, {24'h0, buffer[39:32]});
-      u_mem.write32(slot + 8, buf_bytes);
+      u_mem.write32(slot + 8, buffer_bytes[buffer]);
       u_mem.write32(slot + 12, 32'h0);
       u_mem.write32(slot + 16, 32'h0);
       u_mem.write32(slot + 20, 32'h0);
@@ -469,20 +514,22 @@ module szb_tb_top;
       u_mem.write32(slot + 28, 32'h0);
     endtask
 
-    // Build the ring from slot 0 and hand over every slot
+    // Build the ring from slot 0 with new buffers and hand over every slot
     static task automatic build_ring();
+      int unsigned first;
       next_desc = 0;
       produced = 0;
       free_buffers.delete();
       with_block.delete();
-      for (int unsigned i = 0; i < ring_size; i++) free_buffers.push_back(buffer_addr(i));
+      first = next_buffer;
+      ring_done_seen = 0;
       for (int unsigned i = 0; i < ring_size; i++) begin
         give_descriptor(produced);
         produced++;
       end
       ring_valid = 1;
       u_mem.watch_addr.delete();
-      for (int unsigned i = 0; i < ring_size; i++) begin
+      for (int unsigned i = first; i < next_buffer; i++) begin
         u_mem.watch_addr.push_back(buffer_addr(i) + 40'(line_bytes) - 40'd16);
       end
     endtask
@@ -495,11 +542,13 @@ module szb_tb_top;
       int unsigned count;
       int unsigned sample_bytes;
       int unsigned bytes;
+      int unsigned capacity;
       string text;
       string key;
       slot = slot_addr(number);
       for (int i = 0; i < 8; i++) desc[i] = u_mem.read32(slot + 40'(4 * i));
       buffer = {desc[1][7:0], desc[0]};
+      capacity = with_block.exists(buffer) ? buffer_bytes[buffer] : buf_bytes;
       last_line_cycle = cycle;
 
       // Check the header against the buffer given
@@ -514,9 +563,8 @@ module szb_tb_top;
         tb_error($sformatf("descriptor %0d: %0d bytes written, %0d samples of %0d bytes need %0d",
                            number, desc[2], count, sample_bytes, bytes));
       end
-      if (desc[2] > buf_bytes) begin
-        tb_error($sformatf("descriptor %0d: %0d bytes above capacity %0d", number, desc[2],
-                           buf_bytes));
+      if (desc[2] > capacity) begin
+        tb_error($sformatf("descriptor %0d: %0d bytes above capacity %0d", number, desc[2], capacity));
       end
       if (desc[3][31:5] != 0 || desc[3][4:0] == 0 || desc[3][4:0] > 16 || desc[6][19] != 0 ||
           desc[7][30:22] != 0) begin
@@ -547,7 +595,7 @@ module szb_tb_top;
       for (int i = 0; i < 8; i++) text = {text, $sformatf(" %08h", desc[i])};
       $fdisplay(lines_fd, "%s", text);
       text = "DATA";
-      for (int unsigned i = 0; i < desc[2] / 4 && i < buf_bytes / 4; i++) begin
+      for (int unsigned i = 0; i < desc[2] / 4 && i < capacity / 4; i++) begin
         text = {text, $sformatf(" %08h", u_mem.read32(buffer + 40'(4 * i)))};
       end
       $fdisplay(lines_fd, "%s", text);
@@ -556,12 +604,71 @@ module szb_tb_top;
         u_apb.read(RegDropCompound, drops);
         $fdisplay(lines_fd, "DROPS %0d %0d %0d", number, drops, cycle);
       end
-      if (with_block.exists(buffer)) begin
-        with_block.delete(buffer);
-        free_buffers.push_back(buffer);
-      end
+      return_buffer(buffer);
       published++;
       published_epoch++;
+    endtask
+
+    // Check a buffer handed back for a line that it could not hold, and log it
+    static task automatic take_handback(logic [15:0] number);
+      logic [39:0] slot;
+      logic [39:0] buffer;
+      logic [31:0] desc[8];
+      int unsigned count;
+      int unsigned bytes;
+      string text;
+      string key;
+      slot = slot_addr(number);
+      for (int i = 0; i < 8; i++) desc[i] = u_mem.read32(slot + 40'(4 * i));
+      buffer = {desc[1][7:0], desc[0]};
+      last_line_cycle = cycle;
+
+      // The buffer given, too small for the line that the words name
+      count = desc[7][15:0];
+      bytes = (count * ((desc[6][29:28] == 2'd0) ? 2 : 4) + 15) / 16 * 16;
+      if (!with_block.exists(buffer) || desc[1][31:8] != 0 || desc[0][3:0] != 0) begin
+        tb_error($sformatf("hand-back %0d: buffer %h%h is not one the block holds", number, desc[1],
+                           desc[0]));
+      end else if (bytes <= buffer_bytes[buffer]) begin
+        tb_error($sformatf("hand-back %0d: buffer of %0d bytes handed back for a line of %0d bytes",
+                           number, buffer_bytes[buffer], bytes));
+      end
+      if (desc[3] != 0 || desc[6][19] != 0 || desc[7][30:24] != 0 || count == 0) begin
+        tb_error($sformatf("hand-back %0d: word 3 %h, word 6 %h, word 7 %h", number, desc[3], desc[6],
+                           desc[7]));
+      end
+
+      // The line was dropped at its start, so nothing was written into the buffer
+      if (with_block.exists(buffer)) begin
+        for (int unsigned i = 0; i < buffer_bytes[buffer]; i += 4) begin
+          if (u_mem.read32(buffer + 40'(i)) != BufferPoison) begin
+            tb_error($sformatf("hand-back %0d: byte %0d of buffer %h was written", number, i, buffer));
+            break;
+          end
+        end
+      end
+
+      // A line is handed back once and never also published
+      key = $sformatf("%0d:%0d:%0d", epoch, desc[4], desc[6][17:16]);
+      if (seen_line.exists(key)) begin
+        tb_error($sformatf("hand-back %0d: firing %0d beam %0d already taken", number, desc[4],
+                           desc[6][17:16]));
+      end
+      seen_line[key] = 1;
+      if (desc[4] < firing_min) firing_min = desc[4];
+
+      text = $sformatf("HANDBACK %0d", number);
+      for (int i = 0; i < 8; i++) text = {text, $sformatf(" %08h", desc[i])};
+      $fdisplay(lines_fd, "%s", text);
+      return_buffer(buffer);
+      handed_back++;
+      handed_back_epoch++;
+    endtask
+
+    // Take every descriptor written back in order, a line or a hand-back
+    static task automatic take_descriptor(logic [15:0] number);
+      if (u_mem.read32(slot_addr(number) + 8) == 0) take_handback(number);
+      else take_line(number);
     endtask
 
     // Print the registers that tell why no line comes
@@ -583,7 +690,15 @@ module szb_tb_top;
       gave = 0;
       // A descriptor written before a reset is not taken as published after it
       while (ring_valid && u_mem.read32(slot_addr(next_desc) + 28) [DescDone]) begin
-        take_line(next_desc);
+        // With the guard, a descriptor counts only once RING_DONE has passed it
+        if (done_guard && next_desc == ring_done_seen) begin
+          if (cycle - ring_done_read < 16) break;
+          u_apb.read(RegRingDone, status);
+          ring_done_seen = status[15:0];
+          ring_done_read = cycle;
+          if (next_desc == ring_done_seen) break;
+        end
+        take_descriptor(next_desc);
         next_desc++;
         if (host_lag != 0) begin
           repeat (host_lag) @(posedge clk);
@@ -935,6 +1050,7 @@ module szb_tb_top;
                              waiting, Cfg.NumLanes, ready_cycle - release_cycle));
       epoch++;
       published_epoch = 0;
+      handed_back_epoch = 0;
       firing_min = '1;
       running = 0;
       halt_seen = 0;
@@ -974,22 +1090,121 @@ module szb_tb_top;
       u_apb.write(RegDmaCtrl, 32'h1 << DmaEnable);
     endtask
 
-    // Restart a halted line writer from slot 0
+    // Restart a halted line writer, and rebuild the ring from slot 0 once the restart has taken effect
     static task automatic restart_dma();
       logic [31:0] value;
-      u_apb.write(RegDmaCtrl, 32'h0);
-      u_apb.write(RegRingProd, 32'h0);
-      build_ring();
+      bit settled;
+      ring_valid = 0;
       u_apb.write(RegDmaCtrl, (32'h1 << DmaEnable) | (32'h1 << DmaRestart));
-      u_apb.write(RegRingProd, {16'h0, produced});
-      u_apb.read(RegDmaStatus, value);
+      poll_bit(RegDmaStatus, DmaRestarting, 0, 8, IdleTimeout, 1,
+               "restart never took effect, DMA_STATUS", value, settled);
       if (value[DmaHalted]) tb_error($sformatf("DMA_STATUS %h after restart", value));
       u_apb.read(RegRingDone, value);
       if (value[15:0] != 0) tb_error($sformatf("RING_DONE %h after restart", value));
+      u_mem.set_stale(buf_base, buffer_addr(next_buffer));
       epoch++;
+      build_ring();
+      u_apb.write(RegRingProd, {16'h0, produced});
       last_line_cycle = cycle;
       dumped = 0;
       tb_info("DMA restarted");
+    endtask
+
+    // Restart the DMA while the W beats of a descriptor write-back are held
+    // With hold_restart=wait the host rebuilds the ring once RESTARTING reads 0.
+    // With at_once it rebuilds right after the restart write, as a host that
+    // ignores RESTARTING would, and only RING_DONE tells it which slots hold lines.
+    static task automatic restart_in_hold();
+      logic [31:0] value;
+      bit restarting_held;
+      longint unsigned start;
+      int unsigned first_new;
+      hold_done = 1;
+      tb_info($sformatf("write-back to slot %0d held, restarting the DMA",
+                        (u_mem.hold_addr - ring_base) / 32));
+      ring_valid = 0;
+      u_apb.write(RegDmaCtrl, (32'h1 << DmaEnable) | (32'h1 << DmaRestart));
+      restarting_held = 0;
+      first_new = next_buffer;
+
+      // Rebuild at once, with the held beats still to come
+      if (hold_restart == "at_once") begin
+        epoch++;
+        build_ring();
+        u_apb.write(RegRingProd, {16'h0, produced});
+        hold_rebuilt = cycle;
+        done_guard = 1;
+        if (!u_mem.holding()) tb_error("held write-back landed before the ring was rebuilt");
+        else tb_info($sformatf("ring rebuilt and RING_PROD written, held beats due in %0d cycles",
+                               u_mem.hold_start + u_mem.hold_cycles - cycle));
+      end
+
+      // Follow RESTARTING until the restart takes effect
+      start = cycle;
+      do begin
+        u_apb.read(RegDmaStatus, value);
+        if (value[DmaRestarting] && u_mem.holding()) restarting_held = 1;
+        if (cycle - start > IdleTimeout) begin
+          tb_error($sformatf("RESTARTING still set %0d cycles after the restart, DMA_STATUS %h",
+                             cycle - start, value));
+          break;
+        end
+        if (value[DmaRestarting]) wait_cycles(4);
+      end while (value[DmaRestarting]);
+      tb_info($sformatf("RESTARTING read 0 %0d cycles after the restart write", cycle - start));
+      if (!restarting_held) tb_error("DMA_STATUS never showed RESTARTING while the held W beats waited");
+      if (!u_mem.hold_retired) tb_error("RESTARTING read 0 with the held write-back still in flight");
+
+      if (hold_restart == "wait") begin
+        if (u_mem.descriptor_outstanding() != 0) begin
+          tb_error($sformatf("RESTARTING read 0 with %0d descriptor transfers open in host memory",
+                             u_mem.descriptor_outstanding()));
+        end
+
+        // Take what landed in the old ring before the restart took effect
+        ring_valid = 1;
+        while (next_desc != produced && u_mem.read32(slot_addr(next_desc) + 28) [DescDone]) begin
+          take_descriptor(next_desc);
+          next_desc++;
+        end
+        u_apb.read(RegRingDone, value);
+        if (value[15:0] != 0) tb_error($sformatf("RING_DONE %h after restart", value));
+        u_mem.set_stale(buf_base, buffer_addr(next_buffer));
+        epoch++;
+        build_ring();
+        u_apb.write(RegRingProd, {16'h0, produced});
+        tb_info("ring rebuilt after RESTARTING read 0");
+      end else begin
+        u_mem.set_stale(buf_base, buffer_addr(first_new));
+      end
+      last_line_cycle = cycle;
+      dumped = 0;
+    endtask
+
+    // Check the halt on the stale slot of the rebuilt ring, then restart as the specification asks
+    static task automatic recover_done_fetched();
+      logic [31:0] value;
+      int unsigned held_slot;
+      hold_recovered = 1;
+      held_slot = (u_mem.hold_addr - ring_base) / 32;
+      u_apb.read(RegDmaStatus, value);
+      tb_info($sformatf("DMA halted on the rebuilt ring, DMA_STATUS %h", value));
+      if (!value[DmaHalted] || !value[DmaDoneFetched]) begin
+        tb_error($sformatf("DMA_STATUS %h lacks HALTED or DONE_FETCHED", value));
+      end
+      check_irq(32'h1 << IrqDmaHalt, 0);
+      u_apb.read(RegRingFetch, value);
+      if (value[15:0] != 16'(held_slot)) begin
+        tb_error($sformatf("RING_FETCH %0d at the halt, the stale descriptor sits in slot %0d", value[15:0],
+                           held_slot));
+      end
+      u_apb.read(RegRingDone, value);
+      if (value[15:0] > 16'(held_slot)) tb_error($sformatf("RING_DONE %0d past the stale slot", value[15:0]));
+      clear_irq(32'h1 << IrqDmaHalt);
+      restart_dma();
+      done_guard = 0;
+      expect_halt = 0;
+      halt_seen = 0;
     endtask
 
     // Stop the sequencer and wait until every line is out
@@ -1031,7 +1246,13 @@ module szb_tb_top;
       logic [31:0] compound;
       logic [31:0] cmp_sat;
       logic [31:0] sticky;
+      logic [31:0] fetch;
+      logic [31:0] prod;
       int unsigned expected;
+      if (hold_restart == "at_once" && u_mem.hold_landed && u_mem.hold_landed_cycle >= hold_rebuilt) begin
+        published_unseen = 1;
+        tb_info("the held write-back landed in the rebuilt ring");
+      end
       u_apb.read(RegDropNobuf, nobuf);
       u_apb.read(RegDropOverflow, overflow);
       u_apb.read(RegDropBresp, bresp);
@@ -1043,15 +1264,37 @@ module szb_tb_top;
       u_apb.read(RegDropCompound, compound);
       u_apb.read(RegCmpSatCount, cmp_sat);
       u_apb.read(RegSticky, sticky);
-      $fdisplay(lines_fd, "COUNTERS nobuf=%0d overflow=%0d bresp=%0d halted=%0d size=%0d published=%0d compound=%0d cmp_sat=%0d firing=%0d sticky=%0d",
-                nobuf, overflow, bresp, halted, size, lines, compound, cmp_sat, firing, sticky);
+      $fdisplay(lines_fd, "COUNTERS nobuf=%0d overflow=%0d bresp=%0d halted=%0d size=%0d published=%0d compound=%0d cmp_sat=%0d firing=%0d sticky=%0d unseen=%0d",
+                nobuf, overflow, bresp, halted, size, lines, compound, cmp_sat, firing, sticky,
+                published_unseen);
       tb_info($sformatf("counters: nobuf %0d overflow %0d bresp %0d halted %0d size %0d published %0d",
                         nobuf, overflow, bresp, halted, size, lines));
-      if (lines != published_epoch) begin
+      // A line written back into a slot that the host had given again is not seen by the host
+      if (lines != published_epoch && lines != published_epoch + published_unseen) begin
         tb_error($sformatf("LINES_PUBLISHED %0d, host saw %0d since reset", lines, published_epoch));
       end
       if (done[15:0] != next_desc) begin
         tb_error($sformatf("RING_DONE %0d, host took %0d", done[15:0], next_desc));
+      end
+      if (size != handed_back_epoch) begin
+        tb_error($sformatf("DROP_SIZE %0d, host took %0d hand-backs since reset", size, handed_back_epoch));
+      end
+
+      // Every buffer given is back with the host or still with the block
+      u_apb.read(RegRingFetch, fetch);
+      u_apb.read(RegRingProd, prod);
+      tb_info($sformatf("ring: %0d descriptors given, %0d taken back (%0d hand-backs in all), RING_FETCH %0d, %0d buffers with the block",
+                        produced, next_desc, handed_back, fetch[15:0], with_block.size()));
+      if (prod[15:0] != produced) begin
+        tb_error($sformatf("RING_PROD reads %0d, host gave %0d", prod[15:0], produced));
+      end
+      if (16'(fetch[15:0] - done[15:0]) > 16'(produced - done[15:0])) begin
+        tb_error($sformatf("RING_FETCH %0d outside RING_DONE %0d to RING_PROD %0d", fetch[15:0],
+                           done[15:0], produced));
+      end
+      if (with_block.size() != int'(16'(produced - next_desc))) begin
+        tb_error($sformatf("%0d buffers with the block, %0d descriptors given and not written back",
+                           with_block.size(), 16'(produced - next_desc)));
       end
       u_apb.read(RegLaneErrorCount, lane_errors);
       tb_info($sformatf("lane errors %0d", lane_errors));
@@ -1669,6 +1912,12 @@ module szb_tb_top;
           if (queue_reject) reject_and_queue();
           else issue_commit(commits_running, fetch);
           if (sync_hv != 0) log_pending();
+
+          // Give buffers sized for the new list from now on
+          if (buf_bytes_after != 0) begin
+            buf_bytes = buf_bytes_after;
+            tb_info($sformatf("giving buffers of %0d bytes from now on", buf_bytes));
+          end
         end
         if (commit_open && watch_on) watch_commit(finished);
         else if (commit_open && cycle % 64 == 0) poll_commit(finished);
@@ -1717,6 +1966,9 @@ module szb_tb_top;
           if (resume_image == -2) break;
           resume_run(resume_image);
         end
+
+        if (hold_restart != "" && !hold_done && u_mem.hold_active) restart_in_hold();
+        if (hold_restart == "at_once" && hold_done && halt_seen && !hold_recovered) recover_done_fetched();
 
         if (halt_seen && halt_recover) begin
           halt_recover = 0;
@@ -1806,7 +2058,23 @@ module szb_tb_top;
     ring_log2 = arg_int("ring_log2", 4);
     ring_size = 1 << ring_log2;
     buf_bytes = arg_int("buf_bytes", 4096);
-    buf_stride = (buf_bytes + 15) / 16 * 16 + 48;
+    buf_bytes_after = arg_int("buf_bytes_after", 0);
+    small_every = arg_int("small_every", 0);
+    small_bytes = arg_int("small_bytes", 64);
+    buf_stride = (buf_bytes + 15) / 16 * 16;
+    if (buf_bytes_after > buf_stride) buf_stride = (buf_bytes_after + 15) / 16 * 16;
+    buf_stride += 48;
+    hold_restart = arg_str("hold_restart", "");
+    done_guard = 0;
+    next_buffer = 0;
+    gave_count = 0;
+    handed_back = 0;
+    handed_back_epoch = 0;
+    published_unseen = 0;
+    ring_done_seen = 0;
+    ring_done_read = 0;
+    hold_done = 0;
+    hold_recovered = 0;
     ring_base = 40'(arg_hex("ring_base", 40'h80_0000_1000));
     buf_base = 40'(arg_hex("buf_base", 40'h80_1000_0000));
     irq_enable = arg_int("irq_enable", (1 << IrqCommitDone) | (1 << IrqCommitFail) |
@@ -1826,7 +2094,7 @@ module szb_tb_top;
     halt_recover = arg_int("halt_recover", 0) != 0;
     halt_image = arg_int("halt_image", 1);
     expect_halt = arg_int("error_descriptor", 0) != 0 || arg_int("error_descriptor_fetch", 0) != 0 ||
-                  arg_hex("error_high", 0) != 0;
+                  arg_hex("error_high", 0) != 0 || arg_str("hold_restart", "") == "at_once";
     fetch_error_image = arg_int("fetch_error_image", -1);
     drain_reset = arg_int("drain_reset", 0) != 0;
     check_total = arg_int("check_total", 0) != 0;
@@ -1937,6 +2205,10 @@ module szb_tb_top;
     if (reset_done) host::run_session(0);
     host::stop_and_settle();
     if (halt_recover) tb_error("halt recovery requested but the DMA never halted");
+    if (hold_restart != "" && !hold_done) tb_error("the held descriptor write-back never came");
+    if (hold_restart == "at_once" && hold_done && !hold_recovered) begin
+      tb_error("no halt after the rebuilt ring's stale slot was fetched");
+    end
     host::check_irq(published_epoch != 0 ? (32'h1 << IrqLineDone) : 0, 0);
     host::clear_irq(32'h1FF);
     host::log_counters();
