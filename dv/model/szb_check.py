@@ -112,6 +112,8 @@ class Session:
     commits: list = field(default_factory=list)
     lines: list = field(default_factory=list)
     drops: list = field(default_factory=list)
+    handbacks: list = field(default_factory=list)
+    descriptors: list = field(default_factory=list)
 
 
 @dataclass
@@ -135,7 +137,7 @@ def parse_run(path):
             try:
                 if pending is not None and kind != "DATA":
                     raise RunFormatError(f"line {number}: LINE without DATA")
-                if kind != "LOCK" and kind in ("COMMIT", "LINE", "DROPS") and session is None:
+                if kind != "LOCK" and kind in ("COMMIT", "LINE", "HANDBACK", "DROPS") and session is None:
                     raise RunFormatError(f"line {number}: {kind} before the first LOCK")
                 if kind == "LOCK":
                     session = Session(int(fields[1]), int(fields[2]))
@@ -151,7 +153,14 @@ def parse_run(path):
                         raise RunFormatError(f"line {number}: DATA without LINE")
                     pending.data = [int(value, 16) for value in fields[1:]]
                     session.lines.append(pending)
+                    session.descriptors.append(pending)
                     pending = None
+                elif kind == "HANDBACK":
+                    if len(fields) != 10:
+                        raise RunFormatError(f"line {number}: HANDBACK needs 9 fields")
+                    handback = Line(int(fields[1]), [int(value, 16) for value in fields[2:10]])
+                    session.handbacks.append(handback)
+                    session.descriptors.append(handback)
                 elif kind == "DROPS":
                     session.drops.append(tuple(int(value) for value in fields[1:4]))
                 elif kind == "COUNTERS":
@@ -316,19 +325,27 @@ class Checker:
 
     # Firing reconstruction
     def firings(self, session, bank_image):
+        # A buffer handed back names its dropped line, which places the firing as a line does
         by_number = {}
         for line in session.lines:
             by_number.setdefault(line.firing, []).append(line)
+        for line in session.handbacks:
+            by_number.setdefault(line.firing, [])
         if not by_number:
             return {}
+        handbacks = {}
+        for line in session.handbacks:
+            handbacks.setdefault(line.firing, []).append(line)
         records = {}
         for number, lines in sorted(by_number.items()):
-            first = lines[0]
-            for line in lines[1:]:
+            named = lines + handbacks.get(number, [])
+            first = named[0]
+            for line in named[1:]:
                 if (line.start_frame, line.bank, line.line_index, line.rx_profile) != \
                         (first.start_frame, first.bank, first.line_index, first.rx_profile):
                     self.fail(f"firing {number}: lines disagree on frame, bank, line or profile")
-            records[number] = {"start": first.start_frame, "bank": first.bank, "lines": lines}
+            records[number] = {"start": first.start_frame, "bank": first.bank, "lines": lines,
+                               "handbacks": handbacks.get(number, [])}
 
         # Walk the list from the first firing
         numbers = sorted(records)
@@ -416,9 +433,10 @@ class Checker:
 
     def entry_explains(self, step, record):
         entry = self.case.images[step[1]].entries[step[2]]
-        if record["lines"] and compound_position(entry) in (FIRST, MIDDLE):
+        named = record["lines"] + record.get("handbacks", [])
+        if named and compound_position(entry) in (FIRST, MIDDLE):
             return False
-        return all(line.line_index == entry.line and line.rx_profile == entry.rx for line in record["lines"])
+        return all(line.line_index == entry.line and line.rx_profile == entry.rx for line in named)
 
     def restart_plan(self, previous_number, number, previous, record, bank_image, swap):
         """Latest firing after which a stop and RUN explain a firing's start frame and entry.
@@ -469,7 +487,7 @@ class Checker:
         record = records[number]
         entry = self.case.images[image_index].entries[position]
         record.update(image=image_index, entry=entry, position=position, start=start, bank=bank)
-        for line in record["lines"]:
+        for line in record["lines"] + record.get("handbacks", []):
             if line.line_index != entry.line or line.rx_profile != entry.rx:
                 self.fail(f"firing {number}: line {line.line_index} profile {line.rx_profile}, "
                           f"expected entry {position} with line {entry.line} profile {entry.rx}")
@@ -477,7 +495,7 @@ class Checker:
                 self.fail(f"firing {number}: beam {line.beam} at or above beam count {entry.beams}")
 
     def restarts_allowed(self):
-        return any(key in self.case.tb for key in ("error_descriptor", "error_high", "halt_recover"))
+        return any(key in self.case.tb for key in ("error_descriptor", "error_high", "halt_recover", "hold_restart"))
 
     def lane_faults(self):
         """AFE sample ranges that a lane fault zeroes, per lane."""
@@ -573,6 +591,57 @@ class Checker:
             self.fail(f"{label}: unexpected flags {self.flag_text(seen_flags & ~self.predicted_flags)}")
             data_ok = False
         return data_ok
+
+    def check_handbacks(self, session, records, results, receive):
+        """Descriptors of buffers handed back, against the model's dropped lines."""
+        if not session.handbacks:
+            return
+        matched = 0
+        for line in session.handbacks:
+            record = records.get(line.firing)
+            label = f"hand-back {line.descriptor} (firing {line.firing}, beam {line.beam})"
+            if record is None or not record.get("known"):
+                self.fail(f"{label}: firing not placed on the list")
+                continue
+            if any(other.beam == line.beam for other in record["lines"]):
+                self.fail(f"{label}: the same line was also published")
+            if sum(other.beam == line.beam for other in record["handbacks"]) > 1:
+                self.fail(f"{label}: the line was handed back twice")
+            if line.firing not in results:
+                results[line.firing] = self.expected(receive, record)
+            profile = self.profile_of(record)
+            count = output_count(profile)
+            expected_format = FORMAT_IQ if is_iq(profile) else FORMAT_RF
+            checks = [
+                (line.words[0] & 0xF == 0, f"buffer address bits 3:0 are {line.words[0] & 0xF:#x}"),
+                (line.words[2] == 0, f"bytes written {line.words[2]}"),
+                (line.words[3] == 0, f"word 3 is {line.words[3]:#x}, expected 0"),
+                (line.words[7] & DONE_BIT, "DONE is clear"),
+                (line.count == count, f"count {line.count}, expected {count}"),
+                (line.fmt == expected_format, f"format {line.fmt}, expected {expected_format}"),
+                (line.decimation == profile.decimation, f"decimation {line.decimation}"),
+                ((line.words[6] >> 19) & 1 == 0, "reserved bit 19 of word 6 set"),
+                ((line.words[7] >> 24) & 0x7F == 0, "reserved bits 30:24 of word 7 set"),
+            ]
+            failed = [message for passed, message in checks if not passed]
+            for message in failed:
+                self.fail(f"{label}: {message}")
+
+            # The flags of a line dropped at its start can only be those known by then
+            expected_flags = results[line.firing][line.beam].flags if line.beam < len(results[line.firing]) else 0
+            seen_flags = line.flags & self.predicted_flags
+            if seen_flags & ~expected_flags:
+                self.fail(f"{label}: flags {self.flag_text(seen_flags)}, the model's line has "
+                          f"{self.flag_text(expected_flags)}")
+                failed.append("flags")
+            elif seen_flags != expected_flags:
+                print(f"check_lines: note: {label} carries {self.flag_text(seen_flags)}, the whole line "
+                      f"would carry {self.flag_text(expected_flags)}")
+            if line.flags & ~self.predicted_flags and not self.case.model.get("transmit_flags", False):
+                self.fail(f"{label}: unexpected flags {self.flag_text(line.flags & ~self.predicted_flags)}")
+                failed.append("flags")
+            matched += not failed
+        print(f"check_lines: {matched} of {len(session.handbacks)} hand-backs match the model's dropped lines")
 
     def iq_accuracy(self, record, seen, result, profile):
         """Error of the published IQ samples against the float64 demodulation of the model's RF."""
@@ -954,7 +1023,7 @@ class Checker:
         # Descriptor order, which a DMA restart after a halt sets back to 0
         restarts = self.restarts_allowed()
         expected_number = 0
-        for line in session.lines:
+        for line in session.descriptors or session.lines:
             if line.descriptor == 0 and expected_number != 0 and restarts:
                 print(f"check_lines: descriptor numbering restarts after {expected_number}")
                 expected_number = 0
@@ -1000,6 +1069,7 @@ class Checker:
                     self.fail(f"firing {number} beam {beam}: model interpolator overflow "
                               f"({result.interp_overflows} taps), the specification says none can occur")
         print(f"check_lines: {passed} of {checked} lines match the model")
+        self.check_handbacks(session, records, results, receive)
         self.check_compound_counts(session, records, walk, results, counters, receive)
         if self.case.model.get("identical_lines"):
             self.check_identical(session)
@@ -1128,18 +1198,39 @@ class Checker:
         dropped = sum(counters[name] for name in needed[:-1])
         print(f"check_lines: {len(missing)} expected lines missing between firings "
               f"{min(records)} and {max(records)}, {dropped} dropped by the counters")
-        if counters["published"] != len(session.lines):
-            self.fail(f"published counter {counters['published']}, {len(session.lines)} LINE records")
+
+        # A line written back into a slot that the host had given again is published but not logged
+        unseen = counters.get("unseen", 0)
+        if not len(session.lines) <= counters["published"] <= len(session.lines) + unseen:
+            self.fail(f"published counter {counters['published']}, {len(session.lines)} LINE records"
+                      + (f" and {unseen} written back unseen" if unseen else ""))
+
+        # Every line dropped for its buffer's size hands the buffer back
+        if counters["size"] != len(session.handbacks):
+            self.fail(f"DROP_SIZE {counters['size']}, {len(session.handbacks)} buffers handed back")
+        handed = {(line.firing, line.beam) for line in session.handbacks}
+        print(f"check_lines: {len(session.handbacks)} buffers handed back, DROP_SIZE {counters['size']}")
         uncounted = 0
         if self.restarts_allowed():
             # A line whose descriptor write-back fails is neither published nor counted
             uncounted = 1
             print("check_lines: note: one line lost to a descriptor error may be uncounted")
-        if len(missing) > dropped + uncounted:
+        if len(missing) > dropped + uncounted + unseen:
             self.fail(f"{len(missing)} lines missing but only {dropped} counted as dropped: {missing[:MAX_REPORTED]}")
         drops = policy.get("drops", "none")
         if drops == "none" and (missing or dropped):
             self.fail(f"the case expects no drop, {len(missing)} missing, {dropped} counted")
+        if drops == "size":
+            # Only lines that found a small buffer are missing, and each was handed back
+            others = {name: counters[name] for name in ("nobuf", "overflow", "bresp", "halted") if counters[name]}
+            if others:
+                self.fail(f"the case allows size drops only, counters give {others}")
+            unexplained = [key for key in missing if key not in handed]
+            if unexplained:
+                self.fail(f"{len(unexplained)} lines neither published nor handed back: "
+                          f"{unexplained[:MAX_REPORTED]}")
+            if not handed:
+                self.fail("the case expects buffers handed back, none were")
         if drops == "required" and not dropped:
             self.fail("the case expects dropped lines, none were counted")
         minimum = policy.get("min_lines", 1)
