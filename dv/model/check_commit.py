@@ -81,7 +81,7 @@ class CommitChecker(RunVerdict):
         """Lines whose bank differs from the other lines of their firing."""
         mixed = 0
         for record in records.values():
-            banks = [line.bank for line in record["lines"]]
+            banks = [line.bank for line in record["lines"] + record.get("handbacks", [])]
             if banks:
                 common = max(set(banks), key=banks.count)
                 mixed += sum(1 for bank in banks if bank != common)
@@ -94,8 +94,10 @@ class CommitChecker(RunVerdict):
             self.fail(f"tag {tag}: passed, but the pass or the swap was not seen at STATUS")
             return None
         new_bank = commit["bank"]
+        # A buffer handed back names its line's firing and bank as a published line does
         published = [number for number, record in records.items()
-                     if number > after and record.get("bank") == new_bank and record["lines"]]
+                     if number > after and record.get("bank") == new_bank
+                     and (record["lines"] or record.get("handbacks"))]
         if not published:
             self.fail(f"tag {tag}: no published line from bank {new_bank} after the swap")
             return None
