@@ -182,7 +182,17 @@ line indices, receive profiles and beam counts), computes every published
 line from the samples in the AFE model's log and compares the data, the header and the RX_ERROR,
 DELAY_RANGE and SUM_SAT flags. Missing lines must be matched by the drop
 counters. Any mismatch, a missing record or a line that cannot be parsed fails
-the check. In a case with ``stop_after_lines``, a firing that starts later than
+the check.
+
+A ``HANDBACK`` record places its firing as a line does. Its words 4 to 6 must
+fit the firing's entry and start frame, word 7 must carry the sample count,
+format and decimation of the entry's profile, and words 2 and 3 must be zero.
+Its flags may not hold one that the model's line lacks. A line dropped at its
+start may carry fewer flags than the whole line would, which the checker
+prints as a note. ``DROP_SIZE`` at the end must equal the hand-backs of the
+last session. A case whose ``lines`` section gives ``"drops": "size"`` also
+requires every other drop counter at 0 and every missing line to be one that
+was handed back. In a case with ``stop_after_lines``, a firing that starts later than
 the list's PRIs give is taken as the first firing after the STOP and RUN, and it
 must carry entry 0 of the active list.
 
@@ -364,6 +374,10 @@ line formats that the cases above leave out:
      - buffers of 512 bytes, lines dropped with DROP_SIZE and counted
    * - ``drop_nobuf_host_lag``
      - a ring of two descriptors and a host that waits 20,000 cycles after each line, lines dropped with DROP_NOBUF and counted
+   * - ``drop_size_handback_swap``
+     - a ring of 32 buffers of 64 bytes under 32-sample RF lines, then a swap to 200-sample lines with 4 KB buffers given from the commit on: every line that finds a small buffer is dropped with DROP_SIZE and its buffer handed back, and every later line is published
+   * - ``drop_size_handback_mixed``
+     - 200-sample and 32-sample RF lines on a ring of 16 in which every fourth buffer given holds 64 bytes, the small buffers handed back for the long lines, given again and published with the short ones
 
 ``dv/tests/random_cases.py`` draws further cases from a theme, a build and a
 seed: a probe, often with dead elements masked, receive profiles with latencies
@@ -852,7 +866,12 @@ The host-memory model pairs W beats with AW bursts in order and writes memory
 only for bursts that get an OKAY response. It answers with SLVERR on an address
 range, on the Nth descriptor write-back, descriptor fetch or data write burst,
 and on every read of one image's table, which the host software sets when it
-places that image. Each port has its own reset, queues and random draws
+places that image. With ``hold_descriptor`` it holds WREADY low for
+``hold_cycles`` after it accepts the AW of the Nth descriptor write-back, and
+it reports when the held burst is written and when its B response is taken.
+Once a DMA restart has taken effect, the host software gives it the address
+range of the buffers of the earlier rings, and a data write into that range
+fails the run. Each port has its own reset, queues and random draws
 over the one store, and a reset of a block resets its port, which drops every
 burst of that port in flight. A table fetch reads the image as
 consecutive little-endian words and each list entry as word 0 followed by
@@ -877,11 +896,25 @@ Checks without a model
   TX_WATCHDOG_TIMEOUT, TX_CTRL and TX_STATUS, and a clear key written to
   TX_CLEAR with no fault latched, which must leave TX_STATUS at zero.
 * Every published descriptor: the buffer address given, bytes written equal
-  to the sample count times the sample size rounded up to 16, zero padding,
-  zero reserved bits, and no firing and beam published twice.
+  to the sample count times the sample size rounded up to 16 and within the
+  buffer's capacity, zero padding, zero reserved bits, and no firing and beam
+  published twice.
+* Every descriptor written back with bytes written 0, which is a buffer
+  handed back: a buffer that the block holds, with a capacity below the bytes
+  of the line that words 6 and 7 name, word 3 zero, nothing written into it,
+  and a line that is neither published nor handed back again. The host gives
+  the buffer again while the case still gives buffers of its capacity.
 * Counters: LINES_PUBLISHED and RING_DONE against the lines that the host
-  took, drops only where the case allows them, and with ``check_total`` the
-  published and dropped lines against the firings counted by FIRING_COUNT.
+  took, DROP_SIZE against the buffers handed back, drops only where the case
+  allows them, and with ``check_total`` the published and dropped lines
+  against the firings counted by FIRING_COUNT.
+* The ring at the end: ``RING_PROD`` equal to the descriptors given,
+  ``RING_FETCH`` between ``RING_DONE`` and ``RING_PROD``, and every buffer
+  given either taken back from a written-back descriptor or still with the
+  block.
+* A DMA restart: the host writes RESTART with ENABLE, waits until
+  ``DMA_STATUS.RESTARTING`` reads 0, checks HALTED clear and ``RING_DONE`` at
+  0, and then rebuilds the ring from slot 0 with new buffers.
 * LANE_ERROR_COUNT at the end, zero without an injected lane fault and
   nonzero with one.
 * ``irq_o`` against IRQ_STATUS and IRQ_ENABLE in quiet moments, and after
@@ -909,6 +942,15 @@ The ``tb`` section of a case holds plusargs of the testbench.
    * - ``ring_log2``, ``buf_bytes``
      - 4, 4096
      - ring size and buffer capacity
+   * - ``buf_bytes_after``
+     - off
+     - capacity of the buffers given from the second commit on, with the buffers of other capacities retired as they come back
+   * - ``small_every``, ``small_bytes``
+     - off, 64
+     - make every that many buffers given a small one of ``small_bytes``
+   * - ``hold_descriptor``, ``hold_cycles``, ``hold_restart``
+     - off, 100, off
+     - hold WREADY after the AW of the Nth descriptor write-back, and restart the DMA in the hold, rebuilding the ring once RESTARTING reads 0 (``wait``) or right after the restart write (``at_once``). With ``at_once`` the host takes a written-back descriptor only once ``RING_DONE`` has passed it, expects the halt on the stale slot and then restarts as with ``wait``
    * - ``seed``, ``random_init``
      - 1, 0
      - seed of every random stream, random initial state of the simulation
@@ -1045,6 +1087,10 @@ Testbench cases
      - an error response on a descriptor write-back, then a fetch-and-commit while halted and a restart
    * - ``tb_descriptor_fetch_error``
      - the same with an error response on the third descriptor fetch
+   * - ``tb_restart_held_writeback``
+     - a ring of 8, WREADY held for 120 cycles after the AW of the write-back of slot 4, a restart in the hold, and the ring rebuilt once RESTARTING reads 0, which it must read 1 while the beats wait: the held write-back lands in the old ring, and every later line goes into a buffer of the new ring
+   * - ``tb_restart_held_at_once``
+     - the same restart with the ring rebuilt and ``RING_PROD`` written right after the restart write, so that the held write-back lands in slot 4 of the new ring: no line goes into a buffer of the old ring, the DMA halts with DONE_FETCHED and ``RING_FETCH`` at 4, and a restart that waits for RESTARTING brings the lines back
    * - ``tb_data_write_error``
      - an error response on the fifth data write burst, its line dropped whole and counted as DROP_BRESP
    * - ``tb_drain_reset``
@@ -1277,8 +1323,10 @@ except the descriptor words and the data, which are 8-digit hex.
      - a published descriptor
    * - ``DATA <words>``
      - the buffer, bytes written divided by four words
-   * - ``COUNTERS nobuf= overflow= bresp= halted= size= published= compound= cmp_sat= firing= sticky=``
-     - the drop counters, LINES_PUBLISHED, DROP_COMPOUND, CMP_SAT_COUNT, FIRING_COUNT and STICKY at the end
+   * - ``HANDBACK <number> <w0> ... <w7>``
+     - a descriptor written back with bytes written 0, a buffer handed back for a line that it could not hold
+   * - ``COUNTERS nobuf= overflow= bresp= halted= size= published= compound= cmp_sat= firing= sticky= unseen=``
+     - the drop counters, LINES_PUBLISHED, DROP_COMPOUND, CMP_SAT_COUNT, FIRING_COUNT and STICKY at the end, and the lines whose write-back the host could not see because it landed in a slot already given again (only with ``hold_restart=at_once``)
    * - ``END``
      - the end of a complete run
 
@@ -1458,6 +1506,8 @@ reported without failing the target.
      - the seeded random cases, lines and pulser trace checked against the model
    * - ``compound_check_selftest``
      - the compound line, count and swap-mode checks on runs that the model writes, each with its failing variants
+   * - ``handback_check_selftest``
+     - the hand-back checks on a run that the model writes with three lines handed back, and its failing variants: a wrong count or word 3, a line both published and handed back, ``DROP_SIZE`` off by one, a line dropped for another cause and a line neither published nor handed back
    * - ``casc_model_selftest``
      - the cascade model against one model of the whole array, and the two-chip checks on runs that the model writes, each with its failing variants
    * - ``top_casc_*``
