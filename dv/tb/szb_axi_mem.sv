@@ -173,7 +173,7 @@ module szb_axi_mem
   function automatic void set_stale(logic [39:0] low, logic [39:0] high);
     stale_low = low;
     stale_high = high;
-    tb_info($sformatf("host memory: data writes from %h to %h now refused as stale", low, high));
+    tb_info($sformatf("host memory: a data write from %h to %h now fails the run", low, high));
   endfunction
 
   // Descriptor fetches and write-backs not yet finished with every port
