@@ -354,6 +354,8 @@ module szb_tb_top;
   bit hold_done;
   bit hold_recovered;
   longint unsigned hold_rebuilt;
+  bit line_done_owed;
+  bit line_done_unsure;
   longint unsigned last_line_cycle;
   bit dumped;
   bit kicking;
@@ -605,6 +607,7 @@ module szb_tb_top;
         $fdisplay(lines_fd, "DROPS %0d %0d %0d", number, drops, cycle);
       end
       return_buffer(buffer);
+      line_done_owed = 1;
       published++;
       published_epoch++;
     endtask
@@ -663,6 +666,29 @@ module szb_tb_top;
       return_buffer(buffer);
       handed_back++;
       handed_back_epoch++;
+      check_handback_irq(number);
+    endtask
+
+    // Expect no LINE_DONE from a hand-back, then clear the event
+    // The check waits until no descriptor transfer is open, and it is skipped
+    // when a line taken since the last clear or a later write-back may have
+    // raised the event. A write-back that starts inside the check makes the
+    // final LINE_DONE check unsure, because the clear may have taken its event.
+    static task automatic check_handback_irq(logic [15:0] number);
+      logic [31:0] events;
+      longint unsigned start;
+      int unsigned writes;
+      start = cycle;
+      while (u_mem.descriptor_outstanding() != 0 && cycle - start < 100) @(posedge clk);
+      writes = u_mem.descriptor_writes;
+      u_apb.read(RegIrqStatus, events);
+      if (u_mem.read32(slot_addr(number + 16'd1) + 28) [DescDone]) return;
+      if (events[IrqLineDone] && !line_done_owed && u_mem.descriptor_outstanding() == 0) begin
+        tb_error($sformatf("hand-back %0d raised LINE_DONE, IRQ_STATUS %h", number, events));
+      end
+      u_apb.write(RegIrqStatus, 32'h1 << IrqLineDone);
+      line_done_owed = 0;
+      if (u_mem.descriptor_writes != writes) line_done_unsure = 1;
     endtask
 
     // Take every descriptor written back in order, a line or a hand-back
@@ -955,6 +981,7 @@ module szb_tb_top;
     static task automatic clear_irq(int unsigned events);
       logic [31:0] status;
       u_apb.write(RegIrqStatus, events);
+      if (events[IrqLineDone]) line_done_owed = 0;
       repeat (4) @(posedge clk);
       u_apb.read(RegIrqStatus, status);
       if ((status & events & ((1 << IrqLineDone) | (1 << IrqCommitDone) | (1 << IrqCommitFail))) != 0)
@@ -1051,6 +1078,7 @@ module szb_tb_top;
       epoch++;
       published_epoch = 0;
       handed_back_epoch = 0;
+      line_done_owed = 0;
       firing_min = '1;
       running = 0;
       halt_seen = 0;
@@ -2075,6 +2103,8 @@ module szb_tb_top;
     ring_done_read = 0;
     hold_done = 0;
     hold_recovered = 0;
+    line_done_owed = 0;
+    line_done_unsure = 0;
     ring_base = 40'(arg_hex("ring_base", 40'h80_0000_1000));
     buf_base = 40'(arg_hex("buf_base", 40'h80_1000_0000));
     irq_enable = arg_int("irq_enable", (1 << IrqCommitDone) | (1 << IrqCommitFail) |
@@ -2209,7 +2239,7 @@ module szb_tb_top;
     if (hold_restart == "at_once" && hold_done && !hold_recovered) begin
       tb_error("no halt after the rebuilt ring's stale slot was fetched");
     end
-    host::check_irq(published_epoch != 0 ? (32'h1 << IrqLineDone) : 0, 0);
+    host::check_irq(line_done_owed && !line_done_unsure ? (32'h1 << IrqLineDone) : 0, 0);
     host::clear_irq(32'h1FF);
     host::log_counters();
     if (drain_reset) host::drain_and_reset();
