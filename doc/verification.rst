@@ -903,7 +903,10 @@ Checks without a model
   handed back: a buffer that the block holds, with a capacity below the bytes
   of the line that words 6 and 7 name, word 3 zero, nothing written into it,
   and a line that is neither published nor handed back again. The host gives
-  the buffer again while the case still gives buffers of its capacity.
+  the buffer again while the case still gives buffers of its capacity. After
+  a hand-back the host waits until no descriptor transfer is open and
+  requires LINE_DONE clear in IRQ_STATUS, unless a line taken since the last
+  clear or a later write-back may have set it, and then clears the event.
 * Counters: LINES_PUBLISHED and RING_DONE against the lines that the host
   took, DROP_SIZE against the buffers handed back, drops only where the case
   allows them, and with ``check_total`` the published and dropped lines
