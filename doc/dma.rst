@@ -119,10 +119,11 @@ published in the order in which they were given: always take the buffer
 address from the written-back descriptor. Writes of a dropped line that were
 already issued may have changed the buffer.
 
-A buffer whose capacity is below the line's bytes is handed back to you. The
-DMA writes back the next descriptor with that buffer's address, bytes written
-0, word 3 zero, words 4 to 6 of the dropped line and its sample count and
-flags in word 7, with DONE set. Such a descriptor publishes no line and raises
+A buffer whose capacity is below the line's bytes is handed back to you. Once
+the line's last sample has arrived, the DMA writes back the next descriptor
+with that buffer's address, bytes written 0, word 3 zero, words 4 to 6 of the
+dropped line and in word 7 the sample count and flags that the line would have
+been published with, and DONE set. Such a descriptor publishes no line and raises
 no LINE_DONE. It counts in ``RING_DONE`` but not in ``LINES_PUBLISHED``, and you
 can give its buffer again. A descriptor written back with bytes written 0 is
 always a buffer handed back, so every buffer that you give comes back in a
@@ -138,8 +139,10 @@ and sets the fetch and done counts to zero, so you rebuild the ring from slot
 The restart write sets ``RING_PROD`` to 0 and ``DMA_STATUS.RESTARTING`` at
 once. The restart itself waits until no descriptor fetch or write-back is in
 flight and no line from before the previous restart is still open, and then
-clears RESTARTING. Until then lines are dropped (``DROP_HALTED``) and no
-descriptor is fetched. A write-back that the interconnect accepted before the
+clears RESTARTING, HALTED, the two error bits and DONE_FETCHED. Until then
+lines are dropped (``DROP_HALTED``) and no descriptor is fetched. A write-back
+that is in flight at the restart write lands in the old ring and counts in
+``LINES_PUBLISHED``. A write-back that the interconnect accepted before the
 restart can still land in the old ring while RESTARTING is set, so wait until
 RESTARTING reads 0 before you rebuild the ring and write ``RING_PROD``. A line
 still in flight at the restart is dropped (``DROP_HALTED``) when it completes.
