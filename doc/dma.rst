@@ -140,11 +140,11 @@ The restart write sets ``RING_PROD`` to 0 and ``DMA_STATUS.RESTARTING`` at
 once. The restart itself waits until no descriptor fetch or write-back is in
 flight and no line from before the previous restart is still open, and then
 clears RESTARTING, HALTED, the two error bits and DONE_FETCHED. Until then
-lines are dropped (``DROP_HALTED``) and no descriptor is fetched. A write-back
-that is in flight at the restart write lands in the old ring and counts in
-``LINES_PUBLISHED``. A write-back that the interconnect accepted before the
-restart can still land in the old ring while RESTARTING is set, so wait until
-RESTARTING reads 0 before you rebuild the ring and write ``RING_PROD``. A line
+lines are dropped (``DROP_HALTED``) and no descriptor is fetched. A
+write-back that is in flight at the restart write still lands in the old ring,
+possibly while RESTARTING is set, and a line published by it counts in
+``LINES_PUBLISHED``. Wait until RESTARTING reads 0 before you rebuild the ring
+and write ``RING_PROD``. A line
 still in flight at the restart is dropped (``DROP_HALTED``) when it completes.
 Every ``DMA_CTRL`` write also sets ENABLE and DRAIN from its bits 0 and 1, so
 write RESTART together with ENABLE. Table fetches are served while the writer
