@@ -40,7 +40,47 @@ fi
 run_dir=$work/runs/$name
 mkdir -p "$work" "$run_dir"
 cd "$root"
-echo "[gls] netlist $netlist, case $name"
+
+# Record the RTL that the netlist was synthesized from, which make pnr names
+# beside its flow folder, so that the replay compares the netlist with its own
+# RTL. GLS_RTL names another commit, or the worktree.
+rtl_file=$(dirname "$netlist")/../../../../rtl.txt
+rtl_record=${GLS_RTL:-}
+if [ -z "$rtl_record" ]; then
+  if [ -f "$rtl_file" ] && [ "$(wc -w < "$rtl_file")" -eq 1 ]; then
+    rtl_record=$(head -1 "$rtl_file")
+  else
+    echo "[gls] the RTL of the netlist is $(head -1 "$rtl_file" 2> /dev/null || echo "not recorded")," \
+      "so the RTL run takes the RTL of the worktree"
+    rtl_record=worktree
+  fi
+fi
+if [ "$rtl_record" = worktree ]; then
+  source_dir=$root
+  rtl_label="the worktree"
+  if [ -n "$(git status --porcelain -- rtl)" ]; then rtl_label="the worktree with uncommitted changes"; fi
+else
+  commit=$(git rev-parse --short "$rtl_record^{commit}" 2> /dev/null) || {
+    echo "[gls] FAIL: the RTL commit $rtl_record of the netlist is not in this repository"
+    exit 1
+  }
+  rtl_label=$commit
+  if git diff --quiet "$commit" -- rtl && [ -z "$(git status --porcelain -- rtl)" ]; then
+    source_dir=$root
+  else
+    # Take the RTL of that commit beside the testbench of the worktree
+    source_dir=$work/rtl/$commit
+    if [ ! -d "$source_dir/rtl" ]; then
+      rm -rf "$source_dir" "$source_dir.tmp"
+      mkdir -p "$source_dir.tmp"
+      git archive "$commit" rtl | tar -x -C "$source_dir.tmp"
+      mv "$source_dir.tmp" "$source_dir"
+    fi
+    ln -sfn "$root/dv" "$source_dir/dv"
+    rtl_label="$commit (taken into $source_dir, because the RTL of the worktree differs)"
+  fi
+fi
+echo "[gls] netlist $netlist, case $name, RTL $rtl_label"
 
 icarus_run() {
   # Build the case inputs
@@ -54,20 +94,24 @@ icarus_run() {
   # Build the RTL testbench with the port recorder, its largest files at -O0
   # as in the testbench build
   tb=$work/tb_record
-  sources="$(find rtl dv/tb -name '*.sv' -o -name '*.f' | sort) dv/gls/szb_gls_record.sv dv/gls/szb_gls_bind.sv"
-  if [ ! -x "$tb/szb_tb" ] || [ -n "$(find $sources -newer "$tb/szb_tb" | head -1)" ]; then
+  sources="$(cd "$source_dir" && find rtl dv/tb -name '*.sv' -o -name '*.f' | sort) dv/gls/szb_gls_record.sv
+    dv/gls/szb_gls_bind.sv"
+  if [ ! -x "$tb/szb_tb" ] || [ "$(cat "$tb/source.txt" 2> /dev/null)" != "$source_dir" ] ||
+    [ -n "$(cd "$source_dir" && find $sources -newer "$tb/szb_tb" | head -1)" ]; then
     echo "[gls] building the recording RTL testbench (log $tb/build.log)"
+    rm -f "$tb/szb_tb" "$tb/source.txt"
     mkdir -p "$tb"
-    verilator --binary --timing --assert -j "$build_jobs" --top-module szb_tb_top --output-groups 0 \
-      --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+    (cd "$source_dir" && verilator --binary --timing --assert -j "$build_jobs" --top-module szb_tb_top \
+      --output-groups 0 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
       --timescale 1ps/1ps -O2 --Mdir "$tb/obj" -o ../szb_tb +define+SZB_REDUCED \
       -MAKEFLAGS "-f $root/dv/tb/compile.mk OPT_LARGE=-O0" \
-      -f rtl/top/top.f -f dv/tb/tb.f dv/gls/szb_gls_record.sv dv/gls/szb_gls_bind.sv \
+      -f rtl/top/top.f -f dv/tb/tb.f dv/gls/szb_gls_record.sv dv/gls/szb_gls_bind.sv) \
       > "$tb/build.log" 2>&1 || {
       tail -20 "$tb/build.log"
       echo "[gls] FAIL: RTL testbench build"
       return 1
     }
+    echo "$source_dir" > "$tb/source.txt"
   fi
 
   # Run the case on the RTL and record the ports
@@ -88,8 +132,16 @@ icarus_run() {
     echo "[gls] FAIL: the RTL lines of $name differ from the model"
     return 1
   }
-  echo "[gls] RTL run passed in $(($(date +%s) - start)) s, $(($(wc -l < "$trace") - 1)) cycles," \
+  echo "[gls] RTL run passed in $(($(date +%s) - start)) s, $(grep -vc '^INPUTS\|^OUTPUTS' "$trace") cycles," \
     "$(grep -c '^LINE' "$run_dir/lines.txt") lines"
+
+  # Every port of the netlist but the clock must be in the recording
+  python3 dv/gls/check_ports.py "$netlist" --trace "$trace" > "$run_dir/check_ports.log" 2>&1 || {
+    tail -20 "$run_dir/check_ports.log"
+    echo "[gls] FAIL: the recording does not cover the ports of the netlist"
+    return 1
+  }
+  sed 's/^/[gls] /' "$run_dir/check_ports.log"
 
   # Compile the netlist for Icarus with the cell and RAM models. The sequential
   # cell models carry edge-sensitive specify paths that Icarus rejects, and the
@@ -123,7 +175,7 @@ icarus_run() {
   /usr/bin/time -v -o "$run_dir/replay.time" \
     timeout "$timeout_s" vvp -n "$work/replay.vvp" "+trace=$trace" "+check_cycles=$x_cycles" \
     > "$run_dir/replay.log" 2>&1 || status=$?
-  grep '^replay: [0-9]* cycles\|^replay: [0-9]* write\|^replay: cycle [0-9]* differs\|^  output' \
+  grep '^replay: [0-9]* \|^replay: cycle [0-9]* differs\|^replay: cycle [0-9]*, control\|^  output' \
     "$run_dir/replay.log" | head -40 || true
   echo "[gls] replay ran $(($(date +%s) - start)) s, peak $(peak_mb "$run_dir/replay.time") MB"
   if [ "$status" -eq 124 ]; then
@@ -139,6 +191,14 @@ icarus_run() {
 }
 
 verilator_run() {
+  # Every port of the netlist must be connected in the testbench wrapper
+  python3 dv/gls/check_ports.py "$netlist" > "$work/check_ports.log" 2>&1 || {
+    tail -20 "$work/check_ports.log"
+    echo "[gls] FAIL: the testbench wrapper does not connect the ports of the netlist"
+    return 1
+  }
+  sed 's/^/[gls] /' "$work/check_ports.log"
+
   # Cut the netlist into one file per unit, with the ports of each unit alone
   # for the files that instantiate it
   raw=$work/units_raw

@@ -1,6 +1,12 @@
 // Port trace of the top level for gate-level replay
 
 module szb_gls_record #(
+    parameter int unsigned NumInputs = 1,
+    parameter int unsigned NumOutputs = 1,
+    parameter string InputNames = "",
+    parameter string OutputNames = "",
+    parameter bit [NumInputs-1:0][31:0] InputWidths = '0,
+    parameter bit [NumOutputs-1:0][31:0] OutputWidths = '0,
     parameter int unsigned InWidth = 1,
     parameter int unsigned OutWidth = 1,
     parameter int unsigned HalfPeriod = 1175
@@ -17,12 +23,60 @@ module szb_gls_record #(
   int fd;
   string path;
 
+  // Split a list of names at its spaces
+  function automatic void split_names(input string names, output string list[$]);
+    string name;
+    name = "";
+    list = {};
+    for (int index = 0; index < names.len(); index++) begin
+      if (names[index] == " ") begin
+        if (name.len() != 0) list.push_back(name);
+        name = "";
+      end else begin
+        name = {name, names.substr(index, index)};
+      end
+    end
+    if (name.len() != 0) list.push_back(name);
+  endfunction
+
+  // Name every port with its width, in the order of the trace columns. The
+  // widths come as a concatenation, so the first port sits in the top word.
+  function automatic string port_line(input string kind, input string names, input int count,
+                                      input int unsigned widths[$], input int unsigned total);
+    string list[$];
+    string line;
+    int unsigned sum;
+    split_names(names, list);
+    if (list.size() != count || widths.size() != count) begin
+      $fatal(1, "%s: %0d names and %0d widths for %0d ports", kind, list.size(), widths.size(),
+             count);
+    end
+    line = kind;
+    sum  = 0;
+    foreach (list[index]) begin
+      line = $sformatf("%s %s:%0d", line, list[index], widths[index]);
+      sum += widths[index];
+    end
+    if (sum != total) $fatal(1, "%s: the ports add up to %0d bits, not %0d", kind, sum, total);
+    return line;
+  endfunction
+
+  // Open the trace and name its columns
   initial begin
+    int unsigned input_widths [$];
+    int unsigned output_widths[$];
     fd = 0;
     if ($value$plusargs("gls_trace=%s", path)) begin
+      for (int index = NumInputs - 1; index >= 0; index--) begin
+        input_widths.push_back(InputWidths[index]);
+      end
+      for (int index = NumOutputs - 1; index >= 0; index--) begin
+        output_widths.push_back(OutputWidths[index]);
+      end
       fd = $fopen(path, "w");
       if (fd == 0) $fatal(1, "cannot open %s", path);
-      $fdisplay(fd, "WIDTHS %0d %0d", InWidth, OutWidth);
+      $fdisplay(fd, "%s", port_line("INPUTS", InputNames, NumInputs, input_widths, InWidth));
+      $fdisplay(fd, "%s", port_line("OUTPUTS", OutputNames, NumOutputs, output_widths, OutWidth));
     end
   end
 

@@ -17,6 +17,11 @@ module szb_top
     output szb_apb_rsp_t                                apb_rsp_o,
     output szb_axi_req_t                                axi_req_o,
     input  szb_axi_rsp_t                                axi_rsp_i,
+    input  szb_casc_req_t                               casc_in_req_i,
+    output szb_casc_rsp_t                               casc_in_rsp_o,
+    output szb_casc_req_t                               casc_out_req_o,
+    input  szb_casc_rsp_t                               casc_out_rsp_i,
+    input  logic                                        sync_i,
     output logic                                        irq_o
 );
 
@@ -30,19 +35,24 @@ module szb_top
   assign tx_hv   = '0;
 
   szb_top_reduced u_netlist (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .lane_req_i   (lane_req_i),
-      .lane_rsp_o   (lane_rsp_o),
-      .pulser_o     (pulser_o),
-      .hv_sel_o     (hv_sel_o),
-      .safe_limits_i(safe_limits_i),
-      .probe_id_i   (probe_id_i),
-      .apb_req_i    (apb_req_i),
-      .apb_rsp_o    (apb_rsp_o),
-      .axi_req_o    (axi_req_o),
-      .axi_rsp_i    (axi_rsp_i),
-      .irq_o        (irq_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lane_req_i    (lane_req_i),
+      .lane_rsp_o    (lane_rsp_o),
+      .pulser_o      (pulser_o),
+      .hv_sel_o      (hv_sel_o),
+      .safe_limits_i (safe_limits_i),
+      .probe_id_i    (probe_id_i),
+      .apb_req_i     (apb_req_i),
+      .apb_rsp_o     (apb_rsp_o),
+      .axi_req_o     (axi_req_o),
+      .axi_rsp_i     (axi_rsp_i),
+      .casc_in_req_i (casc_in_req_i),
+      .casc_in_rsp_o (casc_in_rsp_o),
+      .casc_out_req_o(casc_out_req_o),
+      .casc_out_rsp_i(casc_out_rsp_i),
+      .sync_i        (sync_i),
+      .irq_o         (irq_o)
   );
 
   // Refuse a build other than the reduced one
