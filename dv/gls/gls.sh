@@ -82,7 +82,7 @@ else
 fi
 echo "[gls] netlist $netlist, case $name, RTL $rtl_label"
 
-icarus_run() {
+record_run() {
   # Build the case inputs
   echo "[gls] building the inputs of $name in $run_dir"
   python3 -m dv.model.build_case "$case_file" "$run_dir" > "$run_dir/build_case.log" 2>&1 || {
@@ -142,7 +142,10 @@ icarus_run() {
     return 1
   }
   sed 's/^/[gls] /' "$run_dir/check_ports.log"
+  recorded=1
+}
 
+icarus_run() {
   # Compile the netlist for Icarus with the cell and RAM models. The sequential
   # cell models carry edge-sensitive specify paths that Icarus rejects, and the
   # run is zero-delay, so their specify blocks are dropped from a copy. Those
@@ -363,9 +366,11 @@ verilator_run() {
   done
 
   # Run the whole case on the netlist in Verilator, through the case runner,
-  # and check its lines and commits against the model
+  # and check its lines and commits against the model. The testbench wrapper
+  # compares every port with the recording of the RTL run in its run folder.
   echo "[gls] running $name on the netlist in Verilator (log $work/netlist/run_case.log)"
-  mkdir -p "$work/netlist"
+  mkdir -p "$work/netlist/tb_runs/$name"
+  cp "$trace" "$work/netlist/tb_runs/$name/gls_trace.txt"
   start=$(date +%s)
   status=0
   SZB_GLS_NETLIST="${dut_files[*]}" BUILD_JOBS=$build_jobs /usr/bin/time -v -o "$work/netlist/run_case.time" \
@@ -378,21 +383,37 @@ verilator_run() {
     "(testbench build $(sed -n 's/^run_case: make: done (\([0-9]*\) s)/\1/p' "$work/netlist/run_case.log") s," \
     "simulation $(sed -n 's/^run_case: simulate: done (\([0-9]*\) s)/\1/p' "$work/netlist/run_case.log") s)," \
     "peak $(peak_mb "$work/netlist/run_case.time") MB"
-  if [ "$status" -eq 0 ] && grep -q "^run_case: PASS ($name)" "$work/netlist/run_case.log"; then
+  sim_log=$work/netlist/tb_runs/$name/sim.log
+  compare=$(grep '^gls_top: [0-9]* cycles compared' "$sim_log" 2> /dev/null | tail -1 || true)
+  grep '^gls_top: ' "$sim_log" 2> /dev/null | grep -v '^gls_top: [0-9]* cycles compared' | head -20 || true
+  echo "[gls] ${compare:-no comparison with the RTL run in $sim_log}"
+  recorded_cycles=$(grep -vc '^INPUTS\|^OUTPUTS' "$trace")
+  if [ "$status" -ne 0 ] || ! grep -q "^run_case: PASS ($name)" "$work/netlist/run_case.log"; then
+    echo "[gls] FAIL: $name on the netlist in Verilator"
+  elif [ "$compare" != "gls_top: $recorded_cycles cycles compared with the RTL run, 0 with differing outputs, 0 with differing inputs, 0 past its end, recording read whole" ]; then
+    echo "[gls] FAIL: the ports of the netlist in Verilator differ from the $recorded_cycles cycles of the RTL run"
+  else
     case_ok=1
     echo "[gls] Verilator: $name passed on the netlist," \
       "$(grep -o 'cycles [0-9]*, lines published [0-9]*' "$work/netlist/run_case.log" | tail -1)," \
-      "$(grep -o 'check_lines: [0-9]* of [0-9]* lines match the model' "$work/netlist/run_case.log" | tail -1)"
-  else
-    echo "[gls] FAIL: $name on the netlist in Verilator"
+      "$(grep -o 'check_lines: [0-9]* of [0-9]* lines match the model' "$work/netlist/run_case.log" | tail -1)," \
+      "every port equal to the RTL run in all $recorded_cycles cycles"
   fi
 }
 
-# Run the selected steps. With GLS_PARALLEL=1 the Icarus run goes on beside
-# the Verilator run, and leaves its verdict in a file.
+# Record the RTL run, which both runs compare with, then run the selected
+# steps. With GLS_PARALLEL=1 the Icarus run goes on beside the Verilator run,
+# and leaves its verdict in a file.
 replay_ok=0
 case_ok=0
+recorded=0
 icarus_pid=""
+trace=$run_dir/trace.txt
+record_run || true
+if [ "$recorded" -ne 1 ]; then
+  echo "[gls] FAIL: gate-level runs of $name, without a recording of the RTL run"
+  exit 1
+fi
 if [[ " $steps " == *" icarus "* ]]; then
   if [ "$parallel" = 1 ]; then
     rm -f "$work/icarus.pass"
