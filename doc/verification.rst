@@ -2910,16 +2910,69 @@ Gate-level simulation
 ``make pnr`` synthesizes (``GLS_NETLIST`` names another), with the case
 ``linear16`` unless ``GLS_CASE`` names another reduced case. It needs
 ``FLOW_HOME`` for the ASAP7 cell models and liberty files, and works in
-``build/gls``. It takes two runs and fails when either fails or was not run:
+``build/gls``. It first runs the case on the RTL and records the ports, then
+compares the netlist with that recording in two runs, and fails when either
+fails or was not run:
 
-* Icarus runs the case on the RTL with a recorder bound to the ports, checks
-  the lines against the model, then replays the recorded inputs on the
-  netlist, started from X, and checks that every control output is known
-  after reset and that the outputs of the first ``GLS_X_CYCLES`` cycles
-  after the release (200 by default) match the RTL run;
+* the RTL run builds the top-level testbench in Verilator with
+  ``szb_gls_record`` bound to ``szb_top``, runs the case, checks its lines
+  against the model and writes every input and output of every cycle to a
+  trace, whose first two lines name each port with its width;
+* Icarus replays the recorded inputs on the netlist, started from X, and
+  checks that every control output is known after reset and that the
+  outputs of the first ``GLS_X_CYCLES`` cycles after the release (200 by
+  default) match the RTL run;
 * Verilator runs the whole case on the netlist through ``run_case.py``,
   which checks every published line bit-exact against the model and every
-  commit against the commit target.
+  commit against the commit target, while the testbench wrapper
+  ``szb_gls_top`` compares every port with the recording in every cycle.
+
+The RTL run takes the RTL that the netlist was synthesized from, which
+``make pnr`` names in ``rtl.txt`` beside its flow folder. When the RTL of
+your worktree differs, the script takes the RTL of that commit from git into
+``build/gls/rtl/<commit>`` and builds it with the testbench of the worktree.
+``GLS_RTL`` names another commit, or ``worktree``. A netlist without a
+recorded commit is compared with the RTL of the worktree, and the script
+says so.
+
+Every port of ``szb_top_reduced`` but the clock is driven from the trace or
+compared with it. Before either run, ``dv/gls/check_ports.py`` reads the
+ports of the netlist and fails unless the trace names each of them with its
+width and the replay and the testbench wrapper connect each of them. The
+replay and the wrapper also check the two named lines of the trace against
+their own layout, and a trace line that cannot be read fails them. An output
+is compared in one of two ways.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outputs
+     - compared
+   * - ``lane_rsp_o`` (``tready``), ``pulser_o``, ``hv_sel_o``, ``pready``
+       and ``pslverr`` of ``apb_rsp_o``, ``aw_valid``, ``w_valid``,
+       ``b_ready``, ``ar_valid`` and ``r_ready`` of ``axi_req_o``,
+       ``casc_in_rsp_o.tready``, ``casc_out_req_o.tvalid``, ``irq_o``
+     - control outputs, in every cycle after reset; in Icarus each must also
+       be known (46 bits)
+   * - the AW, W and AR payloads of ``axi_req_o``
+     - while the recording shows their valid
+   * - ``prdata``
+     - while the recording shows ``pready``
+   * - ``tdata`` and ``tlast`` of ``casc_out_req_o``
+     - while the recording shows ``tvalid``
+
+The Verilator run also compares the inputs that the testbench gives the
+netlist with the recorded ones, because the two runs stay in step only while
+the netlist behaves as the RTL does. It passes only when every recorded cycle
+was compared and the run neither ends early nor goes on past the recording.
+
+The top-level testbench leaves the cascade inputs (``casc_in_req_i``,
+``casc_out_rsp_i`` and ``sync_i``) of ``szb_top`` unconnected, so in both
+Verilator runs they hold 0, the value that Verilator gives an unconnected
+input. The trace records those zeros and the Icarus replay drives them, so no
+port of the netlist floats, but no case of ``make gls`` moves them. A
+single-role case never sends on the link, so ``casc_out_req_o`` is compared
+as idle.
 
 Icarus reads a copy of the sequential cell models without their specify
 blocks, because it rejects their edge-sensitive paths and the run has no
@@ -2962,20 +3015,39 @@ the replay when the memory allows both. Its lines are then marked
 ``[gls icarus]``. ``GLS_TIMEOUT`` (3,600 s) limits each simulation, and a run
 stopped by it fails.
 
-On the reduced netlist of 97bc266 (574,134 cells, 66,533 flops, 92 RAM
-macros), whose delay generator, validator and demodulator keep their parts as
-modules, one call of ``make gls`` passed both runs within a memory limit of
-7.5 GB in 43.5 min. The runs follow one another, so the peak of the call was
-that of the Icarus compile. Icarus compiled the netlist in 82 s at a peak of
-6.6 GB and replayed reset and 207 cycles from X in 159 s at 2.5 GB, with every
-control output known after reset and the 200 cycles after the release equal
-to the RTL run. The Verilator run passed the whole ``linear16`` case: 53,457
-cycles, 8 of 8 published lines bit-exact against the model, 0 lane errors,
-0 pulser violations, and the commit check passed, with no commit written while
-running, so the case times no swap. Split into 13 units and the top level
-logic, the netlist became 1,648,236 cells of the liberty functions, 452,309 of
-them in the validator. Mapping took 558 s, conversion 915 s and the whole
-library stage 1,600 s. The largest of these steps were the mapping of the
-validator at 3.7 GB and its conversion at 2.4 GB. The testbench build took
-353 s and the simulation 406 s (132 cycles per second) at 1.6 GB. The times
-are wall times on a shared machine.
+On the reduced netlist of 3689434 with the cascade (505,963 cells, 61,870
+flops, 96 RAM macros), one call of ``make gls`` recorded the RTL of the same
+commit and passed both runs in 16.7 min. The runs follow one another, so the
+peak of the call was that of the Icarus compile, 5.9 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+     - time and peak memory
+   * - RTL run with the recorder
+     - ``linear16`` passed, 53,792 cycles recorded, 8 lines checked against
+       the model
+     - 1 s of simulation
+   * - Icarus, from X
+     - reset (7 cycles) and 200 cycles after it replayed; all 46 control
+       output bits known in every cycle, reset included; every compared
+       output equal to the RTL run, among them the read data of 28 APB
+       responses, with no AXI or link transfer in those cycles
+     - compile 46 s at 5.9 GB, replay 90 s at 2.2 GB
+   * - Verilator, whole case
+     - 53,793 cycles, 8 of 8 published lines bit-exact against the model,
+       0 lane errors, 4 transmits with 0 pulser violations, commit check
+       passed (no commit is written while running, so the case times no
+       swap); every port equal to the RTL run in all 53,792 recorded cycles,
+       among them 40 AW, 496 W and 24 AR cycles with valid, 3,631 APB
+       responses and no link beat
+     - libraries 709 s, testbench build 35 s, simulation 106 s (507 cycles
+       per second) at 0.4 GB
+
+Split into 14 units and the top level logic, the netlist became 1,420,875
+cells of the liberty functions, 245,285 of them in the validator. Mapping
+took 221 s and conversion 418 s of the library stage. The largest of these
+steps were the mapping of the validator at 2.0 GB and of the fine delay at
+1.9 GB. The times are wall times on a shared machine.

@@ -136,7 +136,7 @@ and `.ci/run` runs it with `make test COVERAGE=1` followed by
 | `make coverage` | Verilator line, branch and covergroup coverage, merged with `verilator_coverage`, with a table per unit; `COVERAGE_FROM=test` reports what `make test COVERAGE=1` measured, otherwise it runs the list itself (`COVERAGE_TESTS` selects tests); fails on a unit below 90% of lines or branches or a bin neither hit nor excluded |
 | `make synth` | the full top synthesized unit by unit with the OpenROAD flow and `syn/config.mk` (repeated blocks mapped once), the netlists stitched under `szb_top` and timed whole with OpenSTA at the slow corner, summarized by `syn/report.py`; `make synth SYNTH_TOP=unit` synthesizes one unit alone; `SYNTH_UNITS` selects the units of the top, `SYNTH_UNITS_ONLY=1` stops before the top level logic, and `SYNTH_REUSE=1` takes the netlists and unit timings left by an earlier run; outside CI |
 | `make pnr` | the reduced top synthesized with its units kept as modules, each unit cut from that netlist and laid out alone with the shared `syn/config.mk` and `syn/constraint.sdc` (the coarse delay, the fine delay, the delay generator, the validator and the demodulator by their distinct parts, whose inner pins take budgets from the timing of the whole unit, the configuration unit apart from its validator; `PNR_UNITS` selects parts), then setup and hold at both corners, area, wire length, DRC count and power per unit from `syn/pnr_report.py`, and a summary of every unit with the RTL commit of its netlist; a unit not laid out, a missing report or section, a negative slack or a DRC violation fails it; outside CI |
-| `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another): reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known and every output equal to a recording of the RTL run, then the whole case in Verilator on the same netlist, each unit mapped by Yosys to the cell functions of the liberty files and compiled as a library of its own, through the case runner with every published line checked bit-exact against the model and every commit checked; outside CI |
+| `make gls` | the reduced case `linear16` on the synthesized netlist of `make pnr` (`GLS_NETLIST` selects another), compared with a recording of the case on the RTL that the netlist was synthesized from: every port of the netlist but the clock is driven from the recording or compared with it, and a missing netlist, a port missing from the recording or from either run and a trace line that cannot be read each fail it; reset and the first 200 cycles after it from X in Icarus with the ASAP7 cell models, every control output known (lane `tready`, `pulser_o`, `hv_sel_o`, `pready` and `pslverr`, `aw_valid`, `w_valid`, `b_ready`, `ar_valid` and `r_ready`, `casc_in_rsp_o.tready`, `casc_out_req_o.tvalid` and `irq_o`) and every output equal to the recording, each payload while it is valid; then the whole case in Verilator on the same netlist, each unit mapped by Yosys to the cell functions of the liberty files and compiled as a library of its own, through the case runner with every published line checked bit-exact against the model, every commit checked and every port equal to the recording in every cycle; outside CI |
 
 `.ci/run` installs ccache (Debian) and the Python packages (NumPy, SciPy,
 pytest), shares one compiler cache between all Verilator builds of the run and
@@ -214,7 +214,7 @@ starts the other rows of a test only after its first row has built it.
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 98 rows: 83 drawn (71 killed, 10 proved equivalent with the proofs repeated in every run, 2 waived), 14 proof rows killed by a trace from reset, and row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 89 to 100 were drawn over the cascade (link receiver, summation, sequencer, configuration, receive input) and rows 101 to 103 written for the leaf, root and alignment proofs (`scripts/mutants.py run --id 89 ... --id 103`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (a20e102: 3,559,974 cells, 376,626 flops, 620 macros; the same at b469ba5), from the coarse delay's control registers into its ring macros; units timed alone with the port budgets of `syn/constraint.sdc`: `szb_casc` 23,190 cells +651.4 ps and `szb_cfg` 112,921 cells +331.1 ps (a20e102), `szb_sum` 33,488 cells +523.7 ps and `szb_rxin` 275,013 cells +12.3 ps from the time base (b469ba5, unchanged since), `szb_seq` 4,736 cells -171.0 ps (a20e102, see known issues; +1,451.3 ps or more on the same paths in the assembled design). Later commits change `szb_seq` and `szb_cfg_commit` in a few lines and were not synthesized | `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
-| synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 97bc266 (574,134 cells, 66,533 flops, 92 macros), both parts in one call: in Verilator the whole `linear16` case, 53,457 cycles, 8 of 8 lines bit-exact, 0 lane errors, 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time); in Icarus from X every control output known after reset and 200 cycles equal to the RTL run | `make gls` |
+| synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 3689434 with the cascade (505,963 cells, 61,870 flops, 96 macros), both parts in one call of 16.7 min at a peak of 5.9 GB: in Verilator the whole `linear16` case, 53,793 cycles, 8 of 8 lines bit-exact, 0 lane errors, 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time), every port equal to the RTL run of 3689434 in all 53,792 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench leaves the cascade inputs unconnected (0 in Verilator), and the link stays idle in this single-role case | `make gls` |
 | reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 506,650 cells, 61,864 flops and 96 macros from b469ba5 with the cascade (483,254 from 72f5157 without it); the distinct parts add up to 346,023 cells; the largest are `szb_dma` 32,247 (over), `szb_dgen_exact_logic` 28,823, `szb_valid_pair_logic` 28,209 and `szb_rxin` 26,594; `szb_casc` is 16,390 | `make pnr PNR_UNITS=` (synthesis only) |
 | reduced layout, setup and hold at WC and BC, DRC | 0 or more, no violation | from the one reduced netlist of 97bc266: 13 of the 36 parts routed and met at both corners with 0 DRC; the others stopped at the global route or earlier, and 7 were not laid out (layout table below) | `make pnr PNR_UNITS=<part>` |
 
