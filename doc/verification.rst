@@ -2961,9 +2961,10 @@ is compared in one of two ways.
    * - ``tdata`` and ``tlast`` of ``casc_out_req_o``
      - while the recording shows ``tvalid``
 
-The Verilator run also compares the inputs that the testbench gives the
-netlist with the recorded ones, because the two runs stay in step only while
-the netlist behaves as the RTL does. It passes only when every recorded cycle
+The RTL run takes the plusargs, the seed and the random start of the case as
+``run_case.py`` does. The Verilator run also compares the inputs that the
+testbench gives the netlist with the recorded ones, because the two runs stay
+in step only while the netlist behaves as the RTL does. It passes only when every recorded cycle
 was compared and the run neither ends early nor goes on past the recording.
 
 The top-level testbench leaves the cascade inputs (``casc_in_req_i``,
@@ -3050,4 +3051,6 @@ Split into 14 units and the top level logic, the netlist became 1,420,875
 cells of the liberty functions, 245,285 of them in the validator. Mapping
 took 221 s and conversion 418 s of the library stage. The largest of these
 steps were the mapping of the validator at 2.0 GB and of the fine delay at
-1.9 GB. The times are wall times on a shared machine.
+1.9 GB. A second call, which took the unit libraries and the testbench from
+the first, passed the same way in 4.3 min. The times are wall times on a
+shared machine.

@@ -119,9 +119,21 @@ record_run() {
   trace=$run_dir/trace.txt
   start=$(date +%s)
   mapfile -t plusargs < <(grep -v '^\s*$' "$run_dir/plusargs.txt")
+
+  # Take the seed and the random start as the case runner does, so that the
+  # netlist run can stay in step with this one
+  mapfile -t -O "${#plusargs[@]}" plusargs < <(python3 -c "
+import json, sys
+tb = json.load(open(sys.argv[1])).get('tb', {})
+seed = int(tb.get('seed', 1))
+if not any(arg.startswith('+seed=') for arg in sys.argv[2:]):
+    print(f'+seed={seed}')
+if int(tb.get('random_init', 0)):
+    print('+verilator+rand+reset+2')
+    print(f'+verilator+seed+{seed}')
+" "$case_file" "${plusargs[@]}")
   rm -f "$run_dir/lines.txt" "$trace"
-  "$tb/szb_tb" "${plusargs[@]}" "+run_dir=$run_dir" +seed=1 "+gls_trace=$trace" \
-    > "$run_dir/sim.log" 2>&1 || true
+  "$tb/szb_tb" "${plusargs[@]}" "+run_dir=$run_dir" "+gls_trace=$trace" > "$run_dir/sim.log" 2>&1 || true
   if ! grep -qx PASS "$run_dir/sim.log"; then
     tail -20 "$run_dir/sim.log"
     echo "[gls] FAIL: the RTL run of $name did not pass"
