@@ -39,6 +39,35 @@ module szb_tb_top;
   szb_pkg::szb_axi_req_t axi_req;
   szb_pkg::szb_axi_rsp_t axi_rsp;
   logic irq;
+  szb_pkg::szb_casc_req_t casc_in_req;
+  szb_pkg::szb_casc_rsp_t casc_in_rsp;
+  szb_pkg::szb_casc_req_t casc_out_req;
+  szb_pkg::szb_casc_rsp_t casc_out_rsp;
+  logic sync;
+
+  // Hold the link of a single chip idle
+  assign casc_in_req = '0;
+  assign casc_out_rsp = '{tready: 1'b1};
+  assign sync = 1'b0;
+
+  // Check that the link of a single chip stays idle, and that its receiver
+  // takes words once the reset synchronizer has let go (16 cycles at most)
+  int unsigned link_settle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_settle <= 0;
+    end else begin
+      if (link_settle <= 16) begin
+        link_settle <= link_settle + 1;
+      end else if (!casc_in_rsp.tready) begin
+        tb_error("casc_in_rsp_o.tready low out of reset");
+      end
+      if (casc_out_req.tvalid) begin
+        tb_error("casc_out_req_o.tvalid set in the SINGLE role");
+      end
+    end
+  end
 
   // Pulser model outputs
   logic transmit;
@@ -51,19 +80,24 @@ module szb_tb_top;
   szb_top #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .lane_req_i   (lane_req),
-      .lane_rsp_o   (lane_rsp),
-      .pulser_o     (pulser),
-      .hv_sel_o     (hv_sel),
-      .safe_limits_i(safe_limits),
-      .probe_id_i   (probe_id),
-      .apb_req_i    (apb_req),
-      .apb_rsp_o    (apb_rsp),
-      .axi_req_o    (axi_req),
-      .axi_rsp_i    (axi_rsp),
-      .irq_o        (irq)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .lane_req_i    (lane_req),
+      .lane_rsp_o    (lane_rsp),
+      .pulser_o      (pulser),
+      .hv_sel_o      (hv_sel),
+      .safe_limits_i (safe_limits),
+      .probe_id_i    (probe_id),
+      .apb_req_i     (apb_req),
+      .apb_rsp_o     (apb_rsp),
+      .axi_req_o     (axi_req),
+      .axi_rsp_i     (axi_rsp),
+      .casc_in_req_i (casc_in_req),
+      .casc_in_rsp_o (casc_in_rsp),
+      .casc_out_req_o(casc_out_req),
+      .casc_out_rsp_i(casc_out_rsp),
+      .sync_i        (sync),
+      .irq_o         (irq)
   );
 
   szb_afe_model #(
