@@ -42,8 +42,13 @@ six SymbiYosys proofs and the mutant table. Since then the block has gained
 coherent plane-wave and diverging-wave compounding across firings
 (`doc/compounding.rst`), a validator that is one sequential engine with a
 budget of 262,144 cycles, a delay generator with as many square-root lanes as
-its build needs, and in this version a two-chip cascade that forms a
-256-channel beamformer from two blocks (`doc/cascade.rst`). The known issues
+its build needs, and a two-chip cascade that forms a 256-channel beamformer
+from two blocks (`doc/cascade.rst`). This version mends four faults seen at
+the ports (a HOLDOFF interrupt after every reset, a DMA pool blocked by buffers
+too small for the current lines, descriptor reads starved by a table fetch,
+and a write-back that a restart let into the rebuilt ring), times the release
+of every reset inside the block, and replays every port on the gate-level
+netlist. The known issues
 below are part of the block. Not yet built: coded excitation with pulse
 compression, per-region sound-speed correction, and dead-element detection
 with aperture re-weighting.
@@ -99,7 +104,11 @@ with aperture re-weighting.
   Both builds carry the cascade, so two reduced blocks form a 32-channel
   pair.
 - A 128-bit AXI4 DMA that publishes whole RF or IQ lines through a descriptor
-  ring and drops and counts a line that it cannot write whole.
+  ring and drops and counts a line that it cannot write whole. A buffer too
+  small for its line is handed back in a written-back descriptor, a fetched
+  descriptor still marked DONE halts the ring, a restart shows RESTARTING until
+  no old write-back can land, and descriptor and table reads take turns with
+  RREADY always high.
 - A testbench with behavioral models of the AFEs (point-target echoes
   generated from the programmed geometry and the pulser's transmit instants),
   the pulser (its own checks of code 11, HV changes, burst and duty at the
