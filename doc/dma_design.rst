@@ -542,6 +542,94 @@ The testbench checks these rules at the port on every cycle:
    * - AR ready in 60% of cycles, gaps in R, read latency 20, random writer stalls, bursts cut at 4 KB, one beat with an error response
      - every beat handed over, ``fetch_error_o`` only for the fetch with the error, the port rules that do not depend on time hold
 
+Directed cases
+--------------
+
+``make -C dv/unit/dma test_cases`` builds ``tb_szb_dma_cases`` with Verilator,
+assertions on, for the full and the reduced configuration and runs each case
+on its own (``+case=NAME``, and ``+seed=N`` for another traffic pattern). The
+host checks every written-back descriptor as in the unit test. The memory port
+fails a case on a write-back to a slot that the host has not given and on a
+data write outside a buffer that is given, or was given before a restart.
+Each case compares the counters, the ``line_done_o``, ``line_drop_o`` and
+``halt_o`` pulses and ``DMA_STATUS`` with the values that the specification
+gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - expected result
+   * - ``handback_beside_publish``
+     - 48 rounds of two lines per beam, buffers of 64 bytes or 4 KB, the beams started 0 to 15 cycles apart
+     - every buffer back in a descriptor, ``DROP_SIZE`` equals the hand-backs, and a hand-back decided in the same cycle as another line at least once
+   * - ``handback_at_restart``
+     - restart written while a hand-back waits behind a write-back held in W
+     - RESTARTING set, the held write-back in slot 0 and counted in ``LINES_PUBLISHED``, no write-back issued after the restart write, ``DROP_HALTED`` 0, then a new ring works
+   * - ``handback_in_flight_at_restart``
+     - restart written while the hand-back itself is held in W, answered OKAY and then with an error
+     - the hand-back in the old ring, ``LINES_PUBLISHED`` and ``DROP_HALTED`` 0, one DMA_HALT for the error, ``DMA_STATUS`` clear after the restart
+   * - ``handback_at_halt``
+     - write-back error while a hand-back is queued and another line is in flight
+     - one halt with the write-back error bit, one write-back in all, ``DROP_HALTED`` 2, ``DROP_SIZE`` 1
+   * - ``handback_at_drain``
+     - drain set while one hand-back is queued and another line in a small buffer is still arriving
+     - both buffers handed back, the line started after the drain counted in ``DROP_HALTED``
+   * - ``handback_at_reset``
+     - reset while a hand-back is queued
+     - no write-back after the reset, every counter 0, then a new ring works
+   * - ``four_handbacks``
+     - four lines of one beam in small buffers while AW is held, then a fifth
+     - ``DROP_OVERFLOW`` 1 for the fifth, the four hand-backs in order once AW opens, ``RING_FETCH`` 6
+   * - ``restart_meets_restart``
+     - a second restart written 0 to 6 cycles after the response that the first waits for, a line opened before the first still arriving
+     - ``RING_DONE`` and ``RING_FETCH`` 0 after RESTARTING clears, the old line in ``DROP_HALTED``, and a write in the cycle the first restart takes effect at least once
+   * - ``done_after_restart``
+     - DONE set in slot 0, then in slot 2, of the ring given after a restart
+     - one halt with HALTED and DONE_FETCHED, ``RING_FETCH`` 0 and 2, no data or descriptor write, lines in ``DROP_HALTED``, the restart clears the bits
+   * - ``table_error_desc_owed``
+     - table fetch of 96 beats with an error beat while eight descriptors are given
+     - ``fetch_error_o`` for the fetch, no halt and no fetch error bit, ``RING_FETCH`` 8
+   * - ``table_full_stall``
+     - table fetch of 300 beats while the configuration unit takes no beat, eight descriptors given meanwhile
+     - the table buffer full, the eight descriptors fetched during the stall, RREADY high, every beat handed over after it
+   * - ``restart_storm``
+     - random lines in small and large buffers on every beam, about 25 restarts at random moments, some after a planted write-back error
+     - every descriptor valid, lines sent equal ``LINES_PUBLISHED`` plus the drops, at most one halt per planted error
+
+``make -C dv/unit/dma test_faults`` runs two cases that fail on the design as
+it stands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - expected result
+     - result
+   * - ``old_line_after_restart``
+     - restart written while a 400-sample IQ line is arriving, the ring rebuilt with the same buffers once RESTARTING reads 0, a new line published in the old line's buffer
+     - the published line's data unchanged, no data write into a buffer that is not given
+     - FAIL, the old line keeps writing its bursts into the buffer after the restart took effect
+   * - ``ring_moved_while_disabled``
+     - ENABLE cleared while a line waits behind a write-back held in W, ``RING_BASE_LO`` moved, then a restart
+     - no write-back to a slot of the moved ring, which holds none that the host has given
+     - FAIL, the queued write-back is written to slot 2 of the moved ring
+
+.. list-table:: Results of ``make -C dv/unit/dma test_cases``
+   :header-rows: 1
+
+   * - build
+     - cases
+     - result
+   * - full
+     - 12
+     - PASS
+   * - reduced
+     - 12
+     - PASS
+
 Limitations
 -----------
 
