@@ -137,15 +137,19 @@ and sets the fetch and done counts to zero, so you rebuild the ring from slot
 0 and write ``RING_PROD`` again.
 
 The restart write sets ``RING_PROD`` to 0 and ``DMA_STATUS.RESTARTING`` at
-once. The restart itself waits until no descriptor fetch or write-back is in
-flight and no line from before the previous restart is still open, and then
-clears RESTARTING, HALTED, the two error bits and DONE_FETCHED. Until then
+once. The restart itself waits until no descriptor fetch, write-back or data
+write is in flight and no line from before the previous restart is still open,
+and then clears RESTARTING, HALTED, the two error bits and DONE_FETCHED. Until then
 lines are dropped (``DROP_HALTED``) and no descriptor is fetched. A
 write-back that is in flight at the restart write still lands in the old ring,
 possibly while RESTARTING is set, and a line published by it counts in
 ``LINES_PUBLISHED``. Wait until RESTARTING reads 0 before you rebuild the ring
 and write ``RING_PROD``. A line
-still in flight at the restart is dropped (``DROP_HALTED``) when it completes.
+that is still arriving or being written at a halt or at the restart write is
+cut: no further data write is issued for it, its remaining samples are
+discarded, and it is dropped (``DROP_HALTED``) after the writes already issued
+for it are answered. No data write of a line from before the restart is
+therefore issued or outstanding once RESTARTING reads 0.
 Every ``DMA_CTRL`` write also sets ENABLE and DRAIN from its bits 0 and 1, so
 write RESTART together with ENABLE. Table fetches are served while the writer
 is halted.

@@ -49,6 +49,8 @@ module szb_dma
   logic halt;
   logic epoch;
   logic accept;
+  logic cut;
+  logic restart_ready;
 
   // Pool
   logic pool_valid;
@@ -93,6 +95,7 @@ module szb_dma
   logic [BeamWidth-1:0] line_drop_beam;
   logic lines_busy;
   logic lines_stale;
+  logic lines_cut;
 
   // Write-back results
   logic [15:0] done_count;
@@ -103,6 +106,7 @@ module szb_dma
   logic [BeamWidth-1:0] event_beam;
   logic [BeamWidth-1:0] wb_drop_beam;
   logic writer_desc_idle;
+  logic writer_quiet;
   logic writer_idle;
 
   // Compound groups dropped in this cycle
@@ -146,7 +150,7 @@ module szb_dma
       .halt_o         (halt),
       .epoch_o        (epoch),
       .idle_i         (idle_o),
-      .restart_ready_i(fetch_desc_idle && writer_desc_idle && !lines_stale),
+      .restart_ready_i(restart_ready),
       .fetch_count_i  (fetch_count),
       .done_count_i   (done_count),
       .desc_error_i   (desc_error),
@@ -171,6 +175,14 @@ module szb_dma
   // Take new lines and descriptors only while running
   assign accept = enable && !drain && !halted && !hold;
 
+  // Cut held lines while a restart waits or the writer is halted, because their buffers
+  // can be given again in the rebuilt ring
+  assign cut = hold || halted;
+
+  // Restart once no old line can write and no descriptor access is in flight
+  assign restart_ready = fetch_desc_idle && writer_desc_idle && writer_quiet && lines_cut &&
+      !lines_stale;
+
   szb_dma_pool #(
       .Depth(PoolDepth)
   ) u_pool (
@@ -194,6 +206,7 @@ module szb_dma
       .rst_ni         (rst_ni),
       .beam_i         (beam_i),
       .accept_i       (accept),
+      .cut_i          (cut),
       .publish_ok_i   (!halted),
       .epoch_i        (epoch),
       .pool_valid_i   (pool_valid),
@@ -227,7 +240,8 @@ module szb_dma
       .drop_cause_o   (line_cause),
       .drop_beam_o    (line_drop_beam),
       .busy_o         (lines_busy),
-      .stale_o        (lines_stale)
+      .stale_o        (lines_stale),
+      .cut_o          (lines_cut)
   );
 
   // Output buffer, one queue per beam
@@ -284,6 +298,7 @@ module szb_dma
       .event_beam_o   (event_beam),
       .drop_beam_o    (wb_drop_beam),
       .desc_idle_o    (writer_desc_idle),
+      .write_quiet_o  (writer_quiet),
       .idle_o         (writer_idle),
       .aw_valid_o     (aw_valid),
       .aw_o           (aw),

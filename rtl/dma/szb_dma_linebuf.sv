@@ -15,6 +15,7 @@ module szb_dma_linebuf
     input  logic                                                 rst_ni,
     input  szb_pkg::szb_beam_t [    NumBeams-1:0]                beam_i,
     input  logic                                                 accept_i,
+    input  logic                                                 cut_i,
     input  logic                                                 publish_ok_i,
     input  logic                                                 epoch_i,
     input  logic                                                 pool_valid_i,
@@ -48,7 +49,8 @@ module szb_dma_linebuf
     output logic               [   NumCauses-1:0]                drop_cause_o,
     output logic               [   BeamWidth-1:0]                drop_beam_o,
     output logic                                                 busy_o,
-    output logic                                                 stale_o
+    output logic                                                 stale_o,
+    output logic                                                 cut_o
 );
 
   localparam int unsigned RecPtrWidth = RecWidth + 1;
@@ -88,6 +90,7 @@ module szb_dma_linebuf
   logic rec_error_q[NumBeams][RecDepth];
   logic rec_queued_q[NumBeams][RecDepth];
   logic rec_handback_q[NumBeams][RecDepth];
+  logic rec_cut_q[NumBeams][RecDepth];
   logic [NumBeams-1:0][RecPtrWidth-1:0] head_q;
   logic [NumBeams-1:0][RecPtrWidth-1:0] tail_q;
   logic [NumBeams-1:0][RecPtrWidth-1:0] issue_q;
@@ -102,6 +105,7 @@ module szb_dma_linebuf
   logic [NumBeams-1:0][RecWidth-1:0] cand_rec_q;
   logic [HeldWidth-1:0] held_q;
   logic open_q;
+  logic cut_q;
 
   // Line events
   logic start_any;
@@ -271,21 +275,24 @@ module szb_dma_linebuf
       // A buffer found too small was counted at the line's start. It goes back to the host
       // unless its ring is gone.
       if (rec_handback_q[comp_beam][comp_rec]) begin
-        comp_handback = publish_ok_i && (rec_epoch_q[comp_beam][comp_rec] == epoch_i);
-        comp_discard  = !comp_handback;
+        comp_handback = publish_ok_i && (rec_epoch_q[comp_beam][comp_rec] == epoch_i) &&
+            !rec_cut_q[comp_beam][comp_rec];
+        comp_discard = !comp_handback;
       end else if (rec_overflow_q[comp_beam][comp_rec]) begin
         comp_drop = 1'b1;
         comp_cause[CauseOverflow] = 1'b1;
       end else if (rec_error_q[comp_beam][comp_rec]) begin
         comp_drop = 1'b1;
         comp_cause[CauseBresp] = 1'b1;
-      end else if (!publish_ok_i || (rec_epoch_q[comp_beam][comp_rec] != epoch_i)) begin
+      end else if (!publish_ok_i || (rec_epoch_q[comp_beam][comp_rec] != epoch_i) ||
+                   rec_cut_q[comp_beam][comp_rec]) begin
         comp_drop = 1'b1;
         comp_cause[CauseHalted] = 1'b1;
       end else begin
         comp_publish = 1'b1;
       end
-      comp_return = comp_drop && publish_ok_i && (rec_epoch_q[comp_beam][comp_rec] == epoch_i);
+      comp_return = comp_drop && publish_ok_i && (rec_epoch_q[comp_beam][comp_rec] == epoch_i) &&
+          !rec_cut_q[comp_beam][comp_rec];
     end
   end
 
@@ -302,6 +309,7 @@ module szb_dma_linebuf
   assign drop_beam_o = start_drop ? start_beam : comp_beam;
   // The held sum lags the pool by a cycle, so add the record opened in the last one
   assign held_o = held_q + HeldWidth'(open_q);
+  assign cut_o = cut_q;
 
   // Consume staged samples
   always_comb begin
@@ -324,7 +332,7 @@ module szb_dma_linebuf
       end
     end
     write_occupancy = write_ptr_q[write_beam] - read_ptr_i[write_beam];
-    write_overflow = write_any && pend_write_q[write_beam] &&
+    write_overflow = write_any && pend_write_q[write_beam] && !cut_i &&
         (write_occupancy == PtrWidth'(QueueBeats));
 
     // Cut an overflowing line back to its issued beats
@@ -336,7 +344,9 @@ module szb_dma_linebuf
   always_comb begin
     for (int beam = 0; beam < NumBeams; beam++) begin
       write_ptr_next[beam] = write_ptr_q[beam];
-      if (write_any && (write_beam == BeamWidth'(beam))) begin
+      if (cut_i) begin
+        write_ptr_next[beam] = issue_ptr_q[beam];
+      end else if (write_any && (write_beam == BeamWidth'(beam))) begin
         if (write_overflow) begin
           write_ptr_next[beam] = cut_ptr;
         end else if (ram_we_o) begin
@@ -346,7 +356,7 @@ module szb_dma_linebuf
     end
   end
 
-  assign ram_we_o = write_any && pend_write_q[write_beam] && !write_overflow;
+  assign ram_we_o = write_any && pend_write_q[write_beam] && !write_overflow && !cut_i;
   assign ram_waddr_o = RamAddrWidth'(write_beam) * RamAddrWidth'(QueueBeats) +
       RamAddrWidth'(write_ptr_q[write_beam][QueueWidth-1:0]);
   assign ram_wdata_o = pack_q[write_beam];
@@ -364,7 +374,7 @@ module szb_dma_linebuf
       end else begin
         burst_beats[beam] = burst_max[beam];
       end
-      burst_valid_o[beam] = cand_live_q[beam] && cand_fresh_q[beam] &&
+      burst_valid_o[beam] = cand_live_q[beam] && cand_fresh_q[beam] && !cut_i &&
           (cand_ended_q[beam] ? (cand_avail_q[beam] != '0) :
            (cand_avail_q[beam] >= LineBeatWidth'(burst_max[beam])));
       burst_addr_o[beam] = cand_addr_q[beam];
@@ -507,6 +517,15 @@ module szb_dma_linebuf
         if (consume[beam] && !stage_q[beam].first && rx_discard_q[beam] && stage_q[beam].last) begin
           rx_discard_q[beam] <= 1'b0;
         end
+
+        // Cut the open line and drop its unwritten beat
+        if (cut_i) begin
+          pend_q[beam] <= 1'b0;
+          if (rx_active_q[beam]) begin
+            rx_active_q[beam]  <= 1'b0;
+            rx_discard_q[beam] <= !(consume[beam] && stage_q[beam].last);
+          end
+        end
       end
     end
   end
@@ -537,6 +556,7 @@ module szb_dma_linebuf
           rec_error_q[beam][rec]    <= 1'b0;
           rec_queued_q[beam][rec]   <= 1'b0;
           rec_handback_q[beam][rec] <= 1'b0;
+          rec_cut_q[beam][rec]      <= 1'b0;
         end
       end
     end else begin
@@ -551,6 +571,7 @@ module szb_dma_linebuf
           rec_error_q[beam][tail_rec[beam]]    <= 1'b0;
           rec_queued_q[beam][tail_rec[beam]]   <= 1'b0;
           rec_handback_q[beam][tail_rec[beam]] <= start_handback;
+          rec_cut_q[beam][tail_rec[beam]]      <= 1'b0;
           tail_q[beam]                         <= tail_q[beam] + 1'b1;
         end
 
@@ -593,6 +614,24 @@ module szb_dma_linebuf
           end
         end
 
+        // Cut every held line back to its issued beats. No burst is taken and no line
+        // opens while the cut is applied, so the issue record's count is final.
+        if (cut_i) begin
+          for (int rec = 0; rec < RecDepth; rec++) begin
+            logic [RecWidth-1:0] from_head;
+            logic [RecWidth-1:0] from_issue;
+            from_head  = RecWidth'(rec) - rec_index(head_q[beam]);
+            from_issue = RecWidth'(rec) - issue_rec[beam];
+            if (RecPtrWidth'(from_head) < (tail_q[beam] - head_q[beam])) begin
+              rec_cut_q[beam][rec] <= 1'b1;
+            end
+            if (RecPtrWidth'(from_issue) < (tail_q[beam] - issue_q[beam])) begin
+              rec_ended_q[beam][rec] <= 1'b1;
+              rec_beats_q[beam][rec] <= (from_issue == '0) ? issue_beats_q[beam] : '0;
+            end
+          end
+        end
+
         // Queue or retire the head
         if (publish_o && (comp_beam == BeamWidth'(beam))) begin
           rec_queued_q[beam][comp_rec] <= 1'b1;
@@ -630,11 +669,12 @@ module szb_dma_linebuf
       cand_rec_q   <= '0;
       held_q       <= '0;
       open_q       <= 1'b0;
+      cut_q        <= 1'b0;
     end else begin
       for (int beam = 0; beam < NumBeams; beam++) begin
         // A cut line leaves a candidate sized from beats that are gone
         cand_live_q[beam] <= (issue_q[beam] != tail_q[beam]) && !advance[beam];
-        cand_fresh_q[beam] <= !(burst_take_i[beam] || advance[beam] ||
+        cand_fresh_q[beam] <= !(burst_take_i[beam] || advance[beam] || cut_i ||
             (write_overflow && (write_beam == BeamWidth'(beam))));
         cand_ended_q[beam] <= rec_ended_q[beam][issue_rec[beam]];
         cand_avail_q[beam] <= rec_beats_q[beam][issue_rec[beam]] - issue_beats_q[beam];
@@ -642,6 +682,7 @@ module szb_dma_linebuf
       end
       held_q <= held_count(head_q, tail_q);
       open_q <= pool_pop_o;
+      cut_q  <= cut_i;
     end
   end
 
@@ -787,6 +828,12 @@ module szb_dma_linebuf
     a_take_fresh :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         burst_take_i[beam] |-> burst_valid_o[beam] && !advance[beam]);
+    // A cut leaves no beat to issue
+    a_cut_issued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cut_q && (issue_q[beam] != tail_q[beam]) |->
+        rec_ended_q[beam][issue_rec[beam]] &&
+        (rec_beats_q[beam][issue_rec[beam]] == issue_beats_q[beam]));
     // A released head was queued for publication
     a_release_queued :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -838,6 +885,17 @@ module szb_dma_linebuf
   ) && $onehot0(
       {comp_publish, comp_handback, comp_discard, comp_drop}
   ));
+
+  // No line opens and no beat or burst is added while lines are cut
+  a_cut_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cut_i |-> !pool_pop_o && !ram_we_o && (burst_valid_o == '0));
+
+  // A line cut before a restart or at a halt is never published or handed back
+  a_cut_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      comp_any && rec_cut_q[comp_beam][comp_rec] |-> !comp_publish && !comp_handback &&
+      !comp_return);
 
   // A buffer goes back to the host only from a line refused for its size
   a_handback_cause :

@@ -48,6 +48,7 @@ module szb_dma_writer
     output logic                 [   BeamWidth-1:0]                event_beam_o,
     output logic                 [   BeamWidth-1:0]                drop_beam_o,
     output logic                                                   desc_idle_o,
+    output logic                                                   write_quiet_o,
     output logic                                                   idle_o,
     output logic                                                   aw_valid_o,
     output szb_pkg::szb_axi_ax_t                                   aw_o,
@@ -372,6 +373,7 @@ module szb_dma_writer
   assign drop_beam_o = wbq_beam;
   assign done_count_o = done_count_q;
   assign desc_idle_o = (desc_out_q == '0);
+  assign write_quiet_o = !aw_valid_q && track_empty;
   assign idle_o = !aw_valid_q && track_empty && cmd_empty && out_empty && !pipe_valid_q &&
       wbq_empty;
 
