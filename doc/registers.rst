@@ -328,8 +328,9 @@ DMA
      - compound groups cut (once per beam) and middle or last lines discarded, 32 bits, saturating
 
 A write to ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE_LOG2`` while
-``DMA_CTRL.ENABLE`` is set gets PSLVERR. While ENABLE is clear the DMA takes no
-new line and fetches no descriptor, and lines count as ``DROP_HALTED``.
+``DMA_CTRL.ENABLE`` is set or ``DMA_STATUS.IDLE`` is clear gets PSLVERR. While
+ENABLE is clear the DMA takes no new line and fetches no descriptor, and lines
+count as ``DROP_HALTED``.
 
 Receiver
 ~~~~~~~~

@@ -69,6 +69,7 @@ module szb_dma_regs
   logic [7:0] offset;
   logic in_region;
   logic refuse;
+  logic ring_locked;
   logic [31:0] rdata;
   logic ready_q;
   logic error_q;
@@ -82,6 +83,9 @@ module szb_dma_regs
   assign write = reg_req_i.write;
   assign offset = reg_req_i.addr[7:0];
   assign in_region = (reg_req_i.addr[11:8] == Region) && (offset[1:0] == 2'b00);
+
+  // Keep the ring in place while anything queued or in flight can still address it
+  assign ring_locked = enable_q || !idle_i;
 
   // Decode a read and check a write
   always_comb begin
@@ -100,15 +104,15 @@ module szb_dma_regs
       end
       AddrBaseLo: begin
         rdata  = {base_q[31:5], 5'b00000};
-        refuse = refuse || (write && enable_q);
+        refuse = refuse || (write && ring_locked);
       end
       AddrBaseHi: begin
         rdata  = {24'b0, base_q[AddrWidth-1:32]};
-        refuse = refuse || (write && enable_q);
+        refuse = refuse || (write && ring_locked);
       end
       AddrSizeLog2: begin
         rdata = {28'b0, size_log2_q};
-        refuse = refuse || (write && (enable_q || (reg_req_i.wdata[3:0] == 4'd0) ||
+        refuse = refuse || (write && (ring_locked || (reg_req_i.wdata[3:0] == 4'd0) ||
             (reg_req_i.wdata[3:0] > 4'(MaxSizeLog2))));
       end
       AddrProd: rdata = {16'b0, prod_q};
@@ -305,6 +309,11 @@ module szb_dma_regs
   // A lost write-back of a line always comes with the failure that halts
   a_wb_error_fails :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wb_error_i |-> wb_fail_i);
+  // The ring moves only while the writer is disabled and idle
+  a_ring_still :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ring_locked |=> $stable(
+      {base_q, mask_q}
+  ));
   a_mask_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (size_log2_q >= 4'd1) && (size_log2_q <= 4'(MaxSizeLog2)));

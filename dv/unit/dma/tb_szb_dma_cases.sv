@@ -1466,13 +1466,16 @@ module tb_szb_dma_cases;
     check_counts("after hand-back at reset", 0, 0, 0, 0, 0, NumBeams, NumBeams, 0, 0);
   endtask
 
-  // The host clears ENABLE while a line waits for its write-back, moves the ring and
-  // restarts. The write-back must not land in a slot of the new ring, which holds none.
+  // The host clears ENABLE while a line waits for its write-back, tries to move the ring
+  // and restarts. The move is refused while DMA_STATUS.IDLE is clear, and the write-back
+  // must not land in the moved ring, which holds no slot given. Once the writer is idle,
+  // the move is accepted.
   localparam logic [39:0] MovedRingBase = RingBase + 40'h1_0000;
 
   task automatic case_ring_moved_while_disabled();
     logic [31:0] value;
     longint moved_at;
+    bit error;
     ring_start(3);
     clear_counters();
     for (int i = 0; i < 4; i++) give(LargeCapacity);
@@ -1492,12 +1495,29 @@ module tb_szb_dma_cases;
     join
     reg_write(RegCtrl, 32'h0);
     moved_at = cycle;
-    reg_write(RegBaseLo, MovedRingBase[31:0]);
+
+    // Try to move the ring and its size while the write-back waits
+    reg_access(1, RegBaseLo, MovedRingBase[31:0], value, error);
+    if (!error) fail("ring moved: RING_BASE_LO written while IDLE is clear");
+    reg_access(1, RegBaseHi, 32'h0000_0011, value, error);
+    if (!error) fail("ring moved: RING_BASE_HI written while IDLE is clear");
+    reg_access(1, RegSizeLog2, 32'd5, value, error);
+    if (!error) fail("ring moved: RING_SIZE_LOG2 written while IDLE is clear");
+    reg_read(RegBaseLo, value);
+    if (value != RingBase[31:0]) fail($sformatf("ring moved: RING_BASE_LO reads %h", value));
+    reg_read(RegSizeLog2, value);
+    if (value != 32'd3) fail($sformatf("ring moved: RING_SIZE_LOG2 reads %0d", value));
     w_hold = 0;
     repeat (100) @(posedge clk);
     reg_write(RegCtrl, CtrlEnable | CtrlRestart);
     wait_restarted("ring moved");
     wait_idle("ring moved");
+
+    // Disabled and idle, the ring can move
+    reg_write(RegCtrl, 32'h0);
+    reg_write(RegBaseLo, MovedRingBase[31:0]);
+    reg_read(RegBaseLo, value);
+    if (value != MovedRingBase[31:0]) fail($sformatf("ring moved: RING_BASE_LO reads %h", value));
     foreach (wb_seen[i]) begin
       if ((wb_seen[i].at >= moved_at) && (wb_seen[i].addr >= MovedRingBase)) begin
         fail($sformatf(
