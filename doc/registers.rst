@@ -159,7 +159,7 @@ saturation that ``SUM_SAT_COUNT`` counts, and CMP_SAT by every sample that
      - the DMA publishes a line
    * - 3
      - DMA_HALT
-     - an error response on a descriptor fetch or write-back halts the line writer
+     - an error response on a descriptor fetch or write-back, or a fetched descriptor with DONE set, halts the line writer
    * - 4
      - LINE_DROP
      - a line is dropped, for any of the causes of the drop counters
