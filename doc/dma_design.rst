@@ -246,7 +246,7 @@ Drops, halt and restart
    * - a data response other than OKAY
      - last response of the line
      - ``DROP_BRESP``
-   * - writer halted, or the line started before a restart
+   * - writer halted, a restart waiting, or the line started before a restart (the line is cut)
      - last response of the line, or write-back
      - ``DROP_HALTED``
    * - write-back response other than OKAY
@@ -263,21 +263,38 @@ next line. Without the cut, a host that stays slower than the samples would
 keep every queue full with beats of lines that are already lost, and no line
 would be published again. The line is counted when the responses of its issued
 bursts have arrived. A dropped line returns its buffer to the pool unless the
-writer is halted, because a restart empties the pool anyway.
+writer is halted or the line was cut, because a restart empties the pool
+anyway.
 
 A descriptor fetch error, a write-back error or a fetched descriptor with DONE
 set sets ``DMA_STATUS.HALTED`` and the matching bit (2, 3 or 5), and pulses
 ``halt_o`` once. A descriptor with DONE set does not set the fetch error bit,
 so you can tell it from an error response. Writing the restart bit clears
 ``RING_PROD`` and sets ``DMA_STATUS.RESTARTING`` (bit 4) at once.
-RESTARTING is the pending restart itself. The restart waits until no
-descriptor read or write-back is in flight and no line from before the
-previous restart is held, because the epoch that tells old lines from new ones
-is one bit wide. When it takes effect it clears RESTARTING, empties the pool
-and clears the fetch and done counts, HALTED and the three error bits,
-DONE_FETCHED among them. Until then the error bits keep reading as they were.
-Lines held across a restart are dropped as ``DROP_HALTED`` when they end,
-because their buffers belong to the old ring.
+RESTARTING is the pending restart itself. While it is set, and while the
+writer is halted, every held line is cut, because its buffer belongs to a ring
+that you will give up and may give again. The cut works like the one of a line
+that overflows its queue, but on every beam and every record at once:
+
+* no burst is taken, and the beat waiting for the queue is discarded,
+* each beam's write pointer steps back to its issue pointer,
+* the record being issued keeps the beats already issued, later records keep
+  none, and each is marked ended and cut,
+* the line still arriving discards its remaining samples.
+
+A cut record is never published, handed back or returned to the pool. It is
+decided when its responses have arrived, as ``DROP_OVERFLOW`` or
+``DROP_BRESP`` if that happened first and as ``DROP_HALTED`` otherwise.
+
+The restart waits until the cut has been applied for a cycle, no AW is pending
+and every write burst has its response, no descriptor read is in flight, and
+no line from before the previous restart is held, because the epoch that tells
+old lines from new ones is one bit wide. No data write of an old line is
+therefore issued or outstanding when RESTARTING clears. When the restart takes
+effect it clears RESTARTING, empties the pool and clears the fetch and done
+counts, HALTED and the three error bits, DONE_FETCHED among them. Until then
+the error bits keep reading as they were. Cut lines that are still held then
+are dropped as ``DROP_HALTED`` when they reach the head of their beam.
 
 Wait until RESTARTING reads 0 before you rebuild the ring and write
 ``RING_PROD``. A write-back issued before the restart write still lands in the
@@ -406,7 +423,12 @@ record holds no beats and no bursts.
 (published or dropped), and asserts that the resolved count never passes the
 started count and equals it whenever the unit is idle. ``szb_dma_regs`` asserts
 that every compound drop of a cycle is added to ``DROP_COMPOUND`` unless a
-clearing write meets it, and ``szb_dma`` that each one raises LINE_DROP. The
+clearing write meets it, and ``szb_dma`` that each one raises LINE_DROP.
+While lines are cut, ``szb_dma_linebuf`` asserts that no line opens and no
+beat or burst is added, that the cut leaves no beat to issue, and that a cut
+record is never published, handed back or returned to the pool.
+``szb_dma_regs`` asserts that the ring registers do not change while ENABLE is
+set or the unit is not idle. The
 rule that no line carries two bank tags is checked by comparing the bank bit
 of every descriptor written back with a copy of the bank taken at the port
 with the line's first sample.
@@ -598,8 +620,9 @@ gives.
      - random lines in small and large buffers on every beam, about 25 restarts at random moments, some after a planted write-back error
      - every descriptor valid, lines sent equal ``LINES_PUBLISHED`` plus the drops, at most one halt per planted error
 
-``make -C dv/unit/dma test_faults`` runs two cases that fail on the design as
-it stands.
+``make -C dv/unit/dma test_restart`` (``dma_restart_unit`` in the test list)
+runs three more cases of lines and ring registers across a halt or a restart in
+the same way.
 
 .. list-table::
    :header-rows: 1
@@ -607,28 +630,28 @@ it stands.
    * - case
      - stimulus
      - expected result
-     - result
    * - ``old_line_after_restart``
      - restart written while a 400-sample IQ line is arriving, the ring rebuilt with the same buffers once RESTARTING reads 0, a new line published in the old line's buffer
-     - the published line's data unchanged, no data write into a buffer that is not given
-     - FAIL, the old line keeps writing its bursts into the buffer after the restart took effect
+     - the published line's data unchanged, no data write into a buffer that is not given, the old line in ``DROP_HALTED``
+   * - ``old_line_after_halt``
+     - as above, but a descriptor with DONE set halts the writer 300 cycles into the line, and the restart is written 1,000 cycles after HALTED reads 1
+     - no data burst starts from the second cycle after DMA_HALT other than the new line's, the published line's data unchanged, the old line in ``DROP_HALTED``, one halt
    * - ``ring_moved_while_disabled``
-     - ENABLE cleared while a line waits behind a write-back held in W, ``RING_BASE_LO`` moved, then a restart
-     - no write-back to a slot of the moved ring, which holds none that the host has given
-     - FAIL, the queued write-back is written to slot 2 of the moved ring
+     - ENABLE cleared while a line waits behind a write-back held in W, writes to ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE_LOG2``, then a restart
+     - the three writes refused and the ring registers unchanged, no write-back to the moved ring, then ``RING_BASE_LO`` accepted once the writer is idle
 
-.. list-table:: Results of ``make -C dv/unit/dma test_cases``
+.. list-table:: Results of ``make -C dv/unit/dma test_cases`` and ``test_restart``
    :header-rows: 1
 
    * - build
-     - cases
-     - result
+     - ``test_cases``
+     - ``test_restart``
    * - full
-     - 12
-     - PASS
+     - 12 cases, PASS
+     - 3 cases, PASS
    * - reduced
-     - 12
-     - PASS
+     - 12 cases, PASS
+     - 3 cases, PASS
 
 Limitations
 -----------
@@ -638,6 +661,8 @@ Limitations
 * A line that overflows its queue still writes the bursts that were issued
   before the overflow, which uses write bandwidth while the host is already
   slow.
+* A restart waits for the responses of every write burst issued before it, so
+  a host that holds B or W also holds RESTARTING.
 * After a failed write-back, lines waiting for write-back are dropped as
   ``DROP_HALTED``, so one error can count several lines.
 * A buffer too small for its line is handed back only after the line's last

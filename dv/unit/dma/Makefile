@@ -12,11 +12,11 @@ CASES_FLAGS := $(subst tb_szb_dma,tb_szb_dma_cases,$(VERILATOR_FLAGS))
 CASES := handback_beside_publish handback_at_restart handback_at_halt restart_meets_restart \
 	done_after_restart table_error_desc_owed table_full_stall four_handbacks \
 	handback_in_flight_at_restart handback_at_drain handback_at_reset restart_storm
-# Cases that fail on the design as it stands
-FAULT_CASES := old_line_after_restart ring_moved_while_disabled
+# Lines and ring registers across a restart
+RESTART_CASES := old_line_after_restart old_line_after_halt ring_moved_while_disabled
 
 .PHONY: test test_full test_reduced test_fetch test_fetch_full test_fetch_reduced test_cases \
-	test_cases_full test_cases_reduced test_faults test_faults_full test_faults_reduced lint clean
+	test_cases_full test_cases_reduced test_restart test_restart_full test_restart_reduced lint clean
 
 test: test_full test_reduced
 
@@ -64,15 +64,15 @@ test_fetch_reduced:
 
 test_cases: test_cases_full test_cases_reduced
 
-test_faults: test_faults_full test_faults_reduced
+test_restart: test_restart_full test_restart_reduced
 
 test_cases_full test_cases_reduced: CASE_LIST := $(CASES)
-test_faults_full test_faults_reduced: CASE_LIST := $(FAULT_CASES)
-test_cases_full test_faults_full: CONFIG := full
-test_cases_reduced test_faults_reduced: CONFIG := reduced
+test_restart_full test_restart_reduced: CASE_LIST := $(RESTART_CASES)
+test_cases_full test_restart_full: CONFIG := full
+test_cases_reduced test_restart_reduced: CONFIG := reduced
 
 # Build once per configuration, run every case of the list and fail if any case failed
-test_cases_full test_cases_reduced test_faults_full test_faults_reduced:
+test_cases_full test_cases_reduced test_restart_full test_restart_reduced:
 	@echo "dma_cases: building $(CONFIG) configuration"
 	@cd $(ROOT) && mkdir -p $(BUILD)
 	cd $(ROOT) && verilator $(CASES_FLAGS) $(if $(filter reduced,$(CONFIG)),-DSZB_REDUCED) \

@@ -1339,6 +1339,101 @@ module tb_szb_dma_cases;
     check_counts("old line after restart", 0, 0, 0, 1, 0, 1, 1, 1, 0);
   endtask
 
+  // As above, but a stale slot halts the writer while the line arrives, and the host
+  // restarts after the halt. No data burst of the line starts after the halt, and the
+  // rebuilt ring is safe from it as after a plain restart.
+  task automatic case_old_line_after_halt();
+    string what;
+    logic [39:0] first;
+    logic [31:0] status;
+    longint halted_at;
+    int late_bursts;
+    bit watching;
+    longint key;
+    line_t line;
+    logic [127:0] beat1;
+    logic [31:0] firing;
+    what = "old line after halt";
+    ring_start(3);
+    clear_counters();
+    first = BufferBase + 40'(next_buffer) * 40'h1_0000;
+    for (int i = 0; i < 4; i++) give(LargeCapacity);
+    hand_over();
+    wait_fetched(4, what);
+    halted_at = -1;
+    late_bursts = 0;
+    watching = 1;
+    fork
+      send_line(0, 400, 1);
+      begin
+        repeat (300) @(posedge clk);
+        give(LargeCapacity, 1);
+        hand_over();
+        do begin
+          repeat (4) @(posedge clk);
+          reg_read(RegStatus, status);
+        end while (!status[StatusHalted]);
+        repeat (1000) @(posedge clk);
+        reg_write(RegCtrl, CtrlEnable | CtrlRestart);
+        wait_restarted(what);
+
+        // Give the same buffers again, the old line's first
+        forget_ring(3);
+        for (int i = 0; i < 4; i++) give(LargeCapacity, 0, first + 40'(i) * 40'h1_0000);
+        retired.delete(first);
+        hand_over();
+        wait_fetched(4, what);
+        send_line(NumBeams - 1, 20, 1);
+        repeat (200) @(posedge clk);
+        collect();
+        if (host_done != 1) fail($sformatf("%s: the new line was not published", what));
+      end
+
+      // Note the halt and every data burst that starts two cycles or more after it
+      begin
+        bit pending;
+        pending = 0;
+        while (watching) begin
+          @(posedge clk);
+          if ((halted_at < 0) && halt) halted_at = cycle;
+          if (axi_req.aw_valid && !pending && (halted_at >= 0) && (cycle > halted_at + 1) &&
+              in_range(
+                  axi_req.aw.addr, BufferBase, BufferLimit - 1
+              )) begin
+            late_bursts++;
+          end
+          pending = axi_req.aw_valid && !axi_rsp.aw_ready;
+        end
+      end
+      begin
+        wait (host_done == 1);
+        watching = 0;
+      end
+    join
+    wait_idle(what);
+    if (halted_at < 0) fail($sformatf("%s: no DMA_HALT", what));
+    if (late_bursts != 1) begin
+      fail(
+          $sformatf(
+          "%s: %0d data bursts started after the halt, expected 1 (the new line)", what, late_bursts
+          ));
+    end
+
+    // Read the published line again
+    beat1 = mem_read(36'(slot_addr(0) >> 4) + 1);
+    firing = beat1[31:0];
+    key = line_key(firing, NumBeams - 1);
+    line = lines[key];
+    for (int i = 0; i < 5; i++) begin
+      if (mem_read(36'(first >> 4) + 36'(i)) !== expected_beat(line, NumBeams - 1, i)) begin
+        fail($sformatf("%s: data written into beat %0d of the published line in %h", what, i, first
+             ));
+        break;
+      end
+    end
+    check_counts(what, 0, 0, 0, 1, 0, 1, 1, 1, 1);
+  endtask
+
   // A hand-back is in W, held, when the restart is written, and its response is OKAY or
   // an error. It lands in the old ring without counting as a published line, and an error
   // halts once without a DROP_HALTED count until the restart takes effect.
@@ -1684,6 +1779,7 @@ module tb_szb_dma_cases;
       "handback_at_reset": case_handback_at_reset();
       "restart_storm": case_restart_storm();
       "ring_moved_while_disabled": case_ring_moved_while_disabled();
+      "old_line_after_halt": case_old_line_after_halt();
       default: check_abort($sformatf("unknown case '%s'", name));
     endcase
 
