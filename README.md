@@ -43,12 +43,13 @@ coherent plane-wave and diverging-wave compounding across firings
 (`doc/compounding.rst`), a validator that is one sequential engine with a
 budget of 262,144 cycles, a delay generator with as many square-root lanes as
 its build needs, and a two-chip cascade that forms a 256-channel beamformer
-from two blocks (`doc/cascade.rst`). This version mends four faults seen at
-the ports (a HOLDOFF interrupt after every reset, a DMA pool blocked by buffers
+from two blocks (`doc/cascade.rst`). This version mends faults seen at the
+ports (a HOLDOFF interrupt after every reset, a DMA pool blocked by buffers
 too small for the current lines, descriptor reads starved by a table fetch,
-and a write-back that a restart let into the rebuilt ring), times the release
-of every reset inside the block, and replays every port on the gate-level
-netlist. The known issues
+and writes of the old ring that a restart let land in the rebuilt one: a
+write-back in flight, the data of a line still open, and a write-back queued
+while the ring was moved), times the release of every reset inside the block,
+and replays every port on the gate-level netlist. The known issues
 below are part of the block. Not yet built: coded excitation with pulse
 compression, per-region sound-speed correction, and dead-element detection
 with aperture re-weighting.
@@ -106,9 +107,10 @@ with aperture re-weighting.
 - A 128-bit AXI4 DMA that publishes whole RF or IQ lines through a descriptor
   ring and drops and counts a line that it cannot write whole. A buffer too
   small for its line is handed back in a written-back descriptor, a fetched
-  descriptor still marked DONE halts the ring, a restart shows RESTARTING until
-  no old write-back can land, and descriptor and table reads take turns with
-  RREADY always high.
+  descriptor still marked DONE halts the ring, a restart cuts every open line
+  and shows RESTARTING until no write of the old ring can land, the ring
+  registers are locked until the writer is disabled and idle, and descriptor
+  and table reads take turns with RREADY always high.
 - A testbench with behavioral models of the AFEs (point-target echoes
   generated from the programmed geometry and the pulser's transmit instants),
   the pulser (its own checks of code 11, HV changes, burst and duty at the
