@@ -460,3 +460,22 @@ Code review
        proved equivalent from reset on the summation's beam output.
      - ``sum_unit`` (reset in an overload, then a quiet line); ``make
        mutants`` row 17 (proof from reset)
+   * - CR-4
+     - A 400-sample IQ line is open when a DMA restart is written. The host
+       waits for RESTARTING to clear and gives the same buffers again, and a
+       new line is published into the old line's buffer. The old line goes on
+       writing its later bursts into that buffer after the publication.
+     - high
+     - A halt or a restart cuts every open line as an overflow does (no new
+       burst, the rest of its samples discarded, counted once), and the
+       restart waits for the B response of every burst issued before it.
+     - ``dma_restart_unit`` (``old_line_after_restart``,
+       ``old_line_after_halt``)
+   * - CR-5
+     - A line waits behind a write-back held on W. The host clears ENABLE and
+       moves ``RING_BASE_LO``, and the queued write-back lands in a slot of
+       the moved ring that the host never gave.
+     - medium
+     - The ring registers take a write only while ENABLE is clear and
+       ``DMA_STATUS.IDLE`` is set. Otherwise the write gets PSLVERR.
+     - ``dma_restart_unit`` (``ring_moved_while_disabled``)
