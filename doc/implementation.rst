@@ -180,14 +180,15 @@ runs and two timing runs of this flow at a time.
      - not recorded
      - ``make synth SYNTH_TOP=szb_rxin``
    * - ``szb_dma``
-     - b469ba5
-     - 53,348
-     - 8,926
-     - 16
-     - +545.5 ps
+     - 1bd7ef4
+     - 54,910
+     - 8,990
+     - 19
+     - +584.2 ps
+     - ``fetch_beat_ready_i`` (the configuration unit takes a table beat) into
+       the count of table beats handed over (``table_handed_q[14]``)
      - not recorded
-     - not recorded
-     - ``make synth SYNTH_REUSE=1``, ``syn/time_unit.sh szb_dma``
+     - ``make synth SYNTH_TOP=szb_dma``
    * - ``szb_cfg`` with ``szb_valid``
      - a20e102
      - 112,921
