@@ -469,7 +469,7 @@ Code review
      - A halt or a restart cuts every open line as an overflow does (no new
        burst, the rest of its samples discarded, counted once), and the
        restart waits for the B response of every burst issued before it.
-     - ``dma_restart_unit`` (``old_line_after_restart``,
+     - ``dma_cases_unit`` (``old_line_after_restart``,
        ``old_line_after_halt``)
    * - CR-5
      - A line waits behind a write-back held on W. The host clears ENABLE and
@@ -478,4 +478,4 @@ Code review
      - medium
      - The ring registers take a write only while ENABLE is clear and
        ``DMA_STATUS.IDLE`` is set. Otherwise the write gets PSLVERR.
-     - ``dma_restart_unit`` (``ring_moved_while_disabled``)
+     - ``dma_cases_unit`` (``ring_moved_while_disabled``)

@@ -620,9 +620,9 @@ gives.
      - random lines in small and large buffers on every beam, about 25 restarts at random moments, some after a planted write-back error
      - every descriptor valid, lines sent equal ``LINES_PUBLISHED`` plus the drops, at most one halt per planted error
 
-``make -C dv/unit/dma test_restart`` (``dma_restart_unit`` in the test list)
-runs three more cases of lines and ring registers across a halt or a restart in
-the same way.
+Three more cases cover lines and ring registers across a halt or a restart.
+``test_cases`` runs them after the twelve above, and ``make -C dv/unit/dma
+test_restart`` runs them alone.
 
 .. list-table::
    :header-rows: 1
@@ -640,18 +640,15 @@ the same way.
      - ENABLE cleared while a line waits behind a write-back held in W, writes to ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE_LOG2``, then a restart
      - the three writes refused and the ring registers unchanged, no write-back to the moved ring, then ``RING_BASE_LO`` accepted once the writer is idle
 
-.. list-table:: Results of ``make -C dv/unit/dma test_cases`` and ``test_restart``
+.. list-table:: Results of ``make -C dv/unit/dma test_cases``
    :header-rows: 1
 
    * - build
-     - ``test_cases``
-     - ``test_restart``
+     - result
    * - full
-     - 12 cases, PASS
-     - 3 cases, PASS
+     - 15 cases, PASS
    * - reduced
-     - 12 cases, PASS
-     - 3 cases, PASS
+     - 15 cases, PASS
 
 Limitations
 -----------

@@ -66,7 +66,7 @@ test_cases: test_cases_full test_cases_reduced
 
 test_restart: test_restart_full test_restart_reduced
 
-test_cases_full test_cases_reduced: CASE_LIST := $(CASES)
+test_cases_full test_cases_reduced: CASE_LIST := $(CASES) $(RESTART_CASES)
 test_restart_full test_restart_reduced: CASE_LIST := $(RESTART_CASES)
 test_cases_full test_restart_full: CONFIG := full
 test_cases_reduced test_restart_reduced: CONFIG := reduced
