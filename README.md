@@ -203,6 +203,10 @@ starts the other rows of a test only after its first row has built it.
 | published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
 | 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
 | host write stall for a whole frame | every line written whole or counted as dropped, no receive sample lost, recovery when the host resumes | a 128-line frame stalled for 330,240 cycles (129 PRIs): 250 lines dropped whole and counted as DROP_OVERFLOW, published and dropped lines equal to the firings, 0 lane errors, and the line target of 40 published lines reached after the stall, every line bit-exact | `make test` (`top_host_stall_full_frame`) |
+| buffers too small for the current lines | each such line dropped and counted once, the DMA goes on with the host's later buffers | `drop_size_handback_swap` (ring of 32 buffers of 64 bytes, 32-sample lines, a swap to 200-sample lines, 4 KB buffers from then on): 80 of 80 lines bit-exact, 28 of 28 hand-backs equal to the model's dropped lines, DROP_SIZE 28; `drop_size_handback_mixed` (every fourth buffer 64 bytes): 49 lines, 9 hand-backs, DROP_SIZE 9 | `make test` (`top_drop_size_handback_*`) |
+| descriptor prefetch during a table fetch | no line dropped while the host has given descriptors | `fetch_prefetch_full` (full build, ring of 64, 4 beams at the shortest PRIs, an image and list fetch of 12,544 words while running): 116 of 116 lines bit-exact, 0 drops; `fetch_prefetch_jitter_full` (write responses after 1 to 8 cycles, lane jitter): 124 of 124; RREADY high out of reset in every case | `make test` (`top_fetch_prefetch_*`, the AXI checker) |
+| DMA restart with a write-back held on W | no write of the old ring lands in the rebuilt one, lines only in buffers of the new ring | `tb_restart_held_writeback` (W held 120 cycles after the AW of slot 4): RESTARTING read 1 while held and 0 126 cycles after the restart write, 16 of 16 lines bit-exact; `tb_restart_held_at_once` (ring rebuilt at once): halt on the stale slot with DONE_FETCHED (DMA_STATUS 0x23), no line in an old buffer, 16 of 16 lines after a second restart; `dma_cases_unit`: no data write of a line open at a restart or a halt once RESTARTING clears, ring moves refused until the writer is idle | `make test` (`top_tb_restart_held_*`, `dma_cases_unit`) |
+| HOLDOFF after reset | IRQ_STATUS 0 after reset, HOLDOFF only on a probe change | `holdoff_reset` (reduced: the first reset, one under traffic, one planned) and `holdoff_reset_full`: IRQ_STATUS 0 in the first accesses after each release (13 and 25 cycles after it), `irq_o` low, HOLDOFF set by the one probe change (0x69 to 0x6A) | `make test` (`top_holdoff_reset*`) |
 | IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.6 to 68.5 dB at the top, apart from `iq_saturation`, which clips on purpose (7.2 dB); 61.0 dB for the compound lines of three diverging waves, and 54.1 dB against the float64 demodulation of the float64 compounded delay-and-sum | `make test` (`iqd_unit`, `top_iq_*`, `top_cmp_diverging_phased_full`) |
 | commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 16 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
 | taps whose delay falls before they enter the aperture | a validated profile never brings an active tap to the guard | `falling_delay_plane` (two plane waves at ±15° with beams at ±45° from origins 12 mm behind the array, and one diverging wave): 36 taps whose delay falls outside the aperture and that then enter it, each reached by an echo after it enters; accepted, every line bit-exact, DELAY_RANGE clear in `STICKY` and in every line (3,714 active taps would not be good with a window that never moves back) | `make test` (`top_falling_delay_plane`) |
