@@ -346,58 +346,56 @@ Layout of the reduced top
 
 ``make pnr`` synthesizes the reduced top once and lays out every unit, or
 every distinct part of a unit, cut from that one netlist with
-``syn/extract_unit.py``. The netlist of the layout runs below was synthesized
-from 97bc266, whose RTL is that of 853b097: 574,134 cells, 66,533 flops and 92
-macros, in 47 min (2,828 s) on the shared machine. The units and
-the sub-modules that are laid out apart are kept as modules (``kept_units`` in
-``syn/pnr.sh``). A second synthesis of unchanged RTL does not give the same
-gates (``szb_txbf`` came out with 16,749 cells here and 16,839 from 373f624),
-so a layout of an earlier netlist is not counted for this one.
+``syn/extract_unit.py``. The units and the sub-modules that are laid out apart
+are kept as modules (``kept_units`` in ``syn/pnr.sh``). A second synthesis of
+unchanged RTL does not always give the same gates, so a layout counts only for
+the netlist it was cut from, and the summary of ``make pnr`` names the RTL
+commit of each part's netlist.
 
-The netlist of the RTL of this version was synthesized by ``make pnr`` from
-b469ba5, with the two-chip cascade (``PNR_UNITS`` empty, so no part was laid
-out): 506,650 cells, 61,864 flops and 96 macros, in 37 min (2,195 s) on the
-shared machine. The same run from 72f5157, before the cascade, gave 483,254
-cells. Its distinct parts, as ``syn/pnr.sh`` cuts them, add up to 346,023
-cells, and every one but ``szb_dma`` is under 30,000. The validator's wave
-wrapper (``szb_valid_wave``, 3 cells around the pair and transmit-wave parts)
-is cut from ``szb_valid_logic`` and is not a part of its own, so no layout
-holds it. The cells below are those of each module without the modules below
-it, read from the synthesis statistics of that netlist.
+The layouts of this version come from two netlists synthesized by ``make pnr``
+with ``PNR_UNITS`` empty. The netlist of 3689434 (505,963 cells and 96 macros,
+in 17 min) has the RTL of this version in every unit but ``szb_dma`` (the
+later changes elsewhere are comments), and every part but ``szb_dma`` was cut
+from it. The netlist of 27779d1 (507,155 cells and 99 macros, in 25 min) has
+the RTL of this version whole, and ``szb_dma`` was cut from it. The distinct
+parts add up to 346,458 cells, and every one but ``szb_dma`` is under 30,000.
+The validator's wave wrapper (``szb_valid_wave``, 3 cells around the pair and
+transmit-wave parts) is cut from ``szb_valid_logic`` and is not a part of its
+own, so no layout holds it.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - parts (cells in the reduced netlist of b469ba5)
+     - parts (cells as cut from the reduced netlist)
    * - ``szb_seq``, ``szb_safe``, ``szb_sum``, ``szb_casc``, ``szb_txbf``,
        ``szb_rxin``, ``szb_cmp``, ``szb_dma``
-     - 4,691, 8,852, 17,044, 16,390, 16,556, 26,594, 6,390 (8 macros), 32,247
-       (8 macros), each whole
-   * - ``szb_cfg`` with ``szb_valid`` (91,337 and 16 macros)
-     - ``szb_cfg`` with its validator cut off (8,222 and 12 macros),
-       ``szb_valid_logic`` (4,192), ``szb_valid_head`` (1,048),
-       ``szb_valid_list`` (3,667 and 1 macro), ``szb_valid_rx`` (4,574),
-       ``szb_valid_tx`` (4,241), ``szb_valid_duty`` (9,214),
-       ``szb_valid_geom`` (19,460), ``szb_valid_pair_logic`` (28,209), its
-       square root ``szb_valid_pair_root`` (4,101), ``szb_valid_txwave``
+     - 4,697, 8,960, 17,311, 16,631, 16,799, 26,521, 6,390 (8 macros), 33,212
+       (11 macros), each whole
+   * - ``szb_cfg`` with ``szb_valid``
+     - ``szb_cfg`` with its validator cut off (8,063 and 12 macros),
+       ``szb_valid_logic`` (4,171), ``szb_valid_head`` (1,005),
+       ``szb_valid_list`` (3,583 and 1 macro), ``szb_valid_rx`` (4,608),
+       ``szb_valid_tx`` (4,241), ``szb_valid_duty`` (8,938),
+       ``szb_valid_geom`` (19,237), ``szb_valid_pair_logic`` (28,154), its
+       square root ``szb_valid_pair_root`` (4,014), ``szb_valid_txwave``
        (4,417 and 3 macros)
-   * - ``szb_dgen`` (90,683)
-     - ``szb_dgen_logic`` (11,617), ``szb_dgen_exact_logic`` (28,823),
-       ``szb_dgen_sqrt`` (the one lane, 5,608), ``szb_dgen_interp`` (slice 0
+   * - ``szb_dgen``
+     - ``szb_dgen_logic`` (11,579), ``szb_dgen_exact_logic`` (28,822),
+       ``szb_dgen_sqrt`` (the one lane, 5,354), ``szb_dgen_interp`` (slice 0
        of 2, 10,814), ``szb_dgen_wave`` (one of 2, 5,849), ``szb_dgen_focus``
        (one of 2, 2,976), ``szb_dgen_cordic`` (one of 2, 2,673)
-   * - ``szb_cdly`` (73,114 and 64 macros)
-     - ``szb_cdly_logic`` (2,858), ``szb_cdly_elem`` (element 1, 4,418 and 4
+   * - ``szb_cdly``
+     - ``szb_cdly_logic`` (2,893), ``szb_cdly_elem`` (element 1, 4,418 and 4
        macros)
-   * - ``szb_fdly`` (73,313)
-     - ``szb_fdly_logic`` (939), ``szb_fdly_slice_logic`` (4,538),
-       ``szb_fdly_interp`` (15,787)
-   * - ``szb_iqd`` (49,184)
-     - ``szb_iqd_logic`` (5,054), ``szb_iqd_nco`` (3,371), ``szb_iqd_fir``
-       (one of 2, 20,381)
+   * - ``szb_fdly``
+     - ``szb_fdly_logic`` (937), ``szb_fdly_slice_logic`` (4,536),
+       ``szb_fdly_interp`` (15,722)
+   * - ``szb_iqd``
+     - ``szb_iqd_logic`` (5,051), ``szb_iqd_nco`` (3,371), ``szb_iqd_fir``
+       (one of 2, 20,313)
    * - top level
-     - ``szb_top_logic`` (195)
+     - ``szb_top_logic`` (198)
 
 The reduced build keeps 16 channels, 2 lanes and 2 beams. What scales with
 ``szb_cfg_t`` is the number of repeated modules (coarse-delay elements,
@@ -410,100 +408,44 @@ about 0.39 GB per thousand cells, so those units are laid out by their distinct
 sub-modules, each with the modules below it cut off at their pins. A repeated
 module is laid out once.
 
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - cells, full build
-     - cells, reduced build
-     - parts laid out (cells in the reduced netlist)
-   * - ``szb_seq``, ``szb_safe``, ``szb_sum``, ``szb_txbf``, ``szb_rxin``,
-       ``szb_cmp``, ``szb_dma``
-     - 1,728, 44,118, 31,782, 109,240, 272,569, 14,912, 53,342
-     - 1,662, 9,165, 15,471, 16,749, 26,450, 6,344, 32,483
-     - each whole
-   * - ``szb_cfg`` with ``szb_valid``
-     - 246,912
-     - 154,595
-     - ``szb_cfg`` with its validator cut off (7,493 and 12 macros);
-       ``szb_valid_logic`` (2,807), ``szb_valid_head`` (999),
-       ``szb_valid_list`` (7,086), ``szb_valid_rx`` (8,993), ``szb_valid_tx``
-       (4,329), ``szb_valid_duty`` (9,025), ``szb_valid_geom`` (35,546),
-       ``szb_valid_pair_logic`` (51,742), its two square roots
-       ``szb_valid_pair_root_first`` (5,327) and ``szb_valid_pair_root_final``
-       (3,910), ``szb_valid_txwave_logic`` (14,290) and its square root
-       ``szb_valid_txwave_root`` (3,047)
-   * - ``szb_dgen``
-     - 557,823
-     - 109,965
-     - ``szb_dgen_logic`` (11,518), ``szb_dgen_exact_logic`` (42,085),
-       ``szb_dgen_sqrt`` (one of 2 lanes, 5,640), ``szb_dgen_interp`` (slice 0
-       of 2, 11,038; slice 1 differs by its slice index, 11,048),
-       ``szb_dgen_wave`` (one of 2, 5,849), ``szb_dgen_focus`` (one of 2,
-       2,976), ``szb_dgen_cordic`` (one of 2, 2,673)
-   * - ``szb_cdly``
-     - 1,157,717
-     - 78,015
-     - ``szb_cdly_logic`` (2,867), ``szb_cdly_elem`` (element 1, 4,712 and 4
-       macros; elements 1 to 15 are the same, element 0 has 4,468 cells)
-   * - ``szb_fdly``
-     - 1,144,410
-     - 73,373
-     - ``szb_fdly_logic`` (937), ``szb_fdly_slice_logic`` (one of 2, 4,540),
-       ``szb_fdly_interp`` (one of 4, 15,839)
-   * - ``szb_iqd``
-     - 93,208
-     - 49,669
-     - ``szb_iqd_logic`` (5,075), ``szb_iqd_nco`` (3,460), ``szb_iqd_fir``
-       (one of 2, 20,567)
-   * - ``szb_top``
-     - 
-     - 193
-     - ``szb_top_logic``, the top level logic with every unit cut off
-
 The pins of a part that are not ports of its unit carry the budgets of
-Constraints. The units that hold macros have floorplans of their own, set in
-``syn/unit_<unit>.mk``: the macros of ``szb_cmp`` and ``szb_cfg`` stand in two
-rows that face one channel holding the logic, with the clock pin above the
-channel, and each ring macro of ``szb_cdly_elem`` (4.18 um wide) is placed
-across a pair of supply straps, which the platform grid places 5.4 um apart,
-because two of them fell between the straps of one net and the power grid
-failed. Every unit repairs setup and hold after its clock tree through
-``syn/cts_repair.tcl`` with a limit of as many buffers as instances, because
-the clock reaches the input registers 100 to 300 ps after the clock pin while
-an input may change 50 ps after it.
+Constraints, and so does its reset pin. The units that hold macros have
+floorplans of their own, set in ``syn/unit_<unit>.mk``: the macros of
+``szb_cmp`` and ``szb_cfg`` stand in two rows that face one channel holding the
+logic, with the clock pin above the channel, the output buffer of ``szb_dma``
+stands in two columns along its left and right sides with the three macros of
+its table buffer in the middle of the core, and each ring macro of
+``szb_cdly_elem`` (4.18 um wide) is placed across a pair of supply straps,
+which the platform grid places 5.4 um apart, because two of them fell between
+the straps of one net and the power grid failed. Every unit repairs setup and
+hold after its clock tree through ``syn/cts_repair.tcl`` with a limit of as
+many buffers as instances, because the clock reaches the input registers 100
+to 300 ps after the clock pin while an input, the reset among them, may change
+50 ps after it.
 
-Every part was laid out by ``make pnr`` with ``PNR_NETLIST`` naming this
-netlist and ``PNR_UNITS`` the part, two to eight parts at a time on the shared
-eight-core machine at a load average of 16 to 23, with ``PNR_CORES`` of 1 or 2.
-The layouts of ``szb_cfg`` and ``szb_dma`` were run the same way from their own
-work folders. The figures of every part are in the layout table of the README.
-A routed part is timed on its extracted parasitics at each corner
-(``syn/pnr_corner.tcl``) and judged by ``syn/pnr_report.py``. A part that
-stopped after its global routes is timed on global-route parasitics at each
-corner (``syn/pnr_grt_corner.tcl``, through the flow's ``run`` target), and one
-that stopped earlier gives the flow's own report after its clock tree: the worst
-setup slack of both corners on estimated wires, and the count of hold endpoints
-still violated, which the repair after global routing then takes on.
+The parts of the netlist of 3689434 were laid out by ``make pnr`` with
+``PNR_NETLIST`` naming that netlist and ``PNR_UNITS`` listing them from the
+smallest up, three at a time with ``PNR_CORES=2`` and ``PNR_MEMORY_GB=18``
+(6 GB for each part), on the eight-core machine beside the tests of the
+session. ``szb_dma`` was laid out the same way from the netlist of 27779d1,
+alone with 9 GB. The figures of every part are in the layout table of the
+README. A routed part is timed on its extracted parasitics at each corner
+(``syn/pnr_corner.tcl``) and judged by ``syn/pnr_report.py``, which takes
+setup, hold, recovery and removal, the DRC count of the router, the area and
+the power. A part that stopped after its global routes is timed on
+global-route parasitics at each corner (``syn/pnr_grt_corner.tcl``, through
+the flow's ``run`` target).
 
 The memory of a layout peaks in detailed routing, at about 0.39 GB per thousand
-cells. A part with many pins and few cells takes far more, because its core is
-sized for its pins: ``szb_cdly_logic`` (2,867 cells, 3,533 pins) reached 7.1 GB
-and ``szb_valid_logic`` (2,807 cells, 3,831 pins) 5.3 GB early in their first
-iteration, and the global placement of ``szb_top_logic`` (193 cells, 16,834
-pins) took 2.7 GB and had not finished after 52 minutes. The runs shared 24 GB,
-so the machine ran out of memory several times and the kernel stopped detailed
-routes, among them those of ``szb_cfg``, ``szb_dma`` and a first one of
-``szb_cmp``. The detailed routes of ``szb_cdly_logic`` and ``szb_valid_logic``
-and the placements of ``szb_valid_pair_logic``, ``szb_dgen_exact_logic`` and
-``szb_top_logic`` were stopped to leave memory to smaller parts, and the parts
-still running when the work of the release ended were stopped there. Each can go
-on from the stage it reached with ``PNR_RESUME=1`` and ``PNR_STAGES``.
-
-``szb_iqd_nco`` was first laid out with an output that nothing in the unit
-reads (``busy_o``) budgeted at half the period, and missed by 127.9 ps at WC on
-the path into it. It was laid out again after that budget was changed to the
-whole cycle, and met.
+cells, and a part with many pins and few cells takes far more, because its core
+is sized for its pins. The detailed routes of ``szb_cfg`` (8,063 cells, 1,103
+pins) and ``szb_cmp`` (6,390 cells and 8 macros) stopped at the 6 GB of their
+share, and that of ``szb_dma`` at 9 GB. ``szb_top_logic`` (198 cells, 18,709
+pins) stopped at 6 GB as well, and a second detailed route with 12 GB had not
+finished its first iteration after 21 minutes and was stopped to leave memory
+to the others. The parts after ``szb_valid_duty`` in the list were not laid
+out in the time of the session. Each part can go on from the stage it reached
+with ``PNR_RESUME=1`` and ``PNR_STAGES``.
 
 The layouts are kept in ``build/pnr/units/<part>``, each with its cut netlist,
 its budget, one log per stage and ``report.txt`` once routed and timed.
