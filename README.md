@@ -155,32 +155,26 @@ runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list holds
 `top_casc_duty_limit` (see Known issues).
-On a clean clone of 14c88c6 with an empty HOME, `.ci/run` on all eight
-cores of the shared machine (four jobs) ran for 30 min 0 s and 128.2 CPU
-minutes (user and system, as `times` reports at the end of the run). It ran
-137 tests (136 passed and the known failure `top_casc_duty_limit`), 22 formal
-tasks and 98 mutant rows (86 killed, 9 proved equivalent, 2 waived). Every step
-passed except one mutant row: row 17's equivalence proof found a trace in
-which the role changes in the middle of a line, and its set-up now holds the
-role constant out of reset (9eec050), after which `scripts/mutants.py run
---id 17` proves it and its control change is caught. The later commits change
-only that set-up and documents. The steps took these times.
+On a clean clone of a2434a8 with an empty HOME, `.ci/run` on all eight
+cores of the shared machine (four jobs, beside layout and gate-level runs) ran
+for 19 min 34 s and 82.1 CPU minutes (user and system, as `times` reports at
+the end of the run). It ran 148 tests (147 passed and the known failure
+`top_casc_duty_limit`), met the coverage targets of every unit, passed 22
+formal tasks and judged 98 mutant rows (86 killed, 10 proved equivalent, 2
+waived). The later commits change documents only. The steps took these times.
 
-| step | eight cores (14c88c6) | two cores pinned with `taskset` |
+| step | eight cores (a2434a8) | two cores |
 |---|---|---|
-| `make test COVERAGE=1` | 1,066 s | 2,645 s (7f9a7b3, before the host software moved into classes, beside another run on two other cores) |
-| `make lint`, beside `make test` | 83 s | 130 s |
-| `make elab`, beside `make test` | 280 s | 380 s |
-| `make coverage COVERAGE_FROM=test` | 2 s | 3 s |
-| `make formal` | 131 s | 337 s (578 s CPU) |
-| `make mutants` | 598 s (2,806 s CPU) | 1,292 s (2,504 s CPU) |
+| `make test COVERAGE=1` | 657 s (2,709 s CPU) | not timed |
+| `make lint`, beside `make test` | 44 s | not timed |
+| `make elab`, beside `make test` | 144 s | not timed |
+| `make coverage COVERAGE_FROM=test` | 2 s | not timed |
+| `make formal` | 92 s (276 s CPU) | not timed |
+| `make mutants` | 423 s | not timed |
 
-The whole run was not timed on two cores in this version. Its steps add up to
-about 71 minutes on two cores at 7f9a7b3, and the host software in classes
-takes about 400 CPU seconds off the testbench builds (the reduced build from
-407 to 233 CPU seconds, the full build from 706 to 476, in `make test
-COVERAGE=1`), which leaves about 68 minutes, over the 60 that CI should take
-(see known issues).
+The whole run was not timed on two cores in this version. The last time the
+steps were timed there, at 7f9a7b3, they added up to about 71 minutes, over
+the 60 that CI should take (see known issues).
 
 Lint and elaboration run in the background while `make test` keeps both
 cores busy, so their time is part of that of `make test`. The top-level
