@@ -439,12 +439,15 @@ the flow's ``run`` target).
 The memory of a layout peaks in detailed routing, at about 0.39 GB per thousand
 cells, and a part with many pins and few cells takes far more, because its core
 is sized for its pins. The detailed routes of ``szb_cfg`` (8,063 cells, 1,103
-pins) and ``szb_cmp`` (6,390 cells and 8 macros) stopped at the 6 GB of their
-share, and that of ``szb_dma`` at 9 GB. ``szb_top_logic`` (198 cells, 18,709
+pins), ``szb_cmp`` (6,390 cells and 8 macros), ``szb_dgen_logic``,
+``szb_cdly_logic``, ``szb_casc`` and ``szb_txbf`` stopped at the 6 GB of their
+share, and that of ``szb_dma`` was stopped after its global route, where the
+one before it had stopped at 9 GB. ``szb_top_logic`` (198 cells, 18,709
 pins) stopped at 6 GB as well, and a second detailed route with 12 GB had not
 finished its first iteration after 21 minutes and was stopped to leave memory
-to the others. The parts after ``szb_valid_duty`` in the list were not laid
-out in the time of the session. Each part can go on from the stage it reached
+to the others. ``szb_sum``, ``szb_valid_geom`` and ``szb_iqd_fir`` were
+stopped where the session ended, and ``szb_rxin``, ``szb_valid_pair_logic``
+and ``szb_dgen_exact_logic`` were not laid out. Each part can go on from the stage it reached
 with ``PNR_RESUME=1`` and ``PNR_STAGES``.
 
 The layouts are kept in ``build/pnr/units/<part>``, each with its cut netlist,

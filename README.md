@@ -163,18 +163,18 @@ the end of the run). It ran 148 tests (147 passed and the known failure
 formal tasks and judged 98 mutant rows (86 killed, 10 proved equivalent, 2
 waived). The later commits change documents only. The steps took these times.
 
-| step | eight cores (a2434a8) | two cores |
+| step | eight cores (a2434a8) | two cores (cbbe2d6) |
 |---|---|---|
-| `make test COVERAGE=1` | 657 s (2,709 s CPU) | not timed |
-| `make lint`, beside `make test` | 44 s | not timed |
-| `make elab`, beside `make test` | 144 s | not timed |
-| `make coverage COVERAGE_FROM=test` | 2 s | not timed |
-| `make formal` | 92 s (276 s CPU) | not timed |
-| `make mutants` | 423 s | not timed |
+| `make test COVERAGE=1` | 657 s (2,709 s CPU) | 1,320 s (2,435 s CPU) |
+| `make lint`, beside `make test` | 44 s | 141 s |
+| `make elab`, beside `make test` | 144 s | 404 s |
+| `make coverage COVERAGE_FROM=test` | 2 s | 1 s |
+| `make formal` | 92 s (276 s CPU) | 139 s (252 s CPU) |
+| `make mutants` | 423 s | 839 s (1,623 s CPU) |
 
-The whole run was not timed on two cores in this version. The last time the
-steps were timed there, at 7f9a7b3, they added up to about 71 minutes, over
-the 60 that CI should take (see known issues).
+On two cores pinned with `taskset` (two jobs, the layout runs on the other
+six cores), the whole run on a clean clone of cbbe2d6 with an empty HOME took
+38 min 21 s and 74.6 CPU minutes, with the same verdicts.
 
 Lint and elaboration run in the background while `make test` keeps both
 cores busy, so their time is part of that of `make test`. The top-level
@@ -256,60 +256,60 @@ in `doc/implementation.rst`.
 
 ### Layout of the reduced top
 
-Every part comes from one netlist, synthesized by `make pnr` from 97bc266,
-whose RTL is that of release 1.0 with compounding (574,134 cells). The layout
-has not been run on the RTL of this version. The units and parts and
-the resources that scale with the configuration are listed in
-`doc/implementation.rst` (Layout of the reduced top). Routed parts are timed
-on extracted parasitics, and a part that stopped after its global routes on
-global-route parasitics. For a part that stopped after its clock tree the
-table gives the flow's worst setup slack of both corners on estimated wires
-and the hold endpoints still violated there, which the repair after global
-routing takes on. Each row was measured by `make pnr PNR_UNITS=<part>` with
-`PNR_NETLIST` naming the netlist; `szb_cfg` and `szb_dma` by the same script
-from their own work folders, with the flow's `run` target and
-`syn/pnr_grt_corner.tcl` on their global routes. The layout of `szb_cfg`
-predates the budgets of inner pins, so its pins to the validator carry half
-the period on each side.
+The parts come from two netlists synthesized by `make pnr`: every part but
+`szb_dma` from that of 3689434, whose RTL equals that of this version outside
+the DMA, and `szb_dma` from that of 27779d1, the RTL of this version. The
+parts and the resources that scale with the configuration are listed in
+`doc/implementation.rst` (Layout of the reduced top). A routed part is timed
+on extracted parasitics at both corners, with recovery and removal at every
+reset pin that is not tied off and none left untimed, and judged by
+`syn/pnr_report.py`. A part whose detailed route stopped is timed on its
+global routes at both corners by `syn/pnr_grt_corner.tcl` through the flow's
+`run` target, and there the setup column is the worst of every maximum check,
+recovery included, and the hold column the worst of every minimum check,
+removal included. Each row was measured by `make pnr PNR_UNITS=<part>` with
+`PNR_NETLIST` naming the netlist, three parts at a time with 6 GB each,
+`szb_dma` alone with 9 GB, and `szb_cfg` and `szb_top_logic` resumed from
+their placement with `PNR_RESUME=1 PNR_STAGES="route finish"` and 10 and 12
+GB. The parts still running when the session's time ended were stopped.
 
-| part | cells in the netlist | stage reached | setup WC / BC (ps) | hold WC / BC (ps) | DRC | cells after layout; cell area of core | power at WC |
-|---|---|---|---|---|---|---|---|
-| `szb_seq` | 1,662 | routed, PASS | +575.1 / +897.5 | +4.9 / +18.9 | 0 | 2,219; 273 of 568 um² | 0.25 mW |
-| `szb_safe` | 9,165 | routed, PASS | +127.4 / +689.6 | +24.6 / +19.1 | 0 | 10,520; 1,429 of 3,258 um² | 1.11 mW |
-| `szb_sum` | 15,471 | routed, PASS | +88.7 / +685.9 | +39.4 / +24.1 | 0 | 17,981; 2,165 of 4,894 um² | 14.80 mW |
-| `szb_txbf` | 16,749 | global route (detailed route not finished) | -7.9 / +340.2 (global routes) | +39.7 / +16.6 |  |  | 3.54 mW |
-| `szb_rxin` | 26,450 | global route (detailed route not finished) | +285.3 / +768.8 (global routes) | +55.2 / +22.5 |  |  | 6.68 mW |
-| `szb_cmp` | 6,344 | global route (detailed route not finished) | +693.0 / +907.5 (global routes) | +55.0 / +20.1 |  |  | 12.30 mW |
-| `szb_dma` | 32,483 | global route (detailed route not finished) | +18.6 / +657.1 (global routes) | +78.5 / +11.9 |  | 40,847; 7,532 of 15,120 um² | 27.5 mW |
-| `szb_cfg` | 7,493 | global route (detailed route not finished) | +105.1 / +562.6 (global routes) | +68.0 / +24.1 |  | 14,078; 42,196 of 57,387 um² | 19.1 mW |
-| `szb_iqd_logic` | 5,075 | global route (detailed route not finished) | -0.3 / -0.3 (global routes) | +0.0 / +0.0 |  |  | 1.11 mW |
-| `szb_iqd_nco` | 3,460 | routed, PASS | +276.7 / +403.2 | +4.0 / +21.6 | 0 | 3,387; 376 of 919 um² | 1.03 mW |
-| `szb_iqd_fir` | | not laid out | | | | | |
-| `szb_valid_logic` | 2,807 | global route (detailed route not finished) | -161.4 / -53.5 (global routes) | +0.0 / +0.0 |  |  | 3.95 mW |
-| `szb_valid_head` | 999 | routed, PASS | +713.6 / +857.3 | +8.2 / +24.9 | 0 | 1,412; 171 of 341 um² | 0.12 mW |
-| `szb_valid_list` | | not laid out | | | | | |
-| `szb_valid_rx` | | not laid out | | | | | |
-| `szb_valid_tx` | 4,329 | routed, PASS | +481.4 / +637.0 | +12.0 / +21.3 | 0 | 5,448; 648 of 1,394 um² | 0.76 mW |
-| `szb_valid_duty` | | not laid out | | | | | |
-| `szb_valid_geom` | | not laid out | | | | | |
-| `szb_valid_pair_logic` | 51,742 | placement stopped |  |  |  |  |  |
-| `szb_valid_pair_root_first` | 5,327 | routed, PASS | +371.3 / +503.6 | +46.1 / +24.6 | 0 | 6,391; 1,411 of 3,130 um² | 2.59 mW |
-| `szb_valid_pair_root_final` | 3,910 | routed, PASS | +397.3 / +521.4 | +20.1 / +17.6 | 0 | 4,320; 830 of 1,878 um² | 1.54 mW |
-| `szb_valid_txwave_logic` | | not laid out | | | | | |
-| `szb_valid_txwave_root` | 3,047 | routed, PASS | +506.9 / +557.9 | +18.0 / +19.4 | 0 | 3,430; 652 of 1,478 um² | 1.17 mW |
-| `szb_dgen_sqrt` | 5,640 | placed, clock tree not run |  |  |  |  |  |
-| `szb_dgen_exact_logic` | 42,085 | placement stopped |  |  |  |  |  |
-| `szb_dgen_wave` | | not laid out | | | | | |
-| `szb_dgen_focus` | 2,976 | routed, PASS | +733.5 / +911.1 | +9.7 / +18.6 | 0 | 3,414; 425 of 956 um² | 0.67 mW |
-| `szb_dgen_interp` | 11,038 | global route (detailed route not finished) | +427.2 / +934.8 (global routes) | +15.1 / +11.4 |  |  | 3.05 mW |
-| `szb_dgen_cordic` | 2,673 | routed, PASS | +694.1 / +765.6 | +9.2 / +22.2 | 0 | 2,658; 314 of 766 um² | 0.84 mW |
-| `szb_dgen_logic` | 11,518 | clock tree | -63.7 (both corners, estimated wires) | 1709 endpoints violated |  |  |  |
-| `szb_cdly_elem` | 4,712 | routed, PASS | +242.4 / +394.6 | +35.1 / +17.1 | 0 | 5,461; 1,408 of 3,454 um² | 6.29 mW |
-| `szb_cdly_logic` | 2,867 | global route (detailed route not finished) | +12.7 / +394.7 (global routes) | +84.4 / +35.6 |  |  | 1.44 mW |
-| `szb_fdly_interp` | 15,839 | global route (detailed route not finished) | +597.9 / +745.4 (global routes) | +22.8 / +16.2 |  |  | 12.40 mW |
-| `szb_fdly_slice_logic` | 4,540 | global route (detailed route not finished) | +94.9 / +375.0 (global routes) | +25.0 / +19.1 |  |  | 0.82 mW |
-| `szb_fdly_logic` | 937 | routed, PASS | +309.4 / +431.6 | +12.1 / +24.3 | 0 | 1,990; 228 of 372 um² | 0.24 mW |
-| `szb_top_logic` | 193 | placement stopped |  |  |  |  |  |
+| part | RTL of the netlist | cells in the netlist | stage reached | setup WC / BC (ps) | hold WC / BC (ps) | recovery WC / BC (ps) | removal WC / BC (ps) | DRC | cells after layout; cell area of core | power at WC |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `szb_seq` | 3689434 | 4,697 | routed, FAIL (setup) | -153.2 / -79.5 | +12.6 / +22.4 | +860.7 / +1010.3 | +20.4 / +29.6 | 0 | 6,970; 852 of 1693 um² | 0.63 mW |
+| `szb_safe` | 3689434 | 8,960 | routed, PASS | +158.7 / +698.7 | +24.6 / +18.1 | +865.8 / +1023.8 | +27.6 / +26.4 | 0 | 10,370; 1418 of 3221 um² | 1.12 mW |
+| `szb_sum` | 3689434 | 17,311 | stopped in route at the end of the session | | | | | | | |
+| `szb_casc` | 3689434 | 16,631 | detailed route stopped at its 6 GB share | | | | | | | | |
+| `szb_txbf` | 3689434 | 16,799 | detailed route stopped at its 6 GB share | | | | | | | | |
+| `szb_rxin` | 3689434 | 26,521 | not laid out | | | | | | | |
+| `szb_cmp` | 3689434 | 6,390 | global route (detailed route stopped at its 6 GB share) | +500.6 / +826.0 (global routes) | +57.3 / +20.4 | +500.6 / +826.0 | +117.4 / +57.7 | | 12,568 | 12.30 mW | |
+| `szb_dma` | 27779d1 | 33,212 | global route (detailed route stopped at its 9 GB share) | +4.4 / +647.9 (global routes) | +85.0 / +7.6 | +600.2 / +916.0 | +150.2 / +67.1 | | 42,183 | 35.30 mW | |
+| `szb_cfg` | 3689434 | 8,063 | global route (detailed route stopped at its 6 GB share, and a second one with 10 GB stopped to leave memory to the others) | -170.3 / +170.5 (global routes) | -12.7 / -22.6 | +392.4 / +822.7 | +301.5 / +113.9 | | 17,694 | 20.00 mW | |
+| `szb_iqd_logic` | 3689434 | 5,051 | routed, FAIL (setup) | -0.4 / -0.4 | +0.0 / +0.0 | +868.3 / +1018.0 | +25.7 / +21.4 | 0 | 9,427; 1126 of 2323 um² | 1.21 mW |
+| `szb_iqd_nco` | 3689434 | 3,371 | routed, PASS | +309.1 / +431.2 | +4.3 / +21.9 | +1045.6 / +1119.8 | +17.0 / +28.0 | 0 | 3,307; 371 of 903 um² | 1.03 mW |
+| `szb_iqd_fir` | 3689434 | 20,313 | stopped in place at the end of the session | | | | | | | |
+| `szb_valid_logic` | 3689434 | 4,171 | routed, FAIL (setup) | -83.1 / -20.6 | +0.0 / +0.0 | +862.6 / +1021.2 | +28.0 / +24.0 | 0 | 4,983; 619 of 9985 um² | 6.17 mW |
+| `szb_valid_head` | 3689434 | 1,005 | routed, PASS | +689.5 / +820.8 | +4.8 / +23.3 | +1002.8 / +1090.9 | +4.8 / +28.6 | 0 | 1,424; 172 of 348 um² | 0.12 mW |
+| `szb_valid_list` | 3689434 | 3,583 | routed, PASS | +595.3 / +679.0 | +12.1 / +7.7 | +878.7 / +1027.6 | +29.5 / +30.8 | 0 | 5,006; 705 of 1480 um² | 8.42 mW |
+| `szb_valid_rx` | 3689434 | 4,608 | routed, PASS | +14.6 / +83.1 | +6.9 / +18.5 | +926.7 / +1071.2 | +20.4 / +27.7 | 0 | 6,354; 798 of 1642 um² | 1.74 mW |
+| `szb_valid_tx` | 3689434 | 4,241 | routed, PASS | +449.1 / +607.9 | +1.4 / +18.0 | +855.0 / +1013.2 | +11.8 / +24.2 | 0 | 5,380; 637 of 1358 um² | 0.78 mW |
+| `szb_valid_duty` | 3689434 | 8,938 | routed, PASS | +246.7 / +745.2 | +22.1 / +20.6 | +852.5 / +1006.1 | +32.2 / +28.9 | 0 | 9,858; 1258 of 2898 um² | 2.64 mW |
+| `szb_valid_geom` | 3689434 | 19,237 | stopped in route at the end of the session | | | | | | | |
+| `szb_valid_pair_logic` | 3689434 | 28,154 | not laid out | | | | | | | |
+| `szb_valid_pair_root` | 3689434 | 4,014 | routed, PASS | +315.4 / +440.6 | +24.6 / +21.9 | +1152.1 / +1179.7 | +25.8 / +22.6 | 0 | 4,481; 871 of 1968 um² | 1.61 mW |
+| `szb_valid_txwave` | 3689434 | 4,417 | routed, PASS | +11.3 / +148.3 | +0.8 / +7.2 | +995.1 / +1082.0 | +10.1 / +19.7 | 0 | 5,223; 921 of 2117 um² | 12.50 mW |
+| `szb_dgen_sqrt` | 3689434 | 5,354 | routed, PASS | +248.3 / +369.4 | +33.7 / +20.2 | +1121.8 / +1166.1 | +45.0 / +27.1 | 0 | 5,891; 1142 of 2590 um² | 2.09 mW |
+| `szb_dgen_exact_logic` | 3689434 | 28,822 | not laid out | | | | | | | |
+| `szb_dgen_wave` | 3689434 | 5,849 | routed, PASS | +327.9 / +914.0 | +5.1 / +16.1 | +881.4 / +1029.5 | +5.1 / +16.1 | 0 | 6,776; 860 of 1942 um² | 0.93 mW |
+| `szb_dgen_focus` | 3689434 | 2,976 | routed, PASS | +730.7 / +918.8 | +6.1 / +20.4 | +881.6 / +1032.6 | +24.2 / +30.7 | 0 | 3,421; 427 of 956 um² | 0.67 mW |
+| `szb_dgen_interp` | 3689434 | 10,814 | routed, PASS | +468.0 / +990.6 | +12.8 / +13.7 | +795.5 / +990.6 | +12.8 / +13.7 | 0 | 11,802; 1679 of 3863 um² | 2.73 mW |
+| `szb_dgen_cordic` | 3689434 | 2,673 | routed, PASS | +689.8 / +697.4 | +10.3 / +23.3 | +1070.5 / +1122.9 | +10.3 / +28.7 | 0 | 2,660; 314 of 766 um² | 0.84 mW |
+| `szb_dgen_logic` | 3689434 | 11,579 | global route (detailed route stopped at its 6 GB share) | -0.1 / -0.1 (global routes) | +0.0 / +0.0 | +495.4 / +849.1 | +72.0 / +42.5 | | 17,697 | 5.04 mW | |
+| `szb_cdly_elem` | 3689434 | 4,418 | routed, PASS | +247.6 / +390.7 | +25.5 / +18.1 | +971.1 / +1086.8 | +49.8 / +40.8 | 0 | 5,221; 1388 of 3454 um² | 6.22 mW |
+| `szb_cdly_logic` | 3689434 | 2,893 | global route (detailed route stopped at its 6 GB share) | +210.3 / +471.7 (global routes) | +77.7 / +31.8 | +687.3 / +973.5 | +93.3 / +40.3 | | 8,142 | 1.44 mW | |
+| `szb_fdly_interp` | 3689434 | 15,722 | routed, PASS | +544.8 / +750.5 | +16.2 / +15.2 | +1050.8 / +1138.0 | +36.8 / +26.1 | 0 | 15,680; 2006 of 4871 um² | 11.00 mW |
+| `szb_fdly_slice_logic` | 3689434 | 4,536 | routed, PASS | +93.9 / +341.2 | +42.9 / +29.6 | +1065.3 / +1128.5 | +91.4 / +52.1 | 0 | 9,586; 910 of 5046 um² | 0.78 mW |
+| `szb_fdly_logic` | 3689434 | 937 | routed, PASS | +324.8 / +415.2 | +13.7 / +25.0 | +1012.4 / +1089.7 | +16.7 / +30.8 | 0 | 2,007; 230 of 372 um² | 0.24 mW |
+| `szb_top_logic` | 3689434 | 198 | detailed route stopped at its 6 GB share, and a second one with 12 GB stopped in its first iteration | | | | | | | | |
 
 ## Known issues
 
@@ -321,27 +321,31 @@ the analysis where there is one.
   166 CPU s in the pinned CI run, but twice past the limit at a load of
   about 25, where `make mutants` fails. Nearly every output of the commit
   logic is in the cone of `total_q`, so the set-up cannot be narrowed.
-- `make pnr` does not pass. From the one reduced netlist of 97bc266, 13 of
-  the 36 parts are routed and met at both corners with no DRC
-  violation, and the others stopped at the global route or earlier or were
-  not laid out, because the layouts shared 8 cores and 24 GB. Detailed
-  routing takes about 0.39 GB per thousand cells, parts with thousands of
-  pins and few cells took far more (`szb_cdly_logic` 7.1 GB), and the two
-  largest parts (`szb_valid_pair_logic`, 51,742 cells, and
-  `szb_dgen_exact_logic`, 42,085) need about 20 GB each. This was the
-  second attempt at the layout of the reduced top (the first on the netlist
-  of 373f624), the best figure of each part is in the layout table, and
-  `szb_iqd_fir`, `szb_dgen_wave` and five parts of the validator have not
-  been laid out from any netlist. The layout has not been run on the RTL of
-  this version, whose validator, delay generator, transmit beamformer and
-  coarse delay changed, so the table below describes the netlist of 97bc266
-  and its validator parts no longer exist under those names.
+- `make pnr` does not pass. Of the 36 parts of the reduced netlists of this
+  version, 18 are routed and meet setup, hold, recovery and removal at
+  both corners with no DRC violation, and `szb_seq`, `szb_iqd_logic` and
+  `szb_valid_logic` are routed but miss setup by the budgets of their pins
+  (see below). The detailed routes of `szb_cfg`, `szb_cmp` and `szb_dma`
+  and of `szb_dgen_logic` and `szb_cdly_logic` stopped at the memory of
+  their share, so they are timed on their global routes, where `szb_cfg`
+  misses setup by 170.3 ps at WC (into the APB read data and the holdoff
+  register) and hold by 12.7 ps at WC and 22.6 ps at BC (a list macro's data
+  pin, before the hold repair of detailed routing), and `szb_dgen_logic` by
+  0.1 ps at both corners. The detailed routes of `szb_casc`, `szb_txbf` and
+  `szb_top_logic` stopped at their share as well, and `szb_sum`,
+  `szb_valid_geom` and `szb_iqd_fir` were stopped where the session ended.
+  `szb_rxin`, `szb_valid_pair_logic` and `szb_dgen_exact_logic` were not laid
+  out. This was the third attempt at the layout of the
+  reduced top (the first two on the netlists of 373f624 and 97bc266), with the
+  parts taken from the smallest up in the time of one session. The figure of
+  each part is in the layout table, and recovery and removal are checked only
+  on the parts routed or globally routed there.
 - In the reduced netlist of this version `szb_dma`, which is laid out whole,
-  has 32,247 cells, over the 30,000 that a part may have, and the distinct
-  parts add up to 346,023 cells, above the 250,000 that the architecture aims
-  at (the validator is the largest share, see above, and the cascade adds
-  `szb_casc` with 16,390). The validator's wave
-  wrapper (3 cells) is cut from `szb_valid_logic` and belongs to no part.
+  has 33,212 cells (27779d1), over the 30,000 that a part may have, and the
+  distinct parts add up to 346,458 cells, above the 250,000 that the
+  architecture aims at (the validator is the largest share, see below, and
+  the cascade adds `szb_casc` with 16,631). The validator's wave wrapper (3
+  cells) is cut from `szb_valid_logic` and belongs to no part.
 - `szb_cdly_elem` timed alone with the half-period input budget of
   `syn/constraint.sdc` misses by 9.0 ps at the slow corner on its new back
   read address (`follow_i` into the ring macro address). Inside `szb_cdly`
@@ -349,13 +353,12 @@ the analysis where there is one.
   (10 flops per element) would give the part margin of its own.
 - The budgets of a part's inner pins split the slack of each whole-unit
   path as timed before placement, so a part whose share of a path is mostly
-  wire and port buffers misses: `szb_valid_logic` by 161.4 ps at WC on its
-  global routes (`cut_u_list_beams_o` to `cut_u_rx_beam_count_i`, from one
-  validator stage to the next), `szb_iqd_logic` by 0.3 ps (the negated sine
-  of the NCO into the filters) and `szb_dgen_logic` by 63.7 ps after its
-  clock tree (a reciprocal register into the exact-point logic). A wire
-  that only passes through a part gets no time there at all, and the wires
-  between parts are not timed.
+  wire and port buffers misses: routed, `szb_valid_logic` by 83.1 ps at WC and
+  20.6 ps at BC (from one validator stage to the next) and `szb_iqd_logic` by
+  0.4 ps at both corners (the negated sine of the NCO into the filters).
+  On its global routes `szb_dgen_logic` misses by 0.1 ps at both corners on
+  wires that pass through it to the exact-point logic. A wire that only passes through a part gets no time there at
+  all, and the wires between parts are not timed.
 - Every unit input register needs hold buffers (4,436 in `szb_cfg`, 7,009
   in `szb_dma`), because a unit input may change 50 ps after the clock edge
   while the clock reaches the registers 100 to 300 ps after the pin. A budget
@@ -433,14 +436,21 @@ the analysis where there is one.
 - `coef_check` in `fdly_unit` compares the regenerated coefficient table
   byte for byte, so a floating-point library that rounds one coefficient
   differently fails it.
-- `.ci/run` takes about 68 minutes on two cores, over the 60 it should
-  take, from the times of its steps above (the whole run was timed on eight
-  cores only, 30 min). The cascade added a third testbench build, 21 two-chip
-  cases and 15 mutant rows. The leaf proof went from 684 s to 5 s, the host
-  software of the testbenches moved into classes, the coarse-delay unit test
-  compiles at -Og, and only the cascade rows of the sequencer and the
-  configuration run the cascade testbench. Top-level simulation (about 2,100
-  CPU seconds) and the unit tests (about 1,300) are most of what is left.
+- A DMA restart waits for the B response of every data burst issued before
+  it, so a host that holds B or W holds RESTARTING as well. The ring registers
+  take a write only while `DMA_STATUS.IDLE` is set, which a table fetch also
+  clears, so a ring move waits for a table fetch that has nothing to do with
+  the ring.
+- A buffer too small for its line is handed back only after the line's last
+  sample, because the descriptor carries the line's flags, and until then it
+  holds one of the beam's four line records. No hand-back in the cases carries
+  a flag, and the top-level restart cases run one beam per firing (the DMA
+  unit cases run several).
+- A fetched descriptor with DONE set whose read was in flight when the writer
+  halted for another cause still sets DONE_FETCHED.
+- No case raises a swap request, a holdoff or a failing transmit check in the
+  boundary cycle itself. The cases raise them in the cycle after it, where the
+  firing of that boundary starts.
 - `top_casc_duty_limit` fails and is listed in
   `dv/tests/known_failures.txt`. A running leaf takes the single chip's duty
   bound across a swap (its live estimate plus the whole opening of the new
@@ -450,19 +460,23 @@ the analysis where there is one.
   bound of the review admits (38,000): the leaf gets DUTY and the root's pass
   waits for a pending tag that never comes. The split bound needs a walk of
   the old list for each split of the window.
-- `szb_seq` timed alone misses by 171.0 ps, on four paths from the role input
-  through two or three gates to an output (for example `casc_running_o`),
-  because the unit budget gives half the period to each side of such a
-  path. In the assembled design the role comes from a register of
-  `szb_cfg_regs` and the same paths have +1,451.3 ps or more (timed with
-  OpenSTA on the stitched top level logic, `szb_cfg`, `szb_seq`, `szb_casc`
-  and `szb_cmp`). A role register inside `szb_seq`, tried on a copy, gives
-  +573.6 ps alone; it was not tested, so it is not in the design.
-- The restart reset of the slot-scheduled units drives about 293,000 flops at
-  full size, and like the block reset its recovery and removal are timed
-  only after placement, which has not been run on this version.
-  `szb_rxin` meets by only 12.3 ps alone, on the unbuffered fan-out of its
-  pop-slot decode into the lane FIFOs.
+- `szb_seq` misses by 153.2 ps at WC and 79.5 ps at BC as routed (171.0 ps
+  alone before placement), on paths from the role input through two or three
+  gates to an output (for example `casc_running_o`), because the unit budget
+  gives half the period to each side of such a path. In the assembled design
+  the role comes from a register of `szb_cfg_regs` and the same paths have
+  +1,451.3 ps or more before placement (timed with OpenSTA on the stitched top
+  level logic, `szb_cfg`, `szb_seq`, `szb_casc` and `szb_cmp`). A role
+  register inside `szb_seq`, tried on a copy, gives +573.6 ps alone; it was
+  not tested, so it is not in the design.
+- The reset input of every unit and part is budgeted like any other input,
+  and recovery and removal are checked at every reset pin of a placed part.
+  They meet in every part routed or globally routed (worst recovery +392.4 ps in `szb_cfg` at WC, worst
+  removal +4.8 ps in `szb_valid_head` at WC), but the
+  parts not laid out and the full-size top, where the restart reset of the
+  slot-scheduled units drives about 293,000 flops, are not checked. `szb_rxin`
+  meets by only 12.3 ps alone before placement, on the unbuffered fan-out of
+  its pop-slot decode into the lane FIFOs.
 - `make synth SYNTH_REUSE=1` takes the unit netlists it finds without
   checking which RTL they came from. The figures above reused ten units only
   after their elaborated RTL was compared with that of the measured commit.
