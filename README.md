@@ -225,7 +225,7 @@ starts the other rows of a test only after its first row has built it.
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (a20e102: 3,559,974 cells, 376,626 flops, 620 macros; the same at b469ba5), from the coarse delay's control registers into its ring macros; units timed alone with the port budgets of `syn/constraint.sdc`: `szb_casc` 23,190 cells +651.4 ps and `szb_cfg` 112,921 cells +331.1 ps (a20e102), `szb_sum` 33,488 cells +523.7 ps and `szb_rxin` 275,013 cells +12.3 ps from the time base (b469ba5, unchanged since), `szb_seq` 4,736 cells -171.0 ps (a20e102, see known issues; +1,451.3 ps or more on the same paths in the assembled design). Later commits change `szb_seq` and `szb_cfg_commit` in a few lines and were not synthesized | `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 27779d1, the RTL of this version (507,155 cells, 99 macros), both parts in one call of 17.8 min at a peak of 6.1 GB: in Verilator the whole `linear16` case, 53,805 cycles, 8 of 8 lines bit-exact, 0 lane errors, 4 transmits with 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time), every one of the 18 ports equal to the RTL run of 27779d1 in all 53,804 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench holds the link idle (`tvalid` 0, `tready` 1, `sync_i` 0), so the cascade outputs are compared only while idle in this single-role case | `make gls GLS_NETLIST=<netlist of 27779d1>` |
 | reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 507,155 cells and 99 macros from 27779d1 (505,963 and 96 from 3689434, before the DMA mends); the distinct parts add up to 346,458 cells; the largest are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,521; `szb_casc` is 16,631 | `make pnr PNR_UNITS=` (synthesis only) |
-| reduced layout, setup and hold at WC and BC, DRC | 0 or more, no violation | from the one reduced netlist of 97bc266: 13 of the 36 parts routed and met at both corners with 0 DRC; the others stopped at the global route or earlier, and 7 were not laid out (layout table below) | `make pnr PNR_UNITS=<part>` |
+| reduced layout, setup, hold, recovery and removal at WC and BC, DRC | 0 or more, no violation | from the netlists of 3689434 and 27779d1 (`szb_dma`): 18 of the 36 parts routed and met at both corners with 0 DRC, 3 routed with setup misses of their budgets, 5 timed on global routes, the others stopped or not laid out (layout table below); recovery and removal met in every part reached, worst +392.4 and +4.8 ps | `make pnr PNR_UNITS=<part>` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times are those
