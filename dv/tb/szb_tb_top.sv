@@ -586,6 +586,24 @@ module szb_tb_top;
     endtask
 
     // Check one published descriptor and log it
+    // Take a firing and beam once per epoch, whether published or handed back,
+    // and log the descriptor
+    static function automatic void claim_line(string record, string what, logic [15:0] number,
+                                              logic [31:0] desc[8]);
+      string key;
+      string text;
+      key = $sformatf("%0d:%0d:%0d", epoch, desc[4], desc[6][17:16]);
+      if (seen_line.exists(key)) begin
+        tb_error($sformatf("%s %0d: firing %0d beam %0d taken twice", what, number, desc[4],
+                           desc[6][17:16]));
+      end
+      seen_line[key] = 1;
+      if (desc[4] < firing_min) firing_min = desc[4];
+      text = $sformatf("%s %0d", record, number);
+      for (int i = 0; i < 8; i++) text = {text, $sformatf(" %08h", desc[i])};
+      $fdisplay(lines_fd, "%s", text);
+    endfunction
+
     static task automatic take_line(logic [15:0] number);
       logic [39:0] slot;
       logic [39:0] buffer;
@@ -595,7 +613,6 @@ module szb_tb_top;
       int unsigned bytes;
       int unsigned capacity;
       string text;
-      string key;
       slot = slot_addr(number);
       for (int i = 0; i < 8; i++) desc[i] = u_mem.read32(slot + 40'(4 * i));
       buffer = {desc[1][7:0], desc[0]};
@@ -632,19 +649,8 @@ module szb_tb_top;
         end
       end
 
-      // Check that no line comes twice
-      key = $sformatf("%0d:%0d:%0d", epoch, desc[4], desc[6][17:16]);
-      if (seen_line.exists(key)) begin
-        tb_error($sformatf("descriptor %0d: firing %0d beam %0d published twice", number, desc[4],
-                           desc[6][17:16]));
-      end
-      seen_line[key] = 1;
-      if (desc[4] < firing_min) firing_min = desc[4];
-
-      // Log the line and its data
-      text = $sformatf("LINE %0d", number);
-      for (int i = 0; i < 8; i++) text = {text, $sformatf(" %08h", desc[i])};
-      $fdisplay(lines_fd, "%s", text);
+      // Check that no line comes twice, and log the line and its data
+      claim_line("LINE", "descriptor", number, desc);
       text = "DATA";
       for (int unsigned i = 0; i < desc[2] / 4 && i < capacity / 4; i++) begin
         text = {text, $sformatf(" %08h", u_mem.read32(buffer + 40'(4 * i)))};
@@ -669,7 +675,6 @@ module szb_tb_top;
       int unsigned count;
       int unsigned bytes;
       string text;
-      string key;
       slot = slot_addr(number);
       for (int i = 0; i < 8; i++) desc[i] = u_mem.read32(slot + 40'(4 * i));
       buffer = {desc[1][7:0], desc[0]};
@@ -701,17 +706,7 @@ module szb_tb_top;
       end
 
       // A line is handed back once and never also published
-      key = $sformatf("%0d:%0d:%0d", epoch, desc[4], desc[6][17:16]);
-      if (seen_line.exists(key)) begin
-        tb_error($sformatf("hand-back %0d: firing %0d beam %0d already taken", number, desc[4],
-                           desc[6][17:16]));
-      end
-      seen_line[key] = 1;
-      if (desc[4] < firing_min) firing_min = desc[4];
-
-      text = $sformatf("HANDBACK %0d", number);
-      for (int i = 0; i < 8; i++) text = {text, $sformatf(" %08h", desc[i])};
-      $fdisplay(lines_fd, "%s", text);
+      claim_line("HANDBACK", "hand-back", number, desc);
       return_buffer(buffer);
       handed_back++;
       handed_back_epoch++;
