@@ -63,7 +63,7 @@ delay of element ``e`` is::
 
 where the transmit term ``tau`` is
 
-* focused: ``tau = r``, which is the delay of earlier versions;
+* focused: ``tau = r``;
 * plane: ``tau = F . n``, with ``n = (sin alpha, cos alpha)``. This is
   ``k o_b . n + r cos(theta_b - alpha)``, linear in depth;
 * diverging: ``tau = |F - k v| - k |v|``.

@@ -62,9 +62,8 @@ input delay of 50 ps, because its value never changes, and an output that
 nothing in the unit reads gets an output delay of 0 ps, because no path ends
 there. The minimum delays stay at 50 ps and -50 ps. Note that a wire that only
 passes through a part, from one module cut off to another, gets no time in that
-part, as it did with half the period on each side, so the flow's port buffers on
-such a wire miss by their own delay. The budget is written to ``budget.tcl`` in the folder of
-the part, and the constraints read the file that ``SZB_PART_BUDGET`` names. A
+part, so the flow's port buffers on such a wire miss by their own delay. The
+budget is written to ``budget.tcl`` in the folder of the part, and the constraints read the file that ``SZB_PART_BUDGET`` names. A
 part whose budget cannot be made fails.
 
 Synthesis at full size
@@ -80,42 +79,30 @@ slow-corner libraries only, without the layout views and design database of the
 flow. Each unit is then timed alone from the same netlists by
 ``syn/time_unit.sh``, with the constraints on its own ports.
 
-Every row comes from the current ``syn/constraint.sdc``. The rows marked
-a20e102 and b469ba5 come from the RTL with the two-chip cascade. At a20e102
-the link unit, the sequencer and the configuration unit were synthesized
-alone by ``make synth SYNTH_TOP=<unit>``, the summation, the receive input and
-the DMA at b469ba5, whose files of these units equal those of a20e102, and
-``make synth SYNTH_REUSE=1`` stitched them with the other units of 72f5157
-below, whose RTL was elaborated again at b469ba5 and found equal. The later
-commits change a few lines of the sequencer and the commit logic and were not
-synthesized. The rows marked cc0105e and 72f5157 come from the RTL of those
-commits. 72f5157 is the RTL of
-this version (a later change only adds a lint waiver to the RAM wrapper). It
-has the validator as one sequential engine with its small tables in
-register-file macros, the delay generator's square-root lanes sized from the
-configuration, the registered HV level of the transmit beamformer and the
-coarse-delay window that follows a falling delay. cc0105e differs from it only
-in the validator. The configuration unit with its validator was synthesized
-by ``make synth SYNTH_UNITS_ONLY=1`` at 72f5157, and the coarse delay at
-cc0105e. The transmit beamformer and the delay
-generator were synthesized alone by ``make synth SYNTH_TOP=<unit>`` from files
-whose logic is that of cc0105e (their later changes are in assertions). The
-other units were synthesized again at 5088faa, whose files of these units equal
-those of cc0105e, and gave the same cells and slacks as the rows below. ``make
-synth SYNTH_REUSE=1`` stitched all of them under ``szb_top`` and timed the top
-whole in 286 s. The rows of 853b097 and 373f624 below describe the earlier
-runs. The units were synthesized by ``make synth SYNTH_UNITS_ONLY=1``, with
-``SYNTH_UNITS`` naming them, while the RTL of the others was still changing. The rows marked 373f624 were synthesized from that
-commit, whose files of these units are the same as in 853b097, because the
-changes between the two touch only the delay generator, the square-root
-primitive, the validator, the configuration unit, the sequencer and the DMA. The
-other units were synthesized from files that ``diff -r`` found equal to the
-``rtl`` folder of 853b097. The top level logic was synthesized alone (4 min 24
-s). ``make synth SYNTH_REUSE=1`` then took these netlists, stitched them under
-``szb_top`` and timed the stitched top whole with OpenSTA in 291 s within a 13
-GB memory limit (a first attempt within 7 GB was stopped by the limit). The run
-time is the wall time of the unit's synthesis and then of its timing alone, on
-the shared machine at a load average of 23 to 27, with up to three synthesis
+Every row comes from the current ``syn/constraint.sdc`` and names the commit
+whose RTL was synthesized. The folder of each unit is the same in that commit
+and in this version, with two exceptions. After a20e102 the commit logic of
+the configuration unit changed in 17 lines (the probe settle count) and the
+sequencer in comments only. The rows of 373f624 and cc0105e also predate the
+cascade's types in the package and a macro choice of the RAM wrappers that
+these units leave at its default.
+
+The stitched top of a20e102 was built by ``make synth SYNTH_REUSE=1`` from the
+netlists of the rows marked a20e102 and b469ba5 (the files of the summation,
+the receive input and the DMA are the same in both commits) and from those of
+the other rows, whose units have the same RTL at 72f5157, elaborated again at
+b469ba5 and found equal. After a20e102 the DMA changed in about 490 lines (the table beat buffer,
+the hand-back of a buffer too small for its line, the cut of open lines at a
+halt or restart, the DONE check of fetched descriptors and the ring lock), and
+the top was not synthesized again, so the ``szb_dma`` row, synthesized alone
+at 1bd7ef4, is the only timing of the DMA of this version before placement.
+
+The rows marked 373f624 were synthesized by ``make synth SYNTH_UNITS_ONLY=1``
+with ``SYNTH_UNITS`` naming them, and the coarse delay at cc0105e in the same
+way. The transmit beamformer and the delay generator were synthesized alone by
+``make synth SYNTH_TOP=<unit>`` from files whose logic is that of cc0105e. The
+run time is the wall time of the unit's synthesis and then of its timing alone,
+on the shared machine at a load average of 23 to 27, with up to three synthesis
 runs and two timing runs of this flow at a time.
 
 .. list-table::
@@ -273,61 +260,36 @@ runs and two timing runs of this flow at a time.
 
 The stitched top meets 425 MHz before placement with +512.5 ps. Its ten worst
 paths run from the control registers of the coarse delay through the address of
-a read behind the window into the ring macros. Before the validator became one
-sequential engine (853b097), the worst paths of the stitched top ran inside its
-geometry check (+455.4 ps). The limits port, which set the worst
-paths of the stitched top before compounding (+43.0 ps, 3,537,921 cells), is
-registered once inside the block, so the 700 ps input delay that ``szb_safe``
-sees on its own ports is not a path of the stitched top.
+a read behind the window into the ring macros. The limits port is registered
+once inside the block, so the 700 ps input delay that ``szb_safe`` sees on its
+own ports is not a path of the stitched top.
 
-Every unit meets 425 MHz timed alone. In the run before this one, on the RTL of
-35671fc, the configuration unit and the DMA missed on paths that ran through
-gates only from an input port to an output port, which the half-period budgets
-leave no time: ``tx_fault_i`` into ``tx_kick_o`` and ``tx_clear_o`` (-248.7 ps)
-and ``group_open_i`` into ``swap_req_o`` (-16.3 ps) in the configuration unit,
-the fetch request valid into ``fetch_ack_o`` (-141.9 ps) and the compound drop
-inputs into ``line_drop_o`` (-107.8 ps) in the DMA. The sequencer missed in the
-same way in its layout below. These paths are now broken by registers in the
-RTL. The sequencer registers its holdoff, fault, bank valid and swap request
-inputs, the commit logic registers ``group_open_i``, the registers unit
-registers ``tx_violation_i`` and decodes the kick and clear apart from the RUN
-refusal, and the DMA registers its fetch request valid and its ``line_done_o``,
-``line_drop_o`` and ``halt_o`` events. The cycles that moved at the block ports
-are given in the specification (firing timeline, watchdog and DMA events). A
-search of both builds elaborated by Yosys, each unit kept whole, that followed
-every input bit through the combinational cells to the outputs and stopped at
-flip-flops and synchronous RAM reads, found the paths above, plus the AXI
-response into ``line_done_o``, ``line_drop_o`` and ``halt_o`` of the DMA and
-``tx_violation_i`` into ``tx_kick_o`` and ``tx_clear_o``, and none in the other
-units. It found none after the change. The search is not part of the project,
-because the unit timing of ``make synth`` finds such a path. The reduced top has
-not been laid out again since. After the change the 55 reduced cases that
-commit, cut, stop, fault, fetch or drop (``top_commit_*``, ``top_cmp_*``,
-``top_tx_*``, ``top_tb_*``, the host stall, drop and lane cases of
-``dv/tests/tests.list``) passed, with every swap of a default commit at the
-first boundary after its pass, at worst 10,084 cycles after it in a PRI of
-10,240 (``commit_reject_queued``), 0 mixed-bank lines and 0 skipped firings
-(``python3 dv/run_tests.py --list <those lines> --jobs 2``). The full-build
-cases were not run again.
+Every unit but the sequencer meets 425 MHz timed alone. A path that runs
+through gates only from an input port of a unit to an output port gets no time
+from the half-period budgets, so the sequencer misses by 171.0 ps on
+``role_i`` through the role decode to ``casc_running_o``. In the assembled
+design the role comes from a register of ``szb_cfg_regs``, and the same paths
+have +1,451.3 ps or more. To avoid other such paths, the sequencer registers
+its holdoff, fault, bank valid and swap request inputs, the commit logic
+registers ``group_open_i``, the registers unit registers ``tx_violation_i``
+and decodes the kick and clear apart from the RUN refusal, and the DMA
+registers its fetch request valid and its ``line_done_o``, ``line_drop_o`` and
+``halt_o`` events. The cycles that these registers add at the block ports are
+given in the specification (firing timeline, watchdog and DMA events).
 
 The coarse delay registers a copy of every control that enters its elements for
 each group of four elements (32 copies), decoded one cycle ahead from the time
-base and the record, so that no control net reaches more than four elements. The
-largest control fanout left is 113 loads, on one copy. Before the copies, the
-stitched top missed 425 MHz by 20,214 ps and the coarse delay alone by 18,057.5
-ps, on two nets that fanned out into all 128 elements (2,818 and 1,664 loads).
-The copies cost 4,237 flops.
+base and the record, so that no control net reaches more than four elements.
+Without the copies two control nets would fan out into all 128 elements (2,818
+and 1,664 loads).
 
 The worst path of the fine delay timed alone runs from its window valid input
 through one OR gate with 128 loads in all 16 slices (250 ps), because each slice
 is mapped once and the net is left unbuffered between them, and then into the
-tap select registers. Its timing alone took 46 min, against 7 min 46 s for the
-coarse delay of the same size.
+tap select registers. Its timing alone took 46 min.
 
 The worst path of the delay generator runs from the time base input into the
-relative time of the exact points (+295.9 ps). Its path from the reciprocal
-scale into the high products of the exact delay, the worst one in the run before
-the shared square root, is the ninth (+490.8 ps).
+relative time of the exact points (+297.6 ps).
 
 The safety limiter meets 425 MHz with its block maximum restructured: the
 compare of each channel with the maximum and its OR over the 128 channels run
@@ -354,9 +316,8 @@ commit of each part's netlist.
 
 The layouts of this version come from two netlists synthesized by ``make pnr``
 with ``PNR_UNITS`` empty. The netlist of 3689434 (505,963 cells and 96 macros,
-in 17 min) has the RTL of this version in every unit but ``szb_dma`` (the
-later changes elsewhere are comments), and every part but ``szb_dma`` was cut
-from it. The netlist of 27779d1 (507,155 cells and 99 macros, in 25 min) has
+in 17 min) differs from the RTL of this version only in ``szb_dma`` and in
+comments of ``szb_seq``, and every part but ``szb_dma`` was cut from it. The netlist of 27779d1 (507,155 cells and 99 macros, in 25 min) has
 the RTL of this version whole, and ``szb_dma`` was cut from it. The distinct
 parts add up to 346,458 cells, and every one but ``szb_dma`` is under 30,000.
 The validator's wave wrapper (``szb_valid_wave``, 3 cells around the pair and
@@ -441,8 +402,8 @@ cells, and a part with many pins and few cells takes far more, because its core
 is sized for its pins. The detailed routes of ``szb_cfg`` (8,063 cells, 1,103
 pins), ``szb_cmp`` (6,390 cells and 8 macros), ``szb_dgen_logic``,
 ``szb_cdly_logic``, ``szb_casc`` and ``szb_txbf`` stopped at the 6 GB of their
-share, and that of ``szb_dma`` was stopped after its global route, where the
-one before it had stopped at 9 GB. ``szb_top_logic`` (198 cells, 18,709
+share, and that of ``szb_dma``, with a share of 9 GB, was stopped after its
+global route. ``szb_top_logic`` (198 cells, 18,709
 pins) stopped at 6 GB as well, and a second detailed route with 12 GB had not
 finished its first iteration after 21 minutes and was stopped to leave memory
 to the others. ``szb_sum``, ``szb_valid_geom`` and ``szb_iqd_fir`` were

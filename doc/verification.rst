@@ -1460,8 +1460,7 @@ causes cannot be reached from the ports. The testbench of ``szb_safe`` and
 the ``tx_force_*`` cases, which force the transmit path's outputs (Forced
 transmit faults), exercise them. From the ports, the watchdog trips the gate.
 A RUN that follows a STOP closely waits for the duty window, so a validated
-list no longer trips DUTY, and ``tx_duty_restart`` reaches it with forced
-bursts.
+list cannot trip DUTY, and ``tx_duty_restart`` reaches it with forced bursts.
 
 Test plan
 ---------
@@ -1912,12 +1911,14 @@ middle line, late count and final count, each of which must fail.
      - reduced
      - delays that fall before their element enters the aperture: a group of plane waves at plus and minus 15 degrees with beams steered to plus and minus 45 degrees from origins 12 mm behind the array, and a diverging wave from a virtual source at (32, -12) mm with beams steered to 45 degrees from the array, bit-exact with no DELAY_RANGE on a line or in ``STICKY`` (``falling_delay`` check)
 
-The reduced cases were run on the integrated design of commit 860dc0c with
-``python3 dv/run_tests.py --jobs 3`` and their names (``cmp_reset_mid_group``
+The figures below come from the design of commit 860dc0c, run with
+``python3 dv/run_tests.py --jobs 3`` and the case names (``cmp_reset_mid_group``
 on its own, with the reset moved into the next group). Every line matched the
 model bit for bit, and every commit figure, cut and count below is the one
 the model gives. The wall times are those of the three-job run on a shared
-machine.
+machine. Every unit but ``szb_cmp``, ``szb_fdly`` and ``szb_safe`` has changed
+since, and the figures were not taken again, although every case runs in
+``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1977,12 +1978,12 @@ all 8 lines matched the model bit for bit, with no DELAY_RANGE on a line or in
 ``STICKY``. The model counts 36 taps that fall before they enter the aperture
 (11 for each plane wave, 14 for the diverging wave), each reached by an echo
 after its entry, and 3,714 active taps that would not be good if ``q`` could
-not fall. On the design before that rule the same case fails, with
+not fall. With a window that never moves back the same case fails, with
 DELAY_RANGE on every line and in ``STICKY`` and 40 and 41 samples that differ
 on the two lines of each diverging firing. A plane wave needs the beam
 origins behind the array, because with origins on a flat array the delay at
 an element's aperture entry is at least its delay at depth 0 for any
-F-number of 1.0 or more, so the earlier rule left no active tap behind
+F-number of 1.0 or more, so a window that never moves back leaves no active tap behind
 there, in the analysis and in every such profile tried with the model. The origins
 are 12 mm behind, where the delays still meet the 1/16-sample target (0.038
 samples worst), while at 3 mm behind the 16-sample chord of an element that
@@ -2158,13 +2159,11 @@ top-level tests.
 The wall times were measured with ``make formal JOBS=2`` pinned to two cores
 with ``taskset``, on a machine whose eight cores were shared with other builds
 at a load of about 23. All 17 tasks took 4 min 36 s. The CPU times are those
-that SymbiYosys reports for the task. The leaf and root tasks were added later and
-measured one at a time with ``python3 scripts/formal.py bank_swap/prove_leaf``
-(and ``cover_leaf`` and ``prove_root``) on the shared machine, next to other
-builds and proofs. ``prove_leaf`` took 683.9 s (574 s CPU) with abc pdr. It
-now runs by k-induction with the auxiliary invariants below and took 5.4 s in
-``python3 scripts/formal.py bank_swap``, with the validator's swap bound of
-the leaf's duty check free, at a load of about 10.
+that SymbiYosys reports for the task. The leaf and root tasks were measured
+one at a time with ``python3 scripts/formal.py bank_swap/prove_leaf`` (and
+``cover_leaf`` and ``prove_root``) on the shared machine, next to other builds
+and proofs. ``prove_leaf`` runs by k-induction with the auxiliary invariants
+below, with the validator's swap bound of the leaf's duty check free.
 
 Bank swap
 ~~~~~~~~~
@@ -2939,8 +2938,7 @@ beams, is a limit of the case list rather than of the design.
 ``full128_linear`` plays three beams of RF, so ``cp_beams.three`` is hit and
 its rule matches nothing.
 
-Seven validator codes and eleven other bins that earlier runs did not hit are
-reached as follows:
+Seven validator codes and eleven other bins are reached by these cases:
 
 .. list-table::
    :header-rows: 1
@@ -3087,10 +3085,15 @@ the replay when the memory allows both. Its lines are then marked
 ``[gls icarus]``. ``GLS_TIMEOUT`` (3,600 s) limits each simulation, and a run
 stopped by it fails.
 
-On the reduced netlist of 3689434 with the cascade (505,963 cells, 61,870
-flops, 96 RAM macros), one call of ``make gls`` recorded the RTL of the same
-commit and passed both runs in 16.7 min. The runs follow one another, so the
-peak of the call was that of the Icarus compile, 5.9 GB.
+On the reduced netlist of 27779d1, which has the RTL of this version
+(507,155 cells, 99 RAM macros), one call of ``make gls`` recorded the RTL of
+the same commit and passed both runs in 17.8 min at a peak of 6.1 GB, with
+53,805 cycles in the Verilator run and every port equal to the RTL run in all
+53,804 recorded cycles. The table and the figures after it come from the
+same call on the netlist of 3689434 (505,963 cells, 61,870 flops, 96 RAM
+macros), whose RTL differs from this version's in the DMA, which passed both
+runs in 16.7 min. The runs follow one another, so the peak of a call is that
+of the Icarus compile (5.9 GB on the netlist of 3689434).
 
 .. list-table::
    :header-rows: 1

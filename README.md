@@ -33,26 +33,18 @@ SystemVerilog.
 
 ## Contents
 
-Release 1.0 contains the whole receive path (lanes to published lines, four
+The block contains the whole receive path (lanes to published lines, four
 beams per firing, RF or IQ), the transmit path with the safety limiter, the
 double-banked profiles with the validator, the commit queue and the firing
 sequencer, the APB4 registers with the C header `sw/szb_regs.h`, the AXI4 DMA,
-the specification in `doc/`, the Python reference model and the testbenches,
-six SymbiYosys proofs and the mutant table. Since then the block has gained
 coherent plane-wave and diverging-wave compounding across firings
-(`doc/compounding.rst`), a validator that is one sequential engine with a
-budget of 262,144 cycles, a delay generator with as many square-root lanes as
-its build needs, and a two-chip cascade that forms a 256-channel beamformer
-from two blocks (`doc/cascade.rst`). This version mends faults seen at the
-ports (a HOLDOFF interrupt after every reset, a DMA pool blocked by buffers
-too small for the current lines, descriptor reads starved by a table fetch,
-and writes of the old ring that a restart let land in the rebuilt one: a
-write-back in flight, the data of a line still open, and a write-back queued
-while the ring was moved), times the release of every reset inside the block,
-and replays every port on the gate-level netlist. The known issues
-below are part of the block. Not yet built: coded excitation with pulse
-compression, per-region sound-speed correction, and dead-element detection
-with aperture re-weighting.
+(`doc/compounding.rst`) and a two-chip cascade that forms a 256-channel
+beamformer from two blocks (`doc/cascade.rst`). The repository also holds the
+specification in `doc/`, the Python reference model, the testbenches, the
+SymbiYosys proofs and the mutant table. The known issues below are part of the
+block. Not yet built: coded excitation with pulse compression, per-region
+sound-speed correction, and dead-element detection with aperture
+re-weighting.
 
 ## Features
 
@@ -222,10 +214,10 @@ starts the other rows of a test only after its first row has built it.
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 98 rows: 83 drawn (71 killed, 10 proved equivalent with the proofs repeated in every run, 2 waived), 14 proof rows killed by a trace from reset, and row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 89 to 100 were drawn over the cascade (link receiver, summation, sequencer, configuration, receive input) and rows 101 to 103 written for the leaf, root and alignment proofs (`scripts/mutants.py run --id 89 ... --id 103`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (a20e102: 3,559,974 cells, 376,626 flops, 620 macros; the same at b469ba5), from the coarse delay's control registers into its ring macros; units timed alone with the port budgets of `syn/constraint.sdc`: `szb_casc` 23,190 cells +651.4 ps and `szb_cfg` 112,921 cells +331.1 ps (a20e102), `szb_sum` 33,488 cells +523.7 ps and `szb_rxin` 275,013 cells +12.3 ps from the time base (b469ba5, unchanged since), `szb_seq` 4,736 cells -171.0 ps (a20e102, see known issues; +1,451.3 ps or more on the same paths in the assembled design). Later commits change `szb_seq` and `szb_cfg_commit` in a few lines and were not synthesized | `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (a20e102: 3,559,974 cells, 376,626 flops, 620 macros; the same at b469ba5), from the coarse delay's control registers into its ring macros; units timed alone with the port budgets of `syn/constraint.sdc`: `szb_casc` 23,190 cells +651.4 ps and `szb_cfg` 112,921 cells +331.1 ps (a20e102), `szb_sum` 33,488 cells +523.7 ps and `szb_rxin` 275,013 cells +12.3 ps from the time base (b469ba5, unchanged since), `szb_seq` 4,736 cells -171.0 ps (a20e102, see known issues; +1,451.3 ps or more on the same paths in the assembled design), `szb_dma` 54,910 cells +584.2 ps (1bd7ef4, the DMA of this version, from the table beat handshake into its count of beats handed over). After a20e102 `szb_dma` changed in about 490 lines (the table beat buffer with its three register-file macros, the hand-back of a buffer too small for its line, the cut of open lines at a halt or restart, the DONE check of fetched descriptors and the ring lock), `szb_cfg_commit` in 17 lines (the probe settle count) and `szb_seq` in comments only, and the stitched top was not synthesized again, so the DMA of this version is timed alone only | `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 27779d1, the RTL of this version (507,155 cells, 99 macros), both parts in one call of 17.8 min at a peak of 6.1 GB: in Verilator the whole `linear16` case, 53,805 cycles, 8 of 8 lines bit-exact, 0 lane errors, 4 transmits with 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time), every one of the 18 ports equal to the RTL run of 27779d1 in all 53,804 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench holds the link idle (`tvalid` 0, `tready` 1, `sync_i` 0), so the cascade outputs are compared only while idle in this single-role case | `make gls GLS_NETLIST=<netlist of 27779d1>` |
-| reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 507,155 cells and 99 macros from 27779d1 (505,963 and 96 from 3689434, before the DMA mends); the distinct parts add up to 346,458 cells; the largest are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,521; `szb_casc` is 16,631 | `make pnr PNR_UNITS=` (synthesis only) |
-| reduced layout, setup, hold, recovery and removal at WC and BC, DRC | 0 or more, no violation | from the netlists of 3689434 and 27779d1 (`szb_dma`): 18 of the 36 parts routed and met at both corners with 0 DRC, 3 routed with setup misses of their budgets, 5 timed on global routes, the others stopped or not laid out (layout table below); recovery and removal met in every part reached, worst +392.4 and +4.8 ps | `make pnr PNR_UNITS=<part>` |
+| reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 507,155 cells and 99 macros from 27779d1 (505,963 and 96 from 3689434, whose RTL differs from this version's in the DMA); the distinct parts add up to 346,458 cells; the largest are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,521; `szb_casc` is 16,631 | `make pnr PNR_UNITS=` (synthesis only) |
+| reduced layout, setup, hold, recovery and removal at WC and BC, DRC | 0 or more, no violation | from the netlists of 3689434 and 27779d1 (`szb_dma`): 18 of the 35 parts routed and met at both corners with 0 DRC, 3 routed with setup misses of their budgets, 5 timed on global routes, the others stopped or not laid out (layout table below); recovery and removal met in every part reached, worst +392.4 and +4.8 ps | `make pnr PNR_UNITS=<part>` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times are those
@@ -257,8 +249,8 @@ in `doc/implementation.rst`.
 ### Layout of the reduced top
 
 The parts come from two netlists synthesized by `make pnr`: every part but
-`szb_dma` from that of 3689434, whose RTL equals that of this version outside
-the DMA, and `szb_dma` from that of 27779d1, the RTL of this version. The
+`szb_dma` from that of 3689434, whose RTL differs from this version's only in
+the DMA and in comments of `szb_seq`, and `szb_dma` from that of 27779d1, the RTL of this version. The
 parts and the resources that scale with the configuration are listed in
 `doc/implementation.rst` (Layout of the reduced top). A routed part is timed
 on extracted parasitics at both corners, with recovery and removal at every
@@ -282,7 +274,7 @@ GB. The parts still running when the session's time ended were stopped.
 | `szb_txbf` | 3689434 | 16,799 | detailed route stopped at its 6 GB share | | | | | | | | |
 | `szb_rxin` | 3689434 | 26,521 | not laid out | | | | | | | |
 | `szb_cmp` | 3689434 | 6,390 | global route (detailed route stopped at its 6 GB share) | +500.6 / +826.0 (global routes) | +57.3 / +20.4 | +500.6 / +826.0 | +117.4 / +57.7 | | 12,568 | 12.30 mW | |
-| `szb_dma` | 27779d1 | 33,212 | global route (detailed route stopped at its 9 GB share) | +4.4 / +647.9 (global routes) | +85.0 / +7.6 | +600.2 / +916.0 | +150.2 / +67.1 | | 42,183 | 35.30 mW | |
+| `szb_dma` | 27779d1 | 33,212 | global route (detailed route stopped after it, with a 9 GB share) | +4.4 / +647.9 (global routes) | +85.0 / +7.6 | +600.2 / +916.0 | +150.2 / +67.1 | | 42,183 | 35.30 mW | |
 | `szb_cfg` | 3689434 | 8,063 | global route (detailed route stopped at its 6 GB share, and a second one with 10 GB stopped to leave memory to the others) | -170.3 / +170.5 (global routes) | -12.7 / -22.6 | +392.4 / +822.7 | +301.5 / +113.9 | | 17,694 | 20.00 mW | |
 | `szb_iqd_logic` | 3689434 | 5,051 | routed, FAIL (setup) | -0.4 / -0.4 | +0.0 / +0.0 | +868.3 / +1018.0 | +25.7 / +21.4 | 0 | 9,427; 1126 of 2323 um² | 1.21 mW |
 | `szb_iqd_nco` | 3689434 | 3,371 | routed, PASS | +309.1 / +431.2 | +4.3 / +21.9 | +1045.6 / +1119.8 | +17.0 / +28.0 | 0 | 3,307; 371 of 903 um² | 1.03 mW |
@@ -321,13 +313,14 @@ the analysis where there is one.
   166 CPU s in the pinned CI run, but twice past the limit at a load of
   about 25, where `make mutants` fails. Nearly every output of the commit
   logic is in the cone of `total_q`, so the set-up cannot be narrowed.
-- `make pnr` does not pass. Of the 36 parts of the reduced netlists of this
+- `make pnr` does not pass. Of the 35 parts of the reduced netlists of this
   version, 18 are routed and meet setup, hold, recovery and removal at
   both corners with no DRC violation, and `szb_seq`, `szb_iqd_logic` and
   `szb_valid_logic` are routed but miss setup by the budgets of their pins
-  (see below). The detailed routes of `szb_cfg`, `szb_cmp` and `szb_dma`
-  and of `szb_dgen_logic` and `szb_cdly_logic` stopped at the memory of
-  their share, so they are timed on their global routes, where `szb_cfg`
+  (see below). The detailed routes of `szb_cfg`, `szb_cmp`, `szb_dgen_logic`
+  and `szb_cdly_logic` stopped at the memory of their share, and that of
+  `szb_dma` was stopped after its global route, so these five are timed on
+  their global routes, where `szb_cfg`
   misses setup by 170.3 ps at WC (into the APB read data and the holdoff
   register) and hold by 12.7 ps at WC and 22.6 ps at BC (a list macro's data
   pin, before the hold repair of detailed routing), and `szb_dgen_logic` by
@@ -335,9 +328,8 @@ the analysis where there is one.
   `szb_top_logic` stopped at their share as well, and `szb_sum`,
   `szb_valid_geom` and `szb_iqd_fir` were stopped where the session ended.
   `szb_rxin`, `szb_valid_pair_logic` and `szb_dgen_exact_logic` were not laid
-  out. This was the third attempt at the layout of the
-  reduced top (the first two on the netlists of 373f624 and 97bc266), with the
-  parts taken from the smallest up in the time of one session. The figure of
+  out. The parts were laid out from the smallest up in the time of one
+  session, after earlier attempts on older netlists. The figure of
   each part is in the layout table, and recovery and removal are checked only
   on the parts routed or globally routed there.
 - In the reduced netlist of this version `szb_dma`, which is laid out whole,
@@ -347,8 +339,8 @@ the analysis where there is one.
   the cascade adds `szb_casc` with 16,631). The validator's wave wrapper (3
   cells) is cut from `szb_valid_logic` and belongs to no part.
 - `szb_cdly_elem` timed alone with the half-period input budget of
-  `syn/constraint.sdc` misses by 9.0 ps at the slow corner on its new back
-  read address (`follow_i` into the ring macro address). Inside `szb_cdly`
+  `syn/constraint.sdc` misses by 9.0 ps at the slow corner on its back read
+  address (`follow_i` into the ring macro address). Inside `szb_cdly`
   the same path has +512.5 ps. Registering the back address at issue
   (10 flops per element) would give the part margin of its own.
 - The budgets of a part's inner pins split the slack of each whole-unit
@@ -359,8 +351,8 @@ the analysis where there is one.
   On its global routes `szb_dgen_logic` misses by 0.1 ps at both corners on
   wires that pass through it to the exact-point logic. A wire that only passes through a part gets no time there at
   all, and the wires between parts are not timed.
-- Every unit input register needs hold buffers (4,436 in `szb_cfg`, 7,009
-  in `szb_dma`), because a unit input may change 50 ps after the clock edge
+- Every unit input register needs hold buffers (4,436 in `szb_cfg` and
+  7,009 in `szb_dma` in the layouts of the netlist of 97bc266), because a unit input may change 50 ps after the clock edge
   while the clock reaches the registers 100 to 300 ps after the pin. A budget
   split by clock latency would need fewer, but one budget serves both
   corners, and the latency at WC is about twice that at BC.
@@ -391,9 +383,10 @@ the analysis where there is one.
   pipeline seven more, because the two checks overlap in time and the budget
   of 262,144 cycles does not leave room to run them one after the other on one
   pool. After two attempts the best figures are 81,977 cells in the reduced
-  build (from about 147,000) and 104,426 at full size (from about 239,000),
-  synthesized alone (`make synth SYNTH_TOP=szb_valid`, and the same flow on a
-  reduced wrapper kept outside the repository). A pipeline that takes the
+  build and 104,426 at full size, synthesized alone at 7f5a211 (`make synth
+  SYNTH_TOP=szb_valid`, and the same flow on a reduced wrapper kept outside
+  the repository). The swap margin register that the validator gained after
+  7f5a211 (one flop and an output) was not synthesized alone. A pipeline that takes the
   transmit terms in about six cycles per pair and beam would let the two
   checks share one pool of multipliers.
 - A compound accumulator word has 40 bits and the widest one-port macro 39,
