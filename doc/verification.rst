@@ -2083,86 +2083,84 @@ top-level tests.
    * - ``bank_swap/prove``
      - abc pdr, unbounded
      - PASS
-     - 6.6 s
-     - 3 s
+     - 1.8 s
+     - 1.8 s
    * - ``bank_swap/cover``
      - cover, 30 cycles
      - PASS
-     - 14.6 s
-     - 7 s
+     - 4.2 s
+     - 4.1 s
    * - ``bank_swap/prove_leaf``
      - k-induction, unbounded, depth 20
      - PASS
-     - 5.8 s
-     - --
+     - 2.4 s
+     - 2.3 s
    * - ``bank_swap/cover_leaf``
      - cover, 40 cycles
      - PASS
-     - 7.8 s
-     - --
+     - 4.4 s
+     - 4.3 s
    * - ``bank_swap/prove_root``
      - abc pdr, unbounded
      - PASS
-     - 14.9 s
-     - --
+     - 2.6 s
+     - 2.5 s
    * - ``line_bank/chain``
      - k-induction, unbounded, depth 14
      - PASS
-     - 58.3 s
-     - 34 s
+     - 16.6 s
+     - 16.1 s
    * - ``line_bank/chain_cover``
      - cover, cycles 190 to 199
      - PASS
-     - 110.0 s
-     - 75 s
+     - 48.7 s
+     - 48.5 s
    * - ``line_bank/cmp``
      - abc pdr, unbounded
      - PASS
-     - 14.5 s
-     - 10 s
+     - 4.4 s
+     - 4.4 s
    * - ``line_bank/cmp_cover``
      - cover, 30 cycles
      - PASS
-     - 9.7 s
-     - 7 s
+     - 3.2 s
+     - 3.1 s
    * - ``line_bank/dma``
      - bounded, 20 cycles
      - PASS
-     - 23.9 s
-     - 18 s
+     - 15.4 s
+     - 15.2 s
    * - ``line_bank/dma_cover``
      - cover, 20 cycles
      - PASS
-     - 20.3 s
-     - 15 s
+     - 10.6 s
+     - 10.5 s
    * - ``line_whole/cmp``
      - abc pdr, unbounded
      - PASS
-     - 8.5 s
-     - 5 s
+     - 3.8 s
+     - 3.7 s
    * - ``line_whole/cmp_cover``
      - cover, 30 cycles
      - PASS
-     - 16.4 s
-     - 12 s
+     - 7.0 s
+     - 6.8 s
    * - ``line_whole/bmc``
      - bounded, 21 cycles
      - PASS
-     - 67.0 s
-     - 51 s
+     - 37.8 s
+     - 37.7 s
    * - ``line_whole/cover``
      - cover, 21 cycles
      - PASS
-     - 103.3 s
-     - 76 s
+     - 45.3 s
+     - 45.1 s
 
-The wall times were measured with ``make formal JOBS=2`` pinned to two cores
-with ``taskset``, on a machine whose eight cores were shared with other builds
-at a load of about 23. All 17 tasks took 4 min 36 s. The CPU times are those
-that SymbiYosys reports for the task. The leaf and root tasks were measured
-one at a time with ``python3 scripts/formal.py bank_swap/prove_leaf`` (and
-``cover_leaf`` and ``prove_root``) on the shared machine, next to other builds
-and proofs. ``prove_leaf`` runs by k-induction with the auxiliary invariants
+The wall times come from ``make formal JOBS=2`` in the run of ``.ci/run`` on
+a clean clone of e6b7278, pinned to two cores with ``taskset`` while another
+run of ``.ci/run`` used the other six cores of the machine. All 22 tasks took
+158 s (289 s CPU). The CPU times are those that ``scripts/formal.py`` reports
+for the task. ``prove_leaf`` runs by k-induction with the auxiliary invariants
 below, with the validator's swap bound of the leaf's duty check free.
 
 Bank swap
@@ -2452,7 +2450,7 @@ has the key's firing bits, bank and depth and a valid beam) and
 the key raised ``CascMatchLatency`` cycles before). They run in the two-chip
 tests.
 
-.. list-table:: Results of ``python3 scripts/formal.py casc_align --jobs 2``
+.. list-table:: Results of ``make formal JOBS=2``
    :header-rows: 1
 
    * - task
@@ -2462,16 +2460,14 @@ tests.
    * - ``casc_align/prove``
      - k-induction, unbounded, depth 16
      - PASS
-     - 22.4 s
+     - 11.8 s
    * - ``casc_align/cover``
      - cover, 40 cycles
      - PASS
-     - 8.7 s
+     - 3.4 s
 
-Once both harnesses took their environment from the include, ``python3
-scripts/formal.py casc_align line_bank/chain line_bank/chain_cover`` passed
-again, one task at a time on a machine at a load of about 18, in 37.1 s,
-10.3 s, 50.3 s and 126.7 s.
+The wall times come from the same run of all 22 tasks of ``make formal``
+described above.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -2604,30 +2600,30 @@ checks belong to the unit tests, not to the property.
    * - ``pulser_clamp/prove``
      - k-induction, unbounded, depth 14
      - PASS
-     - 15.4 s
-     - 10 s
+     - 6.0 s
+     - 5.8 s
    * - ``pulser_clamp/cover``
      - cover, 14 cycles
      - PASS
-     - 13.4 s
-     - 10 s
+     - 4.6 s
+     - 4.5 s
    * - ``burst_limit``
      - k-induction, unbounded, depth 8
      - PASS
-     - 3.3 s
-     - 1 s
+     - 1.0 s
+     - 0.9 s
    * - ``ring_read/prove``
      - k-induction, unbounded, depth 2
      - PASS
-     - 35.2 s
-     - 26 s
+     - 16.8 s
+     - 16.7 s
    * - ``ring_read/cover``
      - cover, 64 cycles
      - PASS
-     - 22.4 s
-     - 16 s
+     - 39.8 s
+     - 39.9 s
 
-The wall times come from the same run of all 17 tasks of ``make formal``
+The wall times come from the same run of all 22 tasks of ``make formal``
 described above.
 
 Pulser clamp
@@ -2820,7 +2816,7 @@ nothing:
      - recovery arm that only a corrupted state register reaches, because every state is named
    * - the arctangent table of ``szb_dgen_cordic.sv``, and ``if`` arms that return from a function (``szb_fifo.sv``, ``szb_dma_pool.sv``, ``szb_txbf_group.sv``, ``szb_valid_rx.sv``)
      - Verilator 5.052 does not count these points, so they read 0 although they run
-   * - covergroup bins: the 16-bit descriptor count wrap, four crosses of ``cg_commit`` that cannot occur, three beams
+   * - covergroup bins: the 16-bit descriptor count wrap, four crosses of ``cg_commit`` that cannot occur
      - each with its reason in the file
 
 Covergroups
@@ -2871,11 +2867,12 @@ release of reset, so that the commits and ensembles are classified in its
 Results
 ~~~~~~~
 
-The figures below come from ``make coverage COVERAGE_FROM=test`` in a run of
-``.ci/run`` on a clean clone. It reported the data of the 94 tests of the list
-that build RTL, 107 data files in all: the unit tests, the reduced cases with
-lines, branches and covergroups, and the nine full-build cases with
-covergroups only. Toggles were not counted.
+The figures below come from ``make coverage COVERAGE_FROM=test`` in the run of
+``.ci/run`` on a clean clone of e6b7278. It reported the data of 141 of the 142
+tests of the list that build RTL, 190 data files in all: the unit tests, the
+reduced and two-chip cases with lines, branches and covergroups, and the 15
+full-build cases with covergroups only. The known failure
+``top_casc_duty_limit`` leaves no data file. Toggles were not counted.
 
 .. list-table::
    :header-rows: 1
@@ -2884,59 +2881,61 @@ covergroups only. Toggles were not counted.
      - lines
      - branches
    * - ``rxin``
-     - 160 of 160 (100.0%)
+     - 180 of 180 (100.0%)
      - 105 of 106 (99.1%)
    * - ``cdly``
-     - 132 of 132 (100.0%)
+     - 154 of 154 (100.0%)
      - 66 of 66 (100.0%)
    * - ``dgen``
-     - 204 of 204 (100.0%)
-     - 126 of 126 (100.0%)
+     - 252 of 255 (98.8%)
+     - 188 of 190 (98.9%)
    * - ``fdly``
      - 23 of 23 (100.0%)
      - 44 of 44 (100.0%)
    * - ``sum``
-     - 38 of 38 (100.0%)
-     - 42 of 42 (100.0%)
+     - 83 of 83 (100.0%)
+     - 74 of 74 (100.0%)
    * - ``iqd``
      - 78 of 78 (100.0%)
      - 94 of 94 (100.0%)
    * - ``txbf``
-     - 96 of 96 (100.0%)
-     - 38 of 38 (100.0%)
+     - 97 of 97 (100.0%)
+     - 40 of 40 (100.0%)
    * - ``safe``
      - 54 of 56 (96.4%)
      - 32 of 32 (100.0%)
    * - ``seq``
-     - 36 of 36 (100.0%)
-     - 26 of 26 (100.0%)
+     - 100 of 100 (100.0%)
+     - 58 of 58 (100.0%)
    * - ``cfg``
-     - 267 of 276 (96.7%)
-     - 149 of 154 (96.8%)
+     - 335 of 350 (95.7%)
+     - 191 of 198 (96.5%)
    * - ``valid``
-     - 412 of 413 (99.8%)
-     - 274 of 280 (97.9%)
+     - 671 of 671 (100.0%)
+     - 420 of 426 (98.6%)
    * - ``dma``
-     - 306 of 306 (100.0%)
-     - 217 of 222 (97.7%)
+     - 345 of 345 (100.0%)
+     - 255 of 260 (98.1%)
    * - ``prim``
-     - 19 of 19 (100.0%)
-     - 18 of 18 (100.0%)
+     - 26 of 26 (100.0%)
+     - 22 of 22 (100.0%)
    * - ``top``
-     - no line points
-     - no branch points
+     - 1 of 1 (100.0%)
+     - 2 of 2 (100.0%)
+   * - ``casc``
+     - 140 of 140 (100.0%)
+     - 80 of 80 (100.0%)
+   * - ``cmp``
+     - 59 of 59 (100.0%)
+     - 60 of 60 (100.0%)
 
-Every unit with line and branch points meets the target of 90% of lines and
-of branches. ``top`` has no line or branch points, so the report marks it as
-not measured.
+Every unit meets the target of 90% of lines and of branches.
 
-The covergroups hit 109 of their 118 bins. The nine bins not hit are all
-excluded with the reasons above: the 16-bit descriptor count wrap, the four
-crosses of ``cg_commit`` that cannot occur, and IQ at decimation 1, 2, 4 and
-8 with three beams. The reason of the last four, that no case plays three
-beams, is a limit of the case list rather than of the design.
-``full128_linear`` plays three beams of RF, so ``cp_beams.three`` is hit and
-its rule matches nothing.
+The covergroups hit 113 of their 118 bins. The five bins not hit are all
+excluded with the reasons above: the 16-bit descriptor count wrap and the four
+crosses of ``cg_commit`` that cannot occur. The exclusion rule of line 17 of
+``dv/tests/coverage_exclusions.txt`` (a range compare of ``szb_valid_rx.sv``)
+matched nothing in this run, and the script reported it.
 
 Seven validator codes and eleven other bins are reached by these cases:
 

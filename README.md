@@ -213,7 +213,7 @@ starts the other rows of a test only after its first row has built it.
 | full bank and list validation | 262,144 cycles | 193,387 cycles worst case (full build, `pass_compound_worst_case`: 64 transmit and 64 receive profiles, 4 beams, 128 elements, 4,096 entries naming 4,096 pairs, diverging waves, groups of 16); 25,411 in the reduced build; the same after a reset in the middle of a ring check with a start in the first cycle after it | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 98 rows: 83 drawn (71 killed, 10 proved equivalent with the proofs repeated in every run, 2 waived), 14 proof rows killed by a trace from reset, and row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 89 to 100 were drawn over the cascade (link receiver, summation, sequencer, configuration, receive input) and rows 101 to 103 written for the leaf, root and alignment proofs (`scripts/mutants.py run --id 89 ... --id 103`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
-| line and branch coverage per unit | 90% | every unit at 96.4% or more of lines and 96.8% or more of branches (lowest: `szb_safe` 54 of 56 lines, `szb_cfg` 267 of 276 lines and 149 of 154 branches); 89 of 118 covergroup bins hit, 18 of the rest with a reason; measured on the unit tests and 54 reduced cases, on the RTL before the coarse-delay copies, not on the full-build cases, `ring_range_entry_bound` or the random and duty cases added later | `make coverage` (see known issues) |
+| line and branch coverage per unit | 90% | every unit at 95.7% or more of lines and 96.5% or more of branches (lowest: `szb_cfg` 335 of 350 lines and 191 of 198 branches, `szb_safe` 54 of 56 lines); 113 of 118 covergroup bins hit, the other 5 excluded with a reason; lines and branches measured on the unit tests and the reduced and two-chip cases, covergroups also on the 15 full-build cases, in the `.ci/run` of e6b7278 | `make test COVERAGE=1` and `make coverage COVERAGE_FROM=test` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (a20e102: 3,559,974 cells, 376,626 flops, 620 macros; the same at b469ba5), from the coarse delay's control registers into its ring macros; units timed alone with the port budgets of `syn/constraint.sdc`: `szb_casc` 23,190 cells +651.4 ps and `szb_cfg` 112,921 cells +331.1 ps (a20e102), `szb_sum` 33,488 cells +523.7 ps and `szb_rxin` 275,013 cells +12.3 ps from the time base (b469ba5, unchanged since), `szb_seq` 4,736 cells -171.0 ps (a20e102, see known issues; +1,451.3 ps or more on the same paths in the assembled design), `szb_dma` 54,910 cells +584.2 ps (1bd7ef4, the DMA of this version, from the table beat handshake into its count of beats handed over). After a20e102 `szb_dma` changed in about 490 lines (the table beat buffer with its three register-file macros, the hand-back of a buffer too small for its line, the cut of open lines at a halt or restart, the DONE check of fetched descriptors and the ring lock), `szb_cfg_commit` in 17 lines (the probe settle count) and `szb_seq` in comments only, and the stitched top was not synthesized again, so the DMA of this version is timed alone only | `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 27779d1, the RTL of this version (507,155 cells, 99 macros), both parts in one call of 17.8 min at a peak of 6.1 GB: in Verilator the whole `linear16` case, 53,805 cycles, 8 of 8 lines bit-exact, 0 lane errors, 4 transmits with 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time), every one of the 18 ports equal to the RTL run of 27779d1 in all 53,804 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench holds the link idle (`tvalid` 0, `tready` 1, `sync_i` 0), so the cascade outputs are compared only while idle in this single-role case | `make gls GLS_NETLIST=<netlist of 27779d1>` |
 | reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 507,155 cells and 99 macros from 27779d1 (505,963 and 96 from 3689434, whose RTL differs from this version's in the DMA); the distinct parts add up to 346,458 cells; the largest are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,521; `szb_casc` is 16,631 | `make pnr PNR_UNITS=` (synthesis only) |
@@ -221,26 +221,23 @@ starts the other rows of a test only after its first row has built it.
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times are those
-of `make formal JOBS=2` pinned to two cores with `taskset`, on the shared
-eight-core machine at a load of about 23, not in CI: 4 min 36 s for all 17
-tasks, proofs and covers. The cover tasks took 14.6 s (`bank_swap`), 110.0 s,
-9.7 s and 20.3 s (`line_bank`), 16.4 s and 103.3 s (`line_whole`), 13.4 s
-(`pulser_clamp`) and 22.4 s (`ring_read`). The cascade tasks were timed
-alone with `python3 scripts/formal.py <task>` on the same shared machine,
-outside `make formal`. Their cover tasks took 10.8 s (`bank_swap/cover_leaf`)
-and 10.1 s (`casc_align/cover`).
+of `make formal JOBS=2` in the two-core `.ci/run` of e6b7278 below: 158 s for
+all 22 tasks, proofs and covers. The cover tasks took 4.2 s and 4.4 s
+(`bank_swap` and `bank_swap/cover_leaf`), 48.7 s, 3.2 s and 10.6 s
+(`line_bank`), 7.0 s and 45.3 s (`line_whole`), 3.4 s (`casc_align`), 4.6 s
+(`pulser_clamp`) and 39.8 s (`ring_read`).
 
 | property | task | harness | method and depth | time |
 |---|---|---|---|---|
-| a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 6.6 s |
-| on a leaf, the bank swaps only at an announced boundary of its pending tag after its own pass, or while the pair is idle | `bank_swap/prove_leaf` | the same in the LEAF role, with the role write, sync, announcements, the root's RUNNING, the leaf status and the validator's swap bound free | unbounded (k-induction with yices, depth 20, eight auxiliary invariants) | 5.4 s |
-| a running root swaps only while the leaf shows the same tag pending | `bank_swap/prove_root` | the same in the ROOT role, with the leaf's status free | unbounded (abc pdr) | 10.7 s |
-| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | unbounded for `szb_sum` with `szb_iqd` (k-induction, depth 14, three auxiliary invariants; an RF line and the first and last sample of a two-sample IQ line reached in cycles 190 to 199), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 58.3 s, 14.5 s and 23.9 s |
-| a root adds a leaf sum only to its own sample of the same firing, bank, beam and depth | `casc_align` | `szb_casc` in the ROOT role with the root's `szb_sum`, two beams, two slices, link input free (malformed frames included) | unbounded (k-induction, depth 16, five auxiliary invariants) | 31.8 s |
-| no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 15.4 s |
-| burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 3.3 s |
-| a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 35.2 s |
-| every line is written whole or counted as dropped | `line_whole` | `szb_cmp` (two beams, two accumulator entries), then `szb_dma` (one beam, 2-beat buffer, two descriptors) | unbounded for `szb_cmp` (abc pdr; a compound line and a cut group's count reached), and 21 cycles for `szb_dma` (the smallest bound that reaches a drop of every cause; first publication at 19, overflow at 20) | 8.5 s and 67.0 s |
+| a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 1.8 s |
+| on a leaf, the bank swaps only at an announced boundary of its pending tag after its own pass, or while the pair is idle | `bank_swap/prove_leaf` | the same in the LEAF role, with the role write, sync, announcements, the root's RUNNING, the leaf status and the validator's swap bound free | unbounded (k-induction with yices, depth 20, eight auxiliary invariants) | 2.4 s |
+| a running root swaps only while the leaf shows the same tag pending | `bank_swap/prove_root` | the same in the ROOT role, with the leaf's status free | unbounded (abc pdr) | 2.6 s |
+| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | unbounded for `szb_sum` with `szb_iqd` (k-induction, depth 14, three auxiliary invariants; an RF line and the first and last sample of a two-sample IQ line reached in cycles 190 to 199), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 16.6 s, 4.4 s and 15.4 s |
+| a root adds a leaf sum only to its own sample of the same firing, bank, beam and depth | `casc_align` | `szb_casc` in the ROOT role with the root's `szb_sum`, two beams, two slices, link input free (malformed frames included) | unbounded (k-induction, depth 16, five auxiliary invariants) | 11.8 s |
+| no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 6.0 s |
+| burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 1.0 s |
+| a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 16.8 s |
+| every line is written whole or counted as dropped | `line_whole` | `szb_cmp` (two beams, two accumulator entries), then `szb_dma` (one beam, 2-beat buffer, two descriptors) | unbounded for `szb_cmp` (abc pdr; a compound line and a cut group's count reached), and 21 cycles for `szb_dma` (the smallest bound that reaches a drop of every cause; first publication at 19, overflow at 20) | 3.8 s and 37.8 s |
 
 The constraints, the synthesis of the full build with the figures of
 every unit, and the layout of the reduced build unit by unit are described
