@@ -147,26 +147,24 @@ runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list holds
 `top_casc_duty_limit` (see Known issues).
-On a clean clone of a2434a8 with an empty HOME, `.ci/run` on all eight
-cores of the shared machine (four jobs, beside layout and gate-level runs) ran
-for 19 min 34 s and 82.1 CPU minutes (user and system, as `times` reports at
-the end of the run). It ran 148 tests (147 passed and the known failure
-`top_casc_duty_limit`), met the coverage targets of every unit, passed 22
-formal tasks and judged 98 mutant rows (86 killed, 10 proved equivalent, 2
-waived). The later commits change documents only. The steps took these times.
+On two clean clones of e6b7278 with an empty HOME, `.ci/run` ran at the same
+time on six cores and on two cores of the eight-core machine, each pinned with
+`taskset` (three jobs and two jobs). It took 23 min 20 s and 81.4 CPU minutes
+on six cores and 40 min 11 s and 78.2 CPU minutes on two (user and system, as
+`times` reports at the end of the run). Each run ran 148 tests (147 passed and
+the known failure `top_casc_duty_limit`), met the coverage targets of every
+unit, passed 22 formal tasks and judged 98 mutant rows (86 killed, 10 proved
+equivalent, 2 waived). The commits after e6b7278 change the README and the
+documents in `doc/` only. The steps took these times.
 
-| step | eight cores (a2434a8) | two cores (cbbe2d6) |
+| step | six cores | two cores |
 |---|---|---|
-| `make test COVERAGE=1` | 657 s (2,709 s CPU) | 1,320 s (2,435 s CPU) |
-| `make lint`, beside `make test` | 44 s | 141 s |
-| `make elab`, beside `make test` | 144 s | 404 s |
-| `make coverage COVERAGE_FROM=test` | 2 s | 1 s |
-| `make formal` | 92 s (276 s CPU) | 139 s (252 s CPU) |
-| `make mutants` | 423 s | 839 s (1,623 s CPU) |
-
-On two cores pinned with `taskset` (two jobs, the layout runs on the other
-six cores), the whole run on a clean clone of cbbe2d6 with an empty HOME took
-38 min 21 s and 74.6 CPU minutes, with the same verdicts.
+| `make test COVERAGE=1` | 799 s (2,678 s CPU) | 1,322 s (2,444 s CPU) |
+| `make lint`, beside `make test` | 40 s | 111 s |
+| `make elab`, beside `make test` | 149 s | 279 s |
+| `make coverage COVERAGE_FROM=test` | 2 s | 2 s |
+| `make formal` | 115 s (305 s CPU) | 159 s (289 s CPU) |
+| `make mutants` | 483 s (1,743 s CPU) | 918 s (1,784 s CPU) |
 
 Lint and elaboration run in the background while `make test` keeps both
 cores busy, so their time is part of that of `make test`. The top-level
@@ -306,9 +304,9 @@ Each item gives the issue and its reason. The specification documents give
 the analysis where there is one.
 
 - Mutant row 20 (the reset value of `total_q` in `szb_cfg_commit`) is proved
-  equivalent by `abc pdr` close to its 1,200 s limit on a loaded machine: in
-  166 CPU s in the pinned CI run, but twice past the limit at a load of
-  about 25, where `make mutants` fails. Nearly every output of the commit
+  equivalent by `abc pdr` in 74 CPU s in the two-core run of e6b7278 and 63
+  CPU s in the six-core run, but it has twice passed its 1,200 s limit on the
+  machine at a load of about 25, where `make mutants` fails. Nearly every output of the commit
   logic is in the cone of `total_q`, so the set-up cannot be narrowed.
 - `make pnr` does not pass. Of the 35 parts of the reduced netlists of this
   version, 18 are routed and meet setup, hold, recovery and removal at
