@@ -49,22 +49,23 @@ such a pin, so ``make pnr`` budgets these pins from the timing of the whole
 unit. Before the synthesis stage of a part, ``syn/part_budget.py`` cuts the
 whole unit from the same netlist and times it with OpenSTA at the slow corner
 with an ideal clock (``syn/part_budget.tcl``). At each pin it takes the latest
-arrival and the earliest required time over every instance of the pin's module,
-for rising and falling data apart, and the midpoint of the two becomes the time
-by which the driving side must deliver and from which the receiving side may
-assume its input. The transitions are kept apart because a path that inverts
-between two pins would otherwise take the later of the two arrivals at the
-first pin. Each side thus gets half of the slack of the path, and every
-instance of a repeated module shares one budget. A pin wired straight to a port
-of the unit takes the budget of that port, and a pin with no timed path keeps
-half the period. An input that is constant in the whole unit gets a maximum
-input delay of 50 ps, because its value never changes, and an output that
-nothing in the unit reads gets an output delay of 0 ps, because no path ends
-there. The minimum delays stay at 50 ps and -50 ps. Note that a wire that only
-passes through a part, from one module cut off to another, gets no time in that
-part, so the flow's port buffers on such a wire miss by their own delay. The
-budget is written to ``budget.tcl`` in the folder of the part, and the constraints read the file that ``SZB_PART_BUDGET`` names. A
-part whose budget cannot be made fails.
+arrival and the earliest required time over every instance of the pin's
+module, for rising and falling data apart, and the midpoint of the two becomes
+the time by which the driving side must deliver and from which the receiving
+side may assume its input. The transitions are kept apart because a path that
+inverts between two pins would otherwise take the later of the two arrivals at
+the first pin. Each side thus gets half of the slack of the path, and every
+instance of a repeated module shares one budget. A pin wired straight to a
+port of the unit takes the budget of that port, and a pin with no timed path
+keeps half the period. An input that is constant in the whole unit gets a
+maximum input delay of 50 ps, because its value never changes, and an output
+that nothing in the unit reads gets an output delay of 0 ps, because no path
+ends there. The minimum delays stay at 50 ps and -50 ps. Note that a wire that
+only passes through a part, from one module cut off to another, gets no time
+in that part, so the flow's port buffers on such a wire miss by their own
+delay. The budget is written to ``budget.tcl`` in the folder of the part, and
+the constraints read the file that ``SZB_PART_BUDGET`` names. A part whose
+budget cannot be made fails.
 
 Synthesis at full size
 ----------------------
@@ -79,23 +80,26 @@ slow-corner libraries only, without the layout views and design database of the
 flow. Each unit is then timed alone from the same netlists by
 ``syn/time_unit.sh``, with the constraints on its own ports.
 
-Every row comes from the current ``syn/constraint.sdc`` and names the commit
-whose RTL was synthesized. The folder of each unit is the same in that commit
-and in this version, with two exceptions. After a20e102 the commit logic of
-the configuration unit changed in 17 lines (the probe settle count) and the
-sequencer in comments only. The rows of 373f624 and cc0105e also predate the
+Each row names the commit whose RTL was synthesized, and the folder of each
+unit is the same in that commit and in this version, apart from two files.
+After a20e102 the commit logic of the configuration unit changed in 17 lines
+(the probe settle count) and the sequencer in comments only. The rows of 373f624 and cc0105e also predate the
 cascade's types in the package and a macro choice of the RAM wrappers that
-these units leave at its default.
+these units leave at its default. Every row but that of ``szb_dma`` was timed
+while ``syn/constraint.sdc`` left the reset input of a unit untimed. In this
+version the reset input takes the unit budget, but the timing before placement
+checks no recovery or removal, so these rows were not timed again.
 
 The stitched top of a20e102 was built by ``make synth SYNTH_REUSE=1`` from the
-netlists of the rows marked a20e102 and b469ba5 (the files of the summation,
-the receive input and the DMA are the same in both commits) and from those of
-the other rows, whose units have the same RTL at 72f5157, elaborated again at
-b469ba5 and found equal. After a20e102 the DMA changed in about 490 lines (the table beat buffer,
-the hand-back of a buffer too small for its line, the cut of open lines at a
-halt or restart, the DONE check of fetched descriptors and the ring lock), and
-the top was not synthesized again, so the ``szb_dma`` row, synthesized alone
-at 1bd7ef4, is the only timing of the DMA of this version before placement.
+netlists of the link unit, the sequencer and the configuration unit of a20e102,
+of the summation, the receive input and the DMA of b469ba5 (the files of these
+three are the same in both commits), and of the other rows, whose units have
+the same RTL at 72f5157, elaborated again at b469ba5 and found equal. After
+a20e102 the DMA changed in about 490 lines (the table beat buffer, the
+hand-back of a buffer too small for its line, the cut of open lines at a halt
+or restart, the DONE check of fetched descriptors and the ring lock), and the
+top was not synthesized again, so the ``szb_dma`` row, synthesized alone at
+1bd7ef4, is the only timing of the DMA of this version before placement.
 
 The rows marked 373f624 were synthesized by ``make synth SYNTH_UNITS_ONLY=1``
 with ``SYNTH_UNITS`` naming them, and the coarse delay at cc0105e in the same
@@ -317,10 +321,11 @@ commit of each part's netlist.
 The layouts of this version come from two netlists synthesized by ``make pnr``
 with ``PNR_UNITS`` empty. The netlist of 3689434 (505,963 cells and 96 macros,
 in 17 min) differs from the RTL of this version only in ``szb_dma`` and in
-comments of ``szb_seq``, and every part but ``szb_dma`` was cut from it. The netlist of 27779d1 (507,155 cells and 99 macros, in 25 min) has
-the RTL of this version whole, and ``szb_dma`` was cut from it. The distinct
-parts add up to 346,458 cells, and every one but ``szb_dma`` is under 30,000.
-The validator's wave wrapper (``szb_valid_wave``, 3 cells around the pair and
+comments of ``szb_seq``, and every part but ``szb_dma`` was cut from it. The
+netlist of 27779d1 (507,155 cells and 99 macros, in 25 min) has the RTL of
+this version whole, and ``szb_dma`` was cut from it. The distinct parts add up
+to 346,458 cells, and every one but ``szb_dma`` is under 30,000. The
+validator's wave wrapper (``szb_valid_wave``, 3 cells around the pair and
 transmit-wave parts) is cut from ``szb_valid_logic`` and is not a part of its
 own, so no layout holds it.
 
@@ -397,19 +402,19 @@ the power. A part that stopped after its global routes is timed on
 global-route parasitics at each corner (``syn/pnr_grt_corner.tcl``, through
 the flow's ``run`` target).
 
-The memory of a layout peaks in detailed routing, at about 0.39 GB per thousand
-cells, and a part with many pins and few cells takes far more, because its core
-is sized for its pins. The detailed routes of ``szb_cfg`` (8,063 cells, 1,103
-pins), ``szb_cmp`` (6,390 cells and 8 macros), ``szb_dgen_logic``,
-``szb_cdly_logic``, ``szb_casc`` and ``szb_txbf`` stopped at the 6 GB of their
-share, and that of ``szb_dma``, with a share of 9 GB, was stopped after its
-global route. ``szb_top_logic`` (198 cells, 18,709
-pins) stopped at 6 GB as well, and a second detailed route with 12 GB had not
+The memory of a layout peaks in detailed routing, at about 0.39 GB per
+thousand cells, and a part with many pins and few cells takes far more,
+because its core is sized for its pins. The detailed routes of ``szb_cfg``
+(8,063 cells, 1,103 pins), ``szb_cmp`` (6,390 cells and 8 macros),
+``szb_dgen_logic``, ``szb_cdly_logic``, ``szb_casc`` and ``szb_txbf`` stopped
+at the 6 GB of their share, and the run of ``szb_dma``, with a share of 9 GB,
+was stopped after its global route. ``szb_top_logic`` (198 cells, 18,709 pins)
+stopped at 6 GB as well, and a second detailed route with 12 GB had not
 finished its first iteration after 21 minutes and was stopped to leave memory
 to the others. ``szb_sum``, ``szb_valid_geom`` and ``szb_iqd_fir`` were
 stopped where the session ended, and ``szb_rxin``, ``szb_valid_pair_logic``
-and ``szb_dgen_exact_logic`` were not laid out. Each part can go on from the stage it reached
-with ``PNR_RESUME=1`` and ``PNR_STAGES``.
+and ``szb_dgen_exact_logic`` were not laid out. Each part can go on from the
+stage it reached with ``PNR_RESUME=1`` and ``PNR_STAGES``.
 
 The layouts are kept in ``build/pnr/units/<part>``, each with its cut netlist,
 its budget, one log per stage and ``report.txt`` once routed and timed.

@@ -2774,7 +2774,7 @@ Verilator build of the tests and gives every run its own data file in
 unchanged. The reduced top-level testbench and the unit testbenches count
 lines, branches and covergroups. The full top-level testbench counts
 covergroups only, because its line instrumentation does not build in the time
-of a CI run (an earlier attempt had not finished after 48 minutes). The
+of a CI run (a build had not finished after 48 minutes). The
 full-build cases therefore add covergroup bins but no line or branch figures.
 Testbench code counts no lines but keeps its covergroups. Toggles are counted
 only with ``--toggle``. ``dv/run_tests.py`` writes the verdict of every test
@@ -3088,10 +3088,10 @@ On the reduced netlist of 27779d1, which has the RTL of this version
 (507,155 cells, 99 RAM macros), one call of ``make gls`` recorded the RTL of
 the same commit and passed both runs in 17.8 min at a peak of 6.1 GB, with
 53,805 cycles in the Verilator run and every port equal to the RTL run in all
-53,804 recorded cycles. The table and the figures after it come from the
-same call on the netlist of 3689434 (505,963 cells, 61,870 flops, 96 RAM
-macros), whose RTL differs from this version's in the DMA, which passed both
-runs in 16.7 min. The runs follow one another, so the peak of a call is that
+53,804 recorded cycles. The table and the figures after it come from a call
+on the netlist of 3689434 (505,963 cells, 61,870 flops, 96 RAM macros), whose
+RTL differs from this version's in the DMA and in comments of ``szb_seq``,
+which passed both runs in 16.7 min. The runs follow one another, so the peak of a call is that
 of the Icarus compile (5.9 GB on the netlist of 3689434).
 
 .. list-table::

@@ -166,7 +166,7 @@ documents in `doc/` only. The steps took these times.
 | `make formal` | 115 s (305 s CPU) | 159 s (289 s CPU) |
 | `make mutants` | 483 s (1,743 s CPU) | 918 s (1,784 s CPU) |
 
-Lint and elaboration run in the background while `make test` keeps both
+Lint and elaboration run in the background while `make test` keeps the
 cores busy, so their time is part of that of `make test`. The top-level
 testbenches build in the test pool beside the unit tests, without Verilator's
 gate optimization (`-fno-gate`) and compiled at -O1. Their host software sits
@@ -212,15 +212,15 @@ starts the other rows of a test only after its first row has built it.
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 98 rows: 83 drawn (71 killed, 10 proved equivalent with the proofs repeated in every run, 2 waived), 14 proof rows killed by a trace from reset, and row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 89 to 100 were drawn over the cascade (link receiver, summation, sequencer, configuration, receive input) and rows 101 to 103 written for the leaf, root and alignment proofs (`scripts/mutants.py run --id 89 ... --id 103`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 95.7% or more of lines and 96.5% or more of branches (lowest: `szb_cfg` 335 of 350 lines and 191 of 198 branches, `szb_safe` 54 of 56 lines); 113 of 118 covergroup bins hit, the other 5 excluded with a reason; lines and branches measured on the unit tests and the reduced and two-chip cases, covergroups also on the 15 full-build cases, in the `.ci/run` of e6b7278 | `make test COVERAGE=1` and `make coverage COVERAGE_FROM=test` (see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (a20e102: 3,559,974 cells, 376,626 flops, 620 macros; the same at b469ba5), from the coarse delay's control registers into its ring macros; units timed alone with the port budgets of `syn/constraint.sdc`: `szb_casc` 23,190 cells +651.4 ps and `szb_cfg` 112,921 cells +331.1 ps (a20e102), `szb_sum` 33,488 cells +523.7 ps and `szb_rxin` 275,013 cells +12.3 ps from the time base (b469ba5, unchanged since), `szb_seq` 4,736 cells -171.0 ps (a20e102, see known issues; +1,451.3 ps or more on the same paths in the assembled design), `szb_dma` 54,910 cells +584.2 ps (1bd7ef4, the DMA of this version, from the table beat handshake into its count of beats handed over). After a20e102 `szb_dma` changed in about 490 lines (the table beat buffer with its three register-file macros, the hand-back of a buffer too small for its line, the cut of open lines at a halt or restart, the DONE check of fetched descriptors and the ring lock), `szb_cfg_commit` in 17 lines (the probe settle count) and `szb_seq` in comments only, and the stitched top was not synthesized again, so the DMA of this version is timed alone only | `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (a20e102: 3,559,974 cells, 376,626 flops, 620 macros; the same at b469ba5), from the coarse delay's control registers into its ring macros; units timed alone with the port budgets of `syn/constraint.sdc`: `szb_casc` 23,190 cells +651.4 ps and `szb_cfg` 112,921 cells +331.1 ps (a20e102), `szb_sum` 33,488 cells +523.7 ps and `szb_rxin` 275,013 cells +12.3 ps from the time base (b469ba5, unchanged since), `szb_seq` 4,736 cells -171.0 ps (a20e102, see known issues; +1,451.3 ps or more on the same paths in the assembled design), `szb_dma` 54,910 cells +584.2 ps (1bd7ef4, the DMA of this version, from the table beat handshake into its count of beats handed over). After a20e102 `szb_dma` changed in about 490 lines (the table beat buffer with its three register-file macros, the hand-back of a buffer too small for its line, the cut of open lines at a halt or restart, the DONE check of fetched descriptors and the ring lock), `szb_cfg_commit` in 17 lines (the probe settle count) and `szb_seq` in comments only, and `syn/constraint.sdc` gave the reset input of a unit the unit budget, which the timing before placement does not check (it checks no recovery or removal); the stitched top was not synthesized again, so the DMA of this version is timed alone only | `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 27779d1, the RTL of this version (507,155 cells, 99 macros), both parts in one call of 17.8 min at a peak of 6.1 GB: in Verilator the whole `linear16` case, 53,805 cycles, 8 of 8 lines bit-exact, 0 lane errors, 4 transmits with 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time), every one of the 18 ports equal to the RTL run of 27779d1 in all 53,804 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench holds the link idle (`tvalid` 0, `tready` 1, `sync_i` 0), so the cascade outputs are compared only while idle in this single-role case | `make gls GLS_NETLIST=<netlist of 27779d1>` |
-| reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 507,155 cells and 99 macros from 27779d1 (505,963 and 96 from 3689434, whose RTL differs from this version's in the DMA); the distinct parts add up to 346,458 cells; the largest are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,521; `szb_casc` is 16,631 | `make pnr PNR_UNITS=` (synthesis only) |
+| reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 507,155 cells and 99 macros from 27779d1 (505,963 and 96 from 3689434, whose RTL differs from this version's only in the DMA and in comments of `szb_seq`); the distinct parts add up to 346,458 cells; the largest are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,521; `szb_casc` is 16,631 | `make pnr PNR_UNITS=` (synthesis only) |
 | reduced layout, setup, hold, recovery and removal at WC and BC, DRC | 0 or more, no violation | from the netlists of 3689434 and 27779d1 (`szb_dma`): 18 of the 35 parts routed and met at both corners with 0 DRC, 3 routed with setup misses of their budgets, 5 timed on global routes, the others stopped or not laid out (layout table below); recovery and removal met in every part reached, worst +392.4 and +4.8 ps | `make pnr PNR_UNITS=<part>` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times are those
-of `make formal JOBS=2` in the two-core `.ci/run` of e6b7278 below: 158 s for
-all 22 tasks, proofs and covers. The cover tasks took 4.2 s and 4.4 s
+of `make formal JOBS=2` in the two-core `.ci/run` of e6b7278 above. The cover
+tasks took 4.2 s and 4.4 s
 (`bank_swap` and `bank_swap/cover_leaf`), 48.7 s, 3.2 s and 10.6 s
 (`line_bank`), 7.0 s and 45.3 s (`line_whole`), 3.4 s (`casc_align`), 4.6 s
 (`pulser_clamp`) and 39.8 s (`ring_read`).
@@ -245,20 +245,21 @@ in `doc/implementation.rst`.
 
 The parts come from two netlists synthesized by `make pnr`: every part but
 `szb_dma` from that of 3689434, whose RTL differs from this version's only in
-the DMA and in comments of `szb_seq`, and `szb_dma` from that of 27779d1, the RTL of this version. The
-parts and the resources that scale with the configuration are listed in
-`doc/implementation.rst` (Layout of the reduced top). A routed part is timed
-on extracted parasitics at both corners, with recovery and removal at every
-reset pin that is not tied off and none left untimed, and judged by
-`syn/pnr_report.py`. A part whose detailed route stopped is timed on its
-global routes at both corners by `syn/pnr_grt_corner.tcl` through the flow's
-`run` target, and there the setup column is the worst of every maximum check,
-recovery included, and the hold column the worst of every minimum check,
-removal included. Each row was measured by `make pnr PNR_UNITS=<part>` with
-`PNR_NETLIST` naming the netlist, three parts at a time with 6 GB each,
-`szb_dma` alone with 9 GB, and `szb_cfg` and `szb_top_logic` resumed from
-their placement with `PNR_RESUME=1 PNR_STAGES="route finish"` and 10 and 12
-GB. The parts still running when the session's time ended were stopped.
+the DMA and in comments of `szb_seq`, and `szb_dma` from that of 27779d1, the
+RTL of this version. The parts and the resources that scale with the
+configuration are listed in `doc/implementation.rst` (Layout of the reduced
+top). A routed part is timed on extracted parasitics at both corners, with
+recovery and removal at every reset pin that is not tied off and none left
+untimed, and judged by `syn/pnr_report.py`. A part whose detailed route
+stopped is timed on its global routes at both corners by
+`syn/pnr_grt_corner.tcl` through the flow's `run` target, and there the setup
+column is the worst of every maximum check, recovery included, and the hold
+column the worst of every minimum check, removal included. Each row was
+measured by `make pnr PNR_UNITS=<part>` with `PNR_NETLIST` naming the netlist,
+three parts at a time with 6 GB each, `szb_dma` alone with 9 GB, and `szb_cfg`
+and `szb_top_logic` resumed from their placement with `PNR_RESUME=1
+PNR_STAGES="route finish"` and 10 and 12 GB. The parts still running when the
+session's time ended were stopped.
 
 | part | RTL of the netlist | cells in the netlist | stage reached | setup WC / BC (ps) | hold WC / BC (ps) | recovery WC / BC (ps) | removal WC / BC (ps) | DRC | cells after layout; cell area of core | power at WC |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -269,7 +270,7 @@ GB. The parts still running when the session's time ended were stopped.
 | `szb_txbf` | 3689434 | 16,799 | detailed route stopped at its 6 GB share | | | | | | | | |
 | `szb_rxin` | 3689434 | 26,521 | not laid out | | | | | | | |
 | `szb_cmp` | 3689434 | 6,390 | global route (detailed route stopped at its 6 GB share) | +500.6 / +826.0 (global routes) | +57.3 / +20.4 | +500.6 / +826.0 | +117.4 / +57.7 | | 12,568 | 12.30 mW | |
-| `szb_dma` | 27779d1 | 33,212 | global route (detailed route stopped after it, with a 9 GB share) | +4.4 / +647.9 (global routes) | +85.0 / +7.6 | +600.2 / +916.0 | +150.2 / +67.1 | | 42,183 | 35.30 mW | |
+| `szb_dma` | 27779d1 | 33,212 | global route (the run, with a 9 GB share, was stopped after it) | +4.4 / +647.9 (global routes) | +85.0 / +7.6 | +600.2 / +916.0 | +150.2 / +67.1 | | 42,183 | 35.30 mW | |
 | `szb_cfg` | 3689434 | 8,063 | global route (detailed route stopped at its 6 GB share, and a second one with 10 GB stopped to leave memory to the others) | -170.3 / +170.5 (global routes) | -12.7 / -22.6 | +392.4 / +822.7 | +301.5 / +113.9 | | 17,694 | 20.00 mW | |
 | `szb_iqd_logic` | 3689434 | 5,051 | routed, FAIL (setup) | -0.4 / -0.4 | +0.0 / +0.0 | +868.3 / +1018.0 | +25.7 / +21.4 | 0 | 9,427; 1126 of 2323 um² | 1.21 mW |
 | `szb_iqd_nco` | 3689434 | 3,371 | routed, PASS | +309.1 / +431.2 | +4.3 / +21.9 | +1045.6 / +1119.8 | +17.0 / +28.0 | 0 | 3,307; 371 of 903 um² | 1.03 mW |
@@ -305,15 +306,16 @@ the analysis where there is one.
 
 - Mutant row 20 (the reset value of `total_q` in `szb_cfg_commit`) is proved
   equivalent by `abc pdr` in 74 CPU s in the two-core run of e6b7278 and 63
-  CPU s in the six-core run, but it has twice passed its 1,200 s limit on the
-  machine at a load of about 25, where `make mutants` fails. Nearly every output of the commit
-  logic is in the cone of `total_q`, so the set-up cannot be narrowed.
+  CPU s in the six-core run, but it has twice passed its 1,200 s limit on
+  the machine at a load of about 25, where `make mutants` fails. Nearly
+  every output of the commit logic is in the cone of `total_q`, so the
+  set-up cannot be narrowed.
 - `make pnr` does not pass. Of the 35 parts of the reduced netlists of this
   version, 18 are routed and meet setup, hold, recovery and removal at
   both corners with no DRC violation, and `szb_seq`, `szb_iqd_logic` and
   `szb_valid_logic` are routed but miss setup by the budgets of their pins
   (see below). The detailed routes of `szb_cfg`, `szb_cmp`, `szb_dgen_logic`
-  and `szb_cdly_logic` stopped at the memory of their share, and that of
+  and `szb_cdly_logic` stopped at the memory of their share, and the run of
   `szb_dma` was stopped after its global route, so these five are timed on
   their global routes, where `szb_cfg`
   misses setup by 170.3 ps at WC (into the APB read data and the holdoff
@@ -324,7 +326,7 @@ the analysis where there is one.
   `szb_valid_geom` and `szb_iqd_fir` were stopped where the session ended.
   `szb_rxin`, `szb_valid_pair_logic` and `szb_dgen_exact_logic` were not laid
   out. The parts were laid out from the smallest up in the time of one
-  session, after earlier attempts on older netlists. The figure of
+  session. The figure of
   each part is in the layout table, and recovery and removal are checked only
   on the parts routed or globally routed there.
 - In the reduced netlist of this version `szb_dma`, which is laid out whole,
@@ -338,19 +340,21 @@ the analysis where there is one.
   address (`follow_i` into the ring macro address). Inside `szb_cdly`
   the same path has +512.5 ps. Registering the back address at issue
   (10 flops per element) would give the part margin of its own.
-- The budgets of a part's inner pins split the slack of each whole-unit
-  path as timed before placement, so a part whose share of a path is mostly
-  wire and port buffers misses: routed, `szb_valid_logic` by 83.1 ps at WC and
-  20.6 ps at BC (from one validator stage to the next) and `szb_iqd_logic` by
-  0.4 ps at both corners (the negated sine of the NCO into the filters).
+- The budgets of a part's inner pins split the slack of each whole-unit path
+  as timed before placement, so a part whose share of a path is mostly wire
+  and port buffers misses: routed, `szb_valid_logic` by 83.1 ps at WC and
+  20.6 ps at BC (from one validator stage to the next) and `szb_iqd_logic`
+  by 0.4 ps at both corners (the negated sine of the NCO into the filters).
   On its global routes `szb_dgen_logic` misses by 0.1 ps at both corners on
-  wires that pass through it to the exact-point logic. A wire that only passes through a part gets no time there at
-  all, and the wires between parts are not timed.
-- Every unit input register needs hold buffers (4,436 in `szb_cfg` and
-  7,009 in `szb_dma` in the layouts of the netlist of 97bc266), because a unit input may change 50 ps after the clock edge
-  while the clock reaches the registers 100 to 300 ps after the pin. A budget
-  split by clock latency would need fewer, but one budget serves both
-  corners, and the latency at WC is about twice that at BC.
+  wires that pass through it to the exact-point logic. A wire that only
+  passes through a part gets no time there at all, and the wires between
+  parts are not timed.
+- Every unit input register needs hold buffers (4,436 in `szb_cfg` and 7,009
+  in `szb_dma` in the layouts of the netlist of 97bc266), because a unit
+  input may change 50 ps after the clock edge while the clock reaches the
+  registers 100 to 300 ps after the pin. A budget split by clock latency
+  would need fewer, but one budget serves both corners, and the latency at
+  WC is about twice that at BC.
 - `cmp_k16_iq_full` (K = 16, IQ at decimation 1, 16,383 samples, four beams,
   full build) passes, but runs only in `make test-long`, because it
   simulates 2.7 million cycles of the full build (about 38 CPU minutes). In
@@ -376,14 +380,14 @@ the analysis where there is one.
   CORDIC and one shared square root, and every part of it is under 30,000
   cells, but its ring check keeps seven multipliers and its transmit-term
   pipeline seven more, because the two checks overlap in time and the budget
-  of 262,144 cycles does not leave room to run them one after the other on one
-  pool. After two attempts the best figures are 81,977 cells in the reduced
-  build and 104,426 at full size, synthesized alone at 7f5a211 (`make synth
-  SYNTH_TOP=szb_valid`, and the same flow on a reduced wrapper kept outside
-  the repository). The swap margin register that the validator gained after
-  7f5a211 (one flop and an output) was not synthesized alone. A pipeline that takes the
-  transmit terms in about six cycles per pair and beam would let the two
-  checks share one pool of multipliers.
+  of 262,144 cycles does not leave room to run them one after the other on
+  one pool. After two attempts the best figures are 81,977 cells in the
+  reduced build and 104,426 at full size, synthesized alone at 7f5a211
+  (`make synth SYNTH_TOP=szb_valid`, and the same flow on a reduced wrapper
+  kept outside the repository). The swap margin register that the validator
+  gained after 7f5a211 (one flop and an output) was not synthesized alone. A
+  pipeline that takes the transmit terms in about six cycles per pair and
+  beam would let the two checks share one pool of multipliers.
 - A compound accumulator word has 40 bits and the widest one-port macro 39,
   so half the bits of its 64 macros (8 in the reduced build) are unused.
 - The `szb_dma` parts of `line_bank` and `line_whole` are bounded at 20 and
@@ -459,12 +463,12 @@ the analysis where there is one.
   not tested, so it is not in the design.
 - The reset input of every unit and part is budgeted like any other input,
   and recovery and removal are checked at every reset pin of a placed part.
-  They meet in every part routed or globally routed (worst recovery +392.4 ps in `szb_cfg` at WC, worst
-  removal +4.8 ps in `szb_valid_head` at WC), but the
-  parts not laid out and the full-size top, where the restart reset of the
-  slot-scheduled units drives about 293,000 flops, are not checked. `szb_rxin`
-  meets by only 12.3 ps alone before placement, on the unbuffered fan-out of
-  its pop-slot decode into the lane FIFOs.
+  They meet in every part routed or globally routed (worst recovery +392.4
+  ps in `szb_cfg` at WC, worst removal +4.8 ps in `szb_valid_head` at WC),
+  but the parts not laid out and the full-size top, where the restart reset
+  of the slot-scheduled units drives about 293,000 flops, are not checked.
+  `szb_rxin` meets by only 12.3 ps alone before placement, on the unbuffered
+  fan-out of its pop-slot decode into the lane FIFOs.
 - `make synth SYNTH_REUSE=1` takes the unit netlists it finds without
   checking which RTL they came from. The figures above reused ten units only
   after their elaborated RTL was compared with that of the measured commit.
