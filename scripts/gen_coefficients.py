@@ -22,15 +22,17 @@ INTERP_MIN = -(1 << 15)
 INTERP_MAX = (1 << 15) - 1
 PRODUCT_BITS = 30
 SUM_BITS = 33
-BAND_EDGE = 0.34
-BAND_TAIL = 0.0
+BAND_EDGE = 0.25
 GRID_TAIL = 3
-MEAN_WEIGHT = 5.0
+MEAN_WEIGHT = 20.0
 GRID_POINTS = 512
 ERROR_DELAYS = 4096
 SPECTRUM_POINTS = 1024
 FRACTIONAL_BANDWIDTH = 0.5
 ENVELOPE_PERIODS = 2.0 * np.sqrt(2.0 * np.log(2.0)) / (2.0 * np.pi * FRACTIONAL_BANDWIDTH)
+
+# Energy roll-off of a 50% bandwidth pulse centered at the band edge
+BAND_TAIL = BAND_EDGE / (2.0 * np.pi * ENVELOPE_PERIODS)
 
 PKG_PATH = pathlib.Path("rtl/fdly/szb_fdly_coef_pkg.sv")
 DOC_PATH = pathlib.Path("doc/coefficients.rst")
@@ -170,6 +172,25 @@ def pulse_error(coefs, center):
     return np.sum(energy * errors) / np.sum(energy)
 
 
+def pulse_mean_error(coefs, center):
+    """Error of the phase-averaged response over the spectrum of a Gaussian pulse."""
+    frequency = (np.arange(SPECTRUM_POINTS) + 0.5) * 0.5 / SPECTRUM_POINTS
+    omega = 2.0 * np.pi * frequency
+    sigma = center / (2.0 * np.pi * ENVELOPE_PERIODS)
+    energy = (np.exp(-(((frequency - center) / sigma) ** 2))
+              + np.exp(-(((frequency + center) / sigma) ** 2)))
+    rows = response(coefs, frequency)
+
+    # Delays uniform over one sample, rounded to the nearest 64th, as a beam sees them
+    delays = (np.arange(ERROR_DELAYS) + 0.5) / ERROR_DELAYS
+    steps = np.round(delays * PHASES).astype(int)
+    phase = steps % PHASES
+    whole = steps // PHASES
+    relative = rows[phase] * np.exp(1j * np.outer(whole - delays, omega))
+    shared = np.abs(relative.mean(axis=0) - 1.0) ** 2
+    return np.sum(energy * shared) / np.sum(energy)
+
+
 def mean_error(coefs, frequency):
     """Squared error of the response averaged over the phases, relative to a unit sinusoid."""
     omega = 2.0 * np.pi * frequency
@@ -210,7 +231,8 @@ def write_package(stored, path):
 def write_document(stored, errors, settings, ranges, path):
     band_edge, tail, mean_weight = settings
     row_sums = full_table(stored).sum(axis=1)
-    rolloff = f" and then with a Gaussian roll-off of {tail:g} f_s" if tail > 0.0 else ""
+    rolloff = (f" and then falls off as the energy of a pulse of 50% bandwidth centered at "
+               f"{band_edge:g} f_s, a Gaussian of {tail:.3f} f_s," if tail > 0.0 else "")
     low, high = ranges
     rounding = 1 << (FRACTION_BITS - 1)
     interp_low = (low + rounding) >> FRACTION_BITS
@@ -228,12 +250,15 @@ def write_document(stored, errors, settings, ranges, path):
         "",
         "The rows are fitted together by least squares, with the mirror "
         "symmetry built in, and rounded to signed 16-bit values with "
-        f"{FRACTION_BITS} fraction bits. The fit weights frequencies evenly "
-        f"from 0 to {band_edge:g} f_s{rolloff}. It minimizes the error of each "
-        "of the 64 rows against its own delay, plus the error of the response "
-        f"averaged over the phases with weight {mean_weight:g}. The averaged "
-        "error is the same on every channel and so adds coherently in the beam "
-        "sum, while the error that differs between phases adds like noise.",
+        f"{FRACTION_BITS} fraction bits. The weight of the fit is flat from 0 "
+        f"to {band_edge:g} f_s{rolloff} so that it covers pulses of up to 50% "
+        "bandwidth at every center frequency up to the band edge. The fit minimizes the error of each of the 64 rows "
+        "against its own delay, plus the error of the response averaged over "
+        f"the phases with weight {mean_weight:g}. The averaged error is the same "
+        "on every channel and so adds coherently in the beam sum, while the "
+        "error that differs between phases adds like noise and falls with the "
+        f"number of channels summed. The weight of {mean_weight:g} is about the "
+        "effective channel count of a 32-element Hann aperture.",
         "",
         ".. list-table::",
         "   :header-rows: 1",
@@ -268,10 +293,11 @@ def write_document(stored, errors, settings, ranges, path):
         "with a Gaussian envelope whose standard deviation is "
         f"{ENVELOPE_PERIODS:.2f} periods of the center frequency, which gives "
         "a bandwidth of half the center frequency at -6 dB. Its error is "
-        "weighted by the pulse energy over frequency. The last column is the "
-        "error of the response averaged over the 64 phases, the part that "
-        "every channel shares. The generator computes these figures each time "
-        "it writes this page.",
+        "weighted by the pulse energy over frequency. The last two columns "
+        "give the error of the response averaged over the phases, which is "
+        "the part that every channel shares, for the sinusoid with the 64 "
+        "exact delays and for the pulse with the rounded delays. The generator "
+        "computes these figures each time it writes this page.",
         "",
         ".. list-table::",
         "   :header-rows: 1",
@@ -281,14 +307,16 @@ def write_document(stored, errors, settings, ranges, path):
         "     - narrowband",
         "     - 50% bandwidth",
         "     - phase average",
+        "     - phase average, 50% bandwidth",
     ]
-    for label, exact, narrow, wide, mean in errors:
+    for label, exact, narrow, wide, mean, wide_mean in errors:
         lines += [
             f"   * - {label}",
             f"     - {exact:.1f} dB",
             f"     - {narrow:.1f} dB",
             f"     - {wide:.1f} dB",
             f"     - {mean:.1f} dB",
+            f"     - {wide_mean:.1f} dB",
         ]
     lines += [
         "",
@@ -377,9 +405,11 @@ def main():
         narrow = decibels(channel_error(coefs, frequency, with_rounding=True)[0])
         wide = decibels(pulse_error(coefs, frequency))
         mean = decibels(mean_error(coefs, frequency))
+        wide_mean = decibels(pulse_mean_error(coefs, frequency))
         print(f"error per channel at {label}: {exact:.1f} dB table alone, {narrow:.1f} dB "
-              f"narrowband, {wide:.1f} dB 50% bandwidth, {mean:.1f} dB phase average")
-        errors.append((label, exact, narrow, wide, mean))
+              f"narrowband, {wide:.1f} dB 50% bandwidth, {mean:.1f} dB phase average, "
+              f"{wide_mean:.1f} dB phase average at 50% bandwidth")
+        errors.append((label, exact, narrow, wide, mean, wide_mean))
 
     # Write the package and the document
     for path in (PKG_PATH, DOC_PATH):
