@@ -53,6 +53,8 @@ class Case:
     corruptions: list = field(default_factory=list)
     probe_id: int = 1
     stimulus: Stimulus = None
+    # Element positions of the echoes and of the float64 reference
+    positions_um: list = None
 
 
 # Probe description
@@ -78,6 +80,23 @@ def probe_positions(build, spec):
         positions = [tuple(position) for position in spec["positions_um"]]
     positions = positions + [(0, 0)] * (build.channels - len(positions))
     return positions, count
+
+
+def echo_positions(build, spec, positions):
+    """Element positions that the echoes and the float64 reference use.
+
+    With "exact_positions" the elements sit exactly on the pitch, while the image
+    holds the positions rounded to whole micrometres, as the block is programmed.
+    """
+    if not spec.get("exact_positions", False):
+        return list(positions)
+    if "positions_um" in spec:
+        raise ValueError("exact_positions places the elements on the pitch and cannot take positions_um")
+    count = spec.get("elements", build.channels)
+    pitch = spec.get("pitch_um", 300)
+    centre = (count - 1) / 2
+    exact = [((e - centre) * pitch, 0.0) for e in range(count)]
+    return exact + [(0.0, 0.0)] * (build.channels - count)
 
 
 def element_list(spec, count):
@@ -488,6 +507,7 @@ def load_case(path):
     model = case.model
     probe = model.get("probe", {})
     positions, elements = probe_positions(build, probe)
+    case.positions_um = echo_positions(build, probe, positions)
     element_map = probe_map(build, probe)
     mask = element_list(probe.get("mask", "all"), build.channels)
     probe_id = probe.get("probe_id", 1)
@@ -554,7 +574,7 @@ def load_case(path):
         case.live_duty.append(image_spec.get("duty_used") == "live")
         case.groups.append(bool(image_spec.get("group", False)))
 
-    case.stimulus = make_stimulus(case, positions, elements)
+    case.stimulus = make_stimulus(case, case.positions_um, elements)
     case.stimulus.waves = wave_table(case)
     return case
 

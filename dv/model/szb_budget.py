@@ -101,6 +101,8 @@ class Budget:
         self.depth = geometry.depths(self.profile)
         self.gain = gain_at(self.profile.gain, self.depth)
         self.unmasked = set(self.image.mask)
+        # The float64 steps take the positions of the echoes, the generated delays those of the image
+        self.positions = self.case.positions_um or self.image.positions_um
 
     def round_ties_to_even(self):
         """Round the delay to the phase step with ties to even instead of up (not the specification).
@@ -157,7 +159,7 @@ class Budget:
     def chord(self, beam):
         """Float64 delay interpolated linearly between exact delays at the segment starts."""
         starts = self.generator.segment_starts()
-        points = geometry.delay(self.profile, self.image.positions_um, self.profile.beams[beam], starts,
+        points = geometry.delay(self.profile, self.positions, self.profile.beams[beam], starts,
                                 self.elements)
         offset = self.depth - self.profile.start
         segment = offset // SEGMENT
@@ -168,7 +170,7 @@ class Budget:
     def linear_outputs(self, beam, weights, targets=None):
         """Weighted sums after the linear steps, float, before gain, in ADC units."""
         settings = self.profile.beams[beam]
-        exact = geometry.delay(self.profile, self.image.positions_um, settings, self.depth, self.elements)
+        exact = geometry.delay(self.profile, self.positions, settings, self.depth, self.elements)
         chord = self.chord(beam)
         generated = self.fine[:, beam, :] / 256.0
         position = self.delay[:, beam, :]
@@ -235,7 +237,7 @@ class Budget:
         add in amplitude. Returns error power per depth in ADC units before gain.
         """
         settings = self.profile.beams[beam]
-        exact = geometry.delay(self.profile, self.image.positions_um, settings, self.depth, self.elements)
+        exact = geometry.delay(self.profile, self.positions, settings, self.depth, self.elements)
         chord = self.chord(beam)
         generated = self.fine[:, beam, :] / 256.0
         rounded = self.delay[:, beam, :] + self.phase[:, beam, :] / self.phases
@@ -326,7 +328,7 @@ class Budget:
         near &= total > 0
         if not near.any():
             return None
-        exact = geometry.delay(self.profile, self.image.positions_um, settings, self.depth, self.elements)
+        exact = geometry.delay(self.profile, self.positions, settings, self.depth, self.elements)
         rounded = self.delay[:, beam, :] + self.phase[:, beam, :] / self.phases
         mean = (weights * (rounded - exact)).sum(axis=0)[near] / total[near]
         step = (1.0 / self.phases) / math.sqrt(12.0)

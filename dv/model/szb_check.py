@@ -317,10 +317,16 @@ class Checker:
     def transmit_of(record):
         return record["entry"].tx
 
-    def exact_delay(self, record, profile, settings, depth):
-        """Float64 delay of every element, with the transmit wave of the firing's profile."""
+    def exact_delay(self, record, profile, settings, depth, echoes=False):
+        """Float64 delay of every element, with the transmit wave of the firing's profile.
+
+        The delay targets take the positions that the image programs. With echoes set,
+        the delay takes the positions that the echoes come from, as the float64
+        delay-and-sum does.
+        """
         image = self.case.images[record["image"]]
-        return geometry.delay(profile, image.positions_um, settings, depth, self.case.build.channels,
+        positions = self.case.positions_um if echoes and self.case.positions_um else image.positions_um
+        return geometry.delay(profile, positions, settings, depth, self.case.build.channels,
                               wave=image.tx_profiles[record["entry"].tx].wave)
 
     # Firing reconstruction
@@ -851,8 +857,9 @@ class Checker:
                     exact_points = self.exact_delay(member_record, profile, settings, starts)
                     stats["points"] = max(stats["points"], float(np.abs(points / 256.0 - exact_points).max()))
                     taps = weight[:, beam, :] * result.good
+                    echo_delay = self.exact_delay(member_record, profile, settings, depth, echoes=True)
                     reference[beam] = reference[beam] + scale * geometry.delay_and_sum(
-                        signal, taps, exact, member_record["start"]) * gain
+                        signal, taps, echo_delay, member_record["start"]) * gain
                     oldest = result.positions - window_before(self.coefficients.shape[1])
                     distance = profile.latency + depth[None, :] - oldest
                     used = result.good & (weight[:, beam, :] != 0)

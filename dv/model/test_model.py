@@ -842,6 +842,65 @@ def test_checker_across_a_restart():
         assert Checker(case_path, run_dir, REPO_ROOT).run() == 1
 
 
+def test_exact_positions_option():
+    from .szb_budget import Budget
+    spec = {"name": "exact_positions_selftest", "build": "reduced",
+            "model": {"probe": {"elements": 16, "pitch_um": 177, "exact_positions": True, "probe_id": 1},
+                      "images": [{"tag": 1, "rx_profiles": [{"speed": 1540, "start": 37, "count": 300,
+                                                              "beams": [{"origin_um": [0, 0],
+                                                                         "angle_deg": 10.0}]}],
+                                  "list": [{"pri": "auto", "pri_round": 256, "repeat": 2}]}],
+                      "stimulus": {"period": 512, "sigma_periods": 0.75, "targets": [[700, 4000]]},
+                      "required": ["delay"]},
+            "tb": {"lines": 2}}
+    exact = [((e - 7.5) * 177, 0.0) for e in range(16)]
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "case.json")
+        with open(path, "w") as handle:
+            json.dump(spec, handle)
+        case = load_case(path)
+
+        # The image holds whole micrometres, the echoes come from the exact pitch
+        image = case.images[0]
+        assert image.positions_um[:16] == linear_positions(16, 177)
+        assert decode_image(case.words[0], REDUCED).positions_um[:16] == image.positions_um[:16]
+        assert case.positions_um[:16] == exact and case.stimulus.positions_um == exact
+        write_case(case, folder)
+        with open(os.path.join(folder, "afe_geometry.txt")) as handle:
+            sent = [float(line.split()[2]) for line in handle if line.startswith("element ")]
+        assert sent == [x for x, _ in exact]
+
+        # The lines follow the image, the float64 reference the echoes, the delay target the image
+        model_run(case, folder)
+        checker = Checker(path, folder, REPO_ROOT)
+        assert checker.run() == 0
+        profile = image.rx_profiles[0]
+        depth = geometry.depths(profile)
+        record = {"image": 0, "entry": image.entries[0], "start": 7000}
+        echoes = checker.exact_delay(record, profile, profile.beams[0], depth, echoes=True)
+        programmed = checker.exact_delay(record, profile, profile.beams[0], depth)
+        assert np.array_equal(echoes, geometry.delay(profile, exact, profile.beams[0], depth, 16))
+        assert np.array_equal(programmed, geometry.delay(profile, image.positions_um, profile.beams[0],
+                                                         depth, 16))
+        assert 1e-4 < np.abs(echoes - programmed).max() < 0.5 * 42.5e6 / 1540 * 1e-6 + 1e-9
+        assert Budget(path, load_coefficients(REPO_ROOT)).positions[:16] == exact
+
+        # Without the option the echoes keep the image's positions, and explicit positions refuse it
+        spec["model"]["probe"]["exact_positions"] = False
+        with open(path, "w") as handle:
+            json.dump(spec, handle)
+        assert load_case(path).stimulus.positions_um == linear_positions(16, 177)
+        spec["model"]["probe"].update(exact_positions=True, positions_um=[[0, 0]] * 16)
+        with open(path, "w") as handle:
+            json.dump(spec, handle)
+        try:
+            load_case(path)
+        except ValueError as error:
+            assert "positions_um" in str(error)
+        else:
+            raise AssertionError("exact_positions with positions_um must be refused")
+
+
 def expected_lines(case, entry_index=0, start=7000):
     checker = Checker.__new__(Checker)
     checker.case = case
