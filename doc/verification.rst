@@ -134,6 +134,17 @@ builder then expects the lowest code of the table checks (FETCH_ERROR,
 BAD_MAGIC, BAD_IMAGE_CRC and BAD_LIST_CRC, in the bank image specification)
 and of the validator checks.
 
+The image holds element positions in whole micrometres, so a pitch with an
+odd number of micrometres puts the elements of an even-sized array between
+two values the image can hold. A probe with ``exact_positions`` set places its
+elements exactly on the pitch. The image holds each position rounded to the
+nearest micrometre with ties to even, which alternates the half-micrometre
+error from element to element. The echoes of the AFE model and the float64
+delay-and-sum of the checker and of the budget use the exact positions. The
+delay and exact-point figures use the rounded ones, because they measure the
+delay generator against what it is programmed with. In the budget the
+rounding of the positions then falls into the fixed-point arithmetic row.
+
 The builder writes no samples. ``afe_geometry.txt`` holds the echo geometry
 that the AFE model of the testbench generates its samples from (see AFE and
 pulser models), and the model reads back the samples that were actually sent.
