@@ -476,8 +476,7 @@ average, and the half-up rounding to 1/64 raises it by 0.5/256, so these two
 rows largely cancel, and their sum is given as a row of its own. Together they
 round ``E`` half up to the phase step. At a segment start ``E`` holds only
 multiples of 16 of its 4,096ths, and a few depths after it only coarse ones,
-so ties are frequent, and on the three cases below the rounded delay is still
-0.12/256 to 0.13/256 sample late on average at the on-axis echoes. The interpolator
+so ties are frequent and the rounded delay is late on average. The interpolator
 response of a table averaged over its phases is the same on every channel, so it
 adds coherently over the aperture. That average is printed for each case. A row
 gives the four linear steps (chord to interpolator response) together, and
@@ -530,107 +529,195 @@ these rows, in dB below signal:
      - 53.7
      - 60.1
    * - interpolator response
-     - 56.6
-     - 56.1
-     - 55.2
+     - 55.8
+     - 56.7
+     - 62.3
    * - ADC quantization
-     - 66.7
-     - 68.4
-     - 69.0
+     - 66.6
+     - 68.2
+     - 68.8
    * - DC removal
      - exact
      - exact
      - exact
    * - interpolator output rounding
-     - 68.6
-     - 69.5
-     - 70.5
+     - 68.5
+     - 69.6
+     - 70.3
    * - apodization product rounding
-     - 64.0
+     - 64.1
      - 65.9
      - 66.5
    * - gain, saturation and output rounding
-     - 66.1
+     - 66.2
      - 63.8
      - 66.6
+   * - linear steps together
+     - 51.2
+     - 51.6
+     - 57.4
    * - linear steps, on-axis targets
-     - 54.1
-     - 53.8
      - 54.5
+     - 55.4
+     - 59.9
    * - linear steps, off-axis targets
-     - 54.9
-     - 55.3
-     - 61.5
+     - 53.9
+     - 54.1
+     - 60.9
    * - total
-     - 50.9
-     - 50.9
+     - 50.8
+     - 51.0
+     - 56.0
+
+The cases ``rf48_wideband_a_fs4``, ``rf48_wideband_b_fs4`` and
+``rf48_wideband_c_fs4`` each have one steered beam with three targets on its
+axis, on probes of 177, 258 and 158 um pitch, and the probe of the first sets
+``exact_positions``. Their echoes have a Gaussian envelope with a standard
+deviation of 0.75 periods, which gives 50% bandwidth at -6 dB, while those of
+the three cases above have 2 periods. To budget them, run::
+
+    python3 dv/tests/run_rf_case.py --budget dv/tests/cases/rf48_wideband_a_fs4.json \
+        dv/tests/cases/rf48_wideband_b_fs4.json dv/tests/cases/rf48_wideband_c_fs4.json
+
+Every target lies on the beam's axis, so the linear steps are given only
+together, and the total is that of the one line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - step, 8 taps at 1/64 sample
+     - ``rf48_wideband_a_fs4``
+     - ``rf48_wideband_b_fs4``
+     - ``rf48_wideband_c_fs4``
+   * - 16-sample chord
+     - 78.4
+     - 85.6
+     - 72.1
+   * - fixed-point arithmetic
+     - 52.1
+     - 53.7
+     - 52.2
+   * - phase rounding
+     - 49.6
+     - 48.0
+     - 50.7
+   * - arithmetic and phase rounding together
+     - 54.6
+     - 53.4
+     - 54.9
+   * - interpolator response
+     - 52.2
+     - 52.9
      - 53.1
+   * - ADC quantization
+     - 78.0
+     - 77.1
+     - 79.5
+   * - DC removal
+     - exact
+     - exact
+     - exact
+   * - interpolator output rounding
+     - 75.5
+     - 76.4
+     - 78.0
+   * - apodization product rounding
+     - 77.1
+     - 78.1
+     - 81.3
+   * - gain, saturation and output rounding
+     - 71.3
+     - 73.4
+     - 78.4
+   * - linear steps together
+     - 50.0
+     - 49.6
+     - 50.1
+   * - total
+     - 50.1
+     - 49.6
+     - 50.1
 
-The model meets the 48 dB target on all three cases. The largest part left is
-the rounding of the delay to 1/64 sample, with the delay generator's
-arithmetic, at -53.2 and -53.7 dB at f_s/4. It is partly coherent because
-neighboring elements near the aperture center have nearly the same delay and
-round alike. The interpolator response averaged over the 64 phases is
--74.6 dB at f_s/4 and -56.0 dB at f_s/8.
-
-The first design, 4 taps at 1/16 sample, gave totals of 38.9, 38.9 and 39.3 dB
-on the same cases, mostly from the interpolator response (about -40 dB) and
-the phase rounding (-42 to -50 dB). The options ``--coefficients``, ``--taps``,
+The model meets the 48 dB target on all six cases. On the cases with echoes of
+2 periods the largest part left is the rounding of the delay to 1/64 sample,
+with the delay generator's arithmetic, at -53.2 and -53.7 dB at f_s/4. It is
+partly coherent because neighboring elements near the aperture center have
+nearly the same delay and round alike. Averaged over the aperture at the
+on-axis echoes, the rounded delay is 0.18/256, 0.21/256 and 0.21/256 sample
+late on these cases, the chord included. On the wideband cases the interpolator
+response is the largest part, at -52.2 to -53.1 dB. The table's error per
+channel at f_s/4 is -38.5 dB over a pulse of 50% bandwidth, against -40.7 dB
+for a sinusoid (see Interpolator coefficients, Accuracy). The rounded delay of
+these cases is 0.13/256, 0.31/256 and 0.13/256 sample late. The interpolator
+response averaged over the 64 phases, as the budget prints it for a sinusoid at
+the echo frequency, is -83.0 dB at f_s/4 and -66.8 dB at f_s/8. Over the
+spectrum of a pulse of 50% bandwidth at f_s/4 it is -57.0 dB (see Interpolator
+coefficients, Accuracy). The options ``--coefficients``, ``--taps``,
 ``--phases`` and ``--all-rows`` run the budget on another table.
 
-The top-level runs of the three cases (``top_rf48_*`` in ``make test``) are
+The top-level runs of the six cases (``top_rf48_*`` in ``make test``) are
 bit-exact against the model on the samples that the testbench's AFE model sent.
 The budget aligns its echoes with the firing, and so does the AFE model, from
 the transmits of the run and the sample indices (see AFE and pulser models).
-The top-level runs measure 50.9, 50.9 and 53.1 dB over their 8 lines each,
-equal to the budget, and their lowest single lines 49.6, 49.6 and 52.6 dB.
+The top-level runs measure 50.8, 51.0 and 56.0 dB over the 8 lines of each
+case with 2-period echoes, with lowest single lines of 49.6, 49.6 and 54.8 dB,
+and 50.1, 49.6 and 50.1 dB over the one line of each wideband case. The
+budget gives the same totals and lowest lines.
 
 Three-beam profile
 ~~~~~~~~~~~~~~~~~~
 
 Profile 4 of ``beams_three_full`` (RF, three beams with origins at -450, -150
 and 150 um on elements, 44 effective channels at the deepest aperture) meets 48
-dB over its three lines with 49.1 dB, in the top-level run (``make test``,
+dB over its three lines with 48.6 dB, in the top-level run (``make test``,
 ``top_beams_three_full``) and in the error budget alike (``python3
 dv/tests/run_rf_case.py --budget dv/tests/cases/beams_three_full.json``). The
 line of beam 0 alone gives 46.3 dB, which the line check prints as the lowest
-line, and beams 1 and 2 give 50.4 and 49.7 dB. The requirements do not say
+line, and beams 1 and 2 give 49.6 and 49.1 dB. The requirements do not say
 whether the 48 dB holds per profile or per line, and the design review measures
-it per profile. The echo timing does not decide it: with the echoes 4.9 samples
-later the model gives 48.8 dB for the profile and 46.3 dB for beam 0.
+it per profile. The margin of the profile depends on where the echoes fall.
+With the echoes 4.9 samples later (the stimulus key ``phase`` set to 4.9 in a
+copy of the case) the budget gives 47.9 dB for the profile and 46.2 dB for
+beam 0, so the profile then misses too.
 
 The line of beam 0 misses because it has the least to average and the most error
 without signal. The budget of that line (``--beam 0``) gives 49.3 dB for the
-delay arithmetic and phase rounding together, 53.8 dB for the interpolator
-response, 58.6 dB for the output rounding, 59.4 dB for the apodization rounding,
-60.2 dB for the 16-sample chord, 62.9 dB for the ADC and 64.6 dB for the
-interpolator rounding, each confirmed within 1 dB by the budget's independent
-estimate. Its own target is the shallowest (an echo at depth 662, where the
-aperture has 26 effective channels), and the echoes of the two deeper targets,
-300 and 600 um off its axis, bring 37 % of its error with 0.1 % of its signal.
-At its on-axis echo the delay error averaged over the aperture is 0.36/256
-sample late, with an rms of 0.46/256 against 0.23/256 for independent roundings.
-The elements mirrored about the beam origin have equal delays and round alike
-(0.32/256), and the central elements, whose delay grows by almost exactly one
-sample per depth, keep the same rounding error over the whole echo. Of the
-lateness, 0.11/256 comes from the chord of the convex delay curve, 0.09/256 from
-ties of ``E`` that round up, and most of the rest from these frozen roundings of
-the central elements. The chord, the delay arithmetic, the phase rounding and
-the interpolator response together give 47.3 dB on that line, so no change of
-the roundings after the interpolator (ADC, interpolator output, apodization,
-output) can bring it to 48 dB.
+delay arithmetic and phase rounding together, 51.6 dB for the interpolator
+response, 58.4 dB for the output rounding, 59.0 dB for the apodization rounding,
+60.2 dB for the 16-sample chord, 62.7 dB for the ADC and 64.2 dB for the
+interpolator rounding. The budget's independent estimate is within 1 dB of each
+of them except the interpolator rounding, which it puts at 62.6 dB. Its own
+target is the shallowest (an echo at depth 662, where the aperture has 26
+effective channels), and the echoes of the two deeper targets, 300 and 600 um
+off its axis, bring 38 % of its error with 0.1 % of its signal. At its on-axis
+echo the delay error averaged over the aperture is 0.36/256 sample late, with
+an rms of 0.46/256 against 0.23/256 for independent roundings. The elements
+mirrored about the beam origin have equal delays and round alike (0.32/256),
+and the central elements, whose delay grows by almost exactly one sample per
+depth, keep the same rounding error over the whole echo. Of the lateness,
+0.11/256 comes from the chord of the convex delay curve and 0.24/256 from the
+delay arithmetic and the phase rounding. Ties of ``E`` that round up bring
+0.08/256 of it (the line is 0.28/256 late with ``--ties even``), and the origin
+element and its two neighbors, with 15 % of the weight, bring 0.15/256. The
+chord, the delay arithmetic, the phase rounding and the interpolator response
+together give 46.9 dB on that line, so no change of the roundings after the
+interpolator (ADC, interpolator output, apodization, output) can bring it to 48
+dB.
 
-The specification would reach 48 dB on the line of beam 0 with a phase step of
-1/128 sample. A 128-phase table (65 stored rows instead of 33 in the constant
-lookup of every interpolator, 64 in the full build, and a 7-bit phase in the
-delay records, with ``E`` unchanged) gives 48.1 dB for the line and 50.3 dB for
-the profile, and the coefficient generator gives it -46.7 dB per channel for a
-sinusoid at f_s/4 with rounded delays, against -42.3 dB at 64 phases. Rounding
-ties of the phase to even instead of up gives 46.8 and 49.7 dB at 64 phases, and
-48.4 and 51.0 dB at 128 phases. The 128-phase table for these figures was made
-by the coefficient generator with its phase count set to 128 and is not
-committed. The budget took it with ``--coefficients <page> --phases 128``, and
-the ties with ``--ties even``. The specification keeps 64 phases and ties up.
+A phase step of 1/128 sample does not bring the line of beam 0 to 48 dB either.
+A 128-phase table (65 stored rows instead of 33 in the constant lookup of every
+interpolator, 64 in the full build, and a 7-bit phase in the delay records,
+with ``E`` unchanged) gives 47.0 dB for the line and 49.3 dB for the profile.
+On that line it lowers the delay arithmetic and phase rounding to 53.8 dB, and
+the interpolator response, at 51.7 dB, is then the largest part. The coefficient
+generator gives that table -43.3 dB per channel for a sinusoid at f_s/4 with
+rounded delays, against -40.7 dB at 64 phases. Rounding ties of the phase to
+even instead of up gives 47.0 and 49.4 dB at 64 phases, and 47.3 and 49.8 dB
+at 128 phases. The 128-phase table for these figures is made by the coefficient
+generator with its phase count set to 128 and every other setting as for the
+committed table, and is not committed. The budget takes it with
+``--coefficients <page> --phases 128``, and the ties with ``--ties even``. The
+specification keeps 64 phases and ties up.
 
 Top-level testbench
 -------------------
@@ -1133,7 +1220,7 @@ Two-chip testbench
 ~~~~~~~~~~~~~~~~~~
 
 ``szb_tb_casc_top`` plays a root and a leaf of the same build as a board
-would wire them (see :doc:`cascade`). The leaf's ``casc_out`` reaches the
+would wire them (see Two-chip cascade). The leaf's ``casc_out`` reaches the
 root's ``casc_in`` through one link model and the root's ``casc_out`` reaches
 the leaf through another, and both chips see the same ``sync_i``. Each chip
 has its own AFE model, which sends the echoes of its own elements at their
