@@ -182,8 +182,8 @@ starts the other rows of a test only after its first row has built it.
 |---|---|---|---|
 | delay error of active taps against float64 geometry | 1/16 sample (0.0625) | focused transmit 0.0236 samples worst (full build) and 0.0234 (reduced), plane waves 0.0243 (both), diverging waves 0.0411 (full) and 0.0332 (reduced) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
 | fixed-point error of the exact points | below 1/256 sample | 0.0027 samples worst (diverging waves, full build) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
-| RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | 50.9 dB linear at f_s/4 (101 effective channels), 50.9 dB phased at f_s/4 and 53.1 dB at f_s/8 (111), each over the 8 lines of the case, with the echoes generated in the testbench at the sample indices that the receive delays expect; lowest single line 49.6, 49.6 and 52.6 dB | `make test` (`top_rf48_*`) |
-| envelope peak of on-axis point targets against their round trip 2kR | none given | +0.02 samples on average (-0.10 to +0.23) for the 8 targets of `cmp_diverging_phased_rf_full`, +0.03 for the 2 of `cmp_diverging_phased_full`, +0.14 and +0.07 for the RF and IQ profiles of `cmp_plane_linear_full`, +0.01 in `rf48_linear_full` and +0.18 in `rf48_phased_fs4`, each within 0.03 samples of the float64 delay-and-sum of the same echoes | `make test` (`top_cmp_*`, `top_rf48_*`, line check) |
+| RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | echoes with a Gaussian envelope of 2 periods (about 19% bandwidth at -6 dB): 50.8 dB linear at f_s/4 (101 effective channels), 51.0 dB phased at f_s/4 and 56.0 dB at f_s/8 (111), each over the 8 lines of the case, lowest single line 49.6, 49.6 and 54.8 dB; echoes of 0.75 periods (50% bandwidth) at f_s/4, one steered line of three on-axis targets each: 50.1 dB (177 um pitch with the elements placed exactly on it, 53 effective channels), 49.6 dB (258 um, 55) and 50.1 dB (158 um, 103); in every case the echoes are generated in the testbench at the sample indices that the receive delays expect | `make test` (`top_rf48_*`, `top_rf48_wideband_*`) |
+| envelope peak of on-axis point targets against their round trip 2kR | none given | +0.03 samples on average (-0.10 to +0.22) for the 8 targets of `cmp_diverging_phased_rf_full`, +0.00 for the 2 of `cmp_diverging_phased_full`, +0.14 and +0.07 for the RF and IQ profiles of `cmp_plane_linear_full`, +0.02 in `rf48_linear_full` and +0.18 in `rf48_phased_fs4`, each within 0.02 samples of the float64 delay-and-sum of the same echoes | `make test` (`top_cmp_*`, `top_rf48_*`, line check) |
 | published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
 | 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
 | host write stall for a whole frame | every line written whole or counted as dropped, no receive sample lost, recovery when the host resumes | a 128-line frame stalled for 330,240 cycles (129 PRIs): 250 lines dropped whole and counted as DROP_OVERFLOW, published and dropped lines equal to the firings, 0 lane errors, and the line target of 40 published lines reached after the stall, every line bit-exact | `make test` (`top_host_stall_full_frame`) |
@@ -191,22 +191,22 @@ starts the other rows of a test only after its first row has built it.
 | descriptor prefetch during a table fetch | no line dropped while the host has given descriptors | `fetch_prefetch_full` (full build, ring of 64, 4 beams at the shortest PRIs, an image and list fetch of 12,544 words while running): 116 of 116 lines bit-exact, 0 drops; `fetch_prefetch_jitter_full` (write responses after 1 to 8 cycles, lane jitter): 124 of 124; RREADY high out of reset in every case | `make test` (`top_fetch_prefetch_*`, the AXI checker) |
 | DMA restart with a write-back held on W | no write of the old ring lands in the rebuilt one, lines only in buffers of the new ring | `tb_restart_held_writeback` (W held 120 cycles after the AW of slot 4): RESTARTING read 1 while held and 0 126 cycles after the restart write, 16 of 16 lines bit-exact; `tb_restart_held_at_once` (ring rebuilt at once): halt on the stale slot with DONE_FETCHED (DMA_STATUS 0x23), no line in an old buffer, 16 of 16 lines after a second restart; `dma_cases_unit`: no data write of a line open at a restart or a halt once RESTARTING clears, ring moves refused until the writer is idle | `make test` (`top_tb_restart_held_*`, `dma_cases_unit`) |
 | HOLDOFF after reset | IRQ_STATUS 0 after reset, HOLDOFF only on a probe change | `holdoff_reset` (reduced: the first reset, one under traffic, one planned) and `holdoff_reset_full`: IRQ_STATUS 0 in the first accesses after each release (13 and 25 cycles after it), `irq_o` low, HOLDOFF set by the one probe change (0x69 to 0x6A) | `make test` (`top_holdoff_reset*`) |
-| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.6 to 68.5 dB at the top, apart from `iq_saturation`, which clips on purpose (7.2 dB); 61.0 dB for the compound lines of three diverging waves, and 54.1 dB against the float64 demodulation of the float64 compounded delay-and-sum | `make test` (`iqd_unit`, `top_iq_*`, `top_cmp_diverging_phased_full`) |
+| IQ error against float64 demodulation | none given | 66.8 to 75.9 dB below signal (unit), 58.5 to 68.5 dB at the top, apart from `iq_saturation`, which clips on purpose (7.1 dB); 61.0 dB for the compound lines of three diverging waves, and 58.4 dB against the float64 demodulation of the float64 compounded delay-and-sum | `make test` (`iqd_unit`, `top_iq_*`, `top_cmp_diverging_phased_full`) |
 | commit to swap | first firing boundary after validation, within one PRI, no mixed-bank line, no skipped firing | first boundary in all 16 cases that commit while running; worst 10,201 cycles from the pass seen at `STATUS` to the swap, in a PRI of 10,240 (`commit_reject_queued`); 0 mixed-bank lines, 0 skipped firings | `make test` (`check_commit` in every top-level case) |
 | taps whose delay falls before they enter the aperture | a validated profile never brings an active tap to the guard | `falling_delay_plane` (two plane waves at ±15° with beams at ±45° from origins 12 mm behind the array, and one diverging wave): 36 taps whose delay falls outside the aperture and that then enter it, each reached by an echo after it enters; accepted, every line bit-exact, DELAY_RANGE clear in `STICKY` and in every line (3,714 active taps would not be good with a window that never moves back) | `make test` (`top_falling_delay_plane`) |
 | violation to pulser clamp | 4 cycles | 0 cycles for every cause (the violating cycle is not driven); at the top level BURST, HV, CODE and DUTY by forcing the transmit codes, WATCHDOG from the registers | `make test` (`safe_unit`, `top_tx_force_*`, `top_tx_duty_restart`, `top_tx_watchdog_fault`) |
 | compounded lines against the fixed-point model | bit-exact | every published line of the 11 reduced compounding cases (plane and diverging waves, K from 2 to 8, RF and IQ, all swap modes, cuts, stall and reset) and of `cmp_plane_linear_full`, `cmp_diverging_phased_full` (three diverging waves, IQ at decimation 4 over 13,312 samples, full build) and `cmp_diverging_phased_rf_full` (the same waves in RF, four beams); the 4 lines of the K = 16 group of `cmp_k16_iq_full` | `make test` (`top_cmp_*`); `make test-long` (`top_cmp_k16_iq_full`) |
-| RF error of plane-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 51.9 dB (5 plane waves, 128-element linear array, 4 beams, 61 effective channels) | `make test` (`top_cmp_plane_linear_full`) |
-| RF error of diverging-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 52.3 dB at f_s/4 (3 virtual sources 15 mm behind the 64-element phased array, 4 beams steered from -40 to 30 degrees, 63.8 effective channels) | `make test` (`top_cmp_diverging_phased_rf_full`) |
+| RF error of plane-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 52.7 dB (5 plane waves, 128-element linear array, 4 beams, 61 effective channels) | `make test` (`top_cmp_plane_linear_full`) |
+| RF error of diverging-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 53.2 dB at f_s/4 (3 virtual sources 15 mm behind the 64-element phased array, 4 beams steered from -40 to 30 degrees, 63.8 effective channels) | `make test` (`top_cmp_diverging_phased_rf_full`) |
 | compounding at full rate | 4 beams of IQ at decimation 1, 16,383 samples, K = 16, no lost sample | at the top level (`cmp_k16_iq_full`, full build): 16 plane-wave firings, the 4 compound lines of 16,383 IQ samples each published and bit-exact, DROP_COMPOUND 0, every other drop counter 0, 0 lane errors, in 2,733,521 cycles (37.7 CPU min of simulation, 3.6 CPU min of line check at 2.7 GB); in the unit test (full configuration) every sample of the 4 x 16,383-sample group compounded and emitted with the fixed 7-cycle latency | `make test-long` (`top_cmp_k16_iq_full`); `make test` (`cmp_unit`) |
 | compound commit and cuts | first boundary, zero mixed-bank lines, no skipped firing; in GROUP mode the first boundary with no open group | `cmp_commit_cut`: swap at the first boundary, the open group cut and counted once per beam (2); `cmp_commit_group`: swap after 3 boundaries with a group open, no cut; `cmp_commit_repeat`: 3 GROUP swaps, 20 lines, no cut; `cmp_swap_to_singles`: cut counted at the swap; 0 mixed-bank lines and 0 skipped firings in all | `make test` (`check_commit`, `top_cmp_*`) |
 | compound line whole or counted | every group published whole or counted once per beam | STOP, fault and probe change mid-group each counted once with the next group whole; `cmp_host_stall`: 10 lines published and 6 dropped whole and counted | `make test` (`top_cmp_stop_run`, `top_cmp_fault_run`, `top_cmp_probe_run`, `top_cmp_host_stall`) |
-| RF error of a cascade pair against float64 delay-and-sum over both chips | 48 dB below signal | 50.1 dB over the 4 lines of `casc_linear32` (two reduced blocks, 32-element linear array, three point targets at f_s/4, 2 beams, link latency 30 cycles plus up to 30 of jitter); lowest single line 49.8 dB; delay error 0.0055 samples worst | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_linear32.json --build-root build/test` (`top_casc_linear32` of `make test`) |
+| RF error of a cascade pair against float64 delay-and-sum over both chips | 48 dB below signal | 48.9 dB over the 4 lines of `casc_linear32` (two reduced blocks, 32-element linear array, three point targets at f_s/4, 2 beams, link latency 30 cycles plus up to 30 of jitter, 31 effective channels); lowest single line 48.7 dB; delay error 0.0055 samples worst | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_linear32.json --build-root build/test` (`top_casc_linear32` of `make test`) |
 | cascade root lines against the fixed-point model of the whole array | bit-exact | 4 of 4 lines of `casc_linear32`, 8 of 8 of `casc_commit_running`, 8 of 8 of `casc_beams_iq_compound` and 10 of 10 of `casc_link_faults` (6 of them with missed leaf sums, checked with those samples missed), every line with CASCADED; both chips started every transmit in the same cycle | the same command on each case (`top_casc_*`) |
 | cascade commit to swap | first boundary after the root holds both passes, no mixed-bank line, no skipped firing | `casc_commit_running`: the leaf passes 2,000 cycles before the root, the swap comes at the first boundary, 528 cycles after the root holds both passes, in a PRI of 7,680 (`STATUS` polled, 36-cycle resolution); 0 mixed-bank lines, 0 skipped firings | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_commit_running.json --build-root build/test` |
 | link faults | a missing leaf sum adds zero, flags the line and is counted, the sender drops whole frames | `casc_link_faults` (one lost leaf frame, a stall of 60 cycles and one broken frame, one per firing): 6 lines with CASCADE_ERROR holding 8 samples without the leaf's sum, `CASC_MISS_COUNT` 10, 3 frames dropped whole by the leaf's sender (`CASC_DROP_COUNT`), LEAF_DROP on the root, the last firing whole | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_link_faults.json --build-root build/test` |
 | cascade at full rate | no dropped sample | `casc_beams_iq_compound` (2 beams of 384 samples in RF, in IQ at decimation 1 and in a compound group of two firings, link latency 20 cycles plus up to 40 of jitter): all 8 lines published, 0 missed leaf sums, every drop counter and `CASC_DROP_COUNT` 0 on both chips | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_beams_iq_compound.json --build-root build/test` |
-| 256-channel cascade, full build | 48 dB below signal, bit-exact, delay within 1/16 sample on both chips | `casc_full256` (two full blocks, a 256-element linear array at 150 um pitch with every element active from depth sample 2,176, 4 beams, 2 firings, 8 point targets at f_s/4): 53.0 dB against a float64 256-element delay-and-sum (lowest single line 52.0 dB), 8 of 8 lines bit-exact, worst delay error 0.0063 samples on the root and on the leaf, 7 of 7 pulser output changes equal to the model on each chip; 158,948 cycles in 453 s of simulation | `make test-casc-full`, outside CI |
+| 256-channel cascade, full build | 48 dB below signal, bit-exact, delay within 1/16 sample on both chips | `casc_full256` (two full blocks, a 256-element linear array at 150 um pitch with every element active from depth sample 2,176, 4 beams, 2 firings, 8 point targets at f_s/4): 52.9 dB against a float64 256-element delay-and-sum (lowest single line 51.8 dB), 8 of 8 lines bit-exact, worst delay error 0.0063 samples on the root and on the leaf, 7 of 7 pulser output changes equal to the model on each chip; 158,948 cycles in 142 s of simulation | `make test-casc-full`, outside CI |
 | cascade commit with the root's pass first, and the leaf near its duty limit | first boundary after the root holds both passes; no fault | `casc_commit_root_first`: the leaf passes one PRI after the root, swap at the first boundary, 2,448 cycles after the root holds both passes, 8 of 8 lines bit-exact, 0 mixed-bank lines; `casc_duty_limit_restart`: the leaf's list at 37,000 of its duty_max of 40,000, STOP, RUN refused, the leaf START_READY 39 cycles after its duty window ends, RUN, no fault | `make test` (`top_casc_commit_root_first`, `top_casc_duty_limit_restart`) |
 | full bank and list validation | 262,144 cycles | 193,387 cycles worst case (full build, `pass_compound_worst_case`: 64 transmit and 64 receive profiles, 4 beams, 128 elements, 4,096 entries naming 4,096 pairs, diverging waves, groups of 16); 25,411 in the reduced build; the same after a reset in the middle of a ring check with a start in the first cycle after it | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
@@ -362,12 +362,32 @@ the analysis where there is one.
   configuration without the rest of the receive path.
 - One line of profile 4 of `beams_three_full` (beam 0, 26 effective
   channels at its echo) is 46.3 dB below signal, under the 48 dB target,
-  while the profile gives 49.1 dB over its three lines, which is how the
-  figure is taken. Only a 1/128-sample phase step would bring that line to
-  48 dB (48.1 dB in the error budget), and the specification keeps 64 phases
+  while the profile gives 48.6 dB over its three lines, which is how the
+  figure is taken. With the echoes 4.9 samples later the error budget gives
+  47.9 dB for the profile, which then misses as well. Neither ties to even
+  nor a 1/128-sample phase step brings the line to 48 dB (47.0 dB each in
+  the error budget), and the specification keeps 64 phases and ties up
   (Verification, Error budget, Three-beam profile).
-- `linear16` (16 elements, no target) gives 38.4 dB. It has not been
+- The interpolator table is fitted over pulses of up to 50% bandwidth at
+  center frequencies up to f_s/4, which leaves it -40.7 dB of error per
+  channel for a sinusoid at f_s/4 (Interpolator coefficients, Accuracy).
+  That error falls with the number of channels summed, so small apertures
+  with narrow-band echoes have the least margin: `casc_linear32` (31
+  effective channels) meets 48 dB by 0.9 dB, with a lowest line of 48.7 dB,
+  and profile 4 of `beams_three_full` by 0.6 dB.
+- `linear16` (16 elements, no target) gives 37.4 dB. It has not been
   analysed further.
+- The bank image holds element positions in whole micrometres, so on a pitch
+  of an odd number of micrometres the host must round the half-micrometre
+  positions of an even-sized array, and the rule decides the RF figure. On
+  `rf48_wideband_a_fs4` (177 um) ties to even, which the case uses, give 50.1
+  dB, ties away from zero 49.9 dB, ties down 48.7 dB and ties up 45.4 dB,
+  because a rule that rounds every tie the same way shifts the whole array
+  by half a micrometre against the beam origin. The specification does not
+  say how the host rounds them. The float64 reference of every case takes
+  the steering angle that the block holds (1/65,536 of a turn); with the
+  angles as the cases request them the three wideband cases give 50.0, 49.7
+  and 49.9 dB.
 - The delay rounding to 1/64 sample costs -53.2 and -53.7 dB on
   `rf48_linear_full` and `rf48_phased_fs4`, just above the -54 dB share that
   the error budget gives one source. The totals meet 48 dB.
