@@ -83,12 +83,14 @@ flow. Each unit is then timed alone from the same netlists by
 Each row names the commit whose RTL was synthesized, and the folder of each
 unit is the same in that commit and in this version, apart from two files.
 After a20e102 the commit logic of the configuration unit changed in 17 lines
-(the probe settle count) and the sequencer in comments only. The rows of 373f624 and cc0105e also predate the
-cascade's types in the package and a macro choice of the RAM wrappers that
-these units leave at its default. Every row but that of ``szb_dma`` was timed
-while ``syn/constraint.sdc`` left the reset input of a unit untimed. In this
-version the reset input takes the unit budget, but the timing before placement
-checks no recovery or removal, so these rows were not timed again.
+(the probe settle count) and the sequencer in comments only. The ``szb_fdly``
+row has the RTL of this version, with its interpolator table. The rows of
+373f624 and cc0105e also predate the cascade's types in the package and a macro
+choice of the RAM wrappers that these units leave at its default. Every row but
+those of ``szb_dma`` and ``szb_fdly`` was timed while ``syn/constraint.sdc``
+left the reset input of a unit untimed. In this version the reset input takes
+the unit budget, but the timing before placement checks no recovery or removal,
+so these rows were not timed again.
 
 The stitched top of a20e102 was built by ``make synth SYNTH_REUSE=1`` from the
 netlists of the link unit, the sequencer and the configuration unit of a20e102,
@@ -99,15 +101,18 @@ a20e102 the DMA changed in about 490 lines (the table beat buffer, the
 hand-back of a buffer too small for its line, the cut of open lines at a halt
 or restart, the DONE check of fetched descriptors and the ring lock), and the
 top was not synthesized again, so the ``szb_dma`` row, synthesized alone at
-1bd7ef4, is the only timing of the DMA of this version before placement.
+1bd7ef4, is the only timing of the DMA of this version before placement. The
+stitched top also holds the fine delay with the interpolator table of a20e102,
+which differs from that of this version in its constants only.
 
-The rows marked 373f624 were synthesized by ``make synth SYNTH_UNITS_ONLY=1``
-with ``SYNTH_UNITS`` naming them, and the coarse delay at cc0105e in the same
-way. The transmit beamformer and the delay generator were synthesized alone by
+The rows marked 373f624 and 8d56616 were synthesized by ``make synth
+SYNTH_UNITS_ONLY=1`` with ``SYNTH_UNITS`` naming them, and the coarse delay at
+cc0105e in the same way. The transmit beamformer and the delay generator were synthesized alone by
 ``make synth SYNTH_TOP=<unit>`` from files whose logic is that of cc0105e. The
 run time is the wall time of the unit's synthesis and then of its timing alone,
 on the shared machine at a load average of 23 to 27, with up to three synthesis
-runs and two timing runs of this flow at a time.
+runs and two timing runs of this flow at a time, apart from ``szb_fdly``,
+which ran at a load average of 7 to 10.
 
 .. list-table::
    :header-rows: 1
@@ -231,15 +236,15 @@ runs and two timing runs of this flow at a time.
      - 60 min and about 1 min
      - ``make synth SYNTH_TOP=szb_dgen``, ``syn/time_unit.sh szb_dgen``
    * - ``szb_fdly``
-     - 373f624
-     - 1,144,410
-     - 63,402
+     - 8d56616
+     - 1,168,986
+     - 63,466
      - 0
      - +439.0 ps
      - ``win_valid_i`` (window valid of the coarse delay) into the tap select
        registers of every slice (``select_q[30]``)
-     - 3 min 24 s for the interpolator, 1 min 18 s for the slice and 47 s for the
-       rest, and 46 min
+     - 1 min 38 s for the interpolator, 20 s for the slice and 16 s for the
+       rest, and 41 min
      - ``make synth SYNTH_UNITS_ONLY=1``, ``syn/time_unit.sh szb_fdly``
    * - ``szb_cdly``
      - cc0105e
@@ -290,7 +295,9 @@ and 1,664 loads).
 The worst path of the fine delay timed alone runs from its window valid input
 through one OR gate with 128 loads in all 16 slices (250 ps), because each slice
 is mapped once and the net is left unbuffered between them, and then into the
-tap select registers. Its timing alone took 46 min.
+tap select registers. Its timing alone took 41 min. One interpolator timed
+alone (15,907 cells, ``syn/time_unit.sh szb_fdly_interp``) has +707.3 ps,
+from its phase input into the coefficient registers of the table lookup.
 
 The worst path of the delay generator runs from the time base input into the
 relative time of the exact points (+297.6 ps).
