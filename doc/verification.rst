@@ -1971,7 +1971,7 @@ middle line, late count and final count, each of which must fail.
      - the same array and virtual sources in RF at f_s/4, four beams steered from -40 to 30 degrees with ``t0 = 0``, two point targets on the axis of each beam, RF error against the compounded float64 delay-and-sum
    * - ``cmp_k16_iq_full``
      - full
-     - ``K = 16`` plane waves, IQ at decimation 1, 16,383 samples and four beams, no dropped line; in ``dv/tests/long.list``, run by ``make test-long`` outside CI because it simulates 2,733,521 cycles of the full build
+     - ``K = 16`` plane waves, IQ at decimation 1, 16,383 samples and four beams, no dropped line; in ``dv/tests/long.list``, run by ``make test-long`` outside CI because it simulates 2,735,609 cycles of the full build
    * - ``cmp_interleave``
      - reduced
      - groups of 3 and 4 between B-mode lines and a four-firing Doppler IQ ensemble, one group clipped with ``S = 0`` (CMP_SAT and ``CMP_SAT_COUNT``)

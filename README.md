@@ -198,7 +198,7 @@ starts the other rows of a test only after its first row has built it.
 | compounded lines against the fixed-point model | bit-exact | every published line of the 11 reduced compounding cases (plane and diverging waves, K from 2 to 8, RF and IQ, all swap modes, cuts, stall and reset) and of `cmp_plane_linear_full`, `cmp_diverging_phased_full` (three diverging waves, IQ at decimation 4 over 13,312 samples, full build) and `cmp_diverging_phased_rf_full` (the same waves in RF, four beams); the 4 lines of the K = 16 group of `cmp_k16_iq_full` | `make test` (`top_cmp_*`); `make test-long` (`top_cmp_k16_iq_full`) |
 | RF error of plane-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 52.7 dB (5 plane waves, 128-element linear array, 4 beams, 61 effective channels) | `make test` (`top_cmp_plane_linear_full`) |
 | RF error of diverging-wave compounding against a float64 compounded delay-and-sum | 48 dB below signal | 53.2 dB at f_s/4 (3 virtual sources 15 mm behind the 64-element phased array, 4 beams steered from -40 to 30 degrees, 63.8 effective channels) | `make test` (`top_cmp_diverging_phased_rf_full`) |
-| compounding at full rate | 4 beams of IQ at decimation 1, 16,383 samples, K = 16, no lost sample | at the top level (`cmp_k16_iq_full`, full build): 16 plane-wave firings, the 4 compound lines of 16,383 IQ samples each published and bit-exact, DROP_COMPOUND 0, every other drop counter 0, 0 lane errors, in 2,733,521 cycles (37.7 CPU min of simulation, 3.6 CPU min of line check at 2.7 GB); in the unit test (full configuration) every sample of the 4 x 16,383-sample group compounded and emitted with the fixed 7-cycle latency | `make test-long` (`top_cmp_k16_iq_full`); `make test` (`cmp_unit`) |
+| compounding at full rate | 4 beams of IQ at decimation 1, 16,383 samples, K = 16, no lost sample | at the top level (`cmp_k16_iq_full`, full build): 16 plane-wave firings, the 4 compound lines of 16,383 IQ samples each published and bit-exact, DROP_COMPOUND 0, every other drop counter 0, 0 lane errors, in 2,735,609 cycles (17.7 CPU min of simulation and 3.3 min of line check); in the unit test (full configuration) every sample of the 4 x 16,383-sample group compounded and emitted with the fixed 7-cycle latency | `make test-long` (`top_cmp_k16_iq_full`); `make test` (`cmp_unit`) |
 | compound commit and cuts | first boundary, zero mixed-bank lines, no skipped firing; in GROUP mode the first boundary with no open group | `cmp_commit_cut`: swap at the first boundary, the open group cut and counted once per beam (2); `cmp_commit_group`: swap after 3 boundaries with a group open, no cut; `cmp_commit_repeat`: 3 GROUP swaps, 20 lines, no cut; `cmp_swap_to_singles`: cut counted at the swap; 0 mixed-bank lines and 0 skipped firings in all | `make test` (`check_commit`, `top_cmp_*`) |
 | compound line whole or counted | every group published whole or counted once per beam | STOP, fault and probe change mid-group each counted once with the next group whole; `cmp_host_stall`: 10 lines published and 6 dropped whole and counted | `make test` (`top_cmp_stop_run`, `top_cmp_fault_run`, `top_cmp_probe_run`, `top_cmp_host_stall`) |
 | RF error of a cascade pair against float64 delay-and-sum over both chips | 48 dB below signal | 48.9 dB over the 4 lines of `casc_linear32` (two reduced blocks, 32-element linear array, three point targets at f_s/4, 2 beams, link latency 30 cycles plus up to 30 of jitter, 31 effective channels); lowest single line 48.7 dB; delay error 0.0055 samples worst | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_linear32.json --build-root build/test` (`top_casc_linear32` of `make test`) |
@@ -357,7 +357,7 @@ the analysis where there is one.
   WC is about twice that at BC.
 - `cmp_k16_iq_full` (K = 16, IQ at decimation 1, 16,383 samples, four beams,
   full build) passes, but runs only in `make test-long`, because it
-  simulates 2.7 million cycles of the full build (about 38 CPU minutes). In
+  simulates 2.7 million cycles of the full build (about 18 CPU minutes). In
   CI, `cmp_unit` checks the same rate and group size in the full
   configuration without the rest of the receive path.
 - One line of profile 4 of `beams_three_full` (beam 0, 26 effective
