@@ -1391,8 +1391,8 @@ full two-chip testbench build. Two full blocks play a 256-element linear array
 at a pitch of 150 um with four beams per firing and two firings, eight point
 targets at f_s/4, half of them deeper than the depth from which every element
 of both chips is active (depth sample 2,176 of 512 to 3,071). The case passed
-in one call of ``make test-casc-full`` with the testbench built, on a shared
-machine:
+in one call of ``make test-casc-full`` that also built the testbench, on a
+shared machine:
 
 .. list-table::
    :header-rows: 1
@@ -1401,7 +1401,7 @@ machine:
      - result
      - target
    * - RF error against the float64 delay-and-sum over 256 elements
-     - 53.0 dB below signal over 8 lines, 52.0 dB for the worst line
+     - 52.9 dB below signal over 8 lines, 51.8 dB for the worst line
      - 48 dB
    * - lines bit-exact against the cascade model
      - 8 of 8
@@ -1413,13 +1413,13 @@ machine:
      - 7 of 7 and 7 of 7 output changes
      - every change
    * - simulation
-     - 158,948 cycles in 453 s
-     -
-   * - whole call, run and checks
-     - 480 s of wall time, 313 s of CPU time, 0.34 GB peak
+     - 158,948 cycles in 142 s
      -
    * - build of the full two-chip testbench (``make -C dv/tb TB=casc BUILD=full``)
-     - 1,465 s of wall time, 868 s of CPU time at two jobs, 0.97 GB peak
+     - 404 s of wall time
+     -
+   * - whole call, build, run and checks
+     - 565 s of wall time, 14.2 min of user CPU time
      -
 
 Line log
