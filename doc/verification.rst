@@ -3182,15 +3182,11 @@ the replay when the memory allows both. Its lines are then marked
 ``[gls icarus]``. ``GLS_TIMEOUT`` (3,600 s) limits each simulation, and a run
 stopped by it fails.
 
-On the reduced netlist of 27779d1, which has the RTL of this version
-(507,155 cells, 99 RAM macros), one call of ``make gls`` recorded the RTL of
-the same commit and passed both runs in 17.8 min at a peak of 6.1 GB, with
-53,805 cycles in the Verilator run and every port equal to the RTL run in all
-53,804 recorded cycles. The table and the figures after it come from a call
-on the netlist of 3689434 (505,963 cells, 61,870 flops, 96 RAM macros), whose
-RTL differs from this version's in the DMA and in comments of ``szb_seq``,
-which passed both runs in 16.7 min. The runs follow one another, so the peak of a call is that
-of the Icarus compile (5.9 GB on the netlist of 3689434).
+On the reduced netlist of 8d56616, which has the RTL of this version
+(506,234 cells, 99 RAM macros), one call of ``make gls`` recorded the RTL of
+the same commit and passed both runs in 32.6 min of wall time on a shared
+machine. The runs follow one another, so the peak of the call is that of the
+Icarus compile.
 
 .. list-table::
    :header-rows: 1
@@ -3199,29 +3195,26 @@ of the Icarus compile (5.9 GB on the netlist of 3689434).
      - result
      - time and peak memory
    * - RTL run with the recorder
-     - ``linear16`` passed, 53,792 cycles recorded, 8 lines checked against
+     - ``linear16`` passed, 53,804 cycles recorded, 8 lines checked against
        the model
-     - 1 s of simulation
+     - 6 s
    * - Icarus, from X
-     - reset (7 cycles) and 200 cycles after it replayed; all 46 control
-       output bits known in every cycle, reset included; every compared
-       output equal to the RTL run, among them the read data of 28 APB
-       responses, with no AXI or link transfer in those cycles
-     - compile 46 s at 5.9 GB, replay 90 s at 2.2 GB
+     - reset (7 cycles) and 200 cycles after it replayed, with 367 input bits
+       driven and 384 output bits compared; all 46 control output bits known
+       in every cycle, reset included; every compared output equal to the RTL
+       run, with no AXI write or link transfer in those cycles
+     - compile 97 s at 5.9 GB, replay 166 s at 2.2 GB
    * - Verilator, whole case
-     - 53,793 cycles, 8 of 8 published lines bit-exact against the model,
+     - 53,805 cycles, 8 of 8 published lines bit-exact against the model,
        0 lane errors, 4 transmits with 0 pulser violations, commit check
        passed (no commit is written while running, so the case times no
-       swap); every port equal to the RTL run in all 53,792 recorded cycles,
-       among them 40 AW, 496 W and 24 AR cycles with valid, 3,631 APB
-       responses and no link beat
-     - libraries 709 s, testbench build 35 s, simulation 106 s (507 cycles
+       swap); every port equal to the RTL run in all 53,804 recorded cycles,
+       inputs and outputs alike, and no link beat
+     - libraries 1,118 s, testbench build 64 s, simulation 329 s (164 cycles
        per second) at 0.4 GB
 
-Split into 14 units and the top level logic, the netlist became 1,420,875
-cells of the liberty functions, 245,285 of them in the validator. Mapping
-took 221 s and conversion 418 s of the library stage. The largest of these
-steps were the mapping of the validator at 2.0 GB and of the fine delay at
-1.9 GB. A second call, which took the unit libraries and the testbench from
-the first, passed the same way in 4.3 min. The times are wall times on a
-shared machine.
+Split into 14 units and the top level logic, the netlist became 1,417,546
+cells of the liberty functions, 245,109 of them in the validator. Mapping
+took 357 s and conversion 607 s of the library stage, beside the compiles.
+The largest of these steps were the mapping of the validator at 2.0 GB and of
+the fine delay at 1.9 GB. The times are wall times on a shared machine.

@@ -213,7 +213,7 @@ starts the other rows of a test only after its first row has built it.
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 98 rows: 83 drawn (71 killed, 10 proved equivalent with the proofs repeated in every run, 2 waived), 14 proof rows killed by a trace from reset, and row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 89 to 100 were drawn over the cascade (link receiver, summation, sequencer, configuration, receive input) and rows 101 to 103 written for the leaf, root and alignment proofs (`scripts/mutants.py run --id 89 ... --id 103`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 95.7% or more of lines and 96.5% or more of branches (lowest: `szb_cfg` 335 of 350 lines and 191 of 198 branches, `szb_safe` 54 of 56 lines); 113 of 118 covergroup bins hit, the other 5 excluded with a reason; lines and branches measured on the unit tests and the reduced and two-chip cases, covergroups also on the 15 full-build cases, in the `.ci/run` of e6b7278 | `make test COVERAGE=1` and `make coverage COVERAGE_FROM=test` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (a20e102: 3,559,974 cells, 376,626 flops, 620 macros; the same at b469ba5), from the coarse delay's control registers into its ring macros; units timed alone with the port budgets of `syn/constraint.sdc`: `szb_casc` 23,190 cells +651.4 ps and `szb_cfg` 112,921 cells +331.1 ps (a20e102), `szb_sum` 33,488 cells +523.7 ps and `szb_rxin` 275,013 cells +12.3 ps from the time base (b469ba5, unchanged since), `szb_seq` 4,736 cells -171.0 ps (a20e102, see known issues; +1,451.3 ps or more on the same paths in the assembled design), `szb_dma` 54,910 cells +584.2 ps (1bd7ef4, the DMA of this version, from the table beat handshake into its count of beats handed over), `szb_fdly` 1,168,986 cells +439.0 ps (8d56616, with the interpolator table of this version, from the window valid input into the tap selects of every slice). After a20e102 `szb_dma` changed in about 490 lines (the table beat buffer with its three register-file macros, the hand-back of a buffer too small for its line, the cut of open lines at a halt or restart, the DONE check of fetched descriptors and the ring lock), `szb_cfg_commit` in 17 lines (the probe settle count), `szb_seq` in comments only and the interpolator table of `szb_fdly` in its constants, and `syn/constraint.sdc` gave the reset input of a unit the unit budget, which the timing before placement does not check (it checks no recovery or removal); the stitched top was not synthesized again, so the DMA and the fine delay of this version are timed alone only | `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
-| synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 27779d1, the RTL of this version (507,155 cells, 99 macros), both parts in one call of 17.8 min at a peak of 6.1 GB: in Verilator the whole `linear16` case, 53,805 cycles, 8 of 8 lines bit-exact, 0 lane errors, 4 transmits with 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time), every one of the 18 ports equal to the RTL run of 27779d1 in all 53,804 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench holds the link idle (`tvalid` 0, `tready` 1, `sync_i` 0), so the cascade outputs are compared only while idle in this single-role case | `make gls GLS_NETLIST=<netlist of 27779d1>` |
+| synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 8d56616, the RTL of this version (506,234 cells, 99 macros), both parts in one call of 32.6 min at a peak of 5.9 GB: in Verilator the whole `linear16` case, 53,805 cycles, 8 of 8 lines bit-exact, 0 lane errors, 4 transmits with 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time), every one of the 18 ports equal to the RTL run of 8d56616 in all 53,804 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench holds the link idle (`tvalid` 0, `tready` 1, `sync_i` 0), so the cascade outputs are compared only while idle in this single-role case | `make gls GLS_NETLIST=<netlist of 8d56616>` |
 | reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 507,155 cells and 99 macros from 27779d1 (505,963 and 96 from 3689434, whose RTL differs from this version's only in the DMA and in comments of `szb_seq`); the distinct parts add up to 346,458 cells; the largest are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,521; `szb_casc` is 16,631 | `make pnr PNR_UNITS=` (synthesis only) |
 | reduced layout, setup, hold, recovery and removal at WC and BC, DRC | 0 or more, no violation | from the netlists of 3689434 and 27779d1 (`szb_dma`): 18 of the 35 parts routed and met at both corners with 0 DRC, 3 routed with setup misses of their budgets, 5 timed on global routes, the others stopped or not laid out (layout table below); recovery and removal met in every part reached, worst +392.4 and +4.8 ps | `make pnr PNR_UNITS=<part>` |
 
