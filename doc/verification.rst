@@ -3133,11 +3133,11 @@ testbench gives the netlist with the recorded ones, because the two runs stay
 in step only while the netlist behaves as the RTL does. It passes only when every recorded cycle
 was compared and the run neither ends early nor goes on past the recording.
 
-The top-level testbench leaves the cascade inputs (``casc_in_req_i``,
-``casc_out_rsp_i`` and ``sync_i``) of ``szb_top`` unconnected, so in both
-Verilator runs they hold 0, the value that Verilator gives an unconnected
-input. The trace records those zeros and the Icarus replay drives them, so no
-port of the netlist floats, but no case of ``make gls`` moves them. A
+The top-level testbench ties the cascade inputs of ``szb_top`` idle:
+``casc_in_req_i`` and ``sync_i`` to 0 and the ``tready`` of
+``casc_out_rsp_i`` to 1. The trace records these values and the Icarus replay
+drives them, so no port of the netlist floats, but no case of ``make gls``
+moves them. A
 single-role case never sends on the link, so ``casc_out_req_o`` is compared
 as idle.
 
