@@ -325,13 +325,15 @@ unchanged RTL does not always give the same gates, so a layout counts only for
 the netlist it was cut from, and the summary of ``make pnr`` names the RTL
 commit of each part's netlist.
 
-The layouts of this version come from two netlists synthesized by ``make pnr``
-with ``PNR_UNITS`` empty. The netlist of 3689434 (505,963 cells and 96 macros,
-in 17 min) differs from the RTL of this version only in ``szb_dma`` and in
-comments of ``szb_seq``, and every part but ``szb_dma`` was cut from it. The
-netlist of 27779d1 (507,155 cells and 99 macros, in 25 min) has the RTL of
-this version whole, and ``szb_dma`` was cut from it. The distinct parts add up
-to 346,458 cells, and every one but ``szb_dma`` is under 30,000. The
+The layouts of this version come from three netlists synthesized by ``make
+pnr``. The netlist of 8d56616 (506,234 cells and 99 macros, in 36 min) has
+the RTL of this version whole, and the three parts of ``szb_fdly`` were cut
+from it. The netlist of 27779d1 (507,155 cells and 99 macros, in 25 min)
+differs from it only in the constants of the interpolator table, and
+``szb_dma`` was cut from it. The netlist of 3689434 (505,963 cells and 96
+macros, in 17 min) differs in ``szb_dma`` and in comments of ``szb_seq`` as
+well, and every other part was cut from it. The distinct parts add up to
+346,274 cells, and every one but ``szb_dma`` is under 30,000. The
 validator's wave wrapper (``szb_valid_wave``, 3 cells around the pair and
 transmit-wave parts) is cut from ``szb_valid_logic`` and is not a part of its
 own, so no layout holds it.
@@ -363,7 +365,7 @@ own, so no layout holds it.
        macros)
    * - ``szb_fdly``
      - ``szb_fdly_logic`` (937), ``szb_fdly_slice_logic`` (4,536),
-       ``szb_fdly_interp`` (15,722)
+       ``szb_fdly_interp`` (15,538)
    * - ``szb_iqd``
      - ``szb_iqd_logic`` (5,051), ``szb_iqd_nco`` (3,371), ``szb_iqd_fir``
        (one of 2, 20,313)
@@ -401,7 +403,9 @@ The parts of the netlist of 3689434 were laid out by ``make pnr`` with
 smallest up, three at a time with ``PNR_CORES=2`` and ``PNR_MEMORY_GB=18``
 (6 GB for each part), on the eight-core machine beside the tests of the
 session. ``szb_dma`` was laid out the same way from the netlist of 27779d1,
-alone with 9 GB. The figures of every part are in the layout table of the
+alone with 9 GB, and the three parts of the fine delay by one call of ``make
+pnr`` with ``PNR_UNITS`` naming them, which synthesized the netlist of 8d56616
+first and then laid them out three at a time with 6 GB each. The figures of every part are in the layout table of the
 README. A routed part is timed on its extracted parasitics at each corner
 (``syn/pnr_corner.tcl``) and judged by ``syn/pnr_report.py``, which takes
 setup, hold, recovery and removal, the DRC count of the router, the area and

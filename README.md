@@ -214,8 +214,8 @@ starts the other rows of a test only after its first row has built it.
 | line and branch coverage per unit | 90% | every unit at 95.7% or more of lines and 96.5% or more of branches (lowest: `szb_cfg` 335 of 350 lines and 191 of 198 branches, `szb_safe` 54 of 56 lines); 113 of 118 covergroup bins hit, the other 5 excluded with a reason; lines and branches measured on the unit tests and the reduced and two-chip cases, covergroups also on the 15 full-build cases, in the `.ci/run` of e6b7278 | `make test COVERAGE=1` and `make coverage COVERAGE_FROM=test` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (a20e102: 3,559,974 cells, 376,626 flops, 620 macros; the same at b469ba5), from the coarse delay's control registers into its ring macros; units timed alone with the port budgets of `syn/constraint.sdc`: `szb_casc` 23,190 cells +651.4 ps and `szb_cfg` 112,921 cells +331.1 ps (a20e102), `szb_sum` 33,488 cells +523.7 ps and `szb_rxin` 275,013 cells +12.3 ps from the time base (b469ba5, unchanged since), `szb_seq` 4,736 cells -171.0 ps (a20e102, see known issues; +1,451.3 ps or more on the same paths in the assembled design), `szb_dma` 54,910 cells +584.2 ps (1bd7ef4, the DMA of this version, from the table beat handshake into its count of beats handed over), `szb_fdly` 1,168,986 cells +439.0 ps (8d56616, with the interpolator table of this version, from the window valid input into the tap selects of every slice). After a20e102 `szb_dma` changed in about 490 lines (the table beat buffer with its three register-file macros, the hand-back of a buffer too small for its line, the cut of open lines at a halt or restart, the DONE check of fetched descriptors and the ring lock), `szb_cfg_commit` in 17 lines (the probe settle count), `szb_seq` in comments only and the interpolator table of `szb_fdly` in its constants, and `syn/constraint.sdc` gave the reset input of a unit the unit budget, which the timing before placement does not check (it checks no recovery or removal); the stitched top was not synthesized again, so the DMA and the fine delay of this version are timed alone only | `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 8d56616, the RTL of this version (506,234 cells, 99 macros), both parts in one call of 32.6 min at a peak of 5.9 GB: in Verilator the whole `linear16` case, 53,805 cycles, 8 of 8 lines bit-exact, 0 lane errors, 4 transmits with 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time), every one of the 18 ports equal to the RTL run of 8d56616 in all 53,804 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench holds the link idle (`tvalid` 0, `tready` 1, `sync_i` 0), so the cascade outputs are compared only while idle in this single-role case | `make gls GLS_NETLIST=<netlist of 8d56616>` |
-| reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 507,155 cells and 99 macros from 27779d1 (505,963 and 96 from 3689434, whose RTL differs from this version's only in the DMA and in comments of `szb_seq`); the distinct parts add up to 346,458 cells; the largest are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,521; `szb_casc` is 16,631 | `make pnr PNR_UNITS=` (synthesis only) |
-| reduced layout, setup, hold, recovery and removal at WC and BC, DRC | 0 or more, no violation | from the netlists of 3689434 and 27779d1 (`szb_dma`): 18 of the 35 parts routed and met at both corners with 0 DRC, 3 routed with setup misses of their budgets, 5 timed on global routes, the others stopped or not laid out (layout table below); recovery and removal met in every part reached, worst +392.4 and +4.8 ps | `make pnr PNR_UNITS=<part>` |
+| reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 506,234 cells and 99 macros from 8d56616, the RTL of this version (507,155 and 99 from 27779d1, whose RTL differs only in the constants of the interpolator table, and 505,963 and 96 from 3689434, whose RTL differs in the DMA and in comments of `szb_seq` as well); the distinct parts of the layout add up to 346,274 cells; the largest are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,521; `szb_casc` is 16,631 | `make pnr PNR_UNITS=` (synthesis only) |
+| reduced layout, setup, hold, recovery and removal at WC and BC, DRC | 0 or more, no violation | from the netlists of 3689434, 27779d1 (`szb_dma`) and 8d56616 (the three parts of the fine delay): 18 of the 35 parts routed and met at both corners with 0 DRC, 3 routed with setup misses of their budgets, 5 timed on global routes, the others stopped or not laid out (layout table below); recovery and removal met in every part reached, worst +392.4 and +4.8 ps | `make pnr PNR_UNITS=<part>` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times are those
@@ -243,10 +243,11 @@ in `doc/implementation.rst`.
 
 ### Layout of the reduced top
 
-The parts come from two netlists synthesized by `make pnr`: every part but
-`szb_dma` from that of 3689434, whose RTL differs from this version's only in
-the DMA and in comments of `szb_seq`, and `szb_dma` from that of 27779d1, the
-RTL of this version. The parts and the resources that scale with the
+The parts come from three netlists synthesized by `make pnr`: the three parts
+of the fine delay from that of 8d56616, the RTL of this version, `szb_dma` from
+that of 27779d1, whose RTL differs from this version's only in the constants
+of the interpolator table, and every other part from that of 3689434, whose
+RTL differs in the DMA and in comments of `szb_seq` as well. The parts and the resources that scale with the
 configuration are listed in `doc/implementation.rst` (Layout of the reduced
 top). A routed part is timed on extracted parasitics at both corners, with
 recovery and removal at every reset pin that is not tied off and none left
@@ -256,7 +257,9 @@ stopped is timed on its global routes at both corners by
 column is the worst of every maximum check, recovery included, and the hold
 column the worst of every minimum check, removal included. Each row was
 measured by `make pnr PNR_UNITS=<part>` with `PNR_NETLIST` naming the netlist,
-three parts at a time with 6 GB each, `szb_dma` alone with 9 GB, and `szb_cfg`
+three parts at a time with 6 GB each (the parts of the fine delay in the same
+call that synthesized the netlist of 8d56616, in 36 min), `szb_dma` alone with
+9 GB, and `szb_cfg`
 and `szb_top_logic` resumed from their placement with `PNR_RESUME=1
 PNR_STAGES="route finish"` and 10 and 12 GB. The parts still running when the
 session's time ended were stopped.
@@ -294,9 +297,9 @@ session's time ended were stopped.
 | `szb_dgen_logic` | 3689434 | 11,579 | global route (detailed route stopped at its 6 GB share) | -0.1 / -0.1 (global routes) | +0.0 / +0.0 | +495.4 / +849.1 | +72.0 / +42.5 | | 17,697 | 5.04 mW | |
 | `szb_cdly_elem` | 3689434 | 4,418 | routed, PASS | +247.6 / +390.7 | +25.5 / +18.1 | +971.1 / +1086.8 | +49.8 / +40.8 | 0 | 5,221; 1388 of 3454 um² | 6.22 mW |
 | `szb_cdly_logic` | 3689434 | 2,893 | global route (detailed route stopped at its 6 GB share) | +210.3 / +471.7 (global routes) | +77.7 / +31.8 | +687.3 / +973.5 | +93.3 / +40.3 | | 8,142 | 1.44 mW | |
-| `szb_fdly_interp` | 3689434 | 15,722 | routed, PASS | +544.8 / +750.5 | +16.2 / +15.2 | +1050.8 / +1138.0 | +36.8 / +26.1 | 0 | 15,680; 2006 of 4871 um² | 11.00 mW |
-| `szb_fdly_slice_logic` | 3689434 | 4,536 | routed, PASS | +93.9 / +341.2 | +42.9 / +29.6 | +1065.3 / +1128.5 | +91.4 / +52.1 | 0 | 9,586; 910 of 5046 um² | 0.78 mW |
-| `szb_fdly_logic` | 3689434 | 937 | routed, PASS | +324.8 / +415.2 | +13.7 / +25.0 | +1012.4 / +1089.7 | +16.7 / +30.8 | 0 | 2,007; 230 of 372 um² | 0.24 mW |
+| `szb_fdly_interp` | 8d56616 | 15,538 | routed, PASS | +643.7 / +760.8 | +20.8 / +21.1 | +1134.2 / +1171.5 | +44.6 / +31.4 | 0 | 15,400; 1966 of 4796 um² | 11.20 mW |
+| `szb_fdly_slice_logic` | 8d56616 | 4,536 | routed, PASS | +93.9 / +341.2 | +42.9 / +29.6 | +1065.3 / +1128.5 | +91.4 / +52.1 | 0 | 9,586; 910 of 5046 um² | 0.78 mW |
+| `szb_fdly_logic` | 8d56616 | 937 | routed, PASS | +324.8 / +415.2 | +13.7 / +25.0 | +1012.4 / +1089.7 | +16.7 / +30.8 | 0 | 2,007; 230 of 372 um² | 0.24 mW |
 | `szb_top_logic` | 3689434 | 198 | detailed route stopped at its 6 GB share, and a second one with 12 GB stopped in its first iteration | | | | | | | | |
 
 ## Known issues
@@ -330,11 +333,12 @@ the analysis where there is one.
   each part is in the layout table, and recovery and removal are checked only
   on the parts routed or globally routed there.
 - In the reduced netlist of this version `szb_dma`, which is laid out whole,
-  has 33,212 cells (27779d1), over the 30,000 that a part may have, and the
-  distinct parts add up to 346,458 cells, above the 250,000 that the
-  architecture aims at (the validator is the largest share, see below, and
-  the cascade adds `szb_casc` with 16,631). The validator's wave wrapper (3
-  cells) is cut from `szb_valid_logic` and belongs to no part.
+  has 33,212 cells (8d56616 and 27779d1 alike), over the 30,000 that a part
+  may have, and the distinct parts of the layout table add up to 346,274
+  cells, above the 250,000 that the architecture aims at (the validator is
+  the largest share, see below, and the cascade adds `szb_casc` with
+  16,631). The validator's wave wrapper (3 cells) is cut from
+  `szb_valid_logic` and belongs to no part.
 - `szb_cdly_elem` timed alone with the half-period input budget of
   `syn/constraint.sdc` misses by 9.0 ps at the slow corner on its back read
   address (`follow_i` into the ring macro address). Inside `szb_cdly`
