@@ -245,22 +245,22 @@ in `doc/implementation.rst`.
 
 The parts come from three netlists synthesized by `make pnr`: the three parts
 of the fine delay from that of 8d56616, the RTL of this version, `szb_dma` from
-that of 27779d1, whose RTL differs from this version's only in the constants
-of the interpolator table, and every other part from that of 3689434, whose
-RTL differs in the DMA and in comments of `szb_seq` as well. The parts and the resources that scale with the
-configuration are listed in `doc/implementation.rst` (Layout of the reduced
-top). A routed part is timed on extracted parasitics at both corners, with
-recovery and removal at every reset pin that is not tied off and none left
-untimed, and judged by `syn/pnr_report.py`. A part whose detailed route
-stopped is timed on its global routes at both corners by
-`syn/pnr_grt_corner.tcl` through the flow's `run` target, and there the setup
-column is the worst of every maximum check, recovery included, and the hold
-column the worst of every minimum check, removal included. Each row was
-measured by `make pnr PNR_UNITS=<part>` with `PNR_NETLIST` naming the netlist,
-three parts at a time with 6 GB each (the parts of the fine delay in the same
-call that synthesized the netlist of 8d56616, in 36 min), `szb_dma` alone with
-9 GB, and `szb_cfg`
-and `szb_top_logic` resumed from their placement with `PNR_RESUME=1
+that of 27779d1, whose RTL differs from this version's only in the constants of
+the interpolator table, and every other part from that of 3689434, whose RTL
+differs in the DMA and in comments of `szb_seq` as well. The parts and the
+resources that scale with the configuration are listed in
+`doc/implementation.rst` (Layout of the reduced top). A routed part is timed on
+extracted parasitics at both corners, with recovery and removal at every reset
+pin that is not tied off and none left untimed, and judged by
+`syn/pnr_report.py`. A part whose detailed route stopped is timed on its global
+routes at both corners by `syn/pnr_grt_corner.tcl` through the flow's `run`
+target, and there the setup column is the worst of every maximum check,
+recovery included, and the hold column the worst of every minimum check,
+removal included. Each row was measured by `make pnr PNR_UNITS=<part>` with
+`PNR_NETLIST` naming the netlist, three parts at a time with 6 GB each (the
+parts of the fine delay in the same call that synthesized the netlist of
+8d56616, in 36 min), `szb_dma` alone with 9 GB, and `szb_cfg` and
+`szb_top_logic` resumed from their placement with `PNR_RESUME=1
 PNR_STAGES="route finish"` and 10 and 12 GB. The parts still running when the
 session's time ended were stopped.
 
