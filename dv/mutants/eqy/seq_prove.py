@@ -3,7 +3,9 @@
 
 import argparse
 import json
+import os
 import pathlib
+import signal
 import subprocess
 import sys
 
@@ -119,6 +121,24 @@ def write_wrapper(spec, work):
     (work / "seq_top.sv").write_text("\n".join(text))
 
 
+def run_sby(work, timeout):
+    """Output and exit code of one sby run, -1 when it is stopped at its time limit.
+
+    The run leaves its solvers in a session of their own, so that a time-out stops
+    them too rather than leaving them to load the machine.
+    """
+    process = subprocess.Popen(["sby", "-f", "-d", str(work / "run"), str(work / "seq.sby")],
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        return output, process.returncode
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        return f"timeout after {timeout} s", -1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--id", required=True)
@@ -157,15 +177,16 @@ def main():
     sby += ["", "[files]",
            str(work / "miter.il"), str(work / "seq_top.sv"), ""]
     (work / "seq.sby").write_text("\n".join(sby))
-    print(f"seq: running sby with {spec.get('engine', 'abc pdr')}", flush=True)
+    # Start a proof again after its time limit where the set-up allows, because abc pdr
+    # takes very different times on one miter from run to run
     timeout = int(spec.get("timeout", 1200))
-    try:
-        result = subprocess.run(["sby", "-f", "-d", str(work / "run"), str(work / "seq.sby")],
-                                capture_output=True, text=True, timeout=timeout)
-        log = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired:
-        log, code = f"timeout after {timeout} s", -1
+    attempts = int(spec.get("attempts", 1))
+    for attempt in range(1, attempts + 1):
+        print(f"seq: running sby with {spec.get('engine', 'abc pdr')}, attempt {attempt} of "
+              f"{attempts}, {timeout} s", flush=True)
+        log, code = run_sby(work, timeout)
+        if code != -1:
+            break
     (work / "sby.log").write_text(log)
     lines = [line.split("] ", 1)[-1] for line in log.splitlines()
              if "DONE" in line or "summary" in line or "ERROR" in line or "timeout" in line]
