@@ -147,24 +147,24 @@ runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list holds
 `top_casc_duty_limit` (see Known issues).
-On two clean clones of e6b7278 with an empty HOME, `.ci/run` ran at the same
+On two clean clones of e1fae91 with an empty HOME, `.ci/run` ran at the same
 time on six cores and on two cores of the eight-core machine, each pinned with
-`taskset` (three jobs and two jobs). It took 23 min 20 s and 81.4 CPU minutes
-on six cores and 40 min 11 s and 78.2 CPU minutes on two (user and system, as
-`times` reports at the end of the run). Each run ran 148 tests (147 passed and
+`taskset` (three jobs and two jobs). It took 43 min 24 s and 149.0 CPU minutes
+on six cores and 74 min 31 s and 144.4 CPU minutes on two (user and system, as
+`times` reports at the end of the run). Each run ran 151 tests (150 passed and
 the known failure `top_casc_duty_limit`), met the coverage targets of every
 unit, passed 22 formal tasks and judged 98 mutant rows (86 killed, 10 proved
-equivalent, 2 waived). The commits after e6b7278 change the README and the
+equivalent, 2 waived). The commits after e1fae91 change the README and the
 documents in `doc/` only. The steps took these times.
 
 | step | six cores | two cores |
 |---|---|---|
-| `make test COVERAGE=1` | 799 s (2,678 s CPU) | 1,322 s (2,444 s CPU) |
-| `make lint`, beside `make test` | 40 s | 111 s |
-| `make elab`, beside `make test` | 149 s | 279 s |
-| `make coverage COVERAGE_FROM=test` | 2 s | 2 s |
-| `make formal` | 115 s (305 s CPU) | 159 s (289 s CPU) |
-| `make mutants` | 483 s (1,743 s CPU) | 918 s (1,784 s CPU) |
+| `make test COVERAGE=1` | 1,402 s (4,646 s CPU) | 2,587 s (4,709 s CPU) |
+| `make lint`, beside `make test` | 59 s | 174 s |
+| `make elab`, beside `make test` | 287 s | 629 s |
+| `make coverage COVERAGE_FROM=test` | 4 s | 4 s |
+| `make formal` | 228 s (623 s CPU) | 324 s (593 s CPU) |
+| `make mutants` | 968 s (3,365 s CPU) | 1,553 s (3,014 s CPU) |
 
 Lint and elaboration run in the background while `make test` keeps the
 cores busy, so their time is part of that of `make test`. The top-level
@@ -211,7 +211,7 @@ starts the other rows of a test only after its first row has built it.
 | full bank and list validation | 262,144 cycles | 193,387 cycles worst case (full build, `pass_compound_worst_case`: 64 transmit and 64 receive profiles, 4 beams, 128 elements, 4,096 entries naming 4,096 pairs, diverging waves, groups of 16); 25,411 in the reduced build; the same after a reset in the middle of a ring check with a start in the first cycle after it | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 98 rows: 83 drawn (71 killed, 10 proved equivalent with the proofs repeated in every run, 2 waived), 14 proof rows killed by a trace from reset, and row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 89 to 100 were drawn over the cascade (link receiver, summation, sequencer, configuration, receive input) and rows 101 to 103 written for the leaf, root and alignment proofs (`scripts/mutants.py run --id 89 ... --id 103`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
-| line and branch coverage per unit | 90% | every unit at 95.7% or more of lines and 96.5% or more of branches (lowest: `szb_cfg` 335 of 350 lines and 191 of 198 branches, `szb_safe` 54 of 56 lines); 113 of 118 covergroup bins hit, the other 5 excluded with a reason; lines and branches measured on the unit tests and the reduced and two-chip cases, covergroups also on the 15 full-build cases, in the `.ci/run` of e6b7278 | `make test COVERAGE=1` and `make coverage COVERAGE_FROM=test` (see known issues) |
+| line and branch coverage per unit | 90% | every unit at 95.7% or more of lines and 96.5% or more of branches (lowest: `szb_cfg` 335 of 350 lines and 191 of 198 branches, `szb_safe` 54 of 56 lines); 113 of 118 covergroup bins hit, the other 5 excluded with a reason; lines and branches measured on the unit tests and the reduced and two-chip cases, covergroups also on the 15 full-build cases, in both `.ci/run` runs of e1fae91 | `make test COVERAGE=1` and `make coverage COVERAGE_FROM=test` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (a20e102: 3,559,974 cells, 376,626 flops, 620 macros; the same at b469ba5), from the coarse delay's control registers into its ring macros; units timed alone with the port budgets of `syn/constraint.sdc`: `szb_casc` 23,190 cells +651.4 ps and `szb_cfg` 112,921 cells +331.1 ps (a20e102), `szb_sum` 33,488 cells +523.7 ps and `szb_rxin` 275,013 cells +12.3 ps from the time base (b469ba5, unchanged since), `szb_seq` 4,736 cells -171.0 ps (a20e102, see known issues; +1,451.3 ps or more on the same paths in the assembled design), `szb_dma` 54,910 cells +584.2 ps (1bd7ef4, the DMA of this version, from the table beat handshake into its count of beats handed over), `szb_fdly` 1,168,986 cells +439.0 ps (8d56616, with the interpolator table of this version, from the window valid input into the tap selects of every slice). After a20e102 `szb_dma` changed in about 490 lines (the table beat buffer with its three register-file macros, the hand-back of a buffer too small for its line, the cut of open lines at a halt or restart, the DONE check of fetched descriptors and the ring lock), `szb_cfg_commit` in 17 lines (the probe settle count), `szb_seq` in comments only and the interpolator table of `szb_fdly` in its constants, and `syn/constraint.sdc` gave the reset input of a unit the unit budget, which the timing before placement does not check (it checks no recovery or removal); the stitched top was not synthesized again, so the DMA and the fine delay of this version are timed alone only | `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>`, `syn/time_unit.sh` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 8d56616, the RTL of this version (506,234 cells, 99 macros), both parts in one call of 32.6 min at a peak of 5.9 GB: in Verilator the whole `linear16` case, 53,805 cycles, 8 of 8 lines bit-exact, 0 lane errors, 4 transmits with 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time), every one of the 18 ports equal to the RTL run of 8d56616 in all 53,804 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench holds the link idle (`tvalid` 0, `tready` 1, `sync_i` 0), so the cascade outputs are compared only while idle in this single-role case | `make gls GLS_NETLIST=<netlist of 8d56616>` |
 | reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 506,234 cells and 99 macros from 8d56616, the RTL of this version (507,155 and 99 from 27779d1, whose RTL differs only in the constants of the interpolator table, and 505,963 and 96 from 3689434, whose RTL differs in the DMA and in comments of `szb_seq` as well); the distinct parts of the layout add up to 346,274 cells; the largest are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,521; `szb_casc` is 16,631 | `make pnr PNR_UNITS=` (synthesis only) |
@@ -219,23 +219,22 @@ starts the other rows of a test only after its first row has built it.
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times are those
-of `make formal JOBS=2` in the two-core `.ci/run` of e6b7278 above. The cover
-tasks took 4.2 s and 4.4 s
-(`bank_swap` and `bank_swap/cover_leaf`), 48.7 s, 3.2 s and 10.6 s
-(`line_bank`), 7.0 s and 45.3 s (`line_whole`), 3.4 s (`casc_align`), 4.6 s
-(`pulser_clamp`) and 39.8 s (`ring_read`).
+of `make formal JOBS=2` in the two-core `.ci/run` of e1fae91 above. The cover
+tasks took 7.8 s and 9.4 s (`bank_swap` and `bank_swap/cover_leaf`), 81.3 s,
+6.2 s and 16.2 s (`line_bank`), 9.6 s and 107.9 s (`line_whole`), 8.8 s
+(`casc_align`), 12.2 s (`pulser_clamp`) and 81.3 s (`ring_read`).
 
 | property | task | harness | method and depth | time |
 |---|---|---|---|---|
-| a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 1.8 s |
-| on a leaf, the bank swaps only at an announced boundary of its pending tag after its own pass, or while the pair is idle | `bank_swap/prove_leaf` | the same in the LEAF role, with the role write, sync, announcements, the root's RUNNING, the leaf status and the validator's swap bound free | unbounded (k-induction with yices, depth 20, eight auxiliary invariants) | 2.4 s |
-| a running root swaps only while the leaf shows the same tag pending | `bank_swap/prove_root` | the same in the ROOT role, with the leaf's status free | unbounded (abc pdr) | 2.6 s |
-| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | unbounded for `szb_sum` with `szb_iqd` (k-induction, depth 14, three auxiliary invariants; an RF line and the first and last sample of a two-sample IQ line reached in cycles 190 to 199), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 16.6 s, 4.4 s and 15.4 s |
-| a root adds a leaf sum only to its own sample of the same firing, bank, beam and depth | `casc_align` | `szb_casc` in the ROOT role with the root's `szb_sum`, two beams, two slices, link input free (malformed frames included) | unbounded (k-induction, depth 16, five auxiliary invariants) | 11.8 s |
-| no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 6.0 s |
-| burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 1.0 s |
-| a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 16.8 s |
-| every line is written whole or counted as dropped | `line_whole` | `szb_cmp` (two beams, two accumulator entries), then `szb_dma` (one beam, 2-beat buffer, two descriptors) | unbounded for `szb_cmp` (abc pdr; a compound line and a cut group's count reached), and 21 cycles for `szb_dma` (the smallest bound that reaches a drop of every cause; first publication at 19, overflow at 20) | 3.8 s and 37.8 s |
+| a bank swaps only at a firing boundary after a validator pass | `bank_swap` | `szb_cfg_commit` with the real `szb_seq`, validator result, commits, probe and fetches free | unbounded (abc pdr) | 3.8 s |
+| on a leaf, the bank swaps only at an announced boundary of its pending tag after its own pass, or while the pair is idle | `bank_swap/prove_leaf` | the same in the LEAF role, with the role write, sync, announcements, the root's RUNNING, the leaf status and the validator's swap bound free | unbounded (k-induction with yices, depth 20, eight auxiliary invariants) | 4.8 s |
+| a running root swaps only while the leaf shows the same tag pending | `bank_swap/prove_root` | the same in the ROOT role, with the leaf's status free | unbounded (abc pdr) | 5.4 s |
+| no line carries two bank tags | `line_bank` | `szb_sum` with `szb_iqd`, then `szb_cmp` (two beams, two accumulator entries), then `szb_dma` from its input | unbounded for `szb_sum` with `szb_iqd` (k-induction, depth 14, three auxiliary invariants; an RF line and the first and last sample of a two-sample IQ line reached in cycles 190 to 199), unbounded for `szb_cmp` (abc pdr; a compound IQ line reached), and 20 cycles to the descriptor (an IQ descriptor reached) | 37.0 s, 9.8 s and 29.6 s |
+| a root adds a leaf sum only to its own sample of the same firing, bank, beam and depth | `casc_align` | `szb_casc` in the ROOT role with the root's `szb_sum`, two beams, two slices, link input free (malformed frames included) | unbounded (k-induction, depth 16, five auxiliary invariants) | 27.8 s |
+| no pulser output is nonzero while a fault is latched or transmit is held off | `pulser_clamp` | `szb_txbf` with `szb_safe` as in the top, 8 channels | unbounded (k-induction, depth 14) | 17.2 s |
+| burst length never exceeds its limit | `burst_limit` | `szb_safe`, 4 channels, free codes | unbounded (k-induction, depth 8) | 2.2 s |
+| a coarse-delay read never overtakes the write | `ring_read` | one `szb_cdly` element, full 1,024-entry ring, four taps, ring contents free | unbounded (k-induction, depth 2) | 39.5 s |
+| every line is written whole or counted as dropped | `line_whole` | `szb_cmp` (two beams, two accumulator entries), then `szb_dma` (one beam, 2-beat buffer, two descriptors) | unbounded for `szb_cmp` (abc pdr; a compound line and a cut group's count reached), and 21 cycles for `szb_dma` (the smallest bound that reaches a drop of every cause; first publication at 19, overflow at 20) | 6.2 s and 73.5 s |
 
 The constraints, the synthesis of the full build with the figures of
 every unit, and the layout of the reduced build unit by unit are described
@@ -307,12 +306,21 @@ session's time ended were stopped.
 Each item gives the issue and its reason. The specification documents give
 the analysis where there is one.
 
+- `.ci/run` takes 74 min 31 s on two cores of this machine, over the 60
+  minutes it should take there, and 43 min 24 s on six. On the machine of
+  an earlier session the run of e6b7278, which had three tests fewer, took
+  40 min 11 s on two cores, because its cores did the same work in about
+  half the CPU time (`make formal`, the same in both, took 289 s of CPU
+  there and 593 s here). The test list has not been shortened for it.
 - Mutant row 20 (the reset value of `total_q` in `szb_cfg_commit`) is proved
-  equivalent by `abc pdr` in 74 CPU s in the two-core run of e6b7278 and 63
-  CPU s in the six-core run, but it has twice passed its 1,200 s limit on
-  the machine at a load of about 25, where `make mutants` fails. Nearly
-  every output of the commit logic is in the cone of `total_q`, so the
-  set-up cannot be narrowed.
+  equivalent by `abc pdr`, whose time on the one miter varies from run to
+  run: 124 and 156 CPU s in the two runs of e1fae91, while of eight runs side
+  by side six took 107 to 162 CPU s and two were still adding frames after
+  six minutes, and in one run of `.ci/run` the proof passed a single limit of
+  1,200 s and failed `make mutants`. The set-up starts the proof afresh after
+  300 s, up to four times (`dv/mutants/eqy/seq_20.json`), so a run fails only
+  when four attempts in a row run long. Nearly every output of the commit
+  logic is in the cone of `total_q`, so the set-up cannot be narrowed.
 - `make pnr` does not pass. Of the 35 parts of the reduced netlists of this
   version, 18 are routed and meet setup, hold, recovery and removal at
   both corners with no DRC violation, and `szb_seq`, `szb_iqd_logic` and
