@@ -2181,83 +2181,83 @@ top-level tests.
    * - ``bank_swap/prove``
      - abc pdr, unbounded
      - PASS
-     - 1.8 s
-     - 1.8 s
+     - 3.8 s
+     - 3.7 s
    * - ``bank_swap/cover``
      - cover, 30 cycles
      - PASS
-     - 4.2 s
-     - 4.1 s
+     - 7.8 s
+     - 7.7 s
    * - ``bank_swap/prove_leaf``
      - k-induction, unbounded, depth 20
      - PASS
-     - 2.4 s
-     - 2.3 s
+     - 4.8 s
+     - 4.7 s
    * - ``bank_swap/cover_leaf``
      - cover, 40 cycles
      - PASS
-     - 4.4 s
-     - 4.3 s
+     - 9.4 s
+     - 9.3 s
    * - ``bank_swap/prove_root``
      - abc pdr, unbounded
      - PASS
-     - 2.6 s
-     - 2.5 s
+     - 5.4 s
+     - 5.2 s
    * - ``line_bank/chain``
      - k-induction, unbounded, depth 14
      - PASS
-     - 16.6 s
-     - 16.1 s
+     - 37.0 s
+     - 35.6 s
    * - ``line_bank/chain_cover``
      - cover, cycles 190 to 199
      - PASS
-     - 48.7 s
-     - 48.5 s
+     - 81.3 s
+     - 81.2 s
    * - ``line_bank/cmp``
      - abc pdr, unbounded
      - PASS
-     - 4.4 s
-     - 4.4 s
+     - 9.8 s
+     - 9.5 s
    * - ``line_bank/cmp_cover``
      - cover, 30 cycles
      - PASS
-     - 3.2 s
-     - 3.1 s
+     - 6.2 s
+     - 6.2 s
    * - ``line_bank/dma``
      - bounded, 20 cycles
      - PASS
-     - 15.4 s
-     - 15.2 s
+     - 29.6 s
+     - 29.6 s
    * - ``line_bank/dma_cover``
      - cover, 20 cycles
      - PASS
-     - 10.6 s
-     - 10.5 s
+     - 16.2 s
+     - 16.0 s
    * - ``line_whole/cmp``
      - abc pdr, unbounded
      - PASS
-     - 3.8 s
-     - 3.7 s
+     - 6.2 s
+     - 6.0 s
    * - ``line_whole/cmp_cover``
      - cover, 30 cycles
      - PASS
-     - 7.0 s
-     - 6.8 s
+     - 9.6 s
+     - 9.5 s
    * - ``line_whole/bmc``
      - bounded, 21 cycles
      - PASS
-     - 37.8 s
-     - 37.7 s
+     - 73.5 s
+     - 72.8 s
    * - ``line_whole/cover``
      - cover, 21 cycles
      - PASS
-     - 45.3 s
-     - 45.1 s
+     - 107.9 s
+     - 107.2 s
 
 The wall times come from ``make formal JOBS=2`` in the run of ``.ci/run`` on
-a clean clone of e6b7278, pinned to two cores with ``taskset`` while another
+a clean clone of e1fae91, pinned to two cores with ``taskset`` while another
 run of ``.ci/run`` used the other six cores of the machine. All 22 tasks took
-158 s (289 s CPU). The CPU times are those that ``scripts/formal.py`` reports
+324 s (593 s CPU). The CPU times are those that ``scripts/formal.py`` reports
 for the task. ``prove_leaf`` runs by k-induction with the auxiliary invariants
 below, with the validator's swap bound of the leaf's duty check free.
 
@@ -2558,11 +2558,11 @@ tests.
    * - ``casc_align/prove``
      - k-induction, unbounded, depth 16
      - PASS
-     - 11.8 s
+     - 27.8 s
    * - ``casc_align/cover``
      - cover, 40 cycles
      - PASS
-     - 3.4 s
+     - 8.8 s
 
 The wall times come from the same run of all 22 tasks of ``make formal``
 described above.
@@ -2698,28 +2698,28 @@ checks belong to the unit tests, not to the property.
    * - ``pulser_clamp/prove``
      - k-induction, unbounded, depth 14
      - PASS
-     - 6.0 s
-     - 5.8 s
+     - 17.2 s
+     - 16.7 s
    * - ``pulser_clamp/cover``
      - cover, 14 cycles
      - PASS
-     - 4.6 s
-     - 4.5 s
+     - 12.2 s
+     - 11.9 s
    * - ``burst_limit``
      - k-induction, unbounded, depth 8
      - PASS
-     - 1.0 s
-     - 0.9 s
+     - 2.2 s
+     - 2.0 s
    * - ``ring_read/prove``
      - k-induction, unbounded, depth 2
      - PASS
-     - 16.8 s
-     - 16.7 s
+     - 39.5 s
+     - 39.1 s
    * - ``ring_read/cover``
      - cover, 64 cycles
      - PASS
-     - 39.8 s
-     - 39.9 s
+     - 81.3 s
+     - 81.3 s
 
 The wall times come from the same run of all 22 tasks of ``make formal``
 described above.
@@ -2966,11 +2966,11 @@ Results
 ~~~~~~~
 
 The figures below come from ``make coverage COVERAGE_FROM=test`` in the run of
-``.ci/run`` on a clean clone of e6b7278. It reported the data of 141 of the 142
-tests of the list that build RTL, 190 data files in all: the unit tests, the
-reduced and two-chip cases with lines, branches and covergroups, and the 15
-full-build cases with covergroups only. The known failure
-``top_casc_duty_limit`` leaves no data file. Toggles were not counted.
+``.ci/run`` on a clean clone of e1fae91 on two cores. It reported the data of
+144 of the 145 tests of the list that build RTL, 193 data files in all: the
+unit tests, the reduced and two-chip cases with lines, branches and
+covergroups, and the 15 full-build cases with covergroups only. The known
+failure ``top_casc_duty_limit`` leaves no data file. Toggles were not counted.
 
 .. list-table::
    :header-rows: 1
@@ -3062,12 +3062,11 @@ established here.
 Run time
 ~~~~~~~~
 
-In that run of ``.ci/run``, ``make test COVERAGE=1`` took 3,168 s of wall time
-on a machine whose other six cores ran other builds (load average 13 to 19).
-The 97 tests took 1,482 s of it and 2,416 s of CPU time, and the two
-instrumented testbench builds the other 1,686 s.
-``make coverage COVERAGE_FROM=test`` took 9 s, 7 s of it to merge the 107 data
-files.
+In that run of ``.ci/run``, ``make test COVERAGE=1`` took 2,587 s of wall time
+and 4,709 s of CPU time on two cores, with its testbench builds among the
+tests and lint and elaboration beside them, while another run of ``.ci/run``
+used the other six cores. ``make coverage COVERAGE_FROM=test`` took 4 s, 3 s
+of it to merge the 193 data files.
 
 Gate-level simulation
 ---------------------
