@@ -778,8 +778,10 @@ time offset ``t0`` of the stimulus profile, the point targets ``p_i`` with their
 gains ``g_i``, the position of every element with the physical channel that the
 image's element map gives it, the pulse's center frequency ``f`` in cycles per
 sample, the standard deviation ``sigma`` of its Gaussian envelope in samples
-(the bandwidth), the amplitude ``A``, the echo period ``P``, DC offsets and
-forced full-scale samples. The echo of target ``i`` reaches element ``e`` at::
+(the bandwidth), the amplitude ``A``, the echo period ``P``, the echo delay
+``phi`` in samples (the stimulus key ``phase``, 0 unless the case gives it), DC
+offsets and forced full-scale samples. The echo of target ``i`` reaches element
+``e`` at::
 
     a_i(e) = k (|p_i - o| + |p_i - e|) + t0,       k = 42.5 MHz / c
 
@@ -790,15 +792,16 @@ depth ``2 k R`` of the line. AFE sample ``s`` of the channel of element ``e``,
 owned by a transmit whose start frame is carried by AFE sample ``o_j``
 (below), is::
 
-    u_i  = s - o_j - a_i(e),   then  u_i - P round(u_i / P)
+    u_i  = s - o_j - phi - a_i(e),   then  u_i - P round(u_i / P)
     x(s) = sum over i of A g_i exp(-u_i**2 / (2 sigma**2)) cos(2 pi f u_i)
 
-The value is rounded to an integer, the channel's DC is added, and the result
-is clipped to -8,192 to 8,191 and sent in ``tdata`` as a 14-bit sample with
-bits 15 and 14 equal to the sign. A channel that no element maps to carries its
-DC only, and so does every channel before the first transmit. The period ``P``
-repeats the echoes of a transmit every ``P`` samples, so every line holds echoes
-whatever its depth range. It is the PRI of the first list entry unless the
+The delay ``phi`` moves every echo of every transmit by the same time, which
+the receive delays do not follow. The value is rounded to an integer, the
+channel's DC is added, and the result is clipped to -8,192 to 8,191 and sent
+in ``tdata`` as a 14-bit sample with bits 15 and 14 equal to the sign. A
+channel that no element maps to carries its DC only, and so does every channel
+before the first transmit. The period ``P`` repeats the echoes of a transmit
+every ``P`` samples, so every line holds echoes whatever its depth range. It is the PRI of the first list entry unless the
 case gives another.
 
 The pulser model reports the cycle ``u_j`` of the first pulse cycle of each

@@ -130,8 +130,9 @@ class Stimulus:
 
         Without origins the echoes start at the phase. With the transmits of a run, the
         echoes of each transmit are timed from the AFE sample that carries the index
-        of its firing's start frame, with the arrivals of its wave, and hold until
-        the next one owns the time, and there are none before the first.
+        of its firing's start frame, with the arrivals of its wave, and come the phase
+        later. They hold until the next one owns the time, and there are none before
+        the first.
         """
         afe_time = np.asarray(afe_time, dtype=np.float64)
         if self.origins is None:
@@ -145,7 +146,8 @@ class Stimulus:
         total = np.zeros_like(afe_time)
         for ident in np.unique(owner_ident[owner >= 0]):
             mask = (owner >= 0) & (owner_ident == ident)
-            total[mask] = self._echo(afe_time[mask], origin[mask], self.wave_arrivals(int(ident))[element])
+            total[mask] = self._echo(afe_time[mask], origin[mask] + self.phase,
+                                     self.wave_arrivals(int(ident))[element])
         return total
 
     def channel_element(self):
@@ -193,7 +195,8 @@ def write_geometry(path, stimulus):
              f"speed {float(stimulus.speed)!r}",
              f"origin {float(stimulus.origin_um[0])!r} {float(stimulus.origin_um[1])!r}",
              f"t0 {float(stimulus.t0)!r}",
-             f"launch {int(stimulus.launch)}"]
+             f"launch {int(stimulus.launch)}",
+             f"phase {float(stimulus.phase)!r}"]
     for x, z, gain in stimulus._targets():
         lines.append(f"target {float(x)!r} {float(z)!r} {float(gain)!r}")
     for entry in stimulus.waves:

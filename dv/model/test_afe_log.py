@@ -93,6 +93,23 @@ def test_echo_reaches_the_index_of_its_delay():
     assert abs(envelope_peak - peak_index) < 0.5 / source.frequency / 2
 
 
+def test_phase_delays_the_echoes_of_a_run():
+    # The echoes of each transmit come the phase later, as the geometry file tells the AFE model
+    early = stimulus()
+    late = stimulus()
+    late.phase = 4.9
+    early.origins = late.origins = list(REFERENCES)
+    times = np.arange(110.0, 590.0, 0.25)
+    assert np.allclose(late.element_signal(2, times + 4.9), early.element_signal(2, times))
+    assert np.abs(late.element_signal(2, times) - early.element_signal(2, times)).max() > 100
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "afe_geometry.txt")
+        write_geometry(path, late)
+        with open(path) as handle:
+            phases = [line.split()[1:] for line in handle if line.startswith("phase ")]
+    assert phases == [["4.9"]]
+
+
 def test_a_transmit_timed_otherwise_fails():
     with tempfile.TemporaryDirectory() as folder:
         source = stimulus()
@@ -195,7 +212,8 @@ def test_geometry_file_lists_parameters_before_elements():
             keys = [line.split()[0] for line in handle]
     assert keys.index("target") < keys.index("element")
     assert keys.count("target") == 2 and keys.count("element") == 16
-    assert keys[:8] == ["period", "frequency", "sigma", "amplitude", "speed", "origin", "t0", "launch"]
+    assert keys[:9] == ["period", "frequency", "sigma", "amplitude", "speed", "origin", "t0", "launch",
+                        "phase"]
 
 
 if __name__ == "__main__":

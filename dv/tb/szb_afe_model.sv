@@ -64,6 +64,7 @@ module szb_afe_model
   real origin_z;
   real t0;
   int launch;
+  real phase;
   int unsigned num_targets;
   real target_x[MaxTargets];
   real target_z[MaxTargets];
@@ -162,6 +163,7 @@ module szb_afe_model
         "origin": ok = $fscanf(fd, "%f %f", origin_x, origin_z) == 2;
         "t0": ok = $fscanf(fd, "%f", t0) == 1;
         "launch": ok = $fscanf(fd, "%d", launch) == 1;
+        "phase": ok = $fscanf(fd, "%f", phase) == 1;
         "target": begin
           ok = $fscanf(fd, "%f %f %f", x, z, gain) == 3 && num_targets < MaxTargets;
           if (ok) begin
@@ -422,7 +424,8 @@ module szb_afe_model
         w = WaveUnknown;
       end
       for (int t = 0; t < num_targets; t++) begin
-        offset = real'(sample) - origin - (w >= 0 ? wave_arrival[w][channel][t] : arrival[channel][t]);
+        offset = real'(sample) - origin - phase -
+            (w >= 0 ? wave_arrival[w][channel][t] : arrival[channel][t]);
         offset = offset - real'(period) * $floor(offset / real'(period) + 0.5);
         ratio = offset / sigma;
         if (ratio < EnvelopeSpan && ratio > -EnvelopeSpan) begin
@@ -485,6 +488,7 @@ module szb_afe_model
     origin_z = 0.0;
     t0 = 0.0;
     launch = 8;
+    phase = 0.0;
     awaiting_ready = 1'b1;
     ready_cycle = 0;
     aligned = 1'b0;
