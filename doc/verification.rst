@@ -136,14 +136,19 @@ and of the validator checks.
 
 The image holds element positions in whole micrometres, so a pitch with an
 odd number of micrometres puts the elements of an even-sized array between
-two values the image can hold. A probe with ``exact_positions`` set places its
-elements exactly on the pitch. The image holds each position rounded to the
-nearest micrometre with ties to even, which alternates the half-micrometre
-error from element to element. The echoes of the AFE model and the float64
-delay-and-sum of the checker and of the budget use the exact positions. The
-delay and exact-point figures use the rounded ones, because they measure the
-delay generator against what it is programmed with. In the budget the
-rounding of the positions then falls into the fixed-point arithmetic row.
+two values the image can hold. The builder rounds each position on the pitch
+to the nearest micrometre with ties to even, which alternates the
+half-micrometre error from element to element. With ``position_rounding`` set
+to ``away`` in the probe, ties go away from zero instead, so the array stays
+symmetric about its centre. The echoes and the float64 reference use the
+rounded positions of the image as well. A probe with ``exact_positions`` set
+places its elements exactly on the pitch for the echoes of the AFE model and
+the float64 delay-and-sum of the checker and of the budget, while the image
+keeps the rounded positions. The delay and exact-point figures use the
+rounded ones, because they measure the delay generator against what it is
+programmed with. In the budget the rounding of the positions then falls into
+the fixed-point arithmetic row. A probe that lists ``positions_um`` can take
+neither key.
 
 The builder writes no samples. ``afe_geometry.txt`` holds the echo geometry
 that the AFE model of the testbench generates its samples from (see AFE and

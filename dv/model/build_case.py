@@ -75,7 +75,9 @@ def probe_map(build, spec):
 def probe_positions(build, spec):
     count = spec.get("elements", build.channels)
     pitch = spec.get("pitch_um", 300)
-    positions = linear_positions(count, pitch)
+    positions = linear_positions(count, pitch, spec.get("position_rounding", "even"))
+    if "positions_um" in spec and "position_rounding" in spec:
+        raise ValueError("position_rounding rounds the positions on the pitch and cannot take positions_um")
     if "positions_um" in spec:
         positions = [tuple(position) for position in spec["positions_um"]]
     positions = positions + [(0, 0)] * (build.channels - len(positions))

@@ -28,7 +28,7 @@ def whole_positions(probe, elements):
         if len(positions) != elements:
             raise ValueError(f"positions_um gives {len(positions)} elements, the probe has {elements}")
         return positions
-    return linear_positions(elements, probe.get("pitch_um", 300))
+    return linear_positions(elements, probe.get("pitch_um", 300), probe.get("position_rounding", "even"))
 
 
 def chip_elements(spec):

@@ -342,9 +342,21 @@ def read_list_hex(path):
 
 
 # Probe helpers
-def linear_positions(elements, pitch_um):
+ROUNDINGS = ("even", "away")
+
+
+def whole_um(value, rounding="even"):
+    """Position rounded to a whole micrometre, ties to even or away from zero."""
+    if rounding == "even":
+        return int(round(value))
+    if rounding == "away":
+        return int(math.copysign(math.floor(abs(value) + 0.5), value))
+    raise ValueError(f"unknown position rounding {rounding!r}, expected one of {', '.join(ROUNDINGS)}")
+
+
+def linear_positions(elements, pitch_um, rounding="even"):
     centre = (elements - 1) / 2
-    return [(int(round((e - centre) * pitch_um)), 0) for e in range(elements)]
+    return [(whole_um((e - centre) * pitch_um, rounding), 0) for e in range(elements)]
 
 
 def hann_window():

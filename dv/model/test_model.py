@@ -901,6 +901,75 @@ def test_exact_positions_option():
             raise AssertionError("exact_positions with positions_um must be refused")
 
 
+def test_position_rounding_option():
+    from decimal import ROUND_HALF_UP, Decimal
+    from .szb_budget import Budget
+    spec = {"name": "position_rounding_selftest", "build": "reduced",
+            "model": {"probe": {"elements": 16, "pitch_um": 177, "position_rounding": "away", "probe_id": 1},
+                      "images": [{"tag": 1, "rx_profiles": [{"speed": 1540, "start": 37, "count": 300,
+                                                              "beams": [{"origin_um": [0, 0],
+                                                                         "angle_deg": 10.0}]}],
+                                  "list": [{"pri": "auto", "pri_round": 256, "repeat": 2}]}],
+                      "stimulus": {"period": 512, "sigma_periods": 0.75, "targets": [[700, 4000]]},
+                      "required": ["delay"]},
+            "tb": {"lines": 2}}
+    # Decimal rounds half up in magnitude, which is half away from zero
+    away = [(int(Decimal((e - 7.5) * 177).quantize(Decimal(1), rounding=ROUND_HALF_UP)), 0) for e in range(16)]
+    assert away[:2] == [(-1328, 0), (-1151, 0)] and away[7:9] == [(-89, 0), (89, 0)]
+    assert away != linear_positions(16, 177)
+    with tempfile.TemporaryDirectory() as folder:
+        path = os.path.join(folder, "case.json")
+        with open(path, "w") as handle:
+            json.dump(spec, handle)
+        case = load_case(path)
+
+        # The image holds the positions rounded away from zero
+        image = case.images[0]
+        assert image.positions_um[:16] == away
+        assert decode_image(case.words[0], REDUCED).positions_um[:16] == away
+
+        # The echoes, the float64 reference and the budget take the same positions
+        assert case.positions_um[:16] == away and case.stimulus.positions_um == away
+        write_case(case, folder)
+        with open(os.path.join(folder, "afe_geometry.txt")) as handle:
+            sent = [float(line.split()[2]) for line in handle if line.startswith("element ")]
+        assert sent == [float(x) for x, _ in away]
+        assert Budget(path, load_coefficients(REPO_ROOT)).positions[:16] == away
+        model_run(case, folder)
+        checker = Checker(path, folder, REPO_ROOT)
+        assert checker.run() == 0
+        profile = image.rx_profiles[0]
+        depth = geometry.depths(profile)
+        record = {"image": 0, "entry": image.entries[0], "start": 7000}
+        echoes = checker.exact_delay(record, profile, profile.beams[0], depth, echoes=True)
+        assert np.array_equal(echoes, geometry.delay(profile, away, profile.beams[0], depth, 16))
+
+        # With exact_positions the image keeps the rule and the echoes the pitch
+        spec["model"]["probe"]["exact_positions"] = True
+        with open(path, "w") as handle:
+            json.dump(spec, handle)
+        case = load_case(path)
+        assert case.images[0].positions_um[:16] == away
+        assert case.stimulus.positions_um == [((e - 7.5) * 177, 0.0) for e in range(16)]
+
+        # Ties go to even by default, and an unknown rule or explicit positions are refused
+        del spec["model"]["probe"]["exact_positions"]
+        spec["model"]["probe"]["position_rounding"] = "even"
+        with open(path, "w") as handle:
+            json.dump(spec, handle)
+        assert load_case(path).stimulus.positions_um == linear_positions(16, 177)
+        for probe in ({"position_rounding": "up"}, {"position_rounding": "away", "positions_um": away}):
+            spec["model"]["probe"].update(probe)
+            with open(path, "w") as handle:
+                json.dump(spec, handle)
+            try:
+                load_case(path)
+            except ValueError as error:
+                assert "rounding" in str(error)
+            else:
+                raise AssertionError(f"probe {probe} must be refused")
+
+
 def expected_lines(case, entry_index=0, start=7000):
     checker = Checker.__new__(Checker)
     checker.case = case
