@@ -75,9 +75,9 @@ First review
        measured per profile with its effective channel count.
      - ``top_rf48_linear_full``, ``top_rf48_phased_fs4``,
        ``top_rf48_phased_fs8`` and, with echoes of 50% bandwidth at f_s/4,
-       ``top_rf48_wideband_a_fs4``, ``top_rf48_wideband_b_fs4`` and
-       ``top_rf48_wideband_c_fs4`` (figure required), and the figure reported
-       by every other top-level case
+       ``top_rf48_wideband_a_fs4``, ``top_rf48_wideband_b_fs4``,
+       ``top_rf48_wideband_c_fs4`` and ``top_rf48_wideband_d_fs4`` (figure
+       required), and the figure reported by every other top-level case
    * - DR-07
      - The lead bound omitted ``t0`` and the lag bound ignored the dynamic
        aperture, so phased and linear edge lines were rejected.

@@ -579,10 +579,14 @@ The cases ``rf48_wideband_a_fs4``, ``rf48_wideband_b_fs4`` and
 axis, on probes of 177, 258 and 158 um pitch, and the probe of the first sets
 ``exact_positions``. Their echoes have a Gaussian envelope with a standard
 deviation of 0.75 periods, which gives 50% bandwidth at -6 dB, while those of
-the three cases above have 2 periods. To budget them, run::
+the three cases above have 2 periods. ``rf48_wideband_d_fs4`` has a beam of
+the same kind on a probe of 287 um pitch whose positions are rounded away
+from zero (``position_rounding``), at 1,559.84 m/s, F-number 1.625 and -18.35
+degrees, with 64 channels weighted at mid-line. To budget them, run::
 
     python3 dv/tests/run_rf_case.py --budget dv/tests/cases/rf48_wideband_a_fs4.json \
-        dv/tests/cases/rf48_wideband_b_fs4.json dv/tests/cases/rf48_wideband_c_fs4.json
+        dv/tests/cases/rf48_wideband_b_fs4.json dv/tests/cases/rf48_wideband_c_fs4.json \
+        dv/tests/cases/rf48_wideband_d_fs4.json
 
 Every target lies on the beam's axis, so the linear steps are given only
 together, and the total is that of the one line:
@@ -594,31 +598,39 @@ together, and the total is that of the one line:
      - ``rf48_wideband_a_fs4``
      - ``rf48_wideband_b_fs4``
      - ``rf48_wideband_c_fs4``
+     - ``rf48_wideband_d_fs4``
    * - 16-sample chord
      - 78.4
      - 85.6
      - 72.1
+     - 79.3
    * - fixed-point arithmetic
      - 52.1
      - 53.7
      - 52.2
+     - 51.3
    * - phase rounding
      - 49.6
      - 48.0
      - 50.7
+     - 46.4
    * - arithmetic and phase rounding together
      - 54.6
      - 53.4
      - 54.9
+     - 51.6
    * - interpolator response
      - 52.2
      - 52.9
      - 53.1
+     - 50.5
    * - ADC quantization
      - 78.0
      - 77.1
      - 79.5
+     - 77.3
    * - DC removal
+     - exact
      - exact
      - exact
      - exact
@@ -626,24 +638,30 @@ together, and the total is that of the one line:
      - 75.5
      - 76.4
      - 78.0
+     - 75.4
    * - apodization product rounding
      - 77.1
      - 78.1
      - 81.3
+     - 78.0
    * - gain, saturation and output rounding
      - 71.3
      - 73.4
      - 78.4
+     - 70.5
    * - linear steps together
      - 50.0
      - 49.6
      - 50.1
+     - 47.4
    * - total
      - 50.1
      - 49.6
      - 50.1
+     - 47.3
 
-The model meets the 48 dB target on all six cases. On the cases with echoes of
+The model meets the 48 dB target on the first six cases and misses it on
+``rf48_wideband_d_fs4``. On the cases with echoes of
 2 periods the largest part left is the rounding of the delay to 1/64 sample,
 with the delay generator's arithmetic, at -53.2 and -53.7 dB at f_s/4. It is
 partly coherent because neighboring elements near the aperture center have
@@ -653,21 +671,25 @@ late on these cases, the chord included. On the wideband cases the interpolator
 response is the largest part, at -52.2 to -53.1 dB. The table's error per
 channel at f_s/4 is -38.5 dB over a pulse of 50% bandwidth, against -40.7 dB
 for a sinusoid (see Interpolator coefficients, Accuracy). The rounded delay of
-these cases is 0.13/256, 0.31/256 and 0.13/256 sample late. The interpolator
+these cases is 0.13/256, 0.31/256 and 0.13/256 sample late. On
+``rf48_wideband_d_fs4`` the interpolator response gives -50.5 dB and the delay
+arithmetic and phase rounding together -51.6 dB, and the rounded delay is
+0.42/256 sample late. The linear steps together give -47.4 dB. The interpolator
 response averaged over the 64 phases, as the budget prints it for a sinusoid at
 the echo frequency, is -83.0 dB at f_s/4 and -66.8 dB at f_s/8. Over the
 spectrum of a pulse of 50% bandwidth at f_s/4 it is -57.0 dB (see Interpolator
 coefficients, Accuracy). The options ``--coefficients``, ``--taps``,
 ``--phases`` and ``--all-rows`` run the budget on another table.
 
-The top-level runs of the six cases (``top_rf48_*`` in ``make test``) are
+The top-level runs of these seven cases (``top_rf48_*`` in ``make test``) are
 bit-exact against the model on the samples that the testbench's AFE model sent.
 The budget aligns its echoes with the firing, and so does the AFE model, from
 the transmits of the run and the sample indices (see AFE and pulser models).
 The top-level runs measure 50.8, 51.0 and 56.0 dB over the 8 lines of each
 case with 2-period echoes, with lowest single lines of 49.6, 49.6 and 54.8 dB,
-and 50.1, 49.6 and 50.1 dB over the one line of each wideband case. The
-budget gives the same totals and lowest lines.
+and 50.1, 49.6, 50.1 and 47.3 dB over the one line of each wideband case. The
+budget gives the same totals and lowest lines. ``top_rf48_wideband_d_fs4``
+requires 48 dB and fails with the committed table.
 
 Three-beam profile
 ~~~~~~~~~~~~~~~~~~
