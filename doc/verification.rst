@@ -314,6 +314,9 @@ the same format.
    * - ``beams_three_full``
      - full
      - three beams per firing in RF and in IQ at decimations 1, 2, 4 and 8 (the three-beam bins of ``cg_format``)
+   * - ``rf48_beams_three_late_full``
+     - full
+     - ``beams_three_full`` with the echoes 4.9 samples later (``phase``), the RF figure of profile 4 required at 48 dB
    * - ``iq_doppler_interleave``
      - reduced
      - B-mode RF lines interleaved with a four-firing Doppler IQ ensemble on another receive profile and PRI
@@ -681,7 +684,8 @@ spectrum of a pulse of 50% bandwidth at f_s/4 it is -57.0 dB (see Interpolator
 coefficients, Accuracy). The options ``--coefficients``, ``--taps``,
 ``--phases`` and ``--all-rows`` run the budget on another table.
 
-The top-level runs of these seven cases (``top_rf48_*`` in ``make test``) are
+The top-level runs of these seven cases (their ``top_rf48_*`` tests in
+``make test``) are
 bit-exact against the model on the samples that the testbench's AFE model sent.
 The budget aligns its echoes with the firing, and so does the AFE model, from
 the transmits of the run and the sample indices (see AFE and pulser models).
@@ -702,10 +706,14 @@ dv/tests/run_rf_case.py --budget dv/tests/cases/beams_three_full.json``). The
 line of beam 0 alone gives 46.3 dB, which the line check prints as the lowest
 line, and beams 1 and 2 give 49.6 and 49.1 dB. The requirements do not say
 whether the 48 dB holds per profile or per line, and the design review measures
-it per profile. The margin of the profile depends on where the echoes fall.
-With the echoes 4.9 samples later (the stimulus key ``phase`` set to 4.9 in a
-copy of the case) the budget gives 47.9 dB for the profile and 46.2 dB for
-beam 0, so the profile then misses too.
+it per profile. The line check of ``beams_three_full`` prints the figure of
+the profile without requiring it. The margin of the profile depends on where
+the echoes fall. ``rf48_beams_three_late_full`` is the same case with the
+echoes 4.9 samples later (the stimulus key ``phase`` set to 4.9), and it
+requires the figure. Its top-level run (``make test``,
+``top_rf48_beams_three_late_full``) and the budget give 47.9 dB for the profile
+and 46.2 dB for beam 0, so the profile then misses, and the case fails with
+the committed table. Every one of its 15 lines is bit-exact against the model.
 
 The line of beam 0 misses because it has the least to average and the most error
 without signal. The budget of that line (``--beam 0``) gives 49.3 dB for the
