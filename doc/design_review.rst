@@ -78,7 +78,8 @@ First review
        ``top_rf48_wideband_a_fs4``, ``top_rf48_wideband_b_fs4``,
        ``top_rf48_wideband_c_fs4`` and ``top_rf48_wideband_d_fs4`` (figure
        required), ``top_rf48_beams_three_late_full`` (figure of its RF profile
-       required), and the figure reported by every other top-level case
+       required), ``top_rf38_linear16`` (figure required at 38.4 dB), and the
+       figure reported by every other top-level case
    * - DR-07
      - The lead bound omitted ``t0`` and the lag bound ignored the dynamic
        aperture, so phased and linear edge lines were rejected.

@@ -284,6 +284,9 @@ the same format.
    * - ``linear16``
      - reduced
      - 16-element linear array, start 37, two beams, element map across lanes, APB loading
+   * - ``rf38_linear16``
+     - reduced
+     - ``linear16`` with its RF figure required at 38.4 dB or more
    * - ``phased45``
      - reduced
      - phased array steered to plus and minus 45 degrees
@@ -753,6 +756,17 @@ generator with its phase count set to 128 and every other setting as for the
 committed table, and is not committed. The budget takes it with
 ``--coefficients <page> --phases 128``, and the ties with ``--ties even``. The
 specification keeps 64 phases and ties up.
+
+Sixteen-element profile
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The RF profile of ``linear16`` (16 elements, two beams, 15.2 effective
+channels at the deepest aperture) gives 37.4 dB over its 8 lines in the
+top-level run (``make test``, ``top_linear16``), with a lowest line of 36.8 dB.
+Its line check prints the figure against the 48 dB target without requiring
+it. ``rf38_linear16`` is the same case with the figure required at 38.4 dB or
+more, so its run (``top_rf38_linear16``) fails with the committed table while
+its 8 lines are bit-exact against the model.
 
 Top-level testbench
 -------------------
