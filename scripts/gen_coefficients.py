@@ -22,17 +22,22 @@ INTERP_MIN = -(1 << 15)
 INTERP_MAX = (1 << 15) - 1
 PRODUCT_BITS = 30
 SUM_BITS = 33
-BAND_EDGE = 0.25
+BAND_EDGE = 0.27
 GRID_TAIL = 3
-MEAN_WEIGHT = 20.0
+MEAN_WEIGHT = 12.0
+NARROW_WEIGHT = 5.0
+NARROW_PERIODS = 2.0
 GRID_POINTS = 512
 ERROR_DELAYS = 4096
 SPECTRUM_POINTS = 1024
 FRACTIONAL_BANDWIDTH = 0.5
 ENVELOPE_PERIODS = 2.0 * np.sqrt(2.0 * np.log(2.0)) / (2.0 * np.pi * FRACTIONAL_BANDWIDTH)
 
-# Energy roll-off of a 50% bandwidth pulse centered at the band edge
-BAND_TAIL = BAND_EDGE / (2.0 * np.pi * ENVELOPE_PERIODS)
+# Energy roll-off of a 50% bandwidth pulse centered at f_s/4
+BAND_TAIL = 0.25 / (2.0 * np.pi * ENVELOPE_PERIODS)
+
+# Energy of a narrowband pulse at f_s/4, weighted again in the error of each row
+NARROW_WIDTH = 0.25 / (2.0 * np.pi * NARROW_PERIODS)
 
 PKG_PATH = pathlib.Path("rtl/fdly/szb_fdly_coef_pkg.sv")
 DOC_PATH = pathlib.Path("doc/coefficients.rst")
@@ -77,11 +82,14 @@ def phase_basis(omega, phase):
     return np.exp(1j * np.outer(omega, OFFSETS - phase / PHASES))
 
 
-def design_table(band_edge, tail, mean_weight):
+def design_table(band_edge, tail, mean_weight, narrow_weight):
     """Joint least-squares taps of all phases, with the mean response weighted."""
     frequency = np.linspace(0.0, band_edge + GRID_TAIL * tail, GRID_POINTS)
     omega = 2.0 * np.pi * frequency
-    root_weight = np.sqrt(band_weight(frequency, band_edge, tail))[:, None]
+    band = band_weight(frequency, band_edge, tail)
+    narrow = narrow_weight * np.exp(-(((frequency - 0.25) / NARROW_WIDTH) ** 2))
+    root_weight = np.sqrt(band + narrow)[:, None]
+    mean_root_weight = np.sqrt(band)[:, None]
     matrix, fixed = expansion()
     unknowns = matrix.shape[2]
     blocks = []
@@ -104,8 +112,8 @@ def design_table(band_edge, tail, mean_weight):
 
     # Error of the response averaged over the phases, common to every channel
     scale = np.sqrt(mean_weight * PHASES)
-    blocks.append(mean_block * root_weight * scale)
-    targets.append(mean_target * root_weight[:, 0] * scale)
+    blocks.append(mean_block * mean_root_weight * scale)
+    targets.append(mean_target * mean_root_weight[:, 0] * scale)
 
     stacked = np.vstack(blocks)
     target = np.concatenate(targets)
@@ -229,10 +237,10 @@ def write_package(stored, path):
 
 
 def write_document(stored, errors, settings, ranges, path):
-    band_edge, tail, mean_weight = settings
+    band_edge, tail, mean_weight, narrow_weight = settings
     row_sums = full_table(stored).sum(axis=1)
     rolloff = (f" and then falls off as the energy of a pulse of 50% bandwidth centered at "
-               f"{band_edge:g} f_s, a Gaussian of {tail:.3f} f_s," if tail > 0.0 else "")
+               f"f_s/4, a Gaussian of {tail:.3f} f_s," if tail > 0.0 else "")
     low, high = ranges
     rounding = 1 << (FRACTION_BITS - 1)
     interp_low = (low + rounding) >> FRACTION_BITS
@@ -250,15 +258,23 @@ def write_document(stored, errors, settings, ranges, path):
         "",
         "The rows are fitted together by least squares, with the mirror "
         "symmetry built in, and rounded to signed 16-bit values with "
-        f"{FRACTION_BITS} fraction bits. The weight of the fit is flat from 0 "
-        f"to {band_edge:g} f_s{rolloff} so that it covers pulses of up to 50% "
-        "bandwidth at every center frequency up to the band edge. The fit minimizes the error of each of the 64 rows "
-        "against its own delay, plus the error of the response averaged over "
-        f"the phases with weight {mean_weight:g}. The averaged error is the same "
-        "on every channel and so adds coherently in the beam sum, while the "
-        "error that differs between phases adds like noise and falls with the "
-        f"number of channels summed. The weight of {mean_weight:g} is about the "
-        "effective channel count of a 32-element Hann aperture.",
+        f"{FRACTION_BITS} fraction bits. The fit minimizes the error of each of "
+        "the 64 rows against its own delay, plus the error of the response "
+        f"averaged over the phases with weight {mean_weight:g}. Both errors are "
+        f"weighted flat from 0 to {band_edge:g} f_s{rolloff} so that the fit covers "
+        "pulses of up to 50% bandwidth at every center frequency up to f_s/4. "
+        f"The error of each row is also weighted {narrow_weight:g} times by the "
+        "energy of a pulse at f_s/4 with a Gaussian envelope of "
+        f"{NARROW_PERIODS:g} periods, a Gaussian of {NARROW_WIDTH:.3f} f_s.",
+        "",
+        "The averaged error is the same on every channel and so adds coherently "
+        "in the beam sum. The error that differs between phases falls with the "
+        "number of channels summed, but not in proportion to it, because the "
+        "central elements of an echo on the beam axis keep nearly one phase over "
+        "the whole echo and add the error of that row coherently. A small aperture "
+        "with narrowband echoes depends mostly on the error of each row near "
+        "f_s/4, and a large aperture with wideband echoes mostly on the averaged "
+        "error, so the weights balance the two.",
         "",
         ".. list-table::",
         "   :header-rows: 1",
@@ -361,13 +377,16 @@ def main():
     parser.add_argument("--tail", type=float, default=BAND_TAIL, help="roll-off above the edge in f_s")
     parser.add_argument("--mean-weight", type=float, default=MEAN_WEIGHT,
                         help="weight of the phase-averaged error")
+    parser.add_argument("--narrow-weight", type=float, default=NARROW_WEIGHT,
+                        help="extra weight of each row's error over a narrowband pulse at f_s/4")
     args = parser.parse_args()
     root = pathlib.Path(args.root)
 
     # Design and quantize the table
     print(f"designing {PHASES} phases of {TAPS} taps jointly, band {args.band_edge:g} f_s, "
-          f"roll-off {args.tail:g} f_s, mean weight {args.mean_weight:g}")
-    stored = quantize(design_table(args.band_edge, args.tail, args.mean_weight))
+          f"roll-off {args.tail:g} f_s, mean weight {args.mean_weight:g}, "
+          f"narrowband weight {args.narrow_weight:g}")
+    stored = quantize(design_table(args.band_edge, args.tail, args.mean_weight, args.narrow_weight))
     coefs = full_table(stored)
 
     # Check the fixed rows and the mirror
@@ -416,7 +435,8 @@ def main():
         (root / path).parent.mkdir(parents=True, exist_ok=True)
     write_package(stored, root / PKG_PATH)
     print(f"wrote {PKG_PATH}")
-    write_document(stored, errors, (args.band_edge, args.tail, args.mean_weight), (low, high),
+    write_document(stored, errors, (args.band_edge, args.tail, args.mean_weight, args.narrow_weight),
+                   (low, high),
                    root / DOC_PATH)
     print(f"wrote {DOC_PATH}")
 
