@@ -540,9 +540,9 @@ these rows, in dB below signal:
      - 53.7
      - 60.1
    * - interpolator response
-     - 55.8
-     - 56.7
-     - 62.3
+     - 58.2
+     - 57.8
+     - 56.6
    * - ADC quantization
      - 66.6
      - 68.2
@@ -552,33 +552,33 @@ these rows, in dB below signal:
      - exact
      - exact
    * - interpolator output rounding
-     - 68.5
+     - 68.6
      - 69.6
-     - 70.3
+     - 70.4
    * - apodization product rounding
-     - 64.1
-     - 65.9
-     - 66.5
-   * - gain, saturation and output rounding
-     - 66.2
-     - 63.8
+     - 63.9
+     - 66.0
      - 66.6
+   * - gain, saturation and output rounding
+     - 66.3
+     - 63.9
+     - 66.7
    * - linear steps together
-     - 51.2
-     - 51.6
-     - 57.4
+     - 51.8
+     - 51.7
+     - 54.7
    * - linear steps, on-axis targets
-     - 54.5
-     - 55.4
-     - 59.9
+     - 54.8
+     - 54.3
+     - 55.9
    * - linear steps, off-axis targets
-     - 53.9
-     - 54.1
-     - 60.9
+     - 54.9
+     - 55.4
+     - 60.5
    * - total
-     - 50.8
-     - 51.0
-     - 56.0
+     - 51.4
+     - 51.2
+     - 53.9
 
 The cases ``rf48_wideband_a_fs4``, ``rf48_wideband_b_fs4`` and
 ``rf48_wideband_c_fs4`` each have one steered beam with three targets on its
@@ -626,12 +626,12 @@ together, and the total is that of the one line:
      - 54.9
      - 51.6
    * - interpolator response
-     - 52.2
-     - 52.9
-     - 53.1
-     - 50.5
+     - 51.9
+     - 52.5
+     - 52.5
+     - 51.4
    * - ADC quantization
-     - 78.0
+     - 77.9
      - 77.1
      - 79.5
      - 77.3
@@ -641,30 +641,30 @@ together, and the total is that of the one line:
      - exact
      - exact
    * - interpolator output rounding
-     - 75.5
+     - 76.2
+     - 77.3
+     - 78.5
      - 76.4
-     - 78.0
-     - 75.4
    * - apodization product rounding
      - 77.1
-     - 78.1
-     - 81.3
-     - 78.0
+     - 77.7
+     - 80.4
+     - 77.4
    * - gain, saturation and output rounding
-     - 71.3
-     - 73.4
-     - 78.4
-     - 70.5
+     - 71.4
+     - 73.7
+     - 78.6
+     - 70.6
    * - linear steps together
+     - 49.9
+     - 49.5
      - 50.0
-     - 49.6
-     - 50.1
-     - 47.4
+     - 47.6
    * - total
-     - 50.1
-     - 49.6
-     - 50.1
-     - 47.3
+     - 49.8
+     - 49.4
+     - 50.0
+     - 47.7
 
 The model meets the 48 dB target on the first six cases and misses it on
 ``rf48_wideband_d_fs4``. On the cases with echoes of
@@ -674,16 +674,16 @@ partly coherent because neighboring elements near the aperture center have
 nearly the same delay and round alike. Averaged over the aperture at the
 on-axis echoes, the rounded delay is 0.18/256, 0.21/256 and 0.21/256 sample
 late on these cases, the chord included. On the wideband cases the interpolator
-response is the largest part, at -52.2 to -53.1 dB. The table's error per
-channel at f_s/4 is -38.5 dB over a pulse of 50% bandwidth, against -40.7 dB
+response is the largest part, at -51.9 to -52.5 dB. The table's error per
+channel at f_s/4 is -39.6 dB over a pulse of 50% bandwidth, against -42.5 dB
 for a sinusoid (see Interpolator coefficients, Accuracy). The rounded delay of
 these cases is 0.13/256, 0.31/256 and 0.13/256 sample late. On
-``rf48_wideband_d_fs4`` the interpolator response gives -50.5 dB and the delay
+``rf48_wideband_d_fs4`` the interpolator response gives -51.4 dB and the delay
 arithmetic and phase rounding together -51.6 dB, and the rounded delay is
-0.42/256 sample late. The linear steps together give -47.4 dB. The interpolator
+0.42/256 sample late. The linear steps together give -47.6 dB. The interpolator
 response averaged over the 64 phases, as the budget prints it for a sinusoid at
-the echo frequency, is -83.0 dB at f_s/4 and -66.8 dB at f_s/8. Over the
-spectrum of a pulse of 50% bandwidth at f_s/4 it is -57.0 dB (see Interpolator
+the echo frequency, is -65.0 dB at f_s/4 and -58.7 dB at f_s/8. Over the
+spectrum of a pulse of 50% bandwidth at f_s/4 it is -55.0 dB (see Interpolator
 coefficients, Accuracy). The options ``--coefficients``, ``--taps``,
 ``--phases`` and ``--all-rows`` run the budget on another table.
 
@@ -692,37 +692,37 @@ The top-level runs of these seven cases (their ``top_rf48_*`` tests in
 bit-exact against the model on the samples that the testbench's AFE model sent.
 The budget aligns its echoes with the firing, and so does the AFE model, from
 the transmits of the run and the sample indices (see AFE and pulser models).
-The top-level runs measure 50.8, 51.0 and 56.0 dB over the 8 lines of each
-case with 2-period echoes, with lowest single lines of 49.6, 49.6 and 54.8 dB,
-and 50.1, 49.6, 50.1 and 47.3 dB over the one line of each wideband case. The
+The top-level runs measure 51.4, 51.2 and 53.9 dB over the 8 lines of each
+case with 2-period echoes, with lowest single lines of 50.2, 49.9 and 53.2 dB,
+and 49.8, 49.4, 50.0 and 47.7 dB over the one line of each wideband case. The
 budget gives the same totals and lowest lines. ``top_rf48_wideband_d_fs4``
-requires 48 dB and fails with the committed table.
+requires 48 dB and fails (see the README, Known issues).
 
 Three-beam profile
 ~~~~~~~~~~~~~~~~~~
 
 Profile 4 of ``beams_three_full`` (RF, three beams with origins at -450, -150
 and 150 um on elements, 44 effective channels at the deepest aperture) meets 48
-dB over its three lines with 48.6 dB, in the top-level run (``make test``,
+dB over its three lines with 49.5 dB, in the top-level run (``make test``,
 ``top_beams_three_full``) and in the error budget alike (``python3
 dv/tests/run_rf_case.py --budget dv/tests/cases/beams_three_full.json``). The
-line of beam 0 alone gives 46.3 dB, which the line check prints as the lowest
-line, and beams 1 and 2 give 49.6 and 49.1 dB. The requirements do not say
+line of beam 0 alone gives 46.5 dB, which the line check prints as the lowest
+line, and beams 1 and 2 give 50.8 and 50.2 dB. The requirements do not say
 whether the 48 dB holds per profile or per line, and the design review measures
 it per profile. The line check of ``beams_three_full`` prints the figure of
 the profile without requiring it. The margin of the profile depends on where
 the echoes fall. ``rf48_beams_three_late_full`` is the same case with the
 echoes 4.9 samples later (the stimulus key ``phase`` set to 4.9), and it
 requires the figure. Its top-level run (``make test``,
-``top_rf48_beams_three_late_full``) and the budget give 47.9 dB for the profile
-and 46.2 dB for beam 0, so the profile then misses, and the case fails with
-the committed table. Every one of its 15 lines is bit-exact against the model.
+``top_rf48_beams_three_late_full``) and the budget give 49.2 dB for the profile
+and 46.2 dB for beam 0. Every one of its 15 lines is bit-exact against the
+model.
 
 The line of beam 0 misses because it has the least to average and the most error
 without signal. The budget of that line (``--beam 0``) gives 49.3 dB for the
-delay arithmetic and phase rounding together, 51.6 dB for the interpolator
-response, 58.4 dB for the output rounding, 59.0 dB for the apodization rounding,
-60.2 dB for the 16-sample chord, 62.7 dB for the ADC and 64.2 dB for the
+delay arithmetic and phase rounding together, 56.0 dB for the interpolator
+response, 58.2 dB for the output rounding, 59.6 dB for the apodization rounding,
+60.2 dB for the 16-sample chord, 62.8 dB for the ADC and 64.3 dB for the
 interpolator rounding. The budget's independent estimate is within 1 dB of each
 of them except the interpolator rounding, which it puts at 62.6 dB. Its own
 target is the shallowest (an echo at depth 662, where the aperture has 26
@@ -738,35 +738,34 @@ delay arithmetic and the phase rounding. Ties of ``E`` that round up bring
 0.08/256 of it (the line is 0.28/256 late with ``--ties even``), and the origin
 element and its two neighbors, with 15 % of the weight, bring 0.15/256. The
 chord, the delay arithmetic, the phase rounding and the interpolator response
-together give 46.9 dB on that line, so no change of the roundings after the
+together give 47.6 dB on that line, so no change of the roundings after the
 interpolator (ADC, interpolator output, apodization, output) can bring it to 48
 dB.
 
-A phase step of 1/128 sample does not bring the line of beam 0 to 48 dB either.
-A 128-phase table (65 stored rows instead of 33 in the constant lookup of every
+A phase step of 1/128 sample would bring the line of beam 0 to 48 dB. A
+128-phase table (65 stored rows instead of 33 in the constant lookup of every
 interpolator, 64 in the full build, and a 7-bit phase in the delay records,
-with ``E`` unchanged) gives 47.0 dB for the line and 49.3 dB for the profile.
+with ``E`` unchanged) gives 48.6 dB for the line and 50.7 dB for the profile.
 On that line it lowers the delay arithmetic and phase rounding to 53.8 dB, and
-the interpolator response, at 51.7 dB, is then the largest part. The coefficient
-generator gives that table -43.3 dB per channel for a sinusoid at f_s/4 with
-rounded delays, against -40.7 dB at 64 phases. Rounding ties of the phase to
-even instead of up gives 47.0 and 49.4 dB at 64 phases, and 47.3 and 49.8 dB
-at 128 phases. The 128-phase table for these figures is made by the coefficient
-generator with its phase count set to 128 and every other setting as for the
-committed table, and is not committed. The budget takes it with
-``--coefficients <page> --phases 128``, and the ties with ``--ties even``. The
-specification keeps 64 phases and ties up.
+the interpolator response, at 55.9 dB, is then the second part. The
+coefficient generator gives that table -47.4 dB per channel for a sinusoid at
+f_s/4 with rounded delays, against -42.5 dB at 64 phases. Rounding ties of the
+phase to even instead of up gives 46.9 and 49.8 dB at 64 phases. The 128-phase
+table for these figures is made by the coefficient generator with its phase
+count set to 128 and every other setting as for the committed table, and is
+not committed. The budget takes it with ``--coefficients <page> --phases
+128``, and the ties with ``--ties even``. The specification keeps 64 phases and
+ties up.
 
 Sixteen-element profile
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The RF profile of ``linear16`` (16 elements, two beams, 15.2 effective
-channels at the deepest aperture) gives 37.4 dB over its 8 lines in the
-top-level run (``make test``, ``top_linear16``), with a lowest line of 36.8 dB.
+channels at the deepest aperture) gives 38.7 dB over its 8 lines in the
+top-level run (``make test``, ``top_linear16``), with a lowest line of LOWEST dB.
 Its line check prints the figure against the 48 dB target without requiring
 it. ``rf38_linear16`` is the same case with the figure required at 38.4 dB or
-more, so its run (``top_rf38_linear16``) fails with the committed table while
-its 8 lines are bit-exact against the model.
+more (``top_rf38_linear16``), and its 8 lines are bit-exact against the model.
 
 Top-level testbench
 -------------------

@@ -189,7 +189,7 @@ starts the other rows of a test only after its first row has built it.
 |---|---|---|---|
 | delay error of active taps against float64 geometry | 1/16 sample (0.0625) | focused transmit 0.0236 samples worst (full build) and 0.0234 (reduced), plane waves 0.0243 (both), diverging waves 0.0411 (full) and 0.0332 (reduced) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
 | fixed-point error of the exact points | below 1/256 sample | 0.0027 samples worst (diverging waves, full build) | `make test` (`dgen_unit`); `make -C dv/unit/dgen test-full` |
-| RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | echoes with a Gaussian envelope of 2 periods (about 19% bandwidth at -6 dB): 50.8 dB linear at f_s/4 (101 effective channels), 51.0 dB phased at f_s/4 and 56.0 dB at f_s/8 (111), each over the 8 lines of the case, lowest single line 49.6, 49.6 and 54.8 dB; echoes of 0.75 periods (50% bandwidth) at f_s/4, one steered line of three on-axis targets each: 50.1 dB (177 um pitch with the elements placed exactly on it, 53 effective channels), 49.6 dB (258 um, 55) and 50.1 dB (158 um, 103); in every case the echoes are generated in the testbench at the sample indices that the receive delays expect | `make test` (`top_rf48_*`, `top_rf48_wideband_*`) |
+| RF error against float64 delay-and-sum, focused point targets | 48 dB below signal | echoes with a Gaussian envelope of 2 periods (about 19% bandwidth at -6 dB): 51.4 dB linear at f_s/4 (101 effective channels), 51.2 dB phased at f_s/4 and 53.9 dB at f_s/8 (111), each over the 8 lines of the case, lowest single line 50.2, 49.9 and 53.2 dB; echoes of 0.75 periods (50% bandwidth) at f_s/4, one steered line of three on-axis targets each: 49.8 dB (177 um pitch with the elements placed exactly on it, 53 effective channels), 49.4 dB (258 um, 55) and 50.0 dB (158 um, 103); in every case the echoes are generated in the testbench at the sample indices that the receive delays expect | `make test` (`top_rf48_*`, `top_rf48_wideband_*`) |
 | envelope peak of on-axis point targets against their round trip 2kR | none given | +0.03 samples on average (-0.10 to +0.22) for the 8 targets of `cmp_diverging_phased_rf_full`, +0.00 for the 2 of `cmp_diverging_phased_full`, +0.14 and +0.07 for the RF and IQ profiles of `cmp_plane_linear_full`, +0.02 in `rf48_linear_full` and +0.18 in `rf48_phased_fs4`, each within 0.02 samples of the float64 delay-and-sum of the same echoes | `make test` (`top_cmp_*`, `top_rf48_*`, line check) |
 | published lines against the fixed-point model | bit-exact | every published line of every top-level case | `make test` (`top_*`) |
 | 128 channels by 4 beams at full rate | no dropped sample | every line of `full128_linear` and of `iq_decimation_full` (4 beams of IQ at decimation 1 to 8) published, no lane error, no drop counted | `make test` (`top_full128_linear`, `top_iq_decimation_full`) |
@@ -383,22 +383,25 @@ the analysis where there is one.
   CI, `cmp_unit` checks the same rate and group size in the full
   configuration without the rest of the receive path.
 - One line of profile 4 of `beams_three_full` (beam 0, 26 effective
-  channels at its echo) is 46.3 dB below signal, under the 48 dB target,
-  while the profile gives 48.6 dB over its three lines, which is how the
+  channels at its echo) is 46.5 dB below signal, under the 48 dB target,
+  while the profile gives 49.5 dB over its three lines, which is how the
   figure is taken. With the echoes 4.9 samples later the error budget gives
-  47.9 dB for the profile, which then misses as well. Neither ties to even
-  nor a 1/128-sample phase step brings the line to 48 dB (47.0 dB each in
-  the error budget), and the specification keeps 64 phases and ties up
+  49.2 dB for the profile and 46.2 dB for that line. Ties to even do not
+  bring the line to 48 dB, and a 1/128-sample phase step would (48.6 dB in
+  the error budget), but the specification keeps 64 phases and ties up
   (Verification, Error budget, Three-beam profile).
-- The interpolator table is fitted over pulses of up to 50% bandwidth at
-  center frequencies up to f_s/4, which leaves it -40.7 dB of error per
-  channel for a sinusoid at f_s/4 (Interpolator coefficients, Accuracy).
-  That error falls with the number of channels summed, so small apertures
-  with narrow-band echoes have the least margin: `casc_linear32` (31
-  effective channels) meets 48 dB by 0.9 dB, with a lowest line of 48.7 dB,
-  and profile 4 of `beams_three_full` by 0.6 dB.
-- `linear16` (16 elements, no target) gives 37.4 dB. It has not been
-  analysed further.
+- Echoes of 50% bandwidth at f_s/4 on a full-build linear array with
+  on-axis targets can miss the 48 dB target. A profile of 128 elements at
+  287 um pitch, a Hann window, F-number 1.625, a beam steered by -18.35
+  degrees from -2,320 um, 64 channels weighted at mid-line and three
+  on-axis targets gives 47.7 dB in the error budget. The central elements
+  of such an echo keep nearly one phase, so the error of that row and the
+  delay rounding add over them coherently, and no table of 8 taps at 64
+  phases that keeps the small-aperture figures above has been found to
+  bring it to 48 dB (Interpolator coefficients).
+- `linear16` (16 elements, no target) gives 38.7 dB, under the 48 dB
+  target. The rounding of the delay to 1/64 sample is its largest error
+  source (39.7 dB in the error budget).
 - The bank image holds element positions in whole micrometres, so on a pitch
   of an odd number of micrometres the host must round the half-micrometre
   positions of an even-sized array, and the rule decides the RF figure. On
