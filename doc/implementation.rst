@@ -405,5 +405,19 @@ the coarse delay, so every path of the part now starts or ends at one of its
 own registers. Each part can go on from the stage it
 reached with ``PNR_RESUME=1`` and ``PNR_STAGES``.
 
+The parts of the delay generator follow the same rule. Every signal that
+passes from one of its sub-modules to another leaves or enters a register of
+``szb_dgen``: the write bus from the exact-point pipeline to the
+interpolation slices, the segment steps that the pipeline sends to the focal
+point and transmit term engines, the focal points and transmit terms that it
+reads from them, and the element positions written from the load bus. The
+write bus register takes the place of a stage of ``szb_dgen_exact``, which now
+adds both offsets of an exact point in one stage, so a pass still writes its
+results 39 cycles after it issues them and the records at the unit's ports are
+unchanged. The engines step one cycle after the pipeline reads them, and the
+pipeline reads copies one cycle old, which is safe because two steps are a
+whole pass apart. An assertion checks that each copy equals the engine's value
+whenever the pipeline reads it.
+
 The layouts are kept in ``build/pnr/units/<part>``, each with its cut netlist,
 its budget, one log per stage and ``report.txt`` once routed and timed.

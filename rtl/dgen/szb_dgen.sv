@@ -96,6 +96,9 @@ module szb_dgen #(
   logic      [             15:0]                  source_z;
   logic      [             23:0]                  wave_offset;
   logic                                           position_hit;
+  logic                                           position_write_q;
+  logic      [    ElemWidth-1:0]                  position_addr_q;
+  logic      [             31:0]                  position_data_q;
 
   szb_dgen_load #(
       .NumBeams (NumBeams),
@@ -125,6 +128,19 @@ module szb_dgen #(
 
   assign position_hit = load_i.valid && load_i.addr >= LoadAddrWidth'(ImgPositionBase)
                         && load_i.addr < LoadAddrWidth'(ImgPositionBase + NumElems);
+
+  // Write the element positions one cycle after the load bus
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      position_write_q <= 1'b0;
+      position_addr_q  <= '0;
+      position_data_q  <= '0;
+    end else begin
+      position_write_q <= position_hit;
+      position_addr_q  <= ElemWidth'(load_i.addr - LoadAddrWidth'(ImgPositionBase));
+      position_data_q  <= load_i.data;
+    end
+  end
 
   // Setup engines
   logic                                         recip_start_q;
@@ -158,6 +174,11 @@ module szb_dgen #(
   logic        [  NumBeams-1:0]                 wave_done;
   logic                                         wave_step;
   logic        [  NumBeams-1:0][ TermWidth-1:0] wave_line;
+  logic                                         focus_step_q;
+  logic                                         wave_step_q;
+  logic        [  NumBeams-1:0][FocusWidth-1:0] focus_x_q;
+  logic        [  NumBeams-1:0][FocusWidth-1:0] focus_z_q;
+  logic        [  NumBeams-1:0][ TermWidth-1:0] wave_line_q;
 
   szb_dgen_recip #(
       .SpeedWidth(16),
@@ -220,7 +241,7 @@ module szb_dgen #(
         .depth_i   (line_start),
         .sin_i     (sin_q[b]),
         .cos_i     (cos_q[b]),
-        .step_i    (focus_step),
+        .step_i    (focus_step_q),
         .done_o    (focus_done[b]),
         .focus_x_o (focus_x[b]),
         .focus_z_o (focus_z[b])
@@ -244,10 +265,30 @@ module szb_dgen #(
         .normal_x_i(plane ? normal_x_q : '0),
         .normal_z_i(plane ? normal_z_q : '0),
         .slope_i   (plane ? slope_q[b] : TrigOne),
-        .step_i    (wave_step),
+        .step_i    (wave_step_q),
         .done_o    (wave_done[b]),
         .line_o    (wave_line[b])
     );
+  end
+
+  // Register the steps and terms that pass between the engines and the exact
+  // points, so that no wire runs from one sub-module to another through this
+  // module alone. The engines then step one cycle late and the exact points
+  // read terms one cycle old, which is safe because two steps are a pass apart.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      focus_step_q <= 1'b0;
+      wave_step_q  <= 1'b0;
+    end else begin
+      focus_step_q <= focus_step;
+      wave_step_q  <= wave_step;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    focus_x_q   <= focus_x;
+    focus_z_q   <= focus_z;
+    wave_line_q <= wave_line;
   end
 
   // Line timing
@@ -460,6 +501,15 @@ module szb_dgen #(
   logic [ RootLanes-1:0][ AccumWidth-1:0] write_accum;
   logic [ RootLanes-1:0][  StepWidth-1:0] write_step;
   logic [ RootLanes-1:0][WeightWidth-1:0] write_weight;
+  logic                                   pipeline_busy;
+  logic                                   write_valid_q;
+  logic                                   write_init_q;
+  logic                                   write_bank_q;
+  logic [GroupWidth-1:0]                  write_group_q;
+  logic [ ElemWidth-1:0]                  write_elem_q;
+  logic [ RootLanes-1:0][ AccumWidth-1:0] write_accum_q;
+  logic [ RootLanes-1:0][  StepWidth-1:0] write_step_q;
+  logic [ RootLanes-1:0][WeightWidth-1:0] write_weight_q;
 
   szb_dgen_exact #(
       .Cfg       (Cfg),
@@ -472,9 +522,9 @@ module szb_dgen #(
   ) u_exact (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .position_write_i(position_hit),
-      .position_addr_i (ElemWidth'(load_i.addr - LoadAddrWidth'(ImgPositionBase))),
-      .position_data_i (load_i.data),
+      .position_write_i(position_write_q),
+      .position_addr_i (position_addr_q),
+      .position_data_i (position_data_q),
       .issue_valid_i   (issue_valid_q),
       .issue_wave_i    (issue_wave_q),
       .issue_origin_i  (issue_origin_q),
@@ -493,12 +543,12 @@ module szb_dgen #(
       .wave_kind_i     (wave_kind),
       .source_i        ({source_z, source_x}),
       .wave_offset_i   (wave_offset),
-      .wave_line_i     (wave_line),
+      .wave_line_i     (wave_line_q),
       .wave_step_o     (wave_step),
-      .focus_x_i       (focus_x),
-      .focus_z_i       (focus_z),
+      .focus_x_i       (focus_x_q),
+      .focus_z_i       (focus_z_q),
       .focus_step_o    (focus_step),
-      .busy_o          (exact_busy),
+      .busy_o          (pipeline_busy),
       .write_valid_o   (write_valid),
       .write_init_o    (write_init),
       .write_bank_o    (write_bank),
@@ -508,6 +558,32 @@ module szb_dgen #(
       .write_step_o    (write_step),
       .write_weight_o  (write_weight)
   );
+
+  // Register the write bus on its way to the slices, in place of the stage
+  // that the exact-point pipeline gave up
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      write_init_q  <= 1'b0;
+      write_bank_q  <= 1'b0;
+      write_group_q <= '0;
+      write_elem_q  <= '0;
+    end else begin
+      write_valid_q <= write_valid;
+      write_init_q  <= write_init;
+      write_bank_q  <= write_bank;
+      write_group_q <= write_group;
+      write_elem_q  <= write_elem;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_accum_q  <= write_accum;
+    write_step_q   <= write_step;
+    write_weight_q <= write_weight;
+  end
+
+  assign exact_busy = pipeline_busy || write_valid_q;
 
   // Schedule the records, one frame ahead
   logic signed [   FrameWidth-1:0] rel_q;
@@ -616,14 +692,14 @@ module szb_dgen #(
     ) u_interp (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .write_valid_i (write_valid),
-        .write_init_i  (write_init),
-        .write_bank_i  (write_bank),
-        .write_group_i (write_group),
-        .write_elem_i  (write_elem),
-        .write_accum_i (write_accum),
-        .write_step_i  (write_step),
-        .write_weight_i(write_weight),
+        .write_valid_i (write_valid_q),
+        .write_init_i  (write_init_q),
+        .write_bank_i  (write_bank_q),
+        .write_group_i (write_group_q),
+        .write_elem_i  (write_elem_q),
+        .write_accum_i (write_accum_q),
+        .write_step_i  (write_step_q),
+        .write_weight_i(write_weight_q),
         .advance_i     (advance_select_q),
         .advance_bank_i(advance_bank_q),
         .load_i        (load_q),
@@ -660,8 +736,8 @@ module szb_dgen #(
       fill_done_q <= 1'b0;
     end else if (firing_i.valid) begin
       fill_done_q <= 1'b0;
-    end else if (write_valid && !write_init && write_elem == ElemWidth'(NumElems - 1)
-                 && write_group == GroupWidth'(LaneBeams - 1)) begin
+    end else if (write_valid_q && !write_init_q && write_elem_q == ElemWidth'(NumElems - 1)
+                 && write_group_q == GroupWidth'(LaneBeams - 1)) begin
       fill_done_q <= 1'b1;
     end
   end
@@ -681,9 +757,9 @@ module szb_dgen #(
   logic [           1:0][DepthWidth-1:0] issued_depth_q;
   logic [DepthWidth-1:0]                 segment_depth;
 
-  assign write_first = write_valid && !write_init && write_elem == '0 && write_group == '0;
-  assign write_last = write_valid && !write_init && write_elem == ElemWidth'(NumElems - 1)
-                      && write_group == GroupWidth'(LaneBeams - 1);
+  assign write_first = write_valid_q && !write_init_q && write_elem_q == '0 && write_group_q == '0;
+  assign write_last = write_valid_q && !write_init_q && write_elem_q == ElemWidth'(NumElems - 1)
+                      && write_group_q == GroupWidth'(LaneBeams - 1);
   assign segment_depth = line_start + DepthWidth'(ahead_q & ~FrameWidth'(SegmentFrames - 1))
                          + DepthWidth'(SegmentFrames);
 
@@ -697,11 +773,11 @@ module szb_dgen #(
         issued_depth_q[issue_bank_q] <= issue_depth_q;
       end
       if (write_first) begin
-        bank_ready_q[write_bank] <= 1'b0;
-        bank_depth_q[write_bank] <= issued_depth_q[write_bank];
+        bank_ready_q[write_bank_q] <= 1'b0;
+        bank_depth_q[write_bank_q] <= issued_depth_q[write_bank_q];
       end
       if (write_last) begin
-        bank_ready_q[write_bank] <= 1'b1;
+        bank_ready_q[write_bank_q] <= 1'b1;
       end
       if (firing_i.valid) begin
         bank_ready_q <= '0;
@@ -752,6 +828,16 @@ module szb_dgen #(
   endproperty
   a_wave_slot :
   assert property (p_wave_slot);
+
+  // The exact points read the registered focal points and transmit terms only
+  // once these have caught up with the engines
+  property p_copies_settled;
+    @(posedge clk_i) disable iff (!rst_ni)
+      (focus_step |-> focus_x_q == focus_x && focus_z_q == focus_z)
+      and (wave_step |-> wave_line_q == wave_line);
+  endproperty
+  a_copies_settled :
+  assert property (p_copies_settled);
 
   // Slot numbers stay inside the frame
   property p_slot_range;

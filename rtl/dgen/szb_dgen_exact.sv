@@ -82,7 +82,7 @@ module szb_dgen_exact #(
   localparam int unsigned StageDiff = 3;
   localparam int unsigned StageSum = 7;
   localparam int unsigned StageRoot = StageSum + 1 + RootWidth;
-  localparam int unsigned StageDelay = StageRoot + 3;
+  localparam int unsigned StageDelay = StageRoot + 2;
   localparam int unsigned Latency = StageDelay + 1;
   localparam int unsigned ApertureStages = 12;
   localparam int unsigned StageAperture = Latency - ApertureStages;
@@ -261,7 +261,6 @@ module szb_dgen_exact #(
     logic        [             TermWidth-1:0] total;
     /* verilator lint_on UNUSEDSIGNAL */
     logic        [                      23:0] distance_q;
-    logic        [                      23:0] partial_q;
     logic        [                      23:0] delay_q;
     logic        [             StepWidth-1:0] previous;
     logic        [            AccumWidth-1:0] accum_q;
@@ -352,8 +351,7 @@ module szb_dgen_exact #(
 
     always_ff @(posedge clk_i) begin
       distance_q <= total[TermWidth-1:4];
-      partial_q  <= distance_q + offset_i[offset_beam][23:0];
-      delay_q    <= partial_q + wave_offset_i;
+      delay_q    <= distance_q + offset_i[offset_beam][23:0] + wave_offset_i;
     end
 
     // Keep the previous exact point of each element and group for the segment step
@@ -509,9 +507,11 @@ module szb_dgen_exact #(
   /* verilator lint_off SYNCASYNCNET */
   // A pass takes one wave slot and the elements of each group. Its last
   // write must land before the load in slot 9 that ends the segment ahead of
-  // its own, and it starts in slot 1 two frames before that segment.
+  // its own, and it starts in slot 1 two frames before that segment. The
+  // write bus takes one more register in szb_dgen on its way to the slices.
   localparam int unsigned PassCycles = LaneBeams * (NumElems + 1);
   localparam int unsigned PassWindow = (SegmentFrames + 2) * SlotsPerFrame - 2;
+  localparam int unsigned WriteLatency = Latency + 1;
 
   initial begin
     assert (Latency >= 20 && Latency <= 53)
@@ -520,13 +520,13 @@ module szb_dgen_exact #(
     else $fatal(1, "szb_dgen_exact aperture stages start too early");
     assert (RootLanes >= 1 && NumBeams % RootLanes == 0)
     else $fatal(1, "szb_dgen_exact %0d lanes do not share %0d beams evenly", RootLanes, NumBeams);
-    assert (PassCycles + Latency <= PassWindow)
+    assert (PassCycles + WriteLatency <= PassWindow)
     else
       $fatal(
           1,
           "szb_dgen_exact pass of %0d cycles and latency %0d miss the deadline of %0d cycles",
           PassCycles,
-          Latency,
+          WriteLatency,
           PassWindow
       );
   end

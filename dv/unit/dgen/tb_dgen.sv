@@ -129,7 +129,7 @@ module tb_dgen;
       least_margin = 0;
       margin_seen  = 1'b0;
     end else begin
-      if (u_dut.write_last) written_cycle[u_dut.write_bank] = cycle;
+      if (u_dut.write_last) written_cycle[u_dut.write_bank_q] = cycle;
       if (u_dut.load_q && !u_dut.load_zero_q && u_dut.ahead_q[3:0] == '0) begin
         if (!margin_seen || longint'(cycle - written_cycle[u_dut.load_bank_q]) < least_margin) begin
           least_margin = longint'(cycle - written_cycle[u_dut.load_bank_q]);

@@ -369,8 +369,9 @@ the analysis where there is one.
   by 1.6 ps at both corners (`write_weight` of the exact-point logic straight
   to an interpolator's pin). A wire that only passes through a part gets no
   time there at all. The demodulator now holds
-  the NCO outputs in its own registers and `szb_iqd_logic` meets; the
-  validator and the delay generator logic have not been changed that way.
+  the NCO outputs in its own registers and `szb_iqd_logic` meets. The delay
+  generator now registers every signal between its parts, and its parts have
+  not been laid out again since. The validator has not been changed that way.
 - Every unit input register needs hold buffers (4,436 in `szb_cfg` and 7,009
   in `szb_dma` in the layouts of the netlist of 97bc266), because a unit
   input may change 50 ps after the clock edge while the clock reaches the
