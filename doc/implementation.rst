@@ -419,5 +419,12 @@ pipeline reads copies one cycle old, which is safe because two steps are a
 whole pass apart. An assertion checks that each copy equals the engine's value
 whenever the pipeline reads it.
 
+The weights are looked up in the window in ``szb_dgen``, where the window
+registers of the profile are, as the write bus is registered. The exact-point
+pipeline hands over the window entry and the aperture test of each weight and
+no longer takes the 64 window entries and the beam count as pins, so the
+multiplexer of every lane leaves ``szb_dgen_exact_logic`` and the window
+leaves the pins of both parts.
+
 The layouts are kept in ``build/pnr/units/<part>``, each with its cut netlist,
 its budget, one log per stage and ``report.txt`` once routed and timed.

@@ -493,6 +493,8 @@ module szb_dgen #(
   end
 
   // Exact points
+  localparam int unsigned EntryWidth = $clog2(WindowEntries);
+
   logic                                   write_valid;
   logic                                   write_init;
   logic                                   write_bank;
@@ -500,7 +502,9 @@ module szb_dgen #(
   logic [ ElemWidth-1:0]                  write_elem;
   logic [ RootLanes-1:0][ AccumWidth-1:0] write_accum;
   logic [ RootLanes-1:0][  StepWidth-1:0] write_step;
-  logic [ RootLanes-1:0][WeightWidth-1:0] write_weight;
+  logic [ RootLanes-1:0][ EntryWidth-1:0] write_entry;
+  logic [ RootLanes-1:0]                  write_enable;
+  logic [ RootLanes-1:0]                  write_active;
   logic                                   pipeline_busy;
   logic                                   write_valid_q;
   logic                                   write_init_q;
@@ -535,9 +539,7 @@ module szb_dgen #(
       .issue_depth_i   (issue_depth_q),
       .scale_i         (scale),
       .ratio_i         (ratio_q),
-      .beam_count_i    (beam_count_q),
       .enable_i        (enable),
-      .window_i        (window),
       .origin_x_i      (origin_x),
       .offset_i        (offset),
       .wave_kind_i     (wave_kind),
@@ -556,11 +558,13 @@ module szb_dgen #(
       .write_elem_o    (write_elem),
       .write_accum_o   (write_accum),
       .write_step_o    (write_step),
-      .write_weight_o  (write_weight)
+      .write_entry_o   (write_entry),
+      .write_enable_o  (write_enable),
+      .write_active_o  (write_active)
   );
 
   // Register the write bus on its way to the slices, in place of the stage
-  // that the exact-point pipeline gave up
+  // that the exact-point pipeline gave up, and look up the weights there
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_valid_q <= 1'b0;
@@ -578,9 +582,21 @@ module szb_dgen #(
   end
 
   always_ff @(posedge clk_i) begin
-    write_accum_q  <= write_accum;
-    write_step_q   <= write_step;
-    write_weight_q <= write_weight;
+    write_accum_q <= write_accum;
+    write_step_q  <= write_step;
+  end
+
+  for (genvar l = 0; l < RootLanes; l++) begin : g_weight
+    logic [BeamWidth-1:0] weight_beam;
+    assign weight_beam = BeamWidth'(RootLanes * write_group + l);
+
+    always_ff @(posedge clk_i) begin
+      if (write_enable[l] && write_active[l] && 3'(weight_beam) < beam_count_q) begin
+        write_weight_q[l] <= window[write_entry[l]];
+      end else begin
+        write_weight_q[l] <= '0;
+      end
+    end
   end
 
   assign exact_busy = pipeline_busy || write_valid_q;

@@ -13,46 +13,46 @@ module szb_dgen_exact #(
     localparam int unsigned GroupWidth = LaneBeams > 1 ? $clog2(LaneBeams) : 1,
     localparam int unsigned NumElems = Cfg.NumChannels,
     localparam int unsigned ElemWidth = $clog2(Cfg.NumChannels),
-    localparam int unsigned WeightWidth = szb_pkg::WeightWidth,
+    localparam int unsigned IndexWidth = $clog2(szb_pkg::WindowEntries),
     localparam int unsigned DepthWidth = szb_pkg::DepthWidth
 ) (
-    input  logic                                                             clk_i,
-    input  logic                                                             rst_ni,
-    input  logic                                                             position_write_i,
-    input  logic               [             ElemWidth-1:0]                  position_addr_i,
-    input  logic               [                      31:0]                  position_data_i,
-    input  logic                                                             issue_valid_i,
-    input  logic                                                             issue_wave_i,
-    input  logic                                                             issue_origin_i,
-    input  logic                                                             issue_init_i,
-    input  logic                                                             issue_bank_i,
-    input  logic               [            GroupWidth-1:0]                  issue_group_i,
-    input  logic               [             ElemWidth-1:0]                  issue_elem_i,
-    input  logic               [            DepthWidth-1:0]                  issue_depth_i,
-    input  logic               [            ScaleWidth-1:0]                  scale_i,
-    input  logic               [            RatioWidth-1:0]                  ratio_i,
-    input  logic               [                       2:0]                  beam_count_i,
-    input  logic               [              NumElems-1:0]                  enable_i,
-    input  logic               [szb_pkg::WindowEntries-1:0][WeightWidth-1:0] window_i,
-    input  logic               [              NumBeams-1:0][           15:0] origin_x_i,
-    input  logic               [              NumBeams-1:0][           23:0] offset_i,
-    input  szb_pkg::szb_wave_e                                               wave_kind_i,
-    input  logic               [                      31:0]                  source_i,
-    input  logic               [                      23:0]                  wave_offset_i,
-    input  logic               [              NumBeams-1:0][           27:0] wave_line_i,
-    output logic                                                             wave_step_o,
-    input  logic               [              NumBeams-1:0][ FocusWidth-1:0] focus_x_i,
-    input  logic               [              NumBeams-1:0][ FocusWidth-1:0] focus_z_i,
-    output logic                                                             focus_step_o,
-    output logic                                                             busy_o,
-    output logic                                                             write_valid_o,
-    output logic                                                             write_init_o,
-    output logic                                                             write_bank_o,
-    output logic               [            GroupWidth-1:0]                  write_group_o,
-    output logic               [             ElemWidth-1:0]                  write_elem_o,
-    output logic               [             RootLanes-1:0][ AccumWidth-1:0] write_accum_o,
-    output logic               [             RootLanes-1:0][  StepWidth-1:0] write_step_o,
-    output logic               [             RootLanes-1:0][WeightWidth-1:0] write_weight_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                position_write_i,
+    input  logic               [ ElemWidth-1:0]                 position_addr_i,
+    input  logic               [          31:0]                 position_data_i,
+    input  logic                                                issue_valid_i,
+    input  logic                                                issue_wave_i,
+    input  logic                                                issue_origin_i,
+    input  logic                                                issue_init_i,
+    input  logic                                                issue_bank_i,
+    input  logic               [GroupWidth-1:0]                 issue_group_i,
+    input  logic               [ ElemWidth-1:0]                 issue_elem_i,
+    input  logic               [DepthWidth-1:0]                 issue_depth_i,
+    input  logic               [ScaleWidth-1:0]                 scale_i,
+    input  logic               [RatioWidth-1:0]                 ratio_i,
+    input  logic               [  NumElems-1:0]                 enable_i,
+    input  logic               [  NumBeams-1:0][          15:0] origin_x_i,
+    input  logic               [  NumBeams-1:0][          23:0] offset_i,
+    input  szb_pkg::szb_wave_e                                  wave_kind_i,
+    input  logic               [          31:0]                 source_i,
+    input  logic               [          23:0]                 wave_offset_i,
+    input  logic               [  NumBeams-1:0][          27:0] wave_line_i,
+    output logic                                                wave_step_o,
+    input  logic               [  NumBeams-1:0][FocusWidth-1:0] focus_x_i,
+    input  logic               [  NumBeams-1:0][FocusWidth-1:0] focus_z_i,
+    output logic                                                focus_step_o,
+    output logic                                                busy_o,
+    output logic                                                write_valid_o,
+    output logic                                                write_init_o,
+    output logic                                                write_bank_o,
+    output logic               [GroupWidth-1:0]                 write_group_o,
+    output logic               [ ElemWidth-1:0]                 write_elem_o,
+    output logic               [ RootLanes-1:0][AccumWidth-1:0] write_accum_o,
+    output logic               [ RootLanes-1:0][ StepWidth-1:0] write_step_o,
+    output logic               [ RootLanes-1:0][IndexWidth-1:0] write_entry_o,
+    output logic               [ RootLanes-1:0]                 write_enable_o,
+    output logic               [ RootLanes-1:0]                 write_active_o
 );
 
   import szb_pkg::*;
@@ -69,7 +69,6 @@ module szb_dgen_exact #(
   // never depends on the low 28 bits of the product
   localparam int unsigned RestShift = 28;
   localparam int unsigned RestWidth = ProductWidth - RestShift;
-  localparam int unsigned IndexWidth = 6;
   localparam int unsigned HistoryDepth = NumElems * LaneBeams;
   localparam int unsigned HistoryWidth = $clog2(HistoryDepth);
   localparam int unsigned BeamWidth = NumBeams > 1 ? $clog2(NumBeams) : 1;
@@ -84,7 +83,7 @@ module szb_dgen_exact #(
   localparam int unsigned StageRoot = StageSum + 1 + RootWidth;
   localparam int unsigned StageDelay = StageRoot + 2;
   localparam int unsigned Latency = StageDelay + 1;
-  localparam int unsigned ApertureStages = 12;
+  localparam int unsigned ApertureStages = 11;
   localparam int unsigned StageAperture = Latency - ApertureStages;
   localparam int unsigned StageLook = 4 + IndexWidth;
 
@@ -236,7 +235,6 @@ module szb_dgen_exact #(
     logic        [             BeamWidth-1:0] diff_beam;
     logic        [             BeamWidth-1:0] offset_beam;
     logic        [             BeamWidth-1:0] aperture_beam;
-    logic        [             BeamWidth-1:0] weight_beam;
     logic signed [             TermWidth-1:0] diff_x_q;
     logic signed [             TermWidth-1:0] diff_z_q;
     logic        [              MagWidth-1:0] mag_x_q;
@@ -270,7 +268,6 @@ module szb_dgen_exact #(
     assign diff_beam     = beam_of(side_q[StageDiff].group, l);
     assign offset_beam   = beam_of(side_q[StageRoot+1].group, l);
     assign aperture_beam = beam_of(side_q[StageAperture].group, l);
-    assign weight_beam   = beam_of(side_q[Latency-1].group, l);
 
     // Subtract the element term from the focal point, or from zero for k |v|
     logic signed [TermWidth-1:0] from_x;
@@ -391,7 +388,6 @@ module szb_dgen_exact #(
     logic        [            IndexWidth-1:0] index_q        [StageLook+1];
     logic                                     inside_q       [StageLook+1];
     logic                                     full_q         [StageLook+1];
-    logic        [           WeightWidth-1:0] weight_q;
 
     always_ff @(posedge clk_i) begin
       lateral_q <= (PosWidth + 1)'(late_x_q[XDelay])
@@ -467,21 +463,10 @@ module szb_dgen_exact #(
       end
     end
 
-    // Look up the window entry
-    logic                  active;
-    logic [IndexWidth-1:0] entry;
-    assign active = shallow_q[StageLook] ? zero_q[StageLook] : inside_q[StageLook];
-    assign entry  = full_q[StageLook] ? '1 : index_q[StageLook];
-
-    always_ff @(posedge clk_i) begin
-      if (enable_a_q[StageLook] && active && 3'(weight_beam) < beam_count_i) begin
-        weight_q <= window_i[shallow_q[StageLook]?'0 : entry];
-      end else begin
-        weight_q <= '0;
-      end
-    end
-
-    assign write_weight_o[l] = weight_q;
+    // Name the window entry, which szb_dgen looks up beside the window
+    assign write_enable_o[l] = enable_a_q[StageLook];
+    assign write_active_o[l] = shallow_q[StageLook] ? zero_q[StageLook] : inside_q[StageLook];
+    assign write_entry_o[l] = shallow_q[StageLook] ? '0 : full_q[StageLook] ? '1 : index_q[StageLook];
   end
 
   // Step the plane or focused term as the pass's first wave slot reads it
