@@ -426,5 +426,13 @@ no longer takes the 64 window entries and the beam count as pins, so the
 multiplexer of every lane leaves ``szb_dgen_exact_logic`` and the window
 leaves the pins of both parts.
 
+The exact-point pipeline holds the sound speed scale, its product with the
+F-number and the virtual source in registers at its inputs, because each of
+them feeds a multiplier in the pipeline's first stages. Without these
+registers the path from ``szb_dgen_logic`` into a multiplier is split at the
+pin by the budget, and the logic's half is nearly used up by the clock tree
+latency of its launching register once placed. The three values change only
+during the setup, when no pass runs, which an assertion checks.
+
 The layouts are kept in ``build/pnr/units/<part>``, each with its cut netlist,
 its budget, one log per stage and ``report.txt`` once routed and timed.

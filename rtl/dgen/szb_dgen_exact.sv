@@ -138,6 +138,18 @@ module szb_dgen_exact #(
     end
   end
 
+  // Hold the firing constants that the multipliers take, so that each
+  // multiply starts at a register of this module
+  logic [ScaleWidth-1:0] scale_q;
+  logic [RatioWidth-1:0] ratio_q;
+  logic [          31:0] virtual_source_q;
+
+  always_ff @(posedge clk_i) begin
+    scale_q          <= scale_i;
+    ratio_q          <= ratio_i;
+    virtual_source_q <= source_i;
+  end
+
   // Read the element position
   logic [31:0] position;
 
@@ -155,8 +167,8 @@ module szb_dgen_exact #(
 
   logic signed [PosWidth-1:0] element_x;
   logic signed [PosWidth-1:0] element_z;
-  assign element_x = side_q[1].wave ? source_i[15:0] : position[15:0];
-  assign element_z = side_q[1].wave ? source_i[31:16] : position[31:16];
+  assign element_x = side_q[1].wave ? virtual_source_q[15:0] : position[15:0];
+  assign element_z = side_q[1].wave ? virtual_source_q[31:16] : position[31:16];
 
   // Multiply k by the element position in two halves
   logic signed [           PosWidth+ScaleLowWidth:0] low_x_q;
@@ -170,10 +182,10 @@ module szb_dgen_exact #(
   logic                                              enable_q;
 
   always_ff @(posedge clk_i) begin
-    low_x_q  <= $signed({1'b0, scale_i[ScaleLowWidth-1:0]}) * element_x;
-    low_z_q  <= $signed({1'b0, scale_i[ScaleLowWidth-1:0]}) * element_z;
-    high_x_q <= $signed({1'b0, scale_i[ScaleWidth-1:ScaleLowWidth]}) * element_x;
-    high_z_q <= $signed({1'b0, scale_i[ScaleWidth-1:ScaleLowWidth]}) * element_z;
+    low_x_q  <= $signed({1'b0, scale_q[ScaleLowWidth-1:0]}) * element_x;
+    low_z_q  <= $signed({1'b0, scale_q[ScaleLowWidth-1:0]}) * element_z;
+    high_x_q <= $signed({1'b0, scale_q[ScaleWidth-1:ScaleLowWidth]}) * element_x;
+    high_z_q <= $signed({1'b0, scale_q[ScaleWidth-1:ScaleLowWidth]}) * element_z;
     enable_q <= enable_i[side_q[1].elem];
   end
 
@@ -405,9 +417,9 @@ module szb_dgen_exact #(
     end
 
     always_ff @(posedge clk_i) begin
-      product_low_q <= ratio_i[15:0] * distance_a_q;
-      product_mid_q <= ratio_i[31:16] * distance_a_q;
-      product_high_q <= ratio_i[RatioWidth-1:32] * distance_a_q;
+      product_low_q <= ratio_q[15:0] * distance_a_q;
+      product_mid_q <= ratio_q[31:16] * distance_a_q;
+      product_high_q <= ratio_q[RatioWidth-1:32] * distance_a_q;
       zero_q[2] <= distance_a_q == '0;
       span_q[2] <= span_q[1];
       shallow_q[2] <= shallow_q[1];
@@ -596,6 +608,19 @@ module szb_dgen_exact #(
   endproperty
   a_tau_held :
   assert property (p_tau_held);
+
+  // The firing constants held at the inputs stay still while a pass runs
+  property p_constants_still;
+    @(posedge clk_i) disable iff (!rst_ni) busy_o |-> $stable(
+        scale_i
+    ) && $stable(
+        ratio_i
+    ) && $stable(
+        source_i
+    );
+  endproperty
+  a_constants_still :
+  assert property (p_constants_still);
 
   // Loads never meet a pass on the position RAM
   property p_position_port;
