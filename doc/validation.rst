@@ -20,6 +20,16 @@ register-file macros in either build, also in the reduced build, where they
 hold fewer than 4,096 bits and a RAM would otherwise be built from flops. The
 result does not depend on this order, only the time does.
 
+The validator is laid out by its parts (the header, list, receive, transmit,
+duty, ring and transmit-wave units and its own sequencing logic). Every signal
+that passes from one part to another goes through a register of the
+sequencing logic, and so does every port of the validator, in both
+directions. Inside the validator an image or list read therefore takes three
+cycles from the request to the word (the request register, the bank RAM and
+the register that takes the word), while the ports keep the one-cycle read of
+the table below. The list pass asks for each entry two cycles ahead, so it
+keeps its three cycles per entry.
+
 Ports and handshake
 -------------------
 
@@ -554,16 +564,17 @@ direction of each beam in turn (26 cycles per beam). It then walks every
 transmit profile for each beam below the beam count, one per 7 cycles, through
 the pipeline of the transmit terms. A transmit profile that no entry pairs with
 the receive profile passes as a bubble, so the walk takes the same time for any
-list. The elements follow one element and beam per 4 cycles through the ring
+list. The walk starts one cycle after the setup of the receive profile ends.
+The elements follow one element and beam per 4 cycles through the ring
 pipeline. The elements of a beam start when that beam's additions are final, 61
 cycles after the walk of the beam ends, and the walk of the next beam runs
 alongside them. With ``T`` transmit profiles, ``E`` elements and ``B`` beams,
 one receive profile therefore takes::
 
-    61 + 7 T + 4 E + (B - 1) max(7 T, 4 E)
+    62 + 7 T + 4 E + (B - 1) max(7 T, 4 E)
 
-cycles of transmit terms and element checks, which is 2,557 cycles in the full
-build (64 transmit profiles, 128 elements, 4 beams) and 349 cycles in the
+cycles of transmit terms and element checks, which is 2,558 cycles in the full
+build (64 transmit profiles, 128 elements, 4 beams) and 350 cycles in the
 reduced build (16, 16 and 2).
 
 The budget of 262,144 cycles for a full bank and list is the sum of these
@@ -582,8 +593,8 @@ as ``pass_worst_case`` with focused transmits.
      - reduced build
    * - image scan (12,544 and 3,328 words), with the list pass of 3 cycles per entry alongside
      - 1 per word, 3 per entry
-     - 12,546
-     - 12,296
+     - 12,548
+     - 12,301
    * - element map
      - 1 per word
      - 32
@@ -593,32 +604,40 @@ as ``pass_worst_case`` with focused transmits.
      - 64 x 105 = 6,720
      - 16 x 46 = 736
    * - receive profiles: select, head words, launch, reciprocal and one CORDIC per beam
-     - 128 and 73
-     - 64 x 128 = 8,192
-     - 16 x 73 = 1,168
+     - 130 and 75
+     - 8,325
+     - 1,208
    * - receive profiles: transmit terms and element checks, as above
-     - 2,557 and 349
-     - 64 x 2,557 = 163,648
-     - 16 x 349 = 5,584
+     - 2,558 and 350
+     - 163,712
+     - 5,584
    * - receive profiles: drain of the ring pipeline
-     - 38
-     - 64 x 38 = 2,432
-     - 16 x 38 = 608
+     - 40
+     - 2,560
+     - 640
    * - end of the duty walk and the result
      -
      - 1
-     - 5,015
+     - 4,951
+   * - start cycle
+     -
+     - 1
+     - 1
    * - total
      -
-     - 193,571
-     - 25,411
+     - 193,899
+     - 25,425
 
-The duty walk reads the list about three times per entry after the transmit
-profiles. In the full build it ends during the receive checks, and in the
-reduced build the result waits for it, so there the last row is what remains
-to the measured total. ``make -C dv/unit/valid test`` prints
-the cycles of each step for the two worst cases and the total of the
-worst-case bank and list, which it fails above 262,144 cycles. It measured
-193,387 cycles in the full build and 25,411 cycles in the reduced build. The
-step totals above are bounds, and the measured total is lower because the
-element stream and the ring pipeline overlap by a few cycles at each beam.
+The last two columns are the cycles that ``make -C dv/unit/valid test``
+counts in each state of the walk for this case. The column of cycles each
+gives the time of one word, profile or entry. The launches of this case wait
+5 cycles more in all than those of ``pass_worst_case``, whose transmits are
+focused, because the wave unit is still busy with the last diverging wave. In
+the reduced build the transmit terms and element checks take one cycle per
+receive profile less than the formula above. The duty
+walk reads the list about three times per entry after the transmit profiles.
+In the full build it ends during the receive checks, and in the reduced build
+the result waits for it. The test prints the cycles of each step for the two
+worst cases and the total of the worst-case bank and list, which it fails
+above 262,144 cycles. It measured 193,899 cycles in the full build and 25,425
+cycles in the reduced build.

@@ -68,58 +68,101 @@ module szb_valid #(
     ReadPosition
   } read_e;
 
-  state_e                   state_q;
+  // Image read: request register, bank RAM, word register
+  typedef struct packed {
+    logic                   valid;
+    read_e                  kind;
+    logic [OffsetWidth-1:0] offset;
+    logic [BeamWidth-1:0]   beam;
+    logic [TxWidth-1:0]     tx;
+    logic                   in_aperture;
+  } read_t;
+
+  state_e                             state_q;
+  logic                               clear;
+  logic                               clear_q;
+  logic                               busy_q;
+  szb_safe_limits_t                   limits_q;
 
   // Image read pipeline
-  logic                     read_valid_q;
-  read_e                    read_kind_q;
-  logic   [OffsetWidth-1:0] read_offset_q;
-  logic   [  BeamWidth-1:0] read_beam_q;
-  logic   [    TxWidth-1:0] read_tx_q;
-  logic                     issue;
-  read_e                    issue_kind;
-  logic   [  AddrWidth-1:0] issue_addr;
-  logic   [OffsetWidth-1:0] issue_offset;
+  read_t                              issue_read;
+  logic             [  AddrWidth-1:0] issue_addr;
+  read_t            [ReadLatency-1:0] read_q;
+  logic             [  AddrWidth-1:0] read_addr_q;
+  logic             [           31:0] word_q;
+  read_t                              word_read;
+  logic                               reads_ahead;
+  logic                               reads_pending;
+  logic                               tx_reads_pending;
 
   // Walk counters
-  logic   [  AddrWidth-1:0] scan_addr_q;
-  logic   [  WalkWidth-1:0] word_q;
-  logic   [    TxWidth-1:0] tx_index_q;
-  logic   [    RxWidth-1:0] rx_index_q;
-  logic   [  ElemWidth-1:0] elem_q;
-  logic   [  BeamWidth-1:0] beam_q;
+  logic             [  AddrWidth-1:0] scan_addr_q;
+  logic             [  WalkWidth-1:0] word_count_q;
+  logic             [    TxWidth-1:0] tx_index_q;
+  logic             [    RxWidth-1:0] rx_index_q;
+  logic             [  ElemWidth-1:0] elem_q;
+  logic             [  BeamWidth-1:0] beam_q;
 
-  // Header, mask and map
-  logic   [           31:0] magic_q;
-  logic   [            7:0] probe_q;
-  logic   [            7:0] tx_count_q;
-  logic   [            7:0] rx_count_q;
-  logic   [           12:0] length_q;
-  logic   [           31:0] image_crc_word_q;
-  logic   [           31:0] list_crc_word_q;
-  logic                     list_start_q;
-  logic   [   MaskBits-1:0] elem_ok_q;
-  logic                     map_bad;
+  // Header, mask and map, and the copies that other parts read
+  logic             [           31:0] magic;
+  logic             [            7:0] probe;
+  logic             [            7:0] tx_count;
+  logic             [            7:0] rx_count;
+  logic             [           12:0] length;
+  logic             [           31:0] image_crc_word;
+  logic             [           31:0] list_crc_word;
+  logic                               list_start;
+  logic             [   MaskBits-1:0] elem_ok;
+  logic                               map_bad;
+  logic             [            7:0] tx_count_q;
+  logic             [            7:0] rx_count_q;
+  logic             [           12:0] length_q;
+  logic                               list_start_q;
+  logic             [   MaskBits-1:0] elem_ok_q;
+
+  assign clear = start_i && state_q == StIdle;
+  assign word_read = read_q[ReadLatency-1];
+
+  // Take the start, the limits and the header copies into registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q      <= 1'b0;
+      limits_q     <= '0;
+      tx_count_q   <= '0;
+      rx_count_q   <= '0;
+      length_q     <= '0;
+      list_start_q <= 1'b0;
+      elem_ok_q    <= '0;
+    end else begin
+      clear_q      <= clear;
+      limits_q     <= safe_limits_i;
+      tx_count_q   <= tx_count;
+      rx_count_q   <= rx_count;
+      length_q     <= length;
+      list_start_q <= list_start;
+      elem_ok_q    <= elem_ok;
+    end
+  end
 
   szb_valid_head #(
       .Cfg(Cfg)
   ) u_head (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .clear_i         (start_i && state_q == StIdle),
-      .scan_valid_i    (read_valid_q && read_kind_q == ReadScan),
-      .map_valid_i     (read_valid_q && read_kind_q == ReadMap),
-      .offset_i        (read_offset_q),
-      .word_i          (img_rdata_i),
-      .magic_o         (magic_q),
-      .probe_o         (probe_q),
-      .tx_count_o      (tx_count_q),
-      .rx_count_o      (rx_count_q),
-      .length_o        (length_q),
-      .image_crc_word_o(image_crc_word_q),
-      .list_crc_word_o (list_crc_word_q),
-      .list_start_o    (list_start_q),
-      .elem_ok_o       (elem_ok_q),
+      .clear_i         (clear_q),
+      .scan_valid_i    (word_read.valid && word_read.kind == ReadScan),
+      .map_valid_i     (word_read.valid && word_read.kind == ReadMap),
+      .offset_i        (word_read.offset),
+      .word_i          (word_q),
+      .magic_o         (magic),
+      .probe_o         (probe),
+      .tx_count_o      (tx_count),
+      .rx_count_o      (rx_count),
+      .length_o        (length),
+      .image_crc_word_o(image_crc_word),
+      .list_crc_word_o (list_crc_word),
+      .list_start_o    (list_start),
+      .elem_ok_o       (elem_ok),
       .map_bad_o       (map_bad)
   );
 
@@ -131,6 +174,12 @@ module szb_valid #(
   logic                               masked_q;
   logic                               ring_bad_q;
 
+  // List port: request register, bank RAM, entry register
+  logic                               list_req_q;
+  logic [                 11:0]       list_index_q;
+  logic                               list_ram_q;
+  logic [                 63:0]       list_word_q;
+
   // List pass
   logic                               pass_list_req;
   logic [                 11:0]       pass_list_index;
@@ -140,12 +189,18 @@ module szb_valid #(
   logic [Cfg.NumTxProfiles-1:0]       used_tx;
   logic [Cfg.NumRxProfiles-1:0]       used_rx;
   logic [Cfg.NumTxProfiles-1:0][19:0] list_tx_pri;
+  logic [Cfg.NumTxProfiles-1:0][19:0] tx_pri_q;
   logic                               list_group_bad;
-  logic                               row_re;
+  logic                               row_re_q;
+  logic                               row_valid_q;
   logic [                  2:0]       row_beams;
   logic [                 19:0]       row_pri;
   logic                               row_grouped;
   logic [Cfg.NumTxProfiles-1:0]       row_pairs;
+  logic [                  2:0]       beam_count_q;
+  logic [                 19:0]       pri_min_q;
+  logic                               grouped_q;
+  logic [Cfg.NumTxProfiles-1:0]       pairs_q;
 
   szb_valid_list #(
       .Cfg(Cfg)
@@ -158,7 +213,7 @@ module szb_valid #(
       .rx_count_i   (rx_count_q),
       .list_req_o   (pass_list_req),
       .list_index_o (pass_list_index),
-      .list_rdata_i (list_rdata_i),
+      .list_rdata_i (list_word_q),
       .busy_o       (list_busy),
       .crc_o        (list_crc),
       .format_bad_o (list_format_bad),
@@ -166,7 +221,7 @@ module szb_valid #(
       .used_rx_o    (used_rx),
       .tx_pri_o     (list_tx_pri),
       .group_bad_o  (list_group_bad),
-      .row_re_i     (row_re),
+      .row_re_i     (row_re_q),
       .row_index_i  (rx_index_q),
       .row_beams_o  (row_beams),
       .row_pri_o    (row_pri),
@@ -174,21 +229,41 @@ module szb_valid #(
       .row_pairs_o  (row_pairs)
   );
 
-  // Read the row of a used receive profile as it is selected
-  assign row_re = state_q == StRxSelect && used_rx[rx_index_q];
+  // Read the row of a used receive profile as it is selected, and hold it for the profile
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_re_q     <= 1'b0;
+      row_valid_q  <= 1'b0;
+      beam_count_q <= '0;
+      pri_min_q    <= '0;
+      grouped_q    <= 1'b0;
+      pairs_q      <= '0;
+      tx_pri_q     <= '0;
+    end else begin
+      row_re_q    <= state_q == StRxSelect && used_rx[rx_index_q];
+      row_valid_q <= row_re_q;
+      if (row_valid_q) begin
+        beam_count_q <= row_beams;
+        pri_min_q    <= row_pri;
+        grouped_q    <= row_grouped;
+        pairs_q      <= row_pairs;
+      end
+      tx_pri_q <= list_tx_pri;
+    end
+  end
 
   // Image CRC with words 4 and 5 taken as zero
   logic        image_crc_valid;
   logic [31:0] image_crc_data;
   logic [31:0] image_crc;
 
-  assign image_crc_valid = read_valid_q && read_kind_q == ReadScan;
-  assign image_crc_data  = (read_offset_q == 14'd4 || read_offset_q == 14'd5) ? '0 : img_rdata_i;
+  assign image_crc_valid = word_read.valid && word_read.kind == ReadScan;
+  assign image_crc_data  = (word_read.offset == 14'd4 || word_read.offset == 14'd5) ? '0 : word_q;
 
   szb_crc32 u_image_crc (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .clear_i(start_i && state_q == StIdle),
+      .clear_i(clear),
       .valid_i(image_crc_valid),
       .data_i (image_crc_data),
       .crc_o  (image_crc)
@@ -221,12 +296,13 @@ module szb_valid #(
 
   // Receive profile setup and checks
   logic                                               launch;
+  logic                                               launch_q;
   logic                                               rx_busy;
   logic            [    MaskBits-1:0]                 aperture;
   szb_valid_prof_t                                    geom_profile;
   szb_valid_beam_t [Cfg.NumBeams-1:0]                 geom_beams;
-  logic            [             2:0]                 beam_count;
-  logic            [            19:0]                 pri_min;
+  szb_valid_prof_t                                    profile_q;
+  szb_valid_beam_t [Cfg.NumBeams-1:0]                 beams_q;
   logic                                               rx_format_bad;
   logic                                               rx_masked;
   logic                                               speed_bad;
@@ -235,32 +311,36 @@ module szb_valid #(
   logic                                               unsupported;
   logic                                               rx_group_bad;
   logic            [            15:0]                 rx_speed;
-  logic            [            15:0]                 rx_start;
-  logic            [            15:0]                 rx_count;
+  logic            [            15:0]                 depth_start;
+  logic            [            15:0]                 depth_count;
+  logic            [            15:0]                 speed_q;
+  logic            [            15:0]                 depth_start_q;
+  logic            [            15:0]                 depth_count_q;
   logic signed     [Cfg.NumBeams-1:0][LimitWidth-1:0] wave_oldest;
   logic signed     [Cfg.NumBeams-1:0][LimitWidth-1:0] wave_newest;
+  logic signed     [Cfg.NumBeams-1:0][LimitWidth-1:0] wave_oldest_q;
+  logic signed     [Cfg.NumBeams-1:0][LimitWidth-1:0] wave_newest_q;
 
-  // The last plane wave of the transmit walk may still hold the direction unit
-  assign launch = state_q == StRxLaunch && !read_valid_q && !wave_table_busy;
-  assign beam_count = row_beams;
-  assign pri_min = row_pri;
+  // Launch once the last head word is in the word register. The last plane wave of the
+  // transmit walk may still hold the direction unit.
+  assign launch = state_q == StRxLaunch && !reads_ahead && !wave_table_busy;
 
   szb_valid_rx #(
       .Cfg(Cfg)
   ) u_rx (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (start_i && state_q == StIdle),
-      .word_valid_i  (read_valid_q && read_kind_q == ReadHead),
-      .word_index_i  (read_offset_q[4:0]),
-      .word_i        (img_rdata_i),
-      .launch_i      (launch),
-      .beam_count_i  (beam_count),
-      .pri_min_i     (pri_min),
+      .clear_i       (clear_q),
+      .word_valid_i  (word_read.valid && word_read.kind == ReadHead),
+      .word_index_i  (word_read.offset[4:0]),
+      .word_i        (word_q),
+      .launch_i      (launch_q),
+      .beam_count_i  (beam_count_q),
+      .pri_min_i     (pri_min_q),
       .elem_ok_i     (elem_ok_q),
-      .grouped_i     (row_grouped),
-      .wave_oldest_i (wave_oldest),
-      .wave_newest_i (wave_newest),
+      .grouped_i     (grouped_q),
+      .wave_oldest_i (wave_oldest_q),
+      .wave_newest_i (wave_newest_q),
       .cordic_start_o(rx_cordic_start),
       .cordic_angle_o(rx_cordic_angle),
       .cordic_busy_i (cordic_busy),
@@ -278,9 +358,33 @@ module szb_valid #(
       .unsupported_o (unsupported),
       .group_bad_o   (rx_group_bad),
       .speed_o       (rx_speed),
-      .start_o       (rx_start),
-      .count_o       (rx_count)
+      .start_o       (depth_start),
+      .count_o       (depth_count)
   );
+
+  // Hold the receive constants and the transmit additions between their parts. Each settles
+  // before the stage that reads it, so the copies follow in every cycle without an enable.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launch_q      <= 1'b0;
+      profile_q     <= '0;
+      beams_q       <= '0;
+      speed_q       <= '0;
+      depth_start_q <= '0;
+      depth_count_q <= '0;
+      wave_oldest_q <= '0;
+      wave_newest_q <= '0;
+    end else begin
+      launch_q      <= launch;
+      profile_q     <= geom_profile;
+      beams_q       <= geom_beams;
+      speed_q       <= rx_speed;
+      depth_start_q <= depth_start;
+      depth_count_q <= depth_count;
+      wave_oldest_q <= wave_oldest;
+      wave_newest_q <= wave_newest;
+    end
+  end
 
   // Transmit profile checks
   logic                                         tx_busy;
@@ -288,20 +392,22 @@ module szb_valid #(
   logic                                         tx_end_bad;
   logic [Cfg.NumTxProfiles-1:0][BurstWidth-1:0] tx_burst;
   logic [       BurstWidth-1:0]                 tx_burst_peak;
+  logic [Cfg.NumTxProfiles-1:0][BurstWidth-1:0] burst_q;
+  logic [       BurstWidth-1:0]                 burst_peak_q;
 
   szb_valid_tx #(
       .Cfg(Cfg)
   ) u_tx (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (start_i && state_q == StIdle),
-      .word_valid_i  (read_valid_q && read_kind_q == ReadTx),
-      .word_index_i  (read_offset_q[6:0]),
-      .word_profile_i(read_tx_q),
-      .word_i        (img_rdata_i),
-      .pri_i         (list_tx_pri),
-      .burst_max_i   (safe_limits_i.burst_max),
-      .hv_max_i      (safe_limits_i.hv_max),
+      .clear_i       (clear_q),
+      .word_valid_i  (word_read.valid && word_read.kind == ReadTx),
+      .word_index_i  (word_read.offset[6:0]),
+      .word_profile_i(word_read.tx),
+      .word_i        (word_q),
+      .pri_i         (tx_pri_q),
+      .burst_max_i   (limits_q.burst_max),
+      .hv_max_i      (limits_q.hv_max),
       .busy_o        (tx_busy),
       .limit_bad_o   (tx_limit_bad),
       .end_bad_o     (tx_end_bad),
@@ -309,39 +415,60 @@ module szb_valid #(
       .burst_peak_o  (tx_burst_peak)
   );
 
-  // Transmit wave checks and the transmit terms of each pair that names the receive profile
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_q      <= '0;
+      burst_peak_q <= '0;
+    end else begin
+      burst_q      <= tx_burst;
+      burst_peak_q <= tx_burst_peak;
+    end
+  end
+
+  // Transmit wave checks and the transmit terms of each pair that names the receive profile.
+  // The transmit terms start in the cycle after the receive setup is seen done, and in that
+  // cycle the wave unit still shows the beams done of the last profile, so the stream waits.
   logic pair_start;
+  logic pair_start_q;
   logic pair_busy;
   logic [2:0] pair_beams_done;
   logic wave_bad;
   logic stream_ready;
 
-  assign pair_start   = state_q == StRxCompute && !rx_busy && !wave_table_busy;
-  assign stream_ready = 32'(pair_beams_done) > 32'(beam_q);
+  assign pair_start   = state_q == StRxCompute && !launch_q && !rx_busy && !wave_table_busy;
+  assign stream_ready = !pair_start_q && 32'(pair_beams_done) > 32'(beam_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_start_q <= 1'b0;
+    end else begin
+      pair_start_q <= pair_start;
+    end
+  end
 
   szb_valid_wave #(
       .Cfg(Cfg)
   ) u_wave (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (start_i && state_q == StIdle),
-      .word_valid_i  (read_valid_q && read_kind_q == ReadTx),
-      .word_index_i  (read_offset_q[6:0]),
-      .word_profile_i(read_tx_q),
-      .word_i        (img_rdata_i),
+      .clear_i       (clear_q),
+      .word_valid_i  (word_read.valid && word_read.kind == ReadTx),
+      .word_index_i  (word_read.offset[6:0]),
+      .word_profile_i(word_read.tx),
+      .word_i        (word_q),
       .cordic_start_o(tx_cordic_start),
       .cordic_angle_o(tx_cordic_angle),
       .cordic_busy_i (cordic_busy),
       .cordic_sin_i  (cordic_sin),
       .cordic_cos_i  (cordic_cos),
-      .pair_start_i  (pair_start),
-      .beam_count_i  (beam_count),
-      .pairs_i       (row_pairs),
-      .scale_i       (geom_profile.scale),
-      .speed_i       (rx_speed),
-      .depth_start_i (rx_start),
-      .depth_count_i (rx_count),
-      .beams_i       (geom_beams),
+      .pair_start_i  (pair_start_q),
+      .beam_count_i  (beam_count_q),
+      .pairs_i       (pairs_q),
+      .scale_i       (profile_q.scale),
+      .speed_i       (speed_q),
+      .depth_start_i (depth_start_q),
+      .depth_count_i (depth_count_q),
+      .beams_i       (beams_q),
       .table_busy_o  (wave_table_busy),
       .pair_busy_o   (pair_busy),
       .beams_done_o  (pair_beams_done),
@@ -353,14 +480,15 @@ module szb_valid #(
   // Duty walk once the burst lengths are known
   logic duty_pending_q;
   logic duty_start;
+  logic duty_start_q;
   logic duty_busy;
   logic duty_list_bad;
-  logic swap_bad;
   logic [1:0] duty_idle_q;
   logic duty_list_req;
   logic [11:0] duty_list_index;
+  logic [DutyWidth-1:0] duty_opening;
 
-  assign duty_start = duty_pending_q && !tx_busy;
+  assign duty_start = duty_pending_q && !tx_reads_pending && !tx_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -378,36 +506,89 @@ module szb_valid #(
   ) u_duty (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (duty_start),
+      .start_i     (duty_start_q),
       .length_i    (length_q),
-      .burst_i     (tx_burst),
-      .burst_peak_i(tx_burst_peak),
-      .block_log2_i(safe_limits_i.duty_block_log2),
-      .blocks_i    (safe_limits_i.duty_blocks),
-      .duty_max_i  (safe_limits_i.duty_max),
-      .clear_i     (start_i && state_q == StIdle),
-      .group_swap_i(group_swap_i),
-      .burst_max_i (safe_limits_i.burst_max),
-      .duty_used_i (duty_used_i),
+      .burst_i     (burst_q),
+      .burst_peak_i(burst_peak_q),
+      .block_log2_i(limits_q.duty_block_log2),
+      .blocks_i    (limits_q.duty_blocks),
+      .duty_max_i  (limits_q.duty_max),
       .list_req_o  (duty_list_req),
       .list_index_o(duty_list_index),
-      .list_rdata_i(list_rdata_i),
+      .list_rdata_i(list_word_q),
       .busy_o      (duty_busy),
       .list_bad_o  (duty_list_bad),
-      .swap_bad_o  (swap_bad)
+      .opening_o   (duty_opening)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      duty_idle_q <= '0;
+      duty_start_q <= 1'b0;
+      duty_idle_q  <= '0;
     end else begin
-      duty_idle_q <= {duty_idle_q[0], !duty_pending_q && !duty_busy};
+      duty_start_q <= duty_start;
+      duty_idle_q  <= {duty_idle_q[0], !duty_pending_q && !duty_start_q && !duty_busy};
+    end
+  end
+
+  // Old-bank firings before the swap, each of up to two bursts: 2, or 17 in group mode
+  logic                 group_swap_q;
+  logic [DutyWidth-1:0] old_firings_q;
+  logic [DutyWidth-1:0] swap_total_q;
+  logic                 swap_bad;
+  logic                 swap_bad_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_swap_q  <= 1'b0;
+      old_firings_q <= '0;
+    end else begin
+      if (clear) begin
+        group_swap_q <= group_swap_i;
+      end
+      if (group_swap_q) begin
+        old_firings_q <= DutyWidth'({limits_q.burst_max, 5'b0}) +
+            DutyWidth'({limits_q.burst_max, 1'b0});
+      end else begin
+        old_firings_q <= DutyWidth'({limits_q.burst_max, 2'b0});
+      end
+    end
+  end
+
+  // Add the live estimate and the old-bank firings to the opening. The commit logic counts
+  // the sequencer's boundaries from the cycle of the estimate that this sum holds, so no
+  // boundary falls between the sample and the count.
+  assign swap_bad = swap_total_q > DutyWidth'(limits_q.duty_max);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_total_q <= '0;
+      swap_bad_q   <= 1'b0;
+    end else begin
+      swap_total_q <= duty_opening + DutyWidth'(duty_used_i) + old_firings_q;
+      swap_bad_q   <= swap_bad;
     end
   end
 
   // The list pass ends before the duty walk starts
-  assign list_req_o   = pass_list_req || duty_list_req;
-  assign list_index_o = duty_list_req ? duty_list_index : pass_list_index;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_req_q   <= 1'b0;
+      list_index_q <= '0;
+      list_ram_q   <= 1'b0;
+      list_word_q  <= '0;
+    end else begin
+      list_req_q   <= pass_list_req || duty_list_req;
+      list_index_q <= duty_list_req ? duty_list_index : pass_list_index;
+      list_ram_q   <= list_req_q;
+      if (list_ram_q) begin
+        list_word_q <= list_rdata_i;
+      end
+    end
+  end
+
+  assign list_req_o   = list_req_q;
+  assign list_index_o = list_index_q;
 
   // Ring range pipeline
   logic geom_valid;
@@ -418,8 +599,7 @@ module szb_valid #(
   logic newest_fail;
 
   assign stream_issue = stream_ready && geom_accept;
-  assign geom_valid = read_valid_q && read_kind_q == ReadPosition &&
-      aperture[MaskIndexWidth'(read_offset_q[ElemWidth-1:0])];
+  assign geom_valid   = word_read.valid && word_read.kind == ReadPosition && word_read.in_aperture;
 
   szb_valid_geom #(
       .Cfg(Cfg)
@@ -428,10 +608,10 @@ module szb_valid #(
       .rst_ni       (rst_ni),
       .accept_o     (geom_accept),
       .valid_i      (geom_valid),
-      .beam_i       (read_beam_q),
-      .position_i   (img_rdata_i),
-      .profile_i    (geom_profile),
-      .beams_i      (geom_beams),
+      .beam_i       (word_read.beam),
+      .position_i   (word_q),
+      .profile_i    (profile_q),
+      .beams_i      (beams_q),
       .busy_o       (geom_busy),
       .oldest_fail_o(oldest_fail),
       .newest_fail_o(newest_fail)
@@ -441,92 +621,108 @@ module szb_valid #(
   logic [WalkWidth-1:0] tx_offset;
 
   always_comb begin
-    if (word_q < WalkWidth'(MaskWords)) begin
-      tx_offset = WalkWidth'(TxWordEnable) + word_q;
-    end else if (word_q < WalkWidth'(MaskWords + DelayWords)) begin
-      tx_offset = word_q - WalkWidth'(MaskWords);
+    if (word_count_q < WalkWidth'(MaskWords)) begin
+      tx_offset = WalkWidth'(TxWordEnable) + word_count_q;
+    end else if (word_count_q < WalkWidth'(MaskWords + DelayWords)) begin
+      tx_offset = word_count_q - WalkWidth'(MaskWords);
     end else begin
-      tx_offset = word_q + WalkWidth'(TxWordWave - MaskWords - DelayWords);
+      tx_offset = word_count_q + WalkWidth'(TxWordWave - MaskWords - DelayWords);
     end
   end
 
   // Issue side of the image reads
   always_comb begin
-    issue        = 1'b0;
-    issue_kind   = ReadScan;
-    issue_addr   = '0;
-    issue_offset = '0;
+    issue_read             = '0;
+    issue_read.kind        = ReadScan;
+    issue_read.beam        = beam_q;
+    issue_read.tx          = tx_index_q;
+    issue_read.in_aperture = aperture[MaskIndexWidth'(elem_q)];
+    issue_addr             = '0;
     unique case (state_q)
       StScan: begin
-        issue        = 1'b1;
-        issue_addr   = scan_addr_q;
-        issue_offset = OffsetWidth'(scan_addr_q);
+        issue_read.valid  = 1'b1;
+        issue_addr        = scan_addr_q;
+        issue_read.offset = OffsetWidth'(scan_addr_q);
       end
       StMap: begin
-        issue        = 1'b1;
-        issue_kind   = ReadMap;
-        issue_addr   = AddrWidth'(ImgMapBase) + AddrWidth'(word_q);
-        issue_offset = OffsetWidth'(word_q);
+        issue_read.valid  = 1'b1;
+        issue_read.kind   = ReadMap;
+        issue_addr        = AddrWidth'(ImgMapBase) + AddrWidth'(word_count_q);
+        issue_read.offset = OffsetWidth'(word_count_q);
       end
       StTx: begin
-        issue = used_tx[tx_index_q];
-        issue_kind = ReadTx;
-        issue_offset = OffsetWidth'(tx_offset);
+        issue_read.valid = used_tx[tx_index_q];
+        issue_read.kind = ReadTx;
+        issue_read.offset = OffsetWidth'(tx_offset);
         issue_addr = AddrWidth'(ImgTxBase) + AddrWidth'({tx_index_q, 7'b0}) + AddrWidth'(tx_offset);
       end
       StRxHead: begin
-        issue        = 1'b1;
-        issue_kind   = ReadHead;
-        issue_addr   = AddrWidth'(RxBase) + AddrWidth'({rx_index_q, 6'b0}) + AddrWidth'(word_q);
-        issue_offset = OffsetWidth'(word_q);
+        issue_read.valid = 1'b1;
+        issue_read.kind = ReadHead;
+        issue_addr = AddrWidth'(RxBase) + AddrWidth'({rx_index_q, 6'b0}) + AddrWidth'(word_count_q);
+        issue_read.offset = OffsetWidth'(word_count_q);
       end
       StRxStream: begin
-        issue        = stream_issue;
-        issue_kind   = ReadPosition;
-        issue_addr   = AddrWidth'(ImgPositionBase) + AddrWidth'(elem_q);
-        issue_offset = OffsetWidth'(elem_q);
+        issue_read.valid  = stream_issue;
+        issue_read.kind   = ReadPosition;
+        issue_addr        = AddrWidth'(ImgPositionBase) + AddrWidth'(elem_q);
+        issue_read.offset = OffsetWidth'(elem_q);
       end
       default: ;
     endcase
   end
 
-  assign img_req_o  = issue;
-  assign img_addr_o = issue_addr;
-
+  // Register the request, follow it through the RAM and register the word
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q  <= 1'b0;
-      read_kind_q   <= ReadScan;
-      read_offset_q <= '0;
-      read_beam_q   <= '0;
-      read_tx_q     <= '0;
+      read_q      <= '0;
+      read_addr_q <= '0;
+      word_q      <= '0;
     end else begin
-      read_valid_q  <= issue;
-      read_kind_q   <= issue_kind;
-      read_offset_q <= issue_offset;
-      read_beam_q   <= beam_q;
-      read_tx_q     <= tx_index_q;
+      read_q      <= {read_q[ReadLatency-2:0], issue_read};
+      read_addr_q <= issue_addr;
+      if (read_q[ReadLatency-2].valid) begin
+        word_q <= img_rdata_i;
+      end
     end
   end
 
+  assign img_req_o  = read_q[0].valid;
+  assign img_addr_o = read_addr_q;
+
+  always_comb begin
+    reads_ahead = 1'b0;
+    tx_reads_pending = 1'b0;
+    for (int s = 0; s < ReadLatency; s++) begin
+      if (s < ReadLatency - 1 && read_q[s].valid) begin
+        reads_ahead = 1'b1;
+      end
+      if (read_q[s].valid && read_q[s].kind == ReadTx) begin
+        tx_reads_pending = 1'b1;
+      end
+    end
+  end
+
+  assign reads_pending = reads_ahead || word_read.valid;
+
   // Walk through the bank
 
-  assign work_done = !read_valid_q && !geom_busy && !tx_busy && !wave_table_busy && !pair_busy &&
-      (&duty_idle_q);
+  assign work_done = !reads_pending && !geom_busy && !tx_busy && !wave_table_busy &&
+      !pair_busy && (&duty_idle_q);
 
-  assign last_word = (state_q == StMap) ? (word_q == WalkWidth'(MapWords - 1)) :
-      (state_q == StTx) ? (word_q == WalkWidth'(TxReadWords - 1)) :
-      (word_q == WalkWidth'(HeadWords - 1));
+  assign last_word = (state_q == StMap) ? (word_count_q == WalkWidth'(MapWords - 1)) :
+      (state_q == StTx) ? (word_count_q == WalkWidth'(TxReadWords - 1)) :
+      (word_count_q == WalkWidth'(HeadWords - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= StIdle;
-      scan_addr_q <= '0;
-      word_q      <= '0;
-      tx_index_q  <= '0;
-      rx_index_q  <= '0;
-      elem_q      <= '0;
-      beam_q      <= '0;
+      state_q      <= StIdle;
+      scan_addr_q  <= '0;
+      word_count_q <= '0;
+      tx_index_q   <= '0;
+      rx_index_q   <= '0;
+      elem_q       <= '0;
+      beam_q       <= '0;
     end else begin
       unique case (state_q)
         StIdle: begin
@@ -544,32 +740,32 @@ module szb_valid #(
           end
         end
         StScanWait: begin
-          if (!read_valid_q && !list_start_q && !list_busy) begin
-            state_q <= StMap;
-            word_q  <= '0;
+          if (!reads_pending && !list_start && !list_start_q && !list_busy) begin
+            state_q      <= StMap;
+            word_count_q <= '0;
           end
         end
         StMap: begin
-          word_q <= word_q + 1'b1;
+          word_count_q <= word_count_q + 1'b1;
           if (last_word) begin
-            state_q <= StTx;
-            word_q  <= '0;
+            state_q      <= StTx;
+            word_count_q <= '0;
           end
         end
         StTx: begin
           // Step to the next used transmit profile
           if (used_tx[tx_index_q] && !last_word) begin
-            word_q <= word_q + 1'b1;
+            word_count_q <= word_count_q + 1'b1;
           end else begin
-            word_q     <= '0;
-            tx_index_q <= tx_index_q + 1'b1;
+            word_count_q <= '0;
+            tx_index_q   <= tx_index_q + 1'b1;
             if (tx_index_q == TxWidth'(Cfg.NumTxProfiles - 1)) begin
               state_q <= StRxSelect;
             end
           end
         end
         StRxSelect: begin
-          word_q <= '0;
+          word_count_q <= '0;
           if (used_rx[rx_index_q]) begin
             state_q <= StRxHead;
           end else if (rx_index_q == RxWidth'(Cfg.NumRxProfiles - 1)) begin
@@ -579,7 +775,7 @@ module szb_valid #(
           end
         end
         StRxHead: begin
-          word_q <= word_q + 1'b1;
+          word_count_q <= word_count_q + 1'b1;
           if (last_word) begin
             state_q <= StRxLaunch;
           end
@@ -593,7 +789,7 @@ module szb_valid #(
           elem_q <= '0;
           beam_q <= '0;
           if (pair_start) begin
-            state_q <= (beam_count == '0) ? StRxDrain : StRxStream;
+            state_q <= (beam_count_q == '0) ? StRxDrain : StRxStream;
           end
         end
         StRxStream: begin
@@ -602,13 +798,13 @@ module szb_valid #(
           end
           if (stream_issue && elem_q == ElemWidth'(NumElems - 1)) begin
             beam_q <= beam_q + 1'b1;
-            if (32'(beam_q) + 1 >= 32'(beam_count)) begin
+            if (32'(beam_q) + 1 >= 32'(beam_count_q)) begin
               state_q <= StRxDrain;
             end
           end
         end
         StRxDrain: begin
-          if (!read_valid_q && !geom_busy && !pair_busy) begin
+          if (!reads_pending && !geom_busy && !pair_start_q && !pair_busy) begin
             if (rx_index_q == RxWidth'(Cfg.NumRxProfiles - 1)) begin
               state_q <= StFinish;
             end else begin
@@ -631,17 +827,17 @@ module szb_valid #(
   logic tx_masked;
   logic [ElemWidth-1:0] tx_enable_index;
 
-  assign tx_enable_index = ElemWidth'(read_offset_q - OffsetWidth'(TxWordEnable));
-  assign tx_masked = read_valid_q && read_kind_q == ReadTx &&
-      read_offset_q >= OffsetWidth'(TxWordEnable) &&
-      read_offset_q < OffsetWidth'(TxWordEnable + MaskWords) &&
-      |(img_rdata_i & ~elem_ok_q[32*tx_enable_index+:32]);
+  assign tx_enable_index = ElemWidth'(word_read.offset - OffsetWidth'(TxWordEnable));
+  assign tx_masked = word_read.valid && word_read.kind == ReadTx &&
+      word_read.offset >= OffsetWidth'(TxWordEnable) &&
+      word_read.offset < OffsetWidth'(TxWordEnable + MaskWords) &&
+      |(word_q & ~elem_ok[32*tx_enable_index+:32]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       masked_q   <= 1'b0;
       ring_bad_q <= 1'b0;
-    end else if (start_i && state_q == StIdle) begin
+    end else if (clear) begin
       masked_q   <= 1'b0;
       ring_bad_q <= 1'b0;
     end else begin
@@ -661,23 +857,23 @@ module szb_valid #(
 
   always_comb begin
     failed = '0;
-    failed[ValBadMagic] = magic_q != ImageMagic;
-    failed[ValBadImageCrc] = image_crc != image_crc_word_q;
-    failed[ValBadListCrc] = list_crc != list_crc_word_q;
+    failed[ValBadMagic] = magic != ImageMagic;
+    failed[ValBadImageCrc] = image_crc != image_crc_word;
+    failed[ValBadListCrc] = list_crc != list_crc_word;
     failed[ValBadFormat] = rx_format_bad || list_format_bad ||
-        tx_count_q == '0 || rx_count_q == '0 ||
-        32'(tx_count_q) > Cfg.NumTxProfiles || 32'(rx_count_q) > Cfg.NumRxProfiles ||
-        length_q == '0 || length_q > 13'd4096;
+        tx_count == '0 || rx_count == '0 ||
+        32'(tx_count) > Cfg.NumTxProfiles || 32'(rx_count) > Cfg.NumRxProfiles ||
+        length == '0 || length > 13'd4096;
     failed[ValBadMap] = map_bad;
     failed[ValMaskedElement] = masked_q || rx_masked;
     failed[ValBadSpeed] = speed_bad;
     failed[ValBadFnumber] = fnumber_bad;
     failed[ValRingRange] = ring_bad_q;
     failed[ValBadPri] = pri_bad || tx_end_bad;
-    failed[ValBadProbe] = probe_q != probe_id_i;
+    failed[ValBadProbe] = probe != probe_id_i;
     failed[ValUnsupported] = unsupported;
     failed[ValTxLimit] = tx_limit_bad;
-    failed[ValDuty] = duty_list_bad || swap_bad;
+    failed[ValDuty] = duty_list_bad || swap_bad_q;
     failed[ValBadGroup] = list_group_bad || rx_group_bad;
     failed[ValBadWave] = wave_bad;
     code = ValPass;
@@ -692,36 +888,51 @@ module szb_valid #(
     if (!rst_ni) begin
       done_o <= 1'b0;
       code_o <= ValPass;
+      busy_q <= 1'b0;
     end else begin
       done_o <= 1'b0;
       if (state_q == StFinish && work_done) begin
         done_o <= 1'b1;
         code_o <= code;
+        busy_q <= 1'b0;
+      end else if (clear) begin
+        busy_q <= 1'b1;
       end
     end
   end
 
-  assign busy_o = state_q != StIdle;
+  assign busy_o = busy_q;
 
   // Keep the duty across a swap of a pass live, so that a leaf can take it at every boundary.
-  // The swap term stays in the duty walk until the next start, and the sum follows the estimate.
+  // The swap term stays in the sum until the next start, and the sum follows the estimate.
+  logic pass_held;
   logic pass_held_q;
+  logic swap_ok_q;
+
+  always_comb begin
+    pass_held = pass_held_q;
+    if (clear) begin
+      pass_held = 1'b0;
+    end else if (state_q == StFinish && work_done) begin
+      pass_held = code == ValPass;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_held_q <= 1'b0;
-    end else if (start_i && state_q == StIdle) begin
-      pass_held_q <= 1'b0;
-    end else if (state_q == StFinish && work_done) begin
-      pass_held_q <= code == ValPass;
+      swap_ok_q   <= 1'b0;
+    end else begin
+      pass_held_q <= pass_held;
+      swap_ok_q   <= pass_held && !swap_bad;
     end
   end
 
-  assign swap_ok_o = pass_held_q && !swap_bad;
+  assign swap_ok_o = swap_ok_q;
 
   // The watchdog limit belongs to the safety unit alone
   logic unused_watchdog;
-  assign unused_watchdog = ^safe_limits_i.watchdog_timeout;
+  assign unused_watchdog = ^limits_q.watchdog_timeout;
 
 `ifndef SYNTHESIS
   // Lint counts the disable condition as a synchronous use of the reset
@@ -730,17 +941,26 @@ module szb_valid #(
   else $error("szb_valid: start while busy");
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !busy_o)
   else $error("szb_valid: done while busy");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o == (state_q != StIdle))
+  else $error("szb_valid: busy apart from the walk");
   assert property (@(posedge clk_i) disable iff (!rst_ni) img_req_o |-> 32'(img_addr_o) < UsedWords)
   else $error("szb_valid: read beyond the used image");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    done_o |-> !list_busy && !geom_busy && !tx_busy && !duty_busy)
   else $error("szb_valid: done with work in flight");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_q |-> !$isunknown(img_rdata_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   read_q[ReadLatency-2].valid |-> !$isunknown(
+      img_rdata_i
+  ))
   else $error("szb_valid: unknown image word");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_ram_q |-> !$isunknown(list_rdata_i))
+  else $error("szb_valid: unknown list entry");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rx_cordic_start && tx_cordic_start))
   else $error("szb_valid: beam and plane wave start the direction unit together");
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pass_list_req && duty_list_req))
   else $error("szb_valid: list pass and duty walk read together");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stream_issue |-> !pair_start_q)
+  else $error("szb_valid: element read before the transmit terms started");
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap_ok_o |-> !busy_o)
   else $error("szb_valid: swap margin shown during a validation");
   assert property (@(posedge clk_i) disable iff (!rst_ni)

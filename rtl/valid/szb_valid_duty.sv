@@ -4,7 +4,7 @@ module szb_valid_duty #(
     parameter szb_pkg::szb_cfg_t Cfg = szb_pkg::SzbCfgFull,
     localparam int unsigned TxWidth = $clog2(Cfg.NumTxProfiles),
     localparam int unsigned BurstWidth = 20,
-    localparam int unsigned TotalWidth = 37
+    localparam int unsigned TotalWidth = szb_valid_pkg::DutyWidth
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -15,19 +15,16 @@ module szb_valid_duty #(
     input  logic [                  7:0]                 block_log2_i,
     input  logic [                  3:0]                 blocks_i,
     input  logic [                 23:0]                 duty_max_i,
-    input  logic                                         clear_i,
-    input  logic                                         group_swap_i,
-    input  logic [                 15:0]                 burst_max_i,
-    input  logic [                 23:0]                 duty_used_i,
     output logic                                         list_req_o,
     output logic [                 11:0]                 list_index_o,
     input  logic [                 63:0]                 list_rdata_i,
     output logic                                         busy_o,
     output logic                                         list_bad_o,
-    output logic                                         swap_bad_o
+    output logic [       TotalWidth-1:0]                 opening_o
 );
 
   import szb_pkg::*;
+  import szb_valid_pkg::ReadLatency;
 
   localparam int unsigned MaxEntries = 4096;
   localparam int unsigned IndexWidth = 13;
@@ -84,14 +81,18 @@ module szb_valid_duty #(
   assign ten_trial = {ten_rem_q, window_cycles[step_q]};
 
   // Lap of the list: frames and burst cycles
-  logic read_valid_q;
-  logic read_head_q;
+  logic [ReadLatency-1:0] read_valid_q;
+  logic [ReadLatency-1:0] read_head_q;
+  logic read_valid;
+  logic read_head;
   logic [IndexWidth-1:0] lap_index_q;
   logic [LapWidth-1:0] lap_frames_q;
   logic [LapWidth-1:0] lap_burst_q;
   logic [PriWidth-1:0] entry_pri;
   logic [BurstWidth-1:0] entry_burst;
 
+  assign read_valid  = read_valid_q[ReadLatency-1];
+  assign read_head   = read_head_q[ReadLatency-1];
   assign entry_pri   = list_rdata_i[32+:PriWidth];
   assign entry_burst = burst_i[list_rdata_i[TxWidth-1:0]];
 
@@ -119,15 +120,29 @@ module szb_valid_duty #(
   logic head_room, tail_room;
   logic head_issue, tail_issue;
   logic prefer_tail_q;
+  logic [CountWidth-1:0] head_flight, tail_flight;
 
-  assign head_push = read_valid_q && state_q == StWalk && read_head_q;
-  assign tail_push = read_valid_q && state_q == StWalk && !read_head_q;
+  // Count the reads of each stream on their way from the list
+  always_comb begin
+    head_flight = '0;
+    tail_flight = '0;
+    for (int s = 0; s < ReadLatency; s++) begin
+      if (read_valid_q[s] && read_head_q[s]) begin
+        head_flight = head_flight + 1'b1;
+      end
+      if (read_valid_q[s] && !read_head_q[s]) begin
+        tail_flight = tail_flight + 1'b1;
+      end
+    end
+  end
+
+  assign head_push = read_valid && state_q == StWalk && read_head;
+  assign tail_push = read_valid && state_q == StWalk && !read_head;
   assign {head_pri, head_burst} = head_entry;
   assign {tail_pri, tail_burst} = tail_entry;
-  assign head_room = 32'(head_count) + 32'(read_valid_q && read_head_q) < FifoDepth &&
+  assign head_room = 32'(head_count) + 32'(head_flight) < FifoDepth &&
       head_read_q < HeadWidth'({entries_q, 1'b0});
-  assign tail_room = 32'(tail_count) + 32'(read_valid_q && !read_head_q) < FifoDepth &&
-      tail_read_q < entries_q;
+  assign tail_room = 32'(tail_count) + 32'(tail_flight) < FifoDepth && tail_read_q < entries_q;
   assign head_issue = state_q == StWalk && head_room && !(tail_room && prefer_tail_q);
   assign tail_issue = state_q == StWalk && tail_room && !head_issue;
 
@@ -219,8 +234,8 @@ module szb_valid_duty #(
       step_q          <= '0;
       window_frames_q <= '0;
       ten_rem_q       <= '0;
-      read_valid_q    <= 1'b0;
-      read_head_q     <= 1'b0;
+      read_valid_q    <= '0;
+      read_head_q     <= '0;
       lap_index_q     <= '0;
       lap_frames_q    <= '0;
       lap_burst_q     <= '0;
@@ -244,8 +259,8 @@ module szb_valid_duty #(
       opening_q       <= '0;
       list_bad_o      <= 1'b0;
     end else begin
-      read_valid_q <= list_req_o;
-      read_head_q  <= head_issue;
+      read_valid_q <= {read_valid_q[ReadLatency-2:0], list_req_o};
+      read_head_q  <= {read_head_q[ReadLatency-2:0], head_issue};
       unique case (state_q)
         StIdle: begin
           if (start_i) begin
@@ -287,11 +302,14 @@ module szb_valid_duty #(
           end
         end
 
+        // Wait for the last entry of the lap
         StLapWait: begin
-          step_q    <= 5'(WindowWidth - 1);
-          lap_rem_q <= '0;
+          step_q     <= 5'(WindowWidth - 1);
+          lap_rem_q  <= '0;
           laps_sum_q <= '0;
-          state_q   <= StLaps;
+          if (!(|read_valid_q[ReadLatency-2:0])) begin
+            state_q <= StLaps;
+          end
         end
 
         // Divide the window by the lap, adding the lap's burst cycles per whole lap
@@ -352,7 +370,7 @@ module szb_valid_duty #(
       endcase
 
       // Sum the lap
-      if (read_valid_q && (state_q == StLap || state_q == StLapWait)) begin
+      if (read_valid && (state_q == StLap || state_q == StLapWait)) begin
         lap_frames_q <= lap_frames_q + LapWidth'(entry_pri);
         lap_burst_q  <= lap_burst_q + LapWidth'(entry_burst);
       end
@@ -408,39 +426,7 @@ module szb_valid_duty #(
 
   assign busy_o = state_q != StIdle;
 
-  // Old-bank firings before the swap, each of up to two bursts: 2, or 17 in group mode
-  logic                  group_swap_q;
-  logic [TotalWidth-1:0] old_firings_q;
-  logic [TotalWidth-1:0] swap_total_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      group_swap_q  <= 1'b0;
-      old_firings_q <= '0;
-    end else begin
-      if (clear_i) begin
-        group_swap_q <= group_swap_i;
-      end
-      if (group_swap_q) begin
-        old_firings_q <= TotalWidth'({burst_max_i, 5'b0}) + TotalWidth'({burst_max_i, 1'b0});
-      end else begin
-        old_firings_q <= TotalWidth'({burst_max_i, 2'b0});
-      end
-    end
-  end
-
-  // Add the live estimate and the old-bank firings to the opening. The commit logic counts
-  // the sequencer's boundaries from the cycle of the estimate that this sum holds, so no
-  // boundary falls between the sample and the count.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      swap_total_q <= '0;
-      swap_bad_o   <= 1'b0;
-    end else begin
-      swap_total_q <= opening_q + TotalWidth'(duty_used_i) + old_firings_q;
-      swap_bad_o   <= swap_total_q > TotalWidth'(duty_max_i);
-    end
-  end
+  assign opening_o = opening_q;
 
 `ifndef SYNTHESIS
   // Lint counts the disable condition as a synchronous use of the reset
@@ -456,9 +442,7 @@ module szb_valid_duty #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == StWalk |-> head_q >= HeadWidth'(tail_next_q))
   else $error("szb_valid_duty: head behind the tail");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid_q |-> !$isunknown(
-      list_rdata_i
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_valid |-> !$isunknown(list_rdata_i))
   else $error("szb_valid_duty: unknown entry");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -38,12 +38,12 @@ module szb_valid_geom #(
   localparam int unsigned PhaseBits = $clog2(GeomPhases);
 
   // Every stage holds its element for a round of phases, and an element enters only at the
-  // end of a round, so its read is issued one cycle earlier
+  // end of a round, so its read is issued the read latency earlier
   logic [PhaseBits-1:0] phase_q;
   logic advance;
 
   assign advance  = phase_q == PhaseBits'(GeomPhases - 1);
-  assign accept_o = phase_q == PhaseBits'(GeomPhases - 2);
+  assign accept_o = phase_q == PhaseBits'((2 * GeomPhases - 1 - ReadLatency) % GeomPhases);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -116,10 +116,16 @@ module szb_valid_list #(
       .crc_o  (crc_o)
   );
 
+  // The first entry is asked for on entering the request state, which waits for it, and each
+  // later one in the first cycle of the entry before, so that it arrives in its own first cycle
+  localparam int unsigned LeadWidth = $clog2(szb_valid_pkg::ReadLatency);
+  logic [LeadWidth-1:0] lead_q;
+
   // Sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q           <= StIdle;
+      lead_q            <= '0;
       remaining_q       <= '0;
       index_q           <= '0;
       entry_q           <= '0;
@@ -149,12 +155,17 @@ module szb_valid_list #(
             group_bad_o  <= 1'b0;
             group_open_q <= 1'b0;
             group_size_q <= '0;
+            lead_q       <= LeadWidth'(szb_valid_pkg::ReadLatency - 1);
             state_q      <= (length_i == '0) ? StIdle : StRequest;
           end
         end
         StRequest: begin
           pending_q <= 1'b0;
-          state_q   <= StFirst;
+          if (lead_q != '0) begin
+            lead_q <= lead_q - 1'b1;
+          end else begin
+            state_q <= StFirst;
+          end
         end
         StFirst: begin
           entry_q <= list_rdata_i;
@@ -273,8 +284,9 @@ module szb_valid_list #(
     end
   end
 
-  assign list_req_o = state_q == StRequest;
-  assign list_index_o = index_q;
+  assign list_req_o = (state_q == StRequest && lead_q == LeadWidth'(szb_valid_pkg::ReadLatency - 1))
+      || (state_q == StFirst && remaining_q != 13'd1);
+  assign list_index_o = (state_q == StFirst) ? index_q + 12'd1 : index_q;
   assign busy_o = state_q != StIdle;
 
 `ifndef SYNTHESIS

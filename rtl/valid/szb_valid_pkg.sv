@@ -16,6 +16,13 @@ package szb_valid_pkg;
   localparam int unsigned PairPhases = 7;
   localparam int unsigned GeomPhases = 4;
 
+  // Cycles from a read request of a part to its data: the request register of the validator's
+  // own logic, the bank RAM and the register that takes the word
+  localparam int unsigned ReadLatency = 3;
+
+  // Duty totals in burst cycles
+  localparam int unsigned DutyWidth = 37;
+
   // Profile constants of the ring check
   typedef struct packed {
     logic [ScaleWidth-1:0] scale;

@@ -215,7 +215,7 @@ starts the other rows of a test only after its first row has built it.
 | cascade at full rate | no dropped sample | `casc_beams_iq_compound` (2 beams of 384 samples in RF, in IQ at decimation 1 and in a compound group of two firings, link latency 20 cycles plus up to 40 of jitter): all 8 lines published, 0 missed leaf sums, every drop counter and `CASC_DROP_COUNT` 0 on both chips | `python3 dv/tests/run_casc_case.py dv/tests/cases/casc_beams_iq_compound.json --build-root build/test` |
 | 256-channel cascade, full build | 48 dB below signal, bit-exact, delay within 1/16 sample on both chips | `casc_full256` (two full blocks, a 256-element linear array at 150 um pitch with every element active from depth sample 2,176, 4 beams, 2 firings, 8 point targets at f_s/4): 52.9 dB against a float64 256-element delay-and-sum (lowest single line 51.8 dB), 8 of 8 lines bit-exact, worst delay error 0.0063 samples on the root and on the leaf, 7 of 7 pulser output changes equal to the model on each chip; 158,948 cycles in 142 s of simulation | `make test-casc-full`, outside CI |
 | cascade commit with the root's pass first, and the leaf near its duty limit | first boundary after the root holds both passes; no fault | `casc_commit_root_first`: the leaf passes one PRI after the root, swap at the first boundary, 2,448 cycles after the root holds both passes, 8 of 8 lines bit-exact, 0 mixed-bank lines; `casc_duty_limit_restart`: the leaf's list at 37,000 of its duty_max of 40,000, STOP, RUN refused, the leaf START_READY 39 cycles after its duty window ends, RUN, no fault | `make test` (`top_casc_commit_root_first`, `top_casc_duty_limit_restart`) |
-| full bank and list validation | 262,144 cycles | 193,387 cycles worst case (full build, `pass_compound_worst_case`: 64 transmit and 64 receive profiles, 4 beams, 128 elements, 4,096 entries naming 4,096 pairs, diverging waves, groups of 16); 25,411 in the reduced build; the same after a reset in the middle of a ring check with a start in the first cycle after it | `make test` (`valid_unit`) |
+| full bank and list validation | 262,144 cycles | 193,899 cycles worst case (full build, `pass_compound_worst_case`: 64 transmit and 64 receive profiles, 4 beams, 128 elements, 4,096 entries naming 4,096 pairs, diverging waves, groups of 16); 25,425 in the reduced build; after a reset in the middle of a ring check with a start in the first cycle after it, 193,898 and 25,425 | `make test` (`valid_unit`) |
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 98 rows: 83 drawn (71 killed, 10 proved equivalent with the proofs repeated in every run, 2 waived), 14 proof rows killed by a trace from reset, and row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 89 to 100 were drawn over the cascade (link receiver, summation, sequencer, configuration, receive input) and rows 101 to 103 written for the leaf, root and alignment proofs (`scripts/mutants.py run --id 89 ... --id 103`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 95.7% or more of lines and 96.5% or more of branches (lowest: `szb_cfg` 335 of 350 lines and 191 of 198 branches, `szb_safe` 54 of 56 lines); 113 of 118 covergroup bins hit, the other 5 excluded with a reason; lines and branches measured on the unit tests and the reduced and two-chip cases, covergroups also on the 15 full-build cases, in both `.ci/run` runs of e1fae91 | `make test COVERAGE=1` and `make coverage COVERAGE_FROM=test` (see known issues) |
@@ -370,8 +370,8 @@ the analysis where there is one.
   to an interpolator's pin). A wire that only passes through a part gets no
   time there at all. The demodulator now holds
   the NCO outputs in its own registers and `szb_iqd_logic` meets. The delay
-  generator now registers every signal between its parts, and its parts have
-  not been laid out again since. The validator has not been changed that way.
+  generator and the validator now register every signal between their parts,
+  and their parts have not been laid out again since.
 - Every unit input register needs hold buffers (4,436 in `szb_cfg` and 7,009
   in `szb_dma` in the layouts of the netlist of 97bc266), because a unit
   input may change 50 ps after the clock edge while the clock reaches the
