@@ -534,6 +534,7 @@ module szb_valid #(
   // Old-bank firings before the swap, each of up to two bursts: 2, or 17 in group mode
   logic                 group_swap_q;
   logic [DutyWidth-1:0] old_firings_q;
+  logic [DutyWidth-1:0] swap_base_q;
   logic [DutyWidth-1:0] swap_total_q;
   logic                 swap_bad;
   logic                 swap_bad_q;
@@ -555,17 +556,21 @@ module szb_valid #(
     end
   end
 
-  // Add the live estimate and the old-bank firings to the opening. The commit logic counts
+  // Add the live estimate to the opening and the old-bank firings. The commit logic counts
   // the sequencer's boundaries from the cycle of the estimate that this sum holds, so no
-  // boundary falls between the sample and the count.
+  // boundary falls between the sample and the count. The estimate arrives late in the cycle
+  // from the safety unit, so the other two terms are added a cycle ahead. The opening is
+  // final three cycles before the result, which leaves the base and the flag in time.
   assign swap_bad = swap_total_q > DutyWidth'(limits_q.duty_max);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      swap_base_q  <= '0;
       swap_total_q <= '0;
       swap_bad_q   <= 1'b0;
     end else begin
-      swap_total_q <= duty_opening + DutyWidth'(duty_used_i) + old_firings_q;
+      swap_base_q  <= duty_opening + old_firings_q;
+      swap_total_q <= swap_base_q + DutyWidth'(duty_used_i);
       swap_bad_q   <= swap_bad;
     end
   end
