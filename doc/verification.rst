@@ -762,7 +762,7 @@ Sixteen-element profile
 
 The RF profile of ``linear16`` (16 elements, two beams, 15.2 effective
 channels at the deepest aperture) gives 38.7 dB over its 8 lines in the
-top-level run (``make test``, ``top_linear16``), with a lowest line of LOWEST dB.
+top-level run (``make test``, ``top_linear16``), with a lowest line of 38.5 dB.
 Its line check prints the figure against the 48 dB target without requiring
 it. ``rf38_linear16`` is the same case with the figure required at 38.4 dB or
 more (``top_rf38_linear16``), and its 8 lines are bit-exact against the model.
