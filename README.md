@@ -275,7 +275,7 @@ described in `doc/implementation.rst` (Layout of the reduced top).
 | `szb_sum` | bdb1271 | 17,311 | routed, PASS | +26.3 / +648.3 | +57.8 / +29.4 | +670.2 / +918.4 | +119.7 / +59.2 | 0 | 21,414; 2543 of 5533 um² | 15.80 mW |
 | `szb_casc` | bdb1271 | 16,631 | routed, PASS | +128.8 / +669.0 | +32.3 / +24.8 | +781.5 / +976.4 | +63.2 / +32.4 | 0 | 20,633; 2641 of 5777 um² | 2.59 mW |
 | `szb_txbf` | bdb1271 | 16,799 | routed, PASS | +335.9 / +508.4 | +41.9 / +22.1 | +721.7 / +955.4 | +72.5 / +35.1 | 0 | 19,030; 2507 of 5777 um² | 2.77 mW |
-| `szb_rxin` | bdb1271 | 26,622 | stopped in the first iteration of detailed routing (6.8 GB, 1,011 violations at half of it) to leave memory to the other parts at the end of the session | | | | | | | |
+| `szb_rxin` | 496bfe5 | 26,583 | routed, PASS | +155.0 / +729.9 | +53.5 / +20.9 | +609.7 / +903.1 | +105.7 / +49.9 | 0 | 29,676; 4009 of 9192 um² | 5.31 mW |
 | `szb_cmp` | bdb1271 | 6,390 | routed, PASS | +511.9 / +815.7 | +51.8 / +14.4 | +511.9 / +815.7 | +128.3 / +67.3 | 0 | 12,568; 28613 of 37319 um² | 12.20 mW |
 | `szb_dma` | 27779d1 | 33,212 | global route (the run, with a 9 GB share, was stopped after it) | +4.4 / +647.9 (global routes) | +85.0 / +7.6 | +600.2 / +916.0 | +150.2 / +67.1 | | 42,183 | 35.30 mW | |
 | `szb_cfg` | 3689434 | 8,063 | global route (detailed route stopped at its 6 GB share, and a second one with 10 GB stopped to leave memory to the others; from the netlist of bdb1271 it stopped again at a 5 GB share, estimate of this version 18 GB) | -170.3 / +170.5 (global routes) | -12.7 / -22.6 | +392.4 / +822.7 | +301.5 / +113.9 | | 17,694 | 20.00 mW | |
