@@ -146,7 +146,7 @@ pytest), shares one compiler cache between all Verilator builds of the run and
 runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list holds
-`top_casc_duty_limit` (see Known issues).
+`top_casc_duty_limit` and `top_rf48_wideband_d_fs4` (see Known issues).
 On a clean clone of 47b987e (the RTL and tests of this version; later commits
 change scripts of `make pnr`, the README and `doc/` only) with an empty HOME,
 `.ci/run` passed on all eight cores of the machine, beside layout runs at a load
@@ -386,8 +386,9 @@ the analysis where there is one.
 - One line of profile 4 of `beams_three_full` (beam 0, 26 effective
   channels at its echo) is 46.5 dB below signal, under the 48 dB target,
   while the profile gives 49.5 dB over its three lines, which is how the
-  figure is taken. With the echoes 4.9 samples later the error budget gives
-  49.2 dB for the profile and 46.2 dB for that line. Ties to even do not
+  figure is taken. With the echoes 4.9 samples later
+  (`top_rf48_beams_three_late_full`) the profile gives 49.2 dB and that line
+  46.2 dB. Ties to even do not
   bring the line to 48 dB, and a 1/128-sample phase step would (48.6 dB in
   the error budget), but the specification keeps 64 phases and ties up
   (Verification, Error budget, Three-beam profile).
@@ -395,13 +396,14 @@ the analysis where there is one.
   on-axis targets can miss the 48 dB target. A profile of 128 elements at
   287 um pitch, a Hann window, F-number 1.625, a beam steered by -18.35
   degrees from -2,320 um, 64 channels weighted at mid-line and three
-  on-axis targets gives 47.7 dB in the error budget. The central elements
+  on-axis targets gives 47.7 dB (`top_rf48_wideband_d_fs4`, which fails and
+  is listed in `dv/tests/known_failures.txt`). The central elements
   of such an echo keep nearly one phase, so the error of that row and the
   delay rounding add over them coherently, and no table of 8 taps at 64
   phases that keeps the small-aperture figures above has been found to
   bring it to 48 dB (Interpolator coefficients).
 - `linear16` (16 elements, no target) gives 38.7 dB, under the 48 dB
-  target. The rounding of the delay to 1/64 sample is its largest error
+  target, and `top_rf38_linear16` requires at least 38.4 dB of it. The rounding of the delay to 1/64 sample is its largest error
   source (39.7 dB in the error budget).
 - The bank image holds element positions in whole micrometres, so on a pitch
   of an odd number of micrometres the host must round the half-micrometre
