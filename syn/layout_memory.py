@@ -35,8 +35,17 @@ def main():
         if match:
             x0, y0, x1, y1 = (float(value) for value in match.groups())
             core_um2 = (x1 - x0) * (y1 - y0)
+        match = re.search(r"^override CORE_UTILIZATION\s*=\s*([\d.]+)", args.config.read_text(), re.M)
+        if match:
+            core_um2 = cells * CELL_UM2 * 100 / float(match.group(1))
     estimate = BASE_GB + CORE_GB_PER_KUM2 * core_um2 / 1000 + CELL_GB_PER_K * cells / 1000
-    print(max(3, math.ceil(estimate)))
+    # A part whose repairs add many cells gives its own least share
+    least = 3
+    if args.config and args.config.is_file():
+        match = re.search(r"^export SZB_LAYOUT_MEMORY_GB\s*=\s*(\d+)", args.config.read_text(), re.M)
+        if match:
+            least = max(least, int(match.group(1)))
+    print(max(least, math.ceil(estimate)))
     return 0
 
 
