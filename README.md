@@ -147,13 +147,13 @@ runs the test command. Verilator 5, slang, Yosys, SymbiYosys with Bitwuzla and
 eqy must be on the path. Tests listed in `dv/tests/known_failures.txt` run and
 are reported, but do not fail `make test`; the list holds
 `top_casc_duty_limit` and `top_rf48_wideband_d_fs4` (see Known issues).
-On a clean clone of 47b987e (the RTL and tests of this version; later commits
+On a clean clone of bbff8c3 (the RTL and tests of this version; later commits
 change scripts of `make pnr`, the README and `doc/` only) with an empty HOME,
-`.ci/run` passed on all eight cores of the machine, beside layout runs at a load
-average of 9 to 20, in 29 min 56 s and 114.4 CPU minutes: 151 tests (150 passed
-and the known failure), coverage met (113 of 118 bins hit, 5 excluded), 22
-formal tasks passed and 98 mutant rows judged (86 killed, 10 proved equivalent,
-2 waived). It was not run on two cores.
+`.ci/run` passed on all eight cores of the machine, beside layout runs, in
+32 min 14 s and 100.5 CPU minutes: 154 tests (152 passed and the two known
+failures), coverage met (113 of 118 bins hit, 5 excluded), 22 formal tasks
+passed and 98 mutant rows judged (86 killed, 10 proved equivalent, 2
+waived). It was not run on two cores.
 On two clean clones of e1fae91 with an empty HOME, `.ci/run` ran at the same
 time on six cores and on two cores of the eight-core machine, each pinned with
 `taskset` (three jobs and two jobs). It took 43 min 24 s and 149.0 CPU minutes
