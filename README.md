@@ -276,7 +276,7 @@ described in `doc/implementation.rst` (Layout of the reduced top).
 | `szb_casc` | bdb1271 | 16,631 | routed, PASS | +128.8 / +669.0 | +32.3 / +24.8 | +781.5 / +976.4 | +63.2 / +32.4 | 0 | 20,633; 2641 of 5777 um² | 2.59 mW |
 | `szb_txbf` | bdb1271 | 16,799 | routed, PASS | +335.9 / +508.4 | +41.9 / +22.1 | +721.7 / +955.4 | +72.5 / +35.1 | 0 | 19,030; 2507 of 5777 um² | 2.77 mW |
 | `szb_rxin` | 496bfe5 | 26,583 | routed, PASS | +155.0 / +729.9 | +53.5 / +20.9 | +609.7 / +903.1 | +105.7 / +49.9 | 0 | 29,676; 4009 of 9192 um² | 5.31 mW |
-| `szb_cmp` | bdb1271 | 6,390 | routed, PASS | +511.9 / +815.7 | +51.8 / +14.4 | +511.9 / +815.7 | +128.3 / +67.3 | 0 | 12,568; 28613 of 37319 um² | 12.20 mW |
+| `szb_cmp` | 496bfe5 | 6,474 | routed, PASS | +590.1 / +910.8 | +44.3 / +10.3 | +590.1 / +910.8 | +137.5 / +70.4 | 0 | 12,882; 28636 of 37319 um² | 12.20 mW |
 | `szb_dma` | 27779d1 | 33,212 | global route (the run, with a 9 GB share, was stopped after it) | +4.4 / +647.9 (global routes) | +85.0 / +7.6 | +600.2 / +916.0 | +150.2 / +67.1 | | 42,183 | 35.30 mW | |
 | `szb_cfg` | 3689434 | 8,063 | global route (detailed route stopped at its 6 GB share, and a second one with 10 GB stopped to leave memory to the others; from the netlist of bdb1271 it stopped again at a 5 GB share, estimate of this version 18 GB) | -170.3 / +170.5 (global routes) | -12.7 / -22.6 | +392.4 / +822.7 | +301.5 / +113.9 | | 17,694 | 20.00 mW | |
 | `szb_iqd_logic` | e53faea | 5,525 | routed, PASS | +73.5 / +408.0 | +22.8 / +19.0 | +827.9 / +990.4 | +22.8 / +24.1 | 0 | 9,727; 1180 of 2144 um² | 1.24 mW |
@@ -288,7 +288,7 @@ described in `doc/implementation.rst` (Layout of the reduced top).
 | `szb_valid_rx` | 3689434 | 4,608 | routed, PASS | +14.6 / +83.1 | +6.9 / +18.5 | +926.7 / +1071.2 | +20.4 / +27.7 | 0 | 6,354; 798 of 1642 um² | 1.74 mW |
 | `szb_valid_tx` | 3689434 | 4,241 | routed, PASS | +449.1 / +607.9 | +1.4 / +18.0 | +855.0 / +1013.2 | +11.8 / +24.2 | 0 | 5,380; 637 of 1358 um² | 0.78 mW |
 | `szb_valid_duty` | 3689434 | 8,938 | routed, PASS | +246.7 / +745.2 | +22.1 / +20.6 | +852.5 / +1006.1 | +32.2 / +28.9 | 0 | 9,858; 1258 of 2898 um² | 2.64 mW |
-| `szb_valid_geom` | 3689434 | 19,237 | stopped in route at the end of the session | | | | | | | |
+| `szb_valid_geom` | f965162 | 19,660 | routed, PASS | +339.7 / +828.3 | +58.2 / +29.9 | +795.8 / +983.4 | +71.2 / +42.7 | 0 | 20,916; 2712 of 6404 um² | 19.60 mW |
 | `szb_valid_pair_logic` | 3689434 | 28,154 | not laid out | | | | | | | |
 | `szb_valid_pair_root` | 3689434 | 4,014 | routed, PASS | +315.4 / +440.6 | +24.6 / +21.9 | +1152.1 / +1179.7 | +25.8 / +22.6 | 0 | 4,481; 871 of 1968 um² | 1.61 mW |
 | `szb_valid_txwave` | 3689434 | 4,417 | routed, PASS | +11.3 / +148.3 | +0.8 / +7.2 | +995.1 / +1082.0 | +10.1 / +19.7 | 0 | 5,223; 921 of 2117 um² | 12.50 mW |
@@ -298,10 +298,10 @@ described in `doc/implementation.rst` (Layout of the reduced top).
 | `szb_dgen_focus` | 3689434 | 2,976 | routed, PASS | +730.7 / +918.8 | +6.1 / +20.4 | +881.6 / +1032.6 | +24.2 / +30.7 | 0 | 3,421; 427 of 956 um² | 0.67 mW |
 | `szb_dgen_interp` | 3689434 | 10,814 | routed, PASS | +468.0 / +990.6 | +12.8 / +13.7 | +795.5 / +990.6 | +12.8 / +13.7 | 0 | 11,802; 1679 of 3863 um² | 2.73 mW |
 | `szb_dgen_cordic` | 3689434 | 2,673 | routed, PASS | +689.8 / +697.4 | +10.3 / +23.3 | +1070.5 / +1122.9 | +10.3 / +28.7 | 0 | 2,660; 314 of 766 um² | 0.84 mW |
-| `szb_dgen_logic` | bdb1271 | 11,579 (3,031 pins, one track apart) | routed, FAIL (setup) | -1.6 / -1.6 | +0.0 / +0.0 | +749.9 / +966.2 | +52.3 / +30.5 | 0 | 16,916; 2045 of 4071 um² | 4.73 mW |
+| `szb_dgen_logic` | f965162 | 13,191 | routed, PASS | +169.0 / +311.4 | +43.0 / +26.1 | +700.6 / +924.9 | +51.9 / +30.8 | 0 | 20,736; 2491 of 4752 um² | 5.21 mW |
 | `szb_cdly_elem` | 3689434 | 4,418 | routed, PASS | +247.6 / +390.7 | +25.5 / +18.1 | +971.1 / +1086.8 | +49.8 / +40.8 | 0 | 5,221; 1388 of 3454 um² | 6.22 mW |
 | `szb_cdly_logic` | d00cd0a | 2,883 (3,534 pins, one track apart) | routed, PASS | +356.3 / +491.3 | +25.1 / +22.0 | +817.9 / +992.3 | +64.6 / +41.1 | 0 | 7,372; 811 of 3577 um² | 1.16 mW |
-| `szb_fdly_interp` | bdb1271 | 15,538 | routed, PASS | +643.7 / +760.8 | +20.8 / +21.1 | +1134.2 / +1171.5 | +44.6 / +31.4 | 0 | 15,400; 1966 of 4796 um² | 11.20 mW |
+| `szb_fdly_interp` | f965162 | 15,843 | routed, PASS | +504.7 / +746.6 | +29.1 / +22.3 | +1047.6 / +1134.6 | +37.2 / +24.7 | 0 | 15,970; 2019 of 4894 um² | 11.70 mW |
 | `szb_fdly_slice_logic` | 8d56616 | 4,536 | routed, PASS | +93.9 / +341.2 | +42.9 / +29.6 | +1065.3 / +1128.5 | +91.4 / +52.1 | 0 | 9,586; 910 of 5046 um² | 0.78 mW |
 | `szb_fdly_logic` | 8d56616 | 937 | routed, PASS | +324.8 / +415.2 | +13.7 / +25.0 | +1012.4 / +1089.7 | +16.7 / +30.8 | 0 | 2,007; 230 of 372 um² | 0.24 mW |
 | `szb_top_logic` | d00cd0a | 196 (343 pins) | routed, PASS | +422.9 / +572.6 | +16.0 / +29.8 | +2056.3 / +2214.5 | +96.4 / +44.2 | 0 | 888; 93 of 102 um² | 0.07 mW |
