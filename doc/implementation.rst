@@ -304,11 +304,14 @@ unchanged RTL does not always give the same gates, so a layout counts only for
 the netlist it was cut from, and the summary of ``make pnr`` names the RTL
 commit of each part's netlist.
 
-The layouts of this version come from several netlists synthesized by ``make
-pnr``, each named with its RTL commit in the layout table of the README: d00cd0a
-(507,169 cells and 99 macros, in 59 min) for the parts whose RTL changed last,
-and earlier netlists for parts whose unit RTL is unchanged since. The
-validator's wave wrapper (``szb_valid_wave``, 3 cells around the pair and
+The layouts of this version come from two netlists synthesized by ``make
+pnr``, each named with its RTL commit in the layout table of the README:
+f965162 (510,434 cells and 99 macros, in 29 min), which holds the RTL of this
+version, for the parts of the validator, the delay generator, the fine delay
+and the configuration unit, and 496bfe5 (507,589 cells, in 30 min) for the
+parts of the units whose RTL is the same in both. Parts that were not laid out
+again keep the figures of earlier netlists, and the table says so. The
+validator's wave wrapper (``szb_valid_wave``, 1 cell around the pair and
 transmit-wave parts) is cut from ``szb_valid_logic`` and is not a part of its
 own, so no layout holds it.
 
@@ -316,33 +319,33 @@ own, so no layout holds it.
    :header-rows: 1
 
    * - unit
-     - parts (cells as cut from the reduced netlist)
+     - parts (cells as cut from the reduced netlist of f965162)
    * - ``szb_seq``, ``szb_safe``, ``szb_sum``, ``szb_casc``, ``szb_txbf``,
        ``szb_rxin``, ``szb_cmp``, ``szb_dma``
-     - 4,697, 8,960, 17,311, 16,631, 16,799, 26,521, 6,390 (8 macros), 33,212
-       (11 macros), each whole
+     - 4,812, 8,942, 17,311, 16,561, 16,759, 26,583, 6,474 (8 macros), 33,299
+       (11 macros), each whole (cut from the netlist of 496bfe5)
    * - ``szb_cfg`` with ``szb_valid``
-     - ``szb_cfg`` with its validator cut off (8,063 and 12 macros),
-       ``szb_valid_logic`` (4,171), ``szb_valid_head`` (1,005),
-       ``szb_valid_list`` (3,583 and 1 macro), ``szb_valid_rx`` (4,608),
-       ``szb_valid_tx`` (4,241), ``szb_valid_duty`` (8,938),
-       ``szb_valid_geom`` (19,237), ``szb_valid_pair_logic`` (28,154), its
-       square root ``szb_valid_pair_root`` (4,014), ``szb_valid_txwave``
-       (4,417 and 3 macros)
+     - ``szb_cfg`` with its validator cut off (8,339 and 12 macros),
+       ``szb_valid_logic`` (7,929), ``szb_valid_head`` (1,016),
+       ``szb_valid_list`` (3,327 and 1 macro), ``szb_valid_rx`` (4,533),
+       ``szb_valid_tx`` (4,330), ``szb_valid_duty`` (8,277),
+       ``szb_valid_geom`` (19,660), ``szb_valid_pair_logic`` (28,154 in the
+       netlist of 3689434), its square root ``szb_valid_pair_root`` (3,952),
+       ``szb_valid_txwave`` (4,417 and 3 macros)
    * - ``szb_dgen``
-     - ``szb_dgen_logic`` (11,579), ``szb_dgen_exact_logic`` (28,822),
-       ``szb_dgen_sqrt`` (the one lane, 5,354), ``szb_dgen_interp`` (slice 0
-       of 2, 10,814), ``szb_dgen_wave`` (one of 2, 5,849), ``szb_dgen_focus``
+     - ``szb_dgen_logic`` (13,191), ``szb_dgen_exact_logic`` (27,011),
+       ``szb_dgen_sqrt`` (the one lane, 5,497), ``szb_dgen_interp`` (slice 0
+       of 2, 11,175), ``szb_dgen_wave`` (one of 2, 5,849), ``szb_dgen_focus``
        (one of 2, 2,976), ``szb_dgen_cordic`` (one of 2, 2,673)
    * - ``szb_cdly``
-     - ``szb_cdly_logic`` (2,893), ``szb_cdly_elem`` (element 1, 4,418 and 4
+     - ``szb_cdly_logic`` (2,883), ``szb_cdly_elem`` (element 1, 4,304 and 4
        macros)
    * - ``szb_fdly``
-     - ``szb_fdly_logic`` (937), ``szb_fdly_slice_logic`` (4,536),
-       ``szb_fdly_interp`` (15,538)
+     - ``szb_fdly_logic`` (937), ``szb_fdly_slice_logic`` (4,548),
+       ``szb_fdly_interp`` (15,843)
    * - ``szb_iqd``
-     - ``szb_iqd_logic`` (5,525), ``szb_iqd_nco`` (3,371), ``szb_iqd_fir``
-       (one of 4, one component of one beam, 10,182)
+     - ``szb_iqd_logic`` (5,587), ``szb_iqd_nco`` (3,367), ``szb_iqd_fir``
+       (one of 4, one component of one beam, 10,209)
    * - top level
      - ``szb_top_logic`` (196)
 
@@ -377,14 +380,19 @@ the largest first, up to one part for every ``PNR_CORES`` cores of the machine
 layout peaks in detailed routing and grows with the core area as well as with
 the cells, so ``syn/layout_memory.py`` gives each part a share of 2.5 GB, 0.3 GB
 per thousand um² of core and 0.25 GB per thousand cells of the cut netlist,
-rounded up to whole GB and at least 3 GB. A part starts when its share fits
-beside the shares of the parts running, and its share is also its memory
-limit. The peaks of detailed routing in this version stay 1 to 2.5 GB under
-that share (for example ``szb_sum`` 5.9 GB against 9, ``szb_iqd_logic`` 4.2 GB
-against 5, after the hold repair nearly doubled its cells, and ``szb_cdly_logic``
-3.0 GB against 5). The parts laid out in this version ran with a fixed part of
-1.5 GB, which would have left ``szb_iqd_logic`` short, so the fixed part was
-raised after those runs. A routed part is timed on its extracted parasitics at each
+rounded up to whole GB and at least 3 GB, or the least share that the part's
+own ``syn/unit_<part>.mk`` gives (``SZB_LAYOUT_MEMORY_GB``). A part starts when
+its share fits beside the shares of the parts running, and its share is also
+its memory limit. Measured peaks of detailed routing in this version stay
+under that share, by the most on the parts whose core is mostly macros:
+``szb_rxin`` 8.6 GB against 13, ``szb_valid_geom`` 6.1 against 10,
+``szb_dgen_logic`` 5.4 against 8, ``szb_fdly_interp`` 4.6 against 9 and
+``szb_cmp`` 6.2 against 16. ``szb_dma`` had reached 12.2 GB against 16 in its
+third iteration when the kernel stopped it for the memory of the runs beside
+it. The largest shares (``szb_cfg`` 22 GB, which runs with the whole
+``PNR_MEMORY_GB``, and ``szb_dma`` 16 GB) leave little room beside them, which
+makes one whole ``make pnr`` long.
+A routed part is timed on its extracted parasitics at each
 corner (``syn/pnr_corner.tcl``) and judged by ``syn/pnr_report.py``, which
 takes setup, hold, recovery and removal, the DRC count of the router, the area
 and the power.
@@ -433,6 +441,16 @@ registers the path from ``szb_dgen_logic`` into a multiplier is split at the
 pin by the budget, and the logic's half is nearly used up by the clock tree
 latency of its launching register once placed. The three values change only
 during the setup, when no pass runs, which an assertion checks.
+
+The validator's own logic (``szb_valid_logic``) registers every signal that
+passes between the validator's parts, so most of its registers take an input
+of another part, and the hold repair after the clock tree adds about 14,000
+buffers to its 7,929 cells. In the core sized for its 3,906 pins one track
+apart the global route overflowed at the pins, so ``syn/unit_szb_valid_logic.mk``
+gives it a core of 14 % utilization with the flow's pin spacing, sink clusters
+as in ``szb_cfg``, up to three passes of the repair after the clock tree
+(``SZB_HOLD_REPAIR_PASSES`` in ``syn/cts_repair.tcl``) and a memory share of at
+least 10 GB.
 
 The layouts are kept in ``build/pnr/units/<part>``, each with its cut netlist,
 its budget, one log per stage and ``report.txt`` once routed and timed.
