@@ -220,7 +220,7 @@ starts the other rows of a test only after its first row has built it.
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 98 rows: 83 drawn (71 killed, 10 proved equivalent with the proofs repeated in every run, 2 waived), 14 proof rows killed by a trace from reset, and row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 89 to 100 were drawn over the cascade (link receiver, summation, sequencer, configuration, receive input) and rows 101 to 103 written for the leaf, root and alignment proofs (`scripts/mutants.py run --id 89 ... --id 103`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 95.7% or more of lines and 96.5% or more of branches (lowest: `szb_cfg` 335 of 350 lines and 191 of 198 branches, `szb_safe` 54 of 56 lines); 113 of 118 covergroup bins hit, the other 5 excluded with a reason; lines and branches measured on the unit tests and the reduced and two-chip cases, covergroups also on the 15 full-build cases, in both `.ci/run` runs of e1fae91 | `make test COVERAGE=1` and `make coverage COVERAGE_FROM=test` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (5235857, whose RTL differs from this version's only in the demodulator, which holds its NCO outputs in its own registers and has one filter per component in this version: 3,585,789 cells, 376,758 flops, 623 macros), from the coarse delay's control registers into its ring macros; every unit timed alone with the port budgets of `syn/constraint.sdc` meets, the tightest `szb_rxin` +12.3 ps (275,013 cells, from the time base), `szb_safe` +43.0 ps (44,118 cells), `szb_dgen` +297.6 ps (556,846 cells), `szb_cfg` +331.1 ps (112,805 cells), `szb_cdly` +365.5 ps, `szb_sum` +523.7 ps, `szb_seq` +572.0 ps (4,681 cells), `szb_dma` +584.2 ps (54,910 cells), `szb_casc` +651.4 ps, `szb_cmp` +1,071.5 ps; the demodulator of this version synthesized alone has 92,335 cells and +506.9 ps (`make synth SYNTH_TOP=szb_iqd`, 7b48790); the synthesis ran in 98 min on the shared eight-core machine and the kernel stopped its timing of the whole top for memory (about 10.5 GB) while layouts ran beside it, so the timing was run again from the same netlists | `make synth`, then `make synth SYNTH_REUSE=1` |
-| synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of 8d56616, the RTL of this version (506,234 cells, 99 macros), both parts in one call of 32.6 min at a peak of 5.9 GB: in Verilator the whole `linear16` case, 53,805 cycles, 8 of 8 lines bit-exact, 0 lane errors, 4 transmits with 0 pulser violations, commit check passed (no commit is written while running, so it has nothing to time), every one of the 18 ports equal to the RTL run of 8d56616 in all 53,804 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench holds the link idle (`tvalid` 0, `tready` 1, `sync_i` 0), so the cascade outputs are compared only while idle in this single-role case | `make gls GLS_NETLIST=<netlist of 8d56616>` |
+| synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of f965162, the RTL of this version (510,434 cells, 99 macros), both parts in one call of 26.7 min at a peak of 6.0 GB: in Verilator the whole `linear16` case, 53,805 cycles, 8 of 8 lines bit-exact, commit check passed (no commit is written while running, so it has nothing to time), every one of the 18 ports equal to the RTL run of f965162 in all 53,804 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench holds the link idle (`tvalid` 0, `tready` 1, `sync_i` 0), so the cascade outputs are compared only while idle in this single-role case | `make gls GLS_NETLIST=<netlist of f965162>` |
 | reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 507,169 cells and 99 macros from d00cd0a (59 min), whose RTL differs from this version's in the demodulator only; the largest parts are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,622; the demodulator filter part of this version is 10,182 | `make pnr PNR_UNITS=...` |
 | reduced layout, setup, hold, recovery and removal at WC and BC, DRC | 0 or more, no violation | from the netlists of d00cd0a, e53faea, bdb1271 and earlier commits whose unit RTL is unchanged (layout table below): 27 of the 35 parts routed and met at both corners with 0 DRC, 2 routed with setup misses of their budgets (`szb_valid_logic` -75.9 ps, `szb_dgen_logic` -1.6 ps), the others stopped at their memory share or not laid out in this version; recovery and removal met in every part reached | `make pnr PNR_UNITS=<part>` |
 
@@ -292,7 +292,7 @@ described in `doc/implementation.rst` (Layout of the reduced top).
 | `szb_valid_pair_logic` | 3689434 | 28,154 | not laid out | | | | | | | |
 | `szb_valid_pair_root` | 3689434 | 4,014 | routed, PASS | +315.4 / +440.6 | +24.6 / +21.9 | +1152.1 / +1179.7 | +25.8 / +22.6 | 0 | 4,481; 871 of 1968 um² | 1.61 mW |
 | `szb_valid_txwave` | 3689434 | 4,417 | routed, PASS | +11.3 / +148.3 | +0.8 / +7.2 | +995.1 / +1082.0 | +10.1 / +19.7 | 0 | 5,223; 921 of 2117 um² | 12.50 mW |
-| `szb_dgen_sqrt` | 3689434 | 5,354 | routed, PASS | +248.3 / +369.4 | +33.7 / +20.2 | +1121.8 / +1166.1 | +45.0 / +27.1 | 0 | 5,891; 1142 of 2590 um² | 2.09 mW |
+| `szb_dgen_sqrt` | f965162 | 5,497 | routed, PASS | +272.2 / +393.3 | +36.0 / +23.7 | +1126.4 / +1169.5 | +46.3 / +30.2 | 0 | 6,067; 1163 of 2637 um² | 2.13 mW |
 | `szb_dgen_exact_logic` | bdb1271 | 28,822 | detailed route stopped at a 5 GB share (estimate of this version 13 GB) | | | | | | | |
 | `szb_dgen_wave` | 3689434 | 5,849 | routed, PASS | +327.9 / +914.0 | +5.1 / +16.1 | +881.4 / +1029.5 | +5.1 / +16.1 | 0 | 6,776; 860 of 1942 um² | 0.93 mW |
 | `szb_dgen_focus` | 3689434 | 2,976 | routed, PASS | +730.7 / +918.8 | +6.1 / +20.4 | +881.6 / +1032.6 | +24.2 / +30.7 | 0 | 3,421; 427 of 956 um² | 0.67 mW |
@@ -303,7 +303,7 @@ described in `doc/implementation.rst` (Layout of the reduced top).
 | `szb_cdly_logic` | d00cd0a | 2,883 (3,534 pins, one track apart) | routed, PASS | +356.3 / +491.3 | +25.1 / +22.0 | +817.9 / +992.3 | +64.6 / +41.1 | 0 | 7,372; 811 of 3577 um² | 1.16 mW |
 | `szb_fdly_interp` | f965162 | 15,843 | routed, PASS | +504.7 / +746.6 | +29.1 / +22.3 | +1047.6 / +1134.6 | +37.2 / +24.7 | 0 | 15,970; 2019 of 4894 um² | 11.70 mW |
 | `szb_fdly_slice_logic` | f965162 | 4,548 | routed, PASS | +236.0 / +441.5 | +7.1 / +20.1 | +1142.9 / +1164.1 | +28.5 / +31.2 | 0 | 7,110; 710 of 1257 um² | 0.62 mW |
-| `szb_fdly_logic` | 8d56616 | 937 | routed, PASS | +324.8 / +415.2 | +13.7 / +25.0 | +1012.4 / +1089.7 | +16.7 / +30.8 | 0 | 2,007; 230 of 372 um² | 0.24 mW |
+| `szb_fdly_logic` | f965162 | 937 | routed, PASS | +293.2 / +415.5 | +10.0 / +25.9 | +997.5 / +1080.3 | +10.0 / +29.0 | 0 | 2,003; 229 of 372 um² | 0.24 mW |
 | `szb_top_logic` | d00cd0a | 196 (343 pins) | routed, PASS | +422.9 / +572.6 | +16.0 / +29.8 | +2056.3 / +2214.5 | +96.4 / +44.2 | 0 | 888; 93 of 102 um² | 0.07 mW |
 
 ## Known issues
