@@ -219,7 +219,7 @@ starts the other rows of a test only after its first row has built it.
 | last IQ output after last RF input | 24 frames | 16.5 frames | `make test` (`iqd_unit`) |
 | mutants | 30 one-line faults, each killed, proved equivalent or waived (at most two) | 98 rows: 83 drawn (71 killed, 10 proved equivalent with the proofs repeated in every run, 2 waived), 14 proof rows killed by a trace from reset, and row 79, written for the demodulator's numbering check, killed by `iqd_unit`; rows 89 to 100 were drawn over the cascade (link receiver, summation, sequencer, configuration, receive input) and rows 101 to 103 written for the leaf, root and alignment proofs (`scripts/mutants.py run --id 89 ... --id 103`) | `make mutants JOBS=2`, `dv/mutants/mutants.rst` |
 | line and branch coverage per unit | 90% | every unit at 95.7% or more of lines and 96.5% or more of branches (lowest: `szb_cfg` 335 of 350 lines and 191 of 198 branches, `szb_safe` 54 of 56 lines); 113 of 118 covergroup bins hit, the other 5 excluded with a reason; lines and branches measured on the unit tests and the reduced and two-chip cases, covergroups also on the 15 full-build cases, in both `.ci/run` runs of e1fae91 | `make test COVERAGE=1` and `make coverage COVERAGE_FROM=test` (see known issues) |
-| setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (5235857, whose RTL differs from this version's only in the demodulator, which holds its NCO outputs in its own registers and has one filter per component in this version: 3,585,789 cells, 376,758 flops, 623 macros), from the coarse delay's control registers into its ring macros; every unit timed alone with the port budgets of `syn/constraint.sdc` meets, the tightest `szb_rxin` +12.3 ps (275,013 cells, from the time base), `szb_safe` +43.0 ps (44,118 cells), `szb_dgen` +297.6 ps (556,846 cells), `szb_cfg` +331.1 ps (112,805 cells), `szb_cdly` +365.5 ps, `szb_sum` +523.7 ps, `szb_seq` +572.0 ps (4,681 cells), `szb_dma` +584.2 ps (54,910 cells), `szb_casc` +651.4 ps, `szb_cmp` +1,071.5 ps; the demodulator of this version synthesized alone has 92,335 cells and +506.9 ps (`make synth SYNTH_TOP=szb_iqd`, 7b48790); the synthesis ran in 98 min on the shared eight-core machine and the kernel stopped its timing of the whole top for memory (about 10.5 GB) while layouts ran beside it, so the timing was run again from the same netlists | `make synth`, then `make synth SYNTH_REUSE=1` |
+| setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (5235857: 3,585,789 cells, 376,758 flops, 623 macros), from the coarse delay's control registers into its ring macros; the RTL of this version differs from 5235857 in the demodulator (its NCO outputs held in its own registers, one filter per component), the delay generator and the validator (registers between their parts) and the interpolator table, and the stitched top was not synthesized again; every unit timed alone with the port budgets of `syn/constraint.sdc` meets: of this version `szb_cfg` with the validator +516.6 ps (121,802 cells, `make synth SYNTH_TOP=szb_cfg`, f965162) and the demodulator +506.9 ps (92,335 cells, 7b48790); from 5235857 `szb_rxin` +12.3 ps (275,013 cells, from the time base), `szb_safe` +43.0 ps (44,118 cells), `szb_cdly` +365.5 ps, `szb_sum` +523.7 ps, `szb_seq` +572.0 ps (4,681 cells), `szb_dma` +584.2 ps (54,910 cells), `szb_casc` +651.4 ps, `szb_cmp` +1,071.5 ps, and, before the changes of this version, `szb_dgen` +297.6 ps (556,846 cells) and `szb_fdly` +439.0 ps; the delay generator and the fine delay of this version were not synthesized at full size; the synthesis of 5235857 ran in 98 min on the shared eight-core machine and the kernel stopped its timing of the whole top for memory (about 10.5 GB) while layouts ran beside it, so the timing was run again from the same netlists | `make synth`, then `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of f965162, the RTL of this version (510,434 cells, 99 macros), both parts in one call of 26.7 min at a peak of 6.0 GB: in Verilator the whole `linear16` case, 53,805 cycles, 8 of 8 lines bit-exact, commit check passed (no commit is written while running, so it has nothing to time), every one of the 18 ports equal to the RTL run of f965162 in all 53,804 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench holds the link idle (`tvalid` 0, `tready` 1, `sync_i` 0), so the cascade outputs are compared only while idle in this single-role case | `make gls GLS_NETLIST=<netlist of f965162>` |
 | reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 507,169 cells and 99 macros from d00cd0a (59 min), whose RTL differs from this version's in the demodulator only; the largest parts are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,622; the demodulator filter part of this version is 10,182 | `make pnr PNR_UNITS=...` |
 | reduced layout, setup, hold, recovery and removal at WC and BC, DRC | 0 or more, no violation | from the netlists of d00cd0a, e53faea, bdb1271 and earlier commits whose unit RTL is unchanged (layout table below): 27 of the 35 parts routed and met at both corners with 0 DRC, 2 routed with setup misses of their budgets (`szb_valid_logic` -75.9 ps, `szb_dgen_logic` -1.6 ps), the others stopped at their memory share or not laid out in this version; recovery and removal met in every part reached | `make pnr PNR_UNITS=<part>` |
