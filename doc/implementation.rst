@@ -80,11 +80,15 @@ slow-corner libraries only, without the layout views and design database of the
 flow. Each unit is then timed alone from the same netlists by
 ``syn/time_unit.sh``, with the constraints on its own ports.
 
-Every row comes from one run of ``make synth`` on 5235857, whose RTL is that
-of this version apart from the demodulator, which in this version holds its NCO
-outputs in its own registers and has one filter for each component. The
-``szb_iqd`` row is that of this version, synthesized and timed alone by ``make
-synth SYNTH_TOP=szb_iqd`` on 7b48790 in 8 min. It ran in 98 min on the shared eight-core machine with layouts
+The rows come from one run of ``make synth`` on 5235857, apart from two units
+synthesized and timed alone with the RTL of this version: ``szb_iqd``
+(``make synth SYNTH_TOP=szb_iqd`` on 7b48790, 8 min) and ``szb_cfg`` with its
+validator (``make synth SYNTH_TOP=szb_cfg`` on f965162, 7 min). The RTL of
+5235857 differs from this version's in the demodulator, the validator, the
+delay generator, which now registers every signal between its parts, and the
+interpolator table of the fine delay. The ``szb_dgen`` and ``szb_fdly`` rows
+and the stitched top are those of 5235857 and were not synthesized again.
+The run of 5235857 took 98 min on the shared eight-core machine with layouts
 beside it, and the kernel stopped its timing of the stitched top, which takes
 about 10.5 GB, for lack of memory, so ``make synth SYNTH_REUSE=1`` timed the same
 netlists again (90 min, 4 min of it for the top and most of the rest for
@@ -161,15 +165,14 @@ netlists again (90 min, 4 min of it for the top and most of the rest for
      - in ``make synth``
      - ``make synth``
    * - ``szb_cfg`` with ``szb_valid``
-     - 5235857
-     - 112,805
-     - 13,893
+     - f965162
+     - 121,802
+     - 17,893
      - 28
-     - +331.1 ps
-     - ``duty_used_i[1]`` into the duty total of a swap in the validator
-       (``swap_total_q[35]``)
-     - in ``make synth``
-     - ``make synth``
+     - +516.6 ps
+     - the APB address register into ``tx_clear_o``
+     - 7 min
+     - ``make synth SYNTH_TOP=szb_cfg``
    * - ``szb_txbf``
      - 5235857
      - 110,379
