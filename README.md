@@ -278,14 +278,14 @@ described in `doc/implementation.rst` (Layout of the reduced top).
 | `szb_rxin` | 496bfe5 | 26,583 | routed, PASS | +155.0 / +729.9 | +53.5 / +20.9 | +609.7 / +903.1 | +105.7 / +49.9 | 0 | 29,676; 4009 of 9192 um² | 5.31 mW |
 | `szb_cmp` | 496bfe5 | 6,474 | routed, PASS | +590.1 / +910.8 | +44.3 / +10.3 | +590.1 / +910.8 | +137.5 / +70.4 | 0 | 12,882; 28636 of 37319 um² | 12.20 mW |
 | `szb_dma` | 27779d1 | 33,212 | global route (the run, with a 9 GB share, was stopped after it) | +4.4 / +647.9 (global routes) | +85.0 / +7.6 | +600.2 / +916.0 | +150.2 / +67.1 | | 42,183 | 35.30 mW | |
-| `szb_cfg` | 3689434 | 8,063 | global route (detailed route stopped at its 6 GB share, and a second one with 10 GB stopped to leave memory to the others; from the netlist of bdb1271 it stopped again at a 5 GB share, estimate of this version 18 GB) | -170.3 / +170.5 (global routes) | -12.7 / -22.6 | +392.4 / +822.7 | +301.5 / +113.9 | | 17,694 | 20.00 mW | |
+| `szb_cfg` | f965162 | 8,339 | routed, PASS | +95.2 / +651.1 | +52.6 / +13.2 | +544.8 / +862.7 | +284.3 / +118.0 | 0 | 15,467; 42333 of 57377 um² | 19.80 mW |
 | `szb_iqd_logic` | e53faea | 5,525 | routed, PASS | +73.5 / +408.0 | +22.8 / +19.0 | +827.9 / +990.4 | +22.8 / +24.1 | 0 | 9,727; 1180 of 2144 um² | 1.24 mW |
 | `szb_iqd_nco` | e53faea | 3,371 | routed, PASS | +758.0 / +963.0 | +7.6 / +21.7 | +1059.3 / +1117.6 | +7.6 / +21.7 | 0 | 3,245; 357 of 887 um² | 1.03 mW |
 | `szb_iqd_fir` | e53faea | 10,182 (one of 4) | routed, PASS | +366.2 / +938.6 | +30.4 / +28.8 | +1139.2 / +1168.2 | +35.6 / +28.8 | 0 | 9,778; 1276 of 3157 um² | 5.16 mW |
 | `szb_valid_logic` | f965162 | 7,929 | routed, PASS | +54.2 / +321.1 | +14.2 / +9.0 | +653.6 / +922.0 | +34.3 / +22.3 | 0 | 23,760; 2394 of 8849 um² | 7.74 mW |
 | `szb_valid_head` | 3689434 | 1,005 | routed, PASS | +689.5 / +820.8 | +4.8 / +23.3 | +1002.8 / +1090.9 | +4.8 / +28.6 | 0 | 1,424; 172 of 348 um² | 0.12 mW |
 | `szb_valid_list` | 3689434 | 3,583 | routed, PASS | +595.3 / +679.0 | +12.1 / +7.7 | +878.7 / +1027.6 | +29.5 / +30.8 | 0 | 5,006; 705 of 1480 um² | 8.42 mW |
-| `szb_valid_rx` | 3689434 | 4,608 | routed, PASS | +14.6 / +83.1 | +6.9 / +18.5 | +926.7 / +1071.2 | +20.4 / +27.7 | 0 | 6,354; 798 of 1642 um² | 1.74 mW |
+| `szb_valid_rx` | f965162 | 4,533 | routed, FAIL (setup) | -24.9 / +46.6 | +9.4 / +17.3 | +999.2 / +1081.3 | +29.1 / +36.0 | 0 | 6,287; 793 of 1625 um² | 1.75 mW |
 | `szb_valid_tx` | 3689434 | 4,241 | routed, PASS | +449.1 / +607.9 | +1.4 / +18.0 | +855.0 / +1013.2 | +11.8 / +24.2 | 0 | 5,380; 637 of 1358 um² | 0.78 mW |
 | `szb_valid_duty` | f965162 | 8,277 | routed, PASS | +358.8 / +567.6 | +20.8 / +20.5 | +860.1 / +1020.1 | +26.9 / +24.6 | 0 | 9,089; 1156 of 2668 um² | 2.02 mW |
 | `szb_valid_geom` | f965162 | 19,660 | routed, PASS | +339.7 / +828.3 | +58.2 / +29.9 | +795.8 / +983.4 | +71.2 / +42.7 | 0 | 20,916; 2712 of 6404 um² | 19.60 mW |
@@ -293,8 +293,8 @@ described in `doc/implementation.rst` (Layout of the reduced top).
 | `szb_valid_pair_root` | 3689434 | 4,014 | routed, PASS | +315.4 / +440.6 | +24.6 / +21.9 | +1152.1 / +1179.7 | +25.8 / +22.6 | 0 | 4,481; 871 of 1968 um² | 1.61 mW |
 | `szb_valid_txwave` | 3689434 | 4,417 | routed, PASS | +11.3 / +148.3 | +0.8 / +7.2 | +995.1 / +1082.0 | +10.1 / +19.7 | 0 | 5,223; 921 of 2117 um² | 12.50 mW |
 | `szb_dgen_sqrt` | f965162 | 5,497 | routed, PASS | +272.2 / +393.3 | +36.0 / +23.7 | +1126.4 / +1169.5 | +46.3 / +30.2 | 0 | 6,067; 1163 of 2637 um² | 2.13 mW |
-| `szb_dgen_exact_logic` | bdb1271 | 28,822 | detailed route stopped at a 5 GB share (estimate of this version 13 GB) | | | | | | | |
-| `szb_dgen_wave` | 3689434 | 5,849 | routed, PASS | +327.9 / +914.0 | +5.1 / +16.1 | +881.4 / +1029.5 | +5.1 / +16.1 | 0 | 6,776; 860 of 1942 um² | 0.93 mW |
+| `szb_dgen_exact_logic` | f965162 | 27,011 | routed, PASS | +68.2 / +827.1 | +46.3 / +14.6 | +590.0 / +880.9 | +187.0 / +92.8 | 0 | 33,561; 4454 of 9627 um² | 24.80 mW |
+| `szb_dgen_wave` | f965162 | 5,849 | routed, PASS | +346.5 / +928.9 | +18.9 / +18.7 | +883.0 / +1031.6 | +22.9 / +22.4 | 0 | 6,770; 860 of 1942 um² | 0.94 mW |
 | `szb_dgen_focus` | f965162 | 2,976 | routed, PASS | +733.5 / +928.8 | +8.8 / +18.1 | +1016.3 / +1090.8 | +10.6 / +26.6 | 0 | 3,428; 427 of 956 um² | 0.67 mW |
 | `szb_dgen_interp` | f965162 | 11,175 | routed, PASS | +381.2 / +933.8 | +20.8 / +17.0 | +783.9 / +971.4 | +21.0 / +17.0 | 0 | 12,097; 1702 of 3930 um² | 2.76 mW |
 | `szb_dgen_cordic` | f965162 | 2,673 | routed, PASS | +680.7 / +690.9 | +10.2 / +22.5 | +978.5 / +1092.5 | +14.2 / +29.9 | 0 | 2,659; 314 of 766 um² | 0.84 mW |
@@ -327,26 +327,20 @@ the analysis where there is one.
   when four attempts in a row run long. Nearly every output of the commit
   logic is in the cone of `total_q`, so the set-up cannot be narrowed.
 - `make pnr` does not pass, and no single run of it has laid out every part
-  of one netlist: a layout takes 10 to 60 min of detailed routing per part on
-  this machine, and the parts were laid out from several netlists (see the
-  layout table). Of the 35 parts, 27 are routed and meet setup, hold, recovery and removal at
-  both corners with no DRC violation (18 before this version), 11 of them laid
-  out in this version: `szb_seq`, `szb_sum`, `szb_casc`, `szb_txbf`, `szb_cmp`,
-  `szb_fdly_interp`, the three demodulator parts, `szb_cdly_logic` and
-  `szb_top_logic`. Still failing: `szb_dgen_logic`, now routed for the first
-  time (4.9 GB), misses setup by 1.6 ps at both corners on a wire that passes
-  it from the exact-point logic to an interpolator (see below), and `szb_valid_logic`
-  misses setup by 75.9 ps at WC and 20.4 ps at BC as routed from the netlist
-  of bdb1271 (from one validator stage to the next, see below). The detailed
-  routes of `szb_cfg` (12 macros in a 328 by 181 um core) and
-  `szb_dgen_exact_logic` (28,822 cells) stopped at a 5 GB share, which the
-  memory estimate of this version puts at 18 and 13 GB, and they were not run
-  again with those shares. `szb_rxin` stopped in its first detailed-route
-  iteration (6.8 GB) to leave memory to the other parts at the end of the
-  session, and `szb_dma`, `szb_valid_geom` and `szb_valid_pair_logic` were not
-  laid out in this version (the best earlier figures are in the table).
-  Recovery and removal are checked only on the parts routed or globally
-  routed.
+  of one netlist. From the netlist of f965162 (this version's RTL) these
+  parts were routed and met setup, hold, recovery and removal at both corners
+  with no DRC violation: `szb_cfg` (first time), `szb_valid_logic`,
+  `szb_valid_geom`, `szb_valid_duty`, every part of the delay generator
+  (`szb_dgen_logic` and `szb_dgen_exact_logic` for the first time) and the
+  three fine-delay parts; from 496bfe5 `szb_rxin` (first time) and `szb_cmp`.
+  `szb_valid_rx` (f965162) misses setup by 24.9 ps at WC. `szb_dma`
+  (496bfe5, global routes met) was stopped by the kernel for memory at 12.2
+  GB in its third detailed-route iteration (779 violations) while other runs
+  used the rest, and was not run again. `szb_valid_head`, `_list`, `_tx`,
+  `_txwave` and `_pair_root` keep figures from the netlist of 3689434, whose
+  validator had no registers between its parts, and `szb_valid_pair_logic`
+  has never been laid out. The other parts keep the figures of earlier
+  netlists whose unit RTL is that of this version.
 - The wires that pass the top level from one unit to another with no cell
   between (9,709 output bits) belong to no part, so no layout holds or times
   them, and the wires between parts are not timed either. The validator's
@@ -368,10 +362,8 @@ the analysis where there is one.
   20.4 ps at BC (from one validator stage to the next) and `szb_dgen_logic`
   by 1.6 ps at both corners (`write_weight` of the exact-point logic straight
   to an interpolator's pin). A wire that only passes through a part gets no
-  time there at all. The demodulator now holds
-  the NCO outputs in its own registers and `szb_iqd_logic` meets. The delay
-  generator and the validator now register every signal between their parts,
-  and their parts have not been laid out again since.
+  time there at all. The demodulator, the delay generator and the validator
+  now register every signal between their parts, and their logic parts meet.
 - Every unit input register needs hold buffers (4,436 in `szb_cfg` and 7,009
   in `szb_dma` in the layouts of the netlist of 97bc266), because a unit
   input may change 50 ps after the clock edge while the clock reaches the
