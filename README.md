@@ -359,7 +359,7 @@ the analysis where there is one.
 - The budgets of a part's inner pins split the slack of each whole-unit path
   as timed before placement, so a part whose share of a path is mostly wire
   and port buffers misses: routed, `szb_valid_logic` by 75.9 ps at WC and
-  20.4 ps at BC (from one validator stage to the next) and `szb_dgen_logic`
+  20.4 ps at BC in the netlist of bdb1271 (from one validator stage to the next) and `szb_dgen_logic`
   by 1.6 ps at both corners (`write_weight` of the exact-point logic straight
   to an interpolator's pin). A wire that only passes through a part gets no
   time there at all. The demodulator, the delay generator and the validator
