@@ -29,22 +29,21 @@ def main():
 
     cells = len(INSTANCE.findall(args.netlist.read_text()))
     core_um2 = cells * CELL_UM2 * 100 / args.utilization
-    if args.config and args.config.is_file():
-        match = re.search(r"^export CORE_AREA\s*=\s*([\d.]+)\s+([\d.]+)\s+([\d.]+)\s+([\d.]+)",
-                          args.config.read_text(), re.M)
-        if match:
-            x0, y0, x1, y1 = (float(value) for value in match.groups())
-            core_um2 = (x1 - x0) * (y1 - y0)
-        match = re.search(r"^override CORE_UTILIZATION\s*=\s*([\d.]+)", args.config.read_text(), re.M)
-        if match:
-            core_um2 = cells * CELL_UM2 * 100 / float(match.group(1))
-    estimate = BASE_GB + CORE_GB_PER_KUM2 * core_um2 / 1000 + CELL_GB_PER_K * cells / 1000
-    # A part whose repairs add many cells gives its own least share
+    # A part's own floorplan may give its core, its utilization and, where its
+    # repairs add many cells, its least share
     least = 3
-    if args.config and args.config.is_file():
-        match = re.search(r"^export SZB_LAYOUT_MEMORY_GB\s*=\s*(\d+)", args.config.read_text(), re.M)
-        if match:
-            least = max(least, int(match.group(1)))
+    config = args.config.read_text() if args.config and args.config.is_file() else ""
+    match = re.search(r"^export CORE_AREA\s*=\s*([\d.]+)\s+([\d.]+)\s+([\d.]+)\s+([\d.]+)", config, re.M)
+    if match:
+        x0, y0, x1, y1 = (float(value) for value in match.groups())
+        core_um2 = (x1 - x0) * (y1 - y0)
+    match = re.search(r"^override CORE_UTILIZATION\s*=\s*([\d.]+)", config, re.M)
+    if match:
+        core_um2 = cells * CELL_UM2 * 100 / float(match.group(1))
+    match = re.search(r"^export SZB_LAYOUT_MEMORY_GB\s*=\s*(\d+)", config, re.M)
+    if match:
+        least = max(least, int(match.group(1)))
+    estimate = BASE_GB + CORE_GB_PER_KUM2 * core_um2 / 1000 + CELL_GB_PER_K * cells / 1000
     print(max(least, math.ceil(estimate)))
     return 0
 
