@@ -221,8 +221,8 @@ starts the other rows of a test only after its first row has built it.
 | line and branch coverage per unit | 90% | every unit at 95.7% or more of lines and 96.5% or more of branches (lowest: `szb_cfg` 335 of 350 lines and 191 of 198 branches, `szb_safe` 54 of 56 lines); 113 of 118 covergroup bins hit, the other 5 excluded with a reason; lines and branches measured on the unit tests and the reduced and two-chip cases, covergroups also on the 15 full-build cases, in both `.ci/run` runs of e1fae91 | `make test COVERAGE=1` and `make coverage COVERAGE_FROM=test` (see known issues) |
 | setup slack at 425 MHz, slow corner, before placement | 0 or more | +512.5 ps for the stitched full top with the cascade (5235857: 3,585,789 cells, 376,758 flops, 623 macros), from the coarse delay's control registers into its ring macros; the RTL of this version differs from 5235857 in the demodulator (its NCO outputs held in its own registers, one filter per component), the delay generator and the validator (registers between their parts) and the interpolator table, and the stitched top was not synthesized again; every unit timed alone with the port budgets of `syn/constraint.sdc` meets: of this version `szb_cfg` with the validator +516.6 ps (121,802 cells, `make synth SYNTH_TOP=szb_cfg`, f965162) and the demodulator +506.9 ps (92,335 cells, 7b48790); from 5235857 `szb_rxin` +12.3 ps (275,013 cells, from the time base), `szb_safe` +43.0 ps (44,118 cells), `szb_cdly` +365.5 ps, `szb_sum` +523.7 ps, `szb_seq` +572.0 ps (4,681 cells), `szb_dma` +584.2 ps (54,910 cells), `szb_casc` +651.4 ps, `szb_cmp` +1,071.5 ps, and, before the changes of this version, `szb_dgen` +297.6 ps (556,846 cells) and `szb_fdly` +439.0 ps; the delay generator and the fine delay of this version were not synthesized at full size; the synthesis of 5235857 ran in 98 min on the shared eight-core machine and the kernel stopped its timing of the whole top for memory (about 10.5 GB) while layouts ran beside it, so the timing was run again from the same netlists | `make synth`, then `make synth SYNTH_REUSE=1`; `make synth SYNTH_TOP=<unit>` |
 | synthesized netlist passes one top-level case | one top-level case passes on the netlist | on the reduced netlist of f965162, the RTL of this version (510,434 cells, 99 macros), both parts in one call of 26.7 min at a peak of 6.0 GB: in Verilator the whole `linear16` case, 53,805 cycles, 8 of 8 lines bit-exact, commit check passed (no commit is written while running, so it has nothing to time), every one of the 18 ports equal to the RTL run of f965162 in all 53,804 recorded cycles; in Icarus from X all 46 control output bits known in reset and in the 200 cycles after it, and those cycles equal to the RTL run; the testbench holds the link idle (`tvalid` 0, `tready` 1, `sync_i` 0), so the cascade outputs are compared only while idle in this single-role case | `make gls GLS_NETLIST=<netlist of f965162>` |
-| reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 507,169 cells and 99 macros from d00cd0a (59 min), whose RTL differs from this version's in the demodulator only; the largest parts are `szb_dma` 33,212 (over), `szb_dgen_exact_logic` 28,822, `szb_valid_pair_logic` 28,154 and `szb_rxin` 26,622; the demodulator filter part of this version is 10,182 | `make pnr PNR_UNITS=...` |
-| reduced layout, setup, hold, recovery and removal at WC and BC, DRC | 0 or more, no violation | from the netlists of d00cd0a, e53faea, bdb1271 and earlier commits whose unit RTL is unchanged (layout table below): 27 of the 35 parts routed and met at both corners with 0 DRC, 2 routed with setup misses of their budgets (`szb_valid_logic` -75.9 ps, `szb_dgen_logic` -1.6 ps), the others stopped at their memory share or not laid out in this version; recovery and removal met in every part reached | `make pnr PNR_UNITS=<part>` |
+| reduced netlist for layout, every part under 30,000 cells, the distinct parts near 250,000 | 30,000 cells per part | 510,434 cells and 99 macros from f965162 (29 min); the largest parts are `szb_dma` 33,299 (over), `szb_dgen_exact_logic` 27,011, `szb_rxin` 26,583 and `szb_valid_pair_logic` (28,154 in the netlist of 3689434); the distinct parts add up to 340,921 | `make pnr PNR_UNITS=...` |
+| reduced layout, setup, hold, recovery and removal at WC and BC, DRC | 0 or more, no violation | from the netlists of f965162, 496bfe5 and earlier commits (layout table below): 32 of the 35 parts routed and met at both corners with 0 DRC, 5 of them from validator RTL without registers between its parts; `szb_valid_rx` misses setup by 24.9 ps at WC, `szb_dma` was stopped in detailed routing for memory, `szb_valid_pair_logic` has not been laid out | `make pnr PNR_UNITS=<part>` |
 
 The six properties are proved by `make formal` at small sizes, each also
 written as concurrent SVA that runs in every simulation. The times are those
@@ -250,12 +250,13 @@ in `doc/implementation.rst`.
 ### Layout of the reduced top
 
 Each row names the RTL commit of the netlist that `make pnr` synthesized and
-the part was cut from. Every unit's RTL in those commits is the same as in this
-version, unless the row says otherwise: d00cd0a (507,169 cells, 99 macros, 59
-min) for `szb_top_logic`, `szb_seq` and `szb_cdly_logic`; e53faea for the three
-demodulator parts; bdb1271 for the other parts laid out again in this version;
-and the netlists of earlier versions (3689434, 27779d1, 8d56616) for the parts
-whose units have not changed since and that were not laid out again. A routed
+the part was cut from: f965162 (510,434 cells, 99 macros, 29 min), the RTL of
+this version, for the parts of the validator, the delay generator, the fine
+delay and the configuration unit laid out again; 496bfe5 (507,589 cells) for
+`szb_rxin`, `szb_cmp` and `szb_dma`; and earlier netlists for the parts not
+laid out again. Every unit's RTL in those commits is that of this version,
+except the five validator parts of 3689434 and `szb_valid_pair_logic`, whose
+validator had no registers between its parts. A routed
 part is timed on extracted parasitics at both corners, with recovery and
 removal at every reset pin that is not tied off and none left untimed, and
 judged by `syn/pnr_report.py`. A part whose detailed route stopped is timed on
@@ -277,7 +278,7 @@ described in `doc/implementation.rst` (Layout of the reduced top).
 | `szb_txbf` | bdb1271 | 16,799 | routed, PASS | +335.9 / +508.4 | +41.9 / +22.1 | +721.7 / +955.4 | +72.5 / +35.1 | 0 | 19,030; 2507 of 5777 um² | 2.77 mW |
 | `szb_rxin` | 496bfe5 | 26,583 | routed, PASS | +155.0 / +729.9 | +53.5 / +20.9 | +609.7 / +903.1 | +105.7 / +49.9 | 0 | 29,676; 4009 of 9192 um² | 5.31 mW |
 | `szb_cmp` | 496bfe5 | 6,474 | routed, PASS | +590.1 / +910.8 | +44.3 / +10.3 | +590.1 / +910.8 | +137.5 / +70.4 | 0 | 12,882; 28636 of 37319 um² | 12.20 mW |
-| `szb_dma` | 27779d1 | 33,212 | global route (the run, with a 9 GB share, was stopped after it) | +4.4 / +647.9 (global routes) | +85.0 / +7.6 | +600.2 / +916.0 | +150.2 / +67.1 | | 42,183 | 35.30 mW | |
+| `szb_dma` | 496bfe5 | 33,299 | detailed route stopped by the kernel for memory at 12.2 GB in its third iteration (779 violations); global routes met setup (worst 0.0 ps) | | | | | | | |
 | `szb_cfg` | f965162 | 8,339 | routed, PASS | +95.2 / +651.1 | +52.6 / +13.2 | +544.8 / +862.7 | +284.3 / +118.0 | 0 | 15,467; 42333 of 57377 um² | 19.80 mW |
 | `szb_iqd_logic` | e53faea | 5,525 | routed, PASS | +73.5 / +408.0 | +22.8 / +19.0 | +827.9 / +990.4 | +22.8 / +24.1 | 0 | 9,727; 1180 of 2144 um² | 1.24 mW |
 | `szb_iqd_nco` | e53faea | 3,371 | routed, PASS | +758.0 / +963.0 | +7.6 / +21.7 | +1059.3 / +1117.6 | +7.6 / +21.7 | 0 | 3,245; 357 of 887 um² | 1.03 mW |
@@ -346,11 +347,10 @@ the analysis where there is one.
   them, and the wires between parts are not timed either. The validator's
   wave wrapper (3 cells) is cut from `szb_valid_logic` and belongs to no part.
 - In the reduced netlist of this version `szb_dma`, which is laid out whole,
-  has 33,212 cells (8d56616 and 27779d1 alike), over the 30,000 that a part
-  may have, and the distinct parts of the layout table add up to 346,274
-  cells, above the 250,000 that the architecture aims at (the validator is
-  the largest share, see below, and the cascade adds `szb_casc` with
-  16,631).
+  has 33,299 cells, over the 30,000 that a part may have, and the distinct
+  parts of the layout table add up to 340,921 cells, above the 250,000 that
+  the architecture aims at (the validator is the largest share, 85,595, see
+  below, and the cascade adds `szb_casc` with 16,561).
 - `szb_cdly_elem` timed alone with the half-period input budget of
   `syn/constraint.sdc` misses by 9.0 ps at the slow corner on its back read
   address (`follow_i` into the ring macro address). Inside `szb_cdly`
@@ -358,12 +358,11 @@ the analysis where there is one.
   (10 flops per element) would give the part margin of its own.
 - The budgets of a part's inner pins split the slack of each whole-unit path
   as timed before placement, so a part whose share of a path is mostly wire
-  and port buffers misses: routed, `szb_valid_logic` by 75.9 ps at WC and
-  20.4 ps at BC in the netlist of bdb1271 (from one validator stage to the next) and `szb_dgen_logic`
-  by 1.6 ps at both corners (`write_weight` of the exact-point logic straight
-  to an interpolator's pin). A wire that only passes through a part gets no
-  time there at all. The demodulator, the delay generator and the validator
-  now register every signal between their parts, and their logic parts meet.
+  and port buffers misses, and a wire that only passes through a part gets
+  no time there at all. The demodulator, the delay generator and the
+  validator therefore register every signal between their parts, and their
+  logic parts meet. `szb_valid_rx` misses by 24.9 ps at WC; its path was not
+  analysed.
 - Every unit input register needs hold buffers (4,436 in `szb_cfg` and 7,009
   in `szb_dma` in the layouts of the netlist of 97bc266), because a unit
   input may change 50 ps after the clock edge while the clock reaches the
